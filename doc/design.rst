@@ -1,0 +1,156 @@
+==================
+Kriens-GNSS design
+==================
+
+Kriens-GNSS is one core clock domain fed by two front-end clock domains. Each band's samples
+cross into the core through an asynchronous FIFO and run through a sample path (front-end
+interface, interference canceller) that never stalls. The canceller output of each band is
+written into a sample ring, from which the correlator lanes serve the channels in
+2,048-sample blocks. The same stream feeds the resampler, which captures snapshots for the
+acquisition controller. The acquisition controller runs jobs on the shared FFT engine and
+hands detected signals to channels. Dumps from the lanes go to the tracking unit, whose NCO
+updates go back to the channels. The measurement unit latches every channel at an epoch,
+and the host interface writes three record streams to memory.
+
+::
+
+   fe L1 --[cdc fifo]--> kg_fe --> kg_ic --+--> ring L1 --+
+   fe L5 --[cdc fifo]--> kg_fe --> kg_ic --+--> ring L5 --+--> lanes --> dumps --> kg_trk
+                                           |              ^ mailbox        |        |
+                                           +--> kg_rs --> snapshot --> kg_acq <--> kg_fft
+                                                                  | handoff|        |
+                                   kg_cg (acquisition and lanes) -+--------+        |
+   kg_meas (epoch latch from the lanes) ---------------------------> kg_host <------+
+
+Units
+=====
+
+==========================  ======  ===========================================================
+unit                        prefix  contents
+==========================  ======  ===========================================================
+front-end interface         kg_fe   CDC FIFO with gap markers, blanking, DC removal, histogram,
+                                    AGC loop, gain word
+interference canceller      kg_ic   two notch positions per band, requantizer to ring codes
+resampler and capture       kg_rs   carrier mixer, prefilter, Farrow interpolator, snapshot
+code generator              kg_cg   descriptors, code memory, acquisition generator
+FFT engine                  kg_fft  radix-2^2 pipeline, four samples per cycle
+acquisition controller      kg_acq  job queue, search, CFAR, peaks, dwell, result, handoff
+correlator engine           kg_corr sample rings, scheduler, lanes, context RAM, mailbox
+tracking unit               kg_trk  discriminators, loops, C/N0, lock, reacquisition
+measurement unit            kg_meas epoch generator, time mark, latch collection, records
+host interface and DMA      kg_host AXI4-Lite registers, interrupts, AXI4 master, rings
+shared blocks               kg_lib  RAM wrappers, synchronizers, CDC FIFO, CORDIC
+==========================  ======  ===========================================================
+
+Unit boundaries
+===============
+
+The boundaries below are internal to the block and are given here for the designers and
+for the bound checkers. Every unit takes the core clock and the engine reset, which is the
+core reset combined with the soft reset of the host interface.
+
+Register bus
+------------
+
+The host interface turns each AXI4-Lite access into one register bus request to the unit
+whose window is addressed. ``rb_req`` is asserted for one cycle with ``rb_write``,
+``rb_addr`` (the byte offset in the 4 KB window), ``rb_wdata`` and ``rb_wstrb``. The unit
+answers with exactly one ``rb_ack`` pulse, one to 16 cycles later, with ``rb_err`` and
+``rb_rdata``. ``rb_rdata`` is zero in every other cycle and on writes, so answers can be
+ORed. A unit answers every request, with ``rb_err`` set for an offset it does not define or
+an operation it refuses. Only one request is outstanding at a time. The host interface
+answers SLVERR itself if no acknowledge arrives within 32 cycles. Band units decode
+``rb_addr[11:10]`` as the band, and only the addressed band answers.
+
+Events
+------
+
+Each unit has an ``evt`` vector of one-cycle pulses, which the host interface collects in
+IRQ_STATUS.
+
+Sample streams
+--------------
+
+A band stream carries one sample per ``valid`` cycle with its 8-bit I and Q, its four flags
+(gap, saturation, blank, settle) and its 48-bit band sample index. Valid cycles are at
+least eight cycles apart. No stage stalls the one before it. ``band_rst`` is the core-domain
+level of a band's front-end reset, ``timeline_gen`` the band's timeline generation and
+``timeline_break`` a pulse when it changes.
+
+Capture and load
+----------------
+
+The acquisition controller starts a capture with a one-cycle ``cap_start`` and holds
+``cap_band``, ``cap_rate``, ``cap_freq`` and ``cap_tag`` for the whole job. The resampler
+answers with exactly one ``cap_done`` or ``cap_abort`` pulse. ``cap_origin`` is the band
+sample index of snapshot sample 0, with the resampler's group delay removed, valid from
+``cap_done``. A load is started with a one-cycle ``ld_req`` with ``ld_addr`` and
+``ld_words``. The host interface then writes the snapshot buffer with ``ld_wr_valid``,
+``ld_wr_addr`` (from zero) and ``ld_wr_data``, and answers with exactly one ``ld_done`` or
+``ld_err`` pulse, seen by both the acquisition controller and the resampler. The
+resampler sets the snapshot metadata from the held ``cap_*`` fields and its valid bit on
+``cap_done`` or ``ld_done``, and clears the valid bit at ``cap_start``, ``ld_req`` and on an
+abort or load error. ``snap_rd_en`` reads one 128-bit word at ``snap_rd_addr``, returned
+``KG_SNAP_RD_LAT`` cycles later on ``snap_rd_data``. The snapshot is read only while no
+capture or load is in progress.
+
+Acquisition code generator
+--------------------------
+
+``gen_start`` names a code descriptor, a rate and a starting code phase (whole chips in
+bits [47:32], fraction in [31:0]). The generator then offers four code samples per beat
+with ``gen_valid``, taken with ``gen_ready``, for sample times spaced by one sample at the
+rate, and marks the last beat of every transform length with ``gen_last``. It runs until
+the next ``gen_start``. Bit k of ``gen_chips`` is the sample k of the beat, 0 for +1 and 1
+for -1.
+
+Lane code ports
+---------------
+
+A lane reads a code descriptor with ``lane_desc_rd_en`` and ``lane_desc_rd_id``, returned
+``KG_DESC_RD_LAT`` cycles later. It reads 32 chips of code memory with ``lane_mem_rd_en``
+and ``lane_mem_rd_addr`` held until ``lane_mem_rd_ack``, which comes with the data. The
+code memory serves the lanes in round-robin order.
+
+FFT engine
+----------
+
+The acquisition controller feeds four samples per cycle in natural order with ``in_valid``
+and marks the first beat of a transform with ``in_first``, where the size (0 for 4,096,
+1 for 16,384), direction and stage-scaling schedule are sampled. Output beats carry the
+index of each of their four samples in ``out_index``, the transform's block exponent in
+``out_exp`` and ``out_first`` and ``out_last``. ``flush`` completes the transforms in
+flight without further input. The FFT engine section of the interface gives the order,
+latency and scaling.
+
+Handoff
+-------
+
+The acquisition controller sends a start command with a one-cycle ``ho_valid``. The
+correlator answers within 8 cycles with one ``ho_resp_valid`` and a status (accepted,
+refused busy, refused timeline, refused generation). The command names the channel, band,
+code descriptor, the band timeline generation of the capture, the block at which it
+applies, and the code phase, code rate, carrier phase and carrier rate at the start of that
+block. With ``ho_gen_check`` the command is refused unless the channel's generation equals
+``ho_gen``.
+
+Tracking
+--------
+
+Dumps go from the correlator to the tracking unit with ``dump_valid`` and ``dump_ready`` as
+whole dump records. The same record is offered to the host interface with
+``dma_dump_valid``, which never waits. ``start_valid`` tells the tracking unit of every start
+with the channel, its new generation and its configuration record, and
+``chan_stop_valid`` of every stop. The tracking unit writes the update slot with a one-cycle
+``upd_valid``, tagged with the code period count of the epoch at which it applies and the
+channel generation, or a stop request with ``upd_stop``. Reacquisition jobs go to the
+acquisition queue with ``reacq_valid`` and ``reacq_ready``, and the job is retried while the
+queue is full. ``stat_rd_chan`` reads a channel's C/N0 and lock flags one cycle later.
+
+Epoch latch
+-----------
+
+The measurement unit raises ``epoch_valid`` for one cycle with the epoch's sample index in
+every band. The correlator reports one ``latch_valid`` per owed service, with a latch or a
+not-latched status, and raises ``latch_band_done`` for one cycle per band when every owed
+service of that band has reported.

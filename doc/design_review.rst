@@ -1,0 +1,159 @@
+=============
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work began, by working
+concrete cases through it: operations meeting on the same state, full queues, errors and
+resets in mid-operation, and the budgets. A second review of the plan added the cases from
+R16 on. Each row gives the failing case, its severity, the fix now in the design and the test
+that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A core reset alone while an AXI read is accepted but unanswered, or after two of the
+       four W beats of a burst, hangs the bus or lets the next burst complete the old one.
+     - high
+     - The core reset is the ARESETn of both AXI interfaces. A soft reset drains the DMA
+       engine (accepted bursts finish, every response is awaited) before the engines reset.
+     - not yet written
+   * - R2
+     - Host reconfigure, tracking update and tracking stop land in one mailbox entry, so a
+       stop is overwritten and a later handoff starts a channel that still runs.
+     - high
+     - Two mailbox slots with one writer each. The command slot has a pending bit and
+       refuses a command while busy. A lane clears only the sequence it consumed.
+     - not yet written
+   * - R3
+     - An epoch collection waits for a channel that stopped at the epoch's block or started
+       one block later, and never closes. A time mark during a collection overwrites latches.
+     - high
+     - The owed set is fixed when the epoch's block completes, and every owed service
+       reports a latch or a not-latched status. One epoch is collected at a time, later ones
+       are refused and counted, and the period is at least four blocks.
+     - not yet written
+   * - R4
+     - A result record gets SLVERR, the ring stops and the record is lost, so a job has no
+       result.
+     - high
+     - The result record is kept, the index does not move, the acquisition controller
+       stalls, and the record is written again at the same index after a restart.
+     - not yet written
+   * - R5
+     - A blanking burst makes a settled notch see zeros, so it decays and the tone reaches
+       the ring afterwards in blocks with clear flags.
+     - medium-high
+     - On flagged samples the notches hold coefficients, estimators and counts and pass the
+       zero. Samples after an engage carry a settle flag.
+     - not yet written (notches not built)
+   * - R6
+     - Both notches freeze on noise at start-up and a tone that appears later is never
+       measured, so it never engages.
+     - high
+     - A shadow LMS per notch adapts while it is bypassed and its coefficient is loaded on
+       engage.
+     - not yet written (notches not built)
+   * - R7
+     - A reacquisition capture of L5 between a capture job and its reuse jobs makes the
+       reuse jobs search L5 data as L1 without an error.
+     - medium
+     - The snapshot keeps the filling job's tag, band, rate, timeline generation and a valid
+       bit. A reuse job names its expected tag and is rejected on any mismatch.
+       Reacquisition jobs always capture.
+     - not yet written
+   * - R8
+     - A channel that lost one satellite is handed another while the tracking unit still
+       holds the old loop state, and the NCO is pulled far off.
+     - medium
+     - Every start increments the channel's generation, writes its configuration record and
+       resets its tracking state. Stale dumps and updates are dropped.
+     - not yet written
+   * - R9
+     - Mapping snapshot samples to band samples without the prefilter delay puts a handoff's
+       code phase 0.11 chip off.
+     - low
+     - The mapping subtracts the resampler's fixed group delay for each rate.
+     - not yet written
+   * - R10
+     - Blanking every saturated code and leaving them out of the histogram makes the AGC
+       raise the gain without limit, and every block is flagged.
+     - high
+     - The histogram counts raw codes, the AGC regulates an inner level, pulse blanking has
+       its own threshold and saturation its own flag.
+     - not yet written
+   * - R11
+     - A CW tone 40 dB above the noise stops the noise dithering the 4-bit quantizer, a loss
+       of 9 to 12 dB that no digital stage recovers.
+     - high
+     - No digital fix exists. The AGC holds a dominant tone just below full scale, target 4
+       runs as specified and a miss is listed with its figure.
+     - not yet written
+   * - R12
+     - Twenty seeds of every statistical target plus 200 ms of end-to-end tracking is
+       billions of cycles, and one channel's jitter estimate spreads by about 20%.
+     - high
+     - Seeds run in parallel, the end-to-end jitter run pools channels at each level, the
+       simulator's rate is measured, and what does not fit has its own target.
+     - not yet written
+   * - R13
+     - Three engine passes at 60 dB each leave the chirp path near 55 dB, and zero-padded
+       inputs lose more under a fixed scaling.
+     - medium
+     - 65 dB per pass and a per-transform stage-scaling schedule. The whole chirp path is
+       checked against a chirp z-transform.
+     - not yet written (chirp stage not built)
+   * - R14
+     - A band reset after a job's capture still lets the job hand off with phases carried
+       across the break.
+     - medium
+     - The handoff is refused when the band's timeline generation changed since the
+       capture, and the result says so.
+     - not yet written
+   * - R15
+     - A data-bit flip inside the 10 ms chirp window moves the fine Doppler about 70 Hz with
+       no flag.
+     - medium
+     - The chirp stage detects the flip and flags the result.
+     - not yet written (chirp stage not built)
+   * - R16
+     - With L5 held in reset or its clock stopped, the L5 block holding an epoch never
+       completes, the collection never closes and every later L1 epoch is refused.
+     - high
+     - A band in reset, or silent for a programmed time, closes its part of the collection
+       at once and reports its channels as not latched with a band-dead status.
+     - not yet written
+   * - R17
+     - A reacquisition job queued for a channel that the host has since restarted on
+       another satellite takes the channel over when it finally runs.
+     - high
+     - Stops increment the generation too. Reacquisition jobs carry the channel's
+       generation and the handoff is refused when it no longer matches.
+     - not yet written
+   * - R18
+     - A saturated sample that is not blanked leaves its block's flag word clear, so the
+       dump is used as clean.
+     - high
+     - Saturation is its own bit in the block flag word, the dump flags and the snapshot's
+       per-millisecond flags.
+     - not yet written
+   * - R19
+     - A pending start command survives a band reset, or names a block already past, and
+       either starts with a stale phase or keeps the slot busy for a long time.
+     - medium
+     - Each command keeps the band's timeline generation. A stale or past command is
+       cleared without starting the channel and reported as missed.
+     - not yet written
+   * - R20
+     - A capture started while its band is held in reset, or silent, waits for ever and
+       blocks every later job.
+     - high
+     - A capture aborts with its one result whenever its band is in reset, including at the
+       job's start, or delivers no sample within a programmed time.
+     - not yet written

@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: picks lines of a unit's RTL with shuf and applies the first operator of a fixed list
+that matches the line, then appends rows to the table. run: applies each row to a copy of
+the tree and runs the row's test there. A mutant is killed only when the test itself
+reports a failure (a failed count, an assertion or the cycle watchdog); a build error or a
+wall-clock time-out is not a kill.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import concurrent.futures
+
+TABLE_FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("+ 1'b1", "- 1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("~", ""),
+    ("!", ""),
+    ("<<", ">>"),
+    (">>>", ">>"),
+    (">>", "<<"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|req|ack|en|busy|done|full|empty|pending|start|stop|last|first)\w*",
+    re.IGNORECASE,
+)
+SKIP_LINE = re.compile(r"^\s*(//|`|input|output|wire\s|reg\s|localparam|parameter|module|endmodule|\.)")
+
+
+def unit_files(root, unit):
+    folder = os.path.join(root, "rtl", unit)
+    files = []
+    for name in sorted(os.listdir(folder)):
+        if name.endswith(".v"):
+            files.append(os.path.join("rtl", unit, name))
+    return files
+
+
+def mutate_line(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        if old in code:
+            if old == "<=" and re.search(r"^\s*\w[\w\[\]:+ ]*<=", code):
+                # a non-blocking assignment, not a comparison
+                rest = code.split("<=", 1)[1]
+                if "<=" not in rest:
+                    continue
+                index = code.index("<=") + 2 + rest.index("<=")
+                return code[:index] + "<" + code[index + 2 :] + text[len(code) :], old, new
+            index = code.index(old)
+            return code[:index] + new + code[index + len(old) :] + text[len(code) :], old, new
+    return None
+
+
+def candidates(root, unit):
+    control, data = [], []
+    for path in unit_files(root, unit):
+        with open(os.path.join(root, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                if SKIP_LINE.match(text) or not text.strip():
+                    continue
+                if mutate_line(text.rstrip("\n")) is None:
+                    continue
+                entry = "%s:%d" % (path, number)
+                (control if CONTROL_WORDS.search(text) else data).append(entry)
+    return control, data
+
+
+def shuf(items, count):
+    if not items or count <= 0:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count)], input="\n".join(items) + "\n", capture_output=True, text=True, check=True
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=TABLE_FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table(args.table)
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit("mutants for %s are already drawn" % args.unit)
+    control, data = candidates(args.root, args.unit)
+    want_control = (args.count + 1) // 2
+    picked = [("control", entry) for entry in shuf(control, want_control)]
+    picked += [("data", entry) for entry in shuf(data, args.count - len(picked))]
+    if len(picked) < args.count:
+        sys.exit("only %d candidate lines in %s" % (len(picked), args.unit))
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    for kind, entry in picked:
+        path, number = entry.rsplit(":", 1)
+        with open(os.path.join(args.root, path)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        mutated, _, _ = mutate_line(text)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": args.unit,
+                "kind": kind,
+                "file": path,
+                "line": number,
+                "old": text.strip(),
+                "new": mutated.strip(),
+                "test": "test-%s" % args.unit,
+            }
+        )
+        next_id += 1
+    write_table(args.table, rows)
+
+
+def copy_tree(root, dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    listing = subprocess.run(
+        ["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+        cwd=root,
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.splitlines()
+    for path in listing:
+        source = os.path.join(root, path)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(dest, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(source, target)
+
+
+KILL_LINE = re.compile(r"^\S*:?\s*(\d+) passed, (\d+) failed", re.MULTILINE)
+KILL_WORDS = re.compile(r"(assertion failed|assert.*fail|watchdog|\$error|%Error: .*Assertion)", re.IGNORECASE)
+
+
+def run_one(row, root, build, timeout):
+    dest = os.path.join(build, "m%s" % row["id"], "src")
+    copy_tree(root, dest)
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log_path = os.path.join(build, "m%s" % row["id"], "test.log")
+    try:
+        result = subprocess.run(
+            ["make", "-C", dest, row["test"], "BUILD=%s" % os.path.join(dest, "build")],
+            capture_output=True,
+            text=True,
+            timeout=timeout,
+        )
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+        code = None
+    with open(log_path, "w") as handle:
+        handle.write(output)
+    if code is None:
+        return row, "time-out", log_path
+    failed = [int(match.group(2)) for match in KILL_LINE.finditer(output)]
+    if code != 0 and (any(count > 0 for count in failed) or KILL_WORDS.search(output)):
+        return row, "killed", log_path
+    if code == 0:
+        return row, "survived", log_path
+    return row, "no verdict", log_path
+
+
+def run(args):
+    rows = [row for row in read_table(args.table) if row["unit"] in args.units]
+    if not rows:
+        sys.exit("no mutants for units %s" % " ".join(args.units))
+    os.makedirs(args.build, exist_ok=True)
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.root, args.build, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            outcomes.append(future.result())
+    outcomes.sort(key=lambda item: int(item[0]["id"]))
+    waived = {row["id"] for row in read_table(args.waivers)} if args.waivers else set()
+    bad = 0
+    for row, verdict, log_path in outcomes:
+        note = ""
+        if verdict != "killed":
+            if row["id"] in waived and verdict == "survived":
+                note = " (waived)"
+            else:
+                bad += 1
+        print("mutant %s %s %s:%s %s%s" % (row["id"], row["unit"], row["file"], row["line"], verdict, note))
+    killed = sum(1 for _, verdict, _ in outcomes if verdict == "killed")
+    print("mutants: %d passed, %d failed" % (killed, len(outcomes) - killed))
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit")
+    draw_parser.add_argument("--count", type=int, default=3)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("units", nargs="+")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--waivers", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

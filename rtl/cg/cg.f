@@ -1,0 +1,1 @@
+kg_cg_lfsr.v
