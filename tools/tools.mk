@@ -1,0 +1,37 @@
+# tool commands, the only place that names the team's synthesis, layout, simulation and
+# equivalence tools; the rest of the build uses these variables
+
+# simulation: compile and run a testbench at once, exits non-zero on $error or a failed assertion
+SIM ?= poppy sim
+SIM_FLAGS ?= --timescale 1ns/1ps
+# the simulator's Verilator-compatible front end, for the C++ harness
+SIM_VERILATE ?= poppy verilate
+# random initial state of the design under test: $(call SIM_RANDOM_STATE,seed,module)
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+
+# synthesis
+SYNTH ?= gatesyn
+SYNTH_LINT = $(SYNTH) lint --rules chip --no-latches
+SYNTH_ELAB = $(SYNTH) elab
+
+# place and route, equivalence
+PNR_EXE ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+
+# open tools
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+SBY ?= sby
+
+# simulator run: $(call sim_run,top,seed,sources and options)
+sim_run = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
+# the same from a random initial state of one module: $(call sim_run_random,top,seed,module,sources)
+sim_run_random = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(3)) $(4)
+
+# elaboration by synthesis: no latch, loop, undriven or multiply driven net
+.PHONY: elab
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(SYNTH_LINT) --top kg_top -F $(RTL_DIR)/kg_$*.f
