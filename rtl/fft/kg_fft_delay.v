@@ -1,0 +1,75 @@
+module kg_fft_delay #(
+    parameter integer WIDTH = 8,
+    parameter integer DELAY = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             ce,
+    input  wire [WIDTH-1:0] din,
+    output wire [WIDTH-1:0] dout
+);
+
+  generate
+    if (DELAY < 3) begin : g_shift
+      reg [WIDTH-1:0] shift_q[0:DELAY-1];
+      integer i;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (i = 0; i < DELAY; i = i + 1) begin
+            shift_q[i] <= {WIDTH{1'b0}};
+          end
+        end else if (ce) begin
+          shift_q[0] <= din;
+          for (i = 1; i < DELAY; i = i + 1) begin
+            shift_q[i] <= shift_q[i-1];
+          end
+        end
+      end
+
+      assign dout = shift_q[DELAY-1];
+    end else begin : g_ram
+      localparam integer AW = $clog2(DELAY - 1);
+      localparam integer DEPTH = 1 << AW;
+      localparam integer READ_BACK = DELAY - 2;
+
+      reg [AW-1:0] wr_addr;
+      wire [AW-1:0] rd_addr = wr_addr - READ_BACK[AW-1:0];
+      wire [WIDTH-1:0] ram_data;
+      reg [WIDTH-1:0] out_q;
+
+      // write pointer
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_addr <= {AW{1'b0}};
+        end else if (ce) begin
+          wr_addr <= wr_addr + 1'b1;
+        end
+      end
+
+      // the word read now was written DELAY - 2 ticks ago, and the output register adds one
+      kg_lib_ram_1r1w #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .AW(AW)
+      ) u_ram (
+          .clk(clk),
+          .wr_en(ce),
+          .wr_addr(wr_addr),
+          .wr_data(din),
+          .rd_en(ce),
+          .rd_addr(rd_addr),
+          .rd_data(ram_data)
+      );
+
+      always @(posedge clk) begin
+        if (ce) begin
+          out_q <= ram_data;
+        end
+      end
+
+      assign dout = out_q;
+    end
+  endgenerate
+
+endmodule
