@@ -48,7 +48,7 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|req|ack|en|busy|done|full|empty|pending|start|stop|last|first)\w*",
     re.IGNORECASE,
 )
-SKIP_LINE = re.compile(r"^\s*(//|`|input|output|wire\s|reg\s|localparam|parameter|module|endmodule|\.)")
+SKIP_LINE = re.compile(r"^\s*(//|`|input|output|wire\s|reg\s|localparam|parameter|module|endmodule|for\s*\(|\.)")
 
 
 def unit_files(root, unit):
