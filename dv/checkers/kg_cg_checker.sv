@@ -1,0 +1,77 @@
+module kg_cg_checker #(
+    parameter int NLANE = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rb_req,
+    input logic rb_ack,
+    input logic [31:0] rb_rdata,
+    input logic gen_start,
+    input logic gen_valid,
+    input logic gen_ready,
+    input logic [3:0] gen_chips,
+    input logic gen_last,
+    input logic [NLANE+1:0] grant,
+    input logic [NLANE+1:0] mem_ack,
+    input logic [NLANE-1:0] lane_mem_rd_en,
+    input logic [3:0] fifo_count,
+    input logic [3:0] occupancy
+);
+
+  // register bus
+  rb_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_req |-> ##[1:16] rb_ack);
+  rb_data_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !rb_ack |-> rb_rdata == 32'd0);
+
+  // code memory arbiter: one grant, one answer per cycle, only to a waiting requester
+  grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  ack_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mem_ack));
+  ack_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) |mem_ack |-> $past(grant, 2) == mem_ack);
+
+  for (genvar l = 0; l < NLANE; l++) begin : g_lane
+    lane_ack_to_request :
+    assert property (@(posedge clk) disable iff (!rst_n) mem_ack[l] |-> lane_mem_rd_en[l]);
+    lane_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        lane_mem_rd_en[l]
+    ) |-> ##[2:NLANE+3] mem_ack[l]);
+  end
+
+  // generator output queue
+  queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 4'd8 && occupancy <= 4'd8);
+  queue_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= occupancy);
+  beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready && !gen_start |=>
+                   gen_valid && $stable(
+      gen_chips
+  ) && $stable(
+      gen_last
+  ));
+
+endmodule
+
+bind kg_cg_top kg_cg_checker #(
+    .NLANE(NLANE)
+) u_cg_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rb_req(rb_req),
+    .rb_ack(rb_ack),
+    .rb_rdata(rb_rdata),
+    .gen_start(acq_gen_start),
+    .gen_valid(acq_gen_valid),
+    .gen_ready(acq_gen_ready),
+    .gen_chips(acq_gen_chips),
+    .gen_last(acq_gen_last),
+    .grant(u_mem_arb.grant),
+    .mem_ack(mem_ack),
+    .lane_mem_rd_en(lane_mem_rd_en),
+    .fifo_count(u_acq_gen.u_stream.count_q),
+    .occupancy(u_acq_gen.u_stream.occupancy_q)
+);

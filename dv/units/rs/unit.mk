@@ -1,0 +1,25 @@
+# resampler and capture unit test: the full run, then a run from a random initial state
+RS_DIR := dv/units/rs
+RS_BUILD = $(BUILD)/rs
+RS_SOURCES = +incdir+rtl/include +incdir+rtl/include/large -F rtl/lib/lib.f -F rtl/rs/rs.f \
+  dv/checkers/kg_rs_checker.sv $(RS_DIR)/tb_rs.sv
+
+.PHONY: test-rs
+
+test-rs:
+	@mkdir -p $(RS_BUILD)
+	$(PYTHON) $(RS_DIR)/rs_delay.py
+	$(PYTHON) $(RS_DIR)/rs_cases.py $(RS_BUILD)/cases --seed 1
+	$(call sim_run,tb_rs,1,$(RS_SOURCES) +cases=$(RS_BUILD)/cases) > $(RS_BUILD)/tb_rs.log 2>&1 \
+	  || { tail -20 $(RS_BUILD)/tb_rs.log; echo "tb_rs: simulator error"; exit 1; }
+	@tail -1 $(RS_BUILD)/tb_rs.log
+	@grep -q "^tb_rs: [0-9]* passed, 0 failed" $(RS_BUILD)/tb_rs.log \
+	  || { tail -20 $(RS_BUILD)/tb_rs.log; echo "tb_rs: failed"; exit 1; }
+	$(call sim_run_random,tb_rs,7,kg_rs_top,$(RS_SOURCES) +cases=$(RS_BUILD)/cases +quick) \
+	  > $(RS_BUILD)/tb_rs_random.log 2>&1 \
+	  || { tail -20 $(RS_BUILD)/tb_rs_random.log; echo "tb_rs random start: simulator error"; exit 1; }
+	@tail -1 $(RS_BUILD)/tb_rs_random.log
+	@grep -q "^tb_rs: [0-9]* passed, 0 failed" $(RS_BUILD)/tb_rs_random.log \
+	  || { tail -20 $(RS_BUILD)/tb_rs_random.log; echo "tb_rs random start: failed"; exit 1; }
+
+UNIT_TESTS += test-rs
