@@ -1,1 +1,2 @@
-
+kg_meas_epoch.v
+kg_meas_top.v

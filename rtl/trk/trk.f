@@ -1,1 +1,9 @@
-
++incdir+.
+kg_trk_add64.v
+kg_trk_log2.v
+kg_trk_regs.v
+kg_trk_disc.v
+kg_trk_loop.v
+kg_trk_lock.v
+kg_trk_reacq.v
+kg_trk_top.v

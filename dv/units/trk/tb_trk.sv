@@ -1,0 +1,462 @@
+`timescale 1ns / 1ps
+
+module tb_trk;
+
+  localparam integer NCH = 64;
+  localparam real BN = 15.0;
+
+  import "DPI-C" function void model_reg(
+    input int which,
+    input int value
+  );
+  import "DPI-C" function void model_start(
+    input int  ch,
+    input int  gen,
+    input int  seed,
+    input real cn0,
+    input real doppler,
+    input real doppler_err,
+    input real code_err,
+    input int  data
+  );
+  import "DPI-C" function int model_cfg_word(
+    input int ch,
+    input int word
+  );
+  import "DPI-C" function void model_set_signal(
+    input int  ch,
+    input int  on,
+    input real cn0
+  );
+  import "DPI-C" function void model_set_gen(
+    input int ch,
+    input int gen
+  );
+  import "DPI-C" function void model_dump(
+    input  int ch,
+    output int w [16]
+  );
+  import "DPI-C" function int model_check_update(
+    input int ch,
+    input int tag,
+    input int code_rate,
+    input int carr_rate,
+    input int stop
+  );
+  import "DPI-C" function int model_expect_lock(input int ch);
+  import "DPI-C" function int model_expect_cn0(input int ch);
+  import "DPI-C" function real model_phase_err(input int ch);
+  import "DPI-C" function real model_freq_err(input int ch);
+  import "DPI-C" function real model_code_err(input int ch);
+  import "DPI-C" function int model_coef(
+    input int  which,
+    input real bn
+  );
+  import "DPI-C" function real model_sigma_formula(
+    input real bn,
+    input real cn0
+  );
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.11 clk = ~clk;
+
+  reg rb_req = 1'b0;
+  reg rb_write = 1'b0;
+  reg [11:0] rb_addr = 12'd0;
+  reg [31:0] rb_wdata = 32'd0;
+  reg [3:0] rb_wstrb = 4'hF;
+  wire rb_ack;
+  wire rb_err;
+  wire [31:0] rb_rdata;
+  reg dump_valid = 1'b0;
+  wire dump_ready;
+  reg [511:0] dump_rec = 512'd0;
+  reg start_valid = 1'b0;
+  reg [5:0] start_chan = 6'd0;
+  reg [7:0] start_gen = 8'd0;
+  reg [127:0] start_cfg = 128'd0;
+  reg chan_stop_valid = 1'b0;
+  reg [5:0] chan_stop_chan = 6'd0;
+  wire upd_valid;
+  wire [5:0] upd_chan;
+  wire [7:0] upd_gen;
+  wire [15:0] upd_tag;
+  wire [31:0] upd_code_rate;
+  wire [31:0] upd_carr_rate;
+  wire upd_stop;
+  wire reacq_valid;
+  reg reacq_ready = 1'b0;
+  wire [255:0] reacq_job;
+  reg [5:0] stat_rd_chan = 6'd0;
+  wire [15:0] stat_cn0;
+  wire [7:0] stat_lock;
+  wire [1:0] evt;
+
+  kg_trk_top #(
+      .NCH(NCH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rb_req(rb_req),
+      .rb_write(rb_write),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_wstrb(rb_wstrb),
+      .rb_ack(rb_ack),
+      .rb_err(rb_err),
+      .rb_rdata(rb_rdata),
+      .dump_valid(dump_valid),
+      .dump_ready(dump_ready),
+      .dump_rec(dump_rec),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
+      .start_gen(start_gen),
+      .start_cfg(start_cfg),
+      .chan_stop_valid(chan_stop_valid),
+      .chan_stop_chan(chan_stop_chan),
+      .upd_valid(upd_valid),
+      .upd_chan(upd_chan),
+      .upd_gen(upd_gen),
+      .upd_tag(upd_tag),
+      .upd_code_rate(upd_code_rate),
+      .upd_carr_rate(upd_carr_rate),
+      .upd_stop(upd_stop),
+      .reacq_valid(reacq_valid),
+      .reacq_ready(reacq_ready),
+      .reacq_job(reacq_job),
+      .stat_rd_chan(stat_rd_chan),
+      .stat_cn0(stat_cn0),
+      .stat_lock(stat_lock),
+      .evt(evt)
+  );
+
+  integer passed = 0;
+  integer failed = 0;
+  integer exact_checks = 0;
+  integer exact_fails = 0;
+  integer stops_seen[0:NCH-1];
+  integer loss_events = 0;
+  integer reacq_events = 0;
+  integer updates_seen[0:NCH-1];
+  reg [7:0] gen_of[0:NCH-1];
+  real dump_count_limit;
+  string test_name;
+  integer duration_ms;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed = passed + 1;
+    end else begin
+      failed = failed + 1;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  task automatic rb_access(input bit write, input [11:0] addr, input [31:0] data,
+                           output [31:0] rdata, output bit err);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= write;
+    rb_addr  <= addr;
+    rb_wdata <= data;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack) @(posedge clk);
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  task automatic reg_write(input [11:0] addr, input [31:0] data);
+    reg [31:0] unused;
+    bit err;
+    rb_access(1'b1, addr, data, unused, err);
+    check(!err, $sformatf("register write 0x%03x answered without error", addr));
+    model_reg(addr, data);
+  endtask
+
+  task automatic reg_read(input [11:0] addr, output [31:0] data);
+    bit err;
+    rb_access(1'b0, addr, 32'd0, data, err);
+    check(!err, $sformatf("register read 0x%03x answered without error", addr));
+  endtask
+
+  task automatic start_channel(input integer ch, input integer seed, input real cn0,
+                               input real doppler, input real doppler_err, input int data);
+    gen_of[ch] = gen_of[ch] + 8'd1;
+    model_start(ch, gen_of[ch], seed, cn0, doppler, doppler_err, 0.1, data);
+    @(posedge clk);
+    start_valid <= 1'b1;
+    start_chan <= ch[5:0];
+    start_gen <= gen_of[ch];
+    start_cfg <= {
+      model_cfg_word(ch, 3), model_cfg_word(ch, 2), model_cfg_word(ch, 1), model_cfg_word(ch, 0)
+    };
+    @(posedge clk);
+    start_valid <= 1'b0;
+  endtask
+
+  task automatic send_dump(input int w[16]);
+    integer i;
+    for (i = 0; i < 16; i = i + 1) dump_rec[32*i+:32] <= w[i];
+    dump_valid <= 1'b1;
+    @(posedge clk);
+    while (!dump_ready) @(posedge clk);
+    dump_valid <= 1'b0;
+  endtask
+
+  // update checker: every update is compared with the fixed-point reference
+  always @(posedge clk) begin
+    if (rst_n && upd_valid) begin
+      exact_checks = exact_checks + 1;
+      updates_seen[upd_chan] = updates_seen[upd_chan] + 1;
+      if (upd_stop) stops_seen[upd_chan] = stops_seen[upd_chan] + 1;
+      if (model_check_update(upd_chan, upd_tag, upd_code_rate, upd_carr_rate, upd_stop) != 0) begin
+        exact_fails = exact_fails + 1;
+      end
+      if (upd_gen != gen_of[upd_chan]) begin
+        exact_fails = exact_fails + 1;
+        $display("ERROR: update generation %0d, channel generation %0d", upd_gen, gen_of[upd_chan]);
+      end
+    end
+    if (rst_n && evt[0]) loss_events = loss_events + 1;
+    if (rst_n && evt[1]) reacq_events = reacq_events + 1;
+  end
+
+  // runs the listed channels in a closed loop for a number of dumps each
+  task automatic run_loop(input integer channels[$], input integer dumps, input integer skip,
+                          inout real sum_sq[$], inout integer counted[$]);
+    int w[16];
+    integer n, i, ch, wait_cycles, prior;
+    real e;
+    for (n = 0; n < dumps; n = n + 1) begin
+      for (i = 0; i < channels.size(); i = i + 1) begin
+        ch = channels[i];
+        prior = updates_seen[ch];
+        model_dump(ch, w);
+        send_dump(w);
+        if (n >= skip) begin
+          e = model_phase_err(ch);
+          sum_sq[i] = sum_sq[i] + e * e;
+          counted[i] = counted[i] + 1;
+        end
+      end
+      // every update of this round back prior the next dumps
+      for (i = 0; i < channels.size(); i = i + 1) begin
+        ch = channels[i];
+        wait_cycles = 0;
+        while (updates_seen[ch] < n + 1 + 0 && wait_cycles < 400 && stops_seen[ch] == 0) begin
+          @(posedge clk);
+          wait_cycles = wait_cycles + 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_counts();
+    integer c;
+    for (c = 0; c < NCH; c = c + 1) begin
+      updates_seen[c] = 0;
+      stops_seen[c]   = 0;
+    end
+  endtask
+
+  task automatic setup_loops(input integer fll_dumps);
+    reg [31:0] v;
+    reg_write(12'h040, model_coef(0, BN));
+    reg_write(12'h044, model_coef(1, BN));
+    reg_write(12'h048, model_coef(2, BN));
+    reg_write(12'h04C, model_coef(3, 10.0));
+    reg_write(12'h050, 32'd0);
+    reg_write(12'h054, model_coef(5, 1.0));
+    reg_write(12'h058, 32'd0);
+    reg_write(12'h000, 32'h0000_0000);
+    reg_write(12'h004, {16'd500, fll_dumps[15:0]});
+    reg_write(12'h014, 32'h0000_0307);
+  endtask
+
+  initial begin : main
+    integer c;
+    real sum_sq[$];
+    integer counted[$];
+    integer chans[$];
+    real sigma_deg, formula;
+    real levels[3];
+    reg [31:0] v;
+    bit err;
+    int w[16];
+    integer prior;
+
+    if (!$value$plusargs("duration_ms=%d", duration_ms)) duration_ms = 3000;
+    for (c = 0; c < NCH; c = c + 1) gen_of[c] = 8'd0;
+    reset_counts();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // register reset values and refused writes
+    reg_read(12'h004, v);
+    check(v == 32'h01F4_0064, "MODE reset value");
+    reg_read(12'h028, v);
+    check(v == 32'h6000_4D03, "REACQ_JOB1 reset value");
+    rb_access(1'b1, 12'h014, 32'h0000_0301, v, err);
+    check(err, "CN0_CTRL with LOG2 = 1 is refused");
+    rb_access(1'b0, 12'h0FC, 32'd0, v, err);
+    check(err, "undefined offset answers an error");
+    rb_access(1'b1, 12'h084, 32'd0, v, err);
+    check(err, "write of CHAN_STATUS answers an error");
+
+    setup_loops(100);
+
+    // target 3: jitter at 35, 40 and 45 dB-Hz, one channel each, pooled over the run
+    levels[0] = 35.0;
+    levels[1] = 40.0;
+    levels[2] = 45.0;
+    for (c = 0; c < 3; c = c + 1) begin
+      start_channel(c, 11 + c, levels[c], 1500.0 - 700.0 * c, 15.0, 1);
+      sum_sq.push_back(0.0);
+      counted.push_back(0);
+      chans.push_back(c);
+    end
+    run_loop(chans, duration_ms, 1000, sum_sq, counted);
+    for (c = 0; c < 3; c = c + 1) begin
+      sigma_deg = 360.0 * $sqrt(sum_sq[c] / counted[c]);
+      formula   = model_sigma_formula(BN, levels[c]);
+      $display("jitter %0.0f dB-Hz: %0.3f deg over %0d dumps, formula %0.3f deg, ratio %0.3f",
+               levels[c], sigma_deg, counted[c], formula, sigma_deg / formula);
+      check(sigma_deg <= 1.25 * formula && sigma_deg >= 0.75 * formula, $sformatf(
+            "jitter at %0.0f dB-Hz within 25%% of the formula", levels[c]));
+      stat_rd_chan <= c[5:0];
+      @(posedge clk);
+      @(posedge clk);
+      check(stat_lock[1] && !stat_lock[2], $sformatf("phase lock at %0.0f dB-Hz", levels[c]));
+      check(stat_lock[7] && stat_cn0 == model_expect_cn0(c) [15:0], $sformatf(
+            "C/N0 read equals the reference (%0d)", stat_cn0));
+      $display("C/N0 estimate %0.0f dB-Hz channel: %0.2f dB-Hz", levels[c], stat_cn0 / 256.0);
+      check(stat_cn0 / 256.0 > levels[c] - 2.0 && stat_cn0 / 256.0 < levels[c] + 2.0, $sformatf(
+            "C/N0 estimate within 2 dB at %0.0f dB-Hz", levels[c]));
+      check(stat_lock[4], $sformatf("bit sync at %0.0f dB-Hz", levels[c]));
+      check(stat_lock[3], "slip flag set after FLL mode");
+    end
+
+    // slip flag: clear, then a stop sets it
+    reg_write(12'h088, 32'd2);
+    stat_rd_chan <= 6'd2;
+    @(posedge clk);
+    @(posedge clk);
+    check(!stat_lock[3], "slip flag cleared by SLIP_CLEAR");
+
+    // pull-in from a 250 Hz handoff error with a four-quadrant fll on a pilot signal
+    reg_write(12'h000, 32'h0000_0004);
+    reg_write(12'h004, {16'd500, 16'd300});
+    sum_sq.delete();
+    counted.delete();
+    chans.delete();
+    start_channel(5, 77, 45.0, -2200.0, 250.0, 0);
+    chans.push_back(5);
+    sum_sq.push_back(0.0);
+    counted.push_back(0);
+    run_loop(chans, 700, 500, sum_sq, counted);
+    $display("pull-in: frequency error %0.2f Hz, code error %0.3f chips after 700 ms",
+             model_freq_err(5), model_code_err(5));
+    check(model_freq_err(5) < 2.0 && model_freq_err(5) > -2.0, "pull-in from 250 Hz");
+    stat_rd_chan <= 6'd5;
+    @(posedge clk);
+    @(posedge clk);
+    check(stat_lock[1], "phase lock after pull-in");
+
+    // start resets the state and stale dumps are discarded
+    reg_write(12'h000, 32'h0000_0000);
+    reg_read(12'h08C, v);
+    prior = v;
+    model_dump(5, w);
+    start_channel(5, 78, 45.0, 900.0, 5.0, 1);
+    send_dump(w);
+    repeat (200) @(posedge clk);
+    reg_read(12'h08C, v);
+    check(v == prior + 1, "dump of the old generation discarded and counted");
+    check(updates_seen[5] == 700, "no update from a stale dump");
+    stat_rd_chan <= 6'd5;
+    @(posedge clk);
+    @(posedge clk);
+    check(stat_lock == 8'b0010_1100, $sformatf("start resets the lock flags (0x%02x)", stat_lock));
+    reset_counts();
+    run_loop(chans, 300, 300, sum_sq, counted);
+    check(model_freq_err(5) < 2.0 && model_freq_err(5) > -2.0,
+          "restarted channel tracks the new Doppler");
+
+    // loss of lock, stop through the update slot and the reacquisition job
+    reg_write(12'h000, 32'h0000_0010);
+    reg_write(12'h024, 32'h00C0_0480);
+    reacq_ready <= 1'b0;
+    model_set_signal(5, 0, 45.0);
+    reset_counts();
+    run_loop(chans, 10 * 128, 100000, sum_sq, counted);
+    check(stops_seen[5] == 1, "loss of lock stops the channel through the update slot");
+    check(loss_events == 1, "loss-of-lock event");
+    repeat (64) @(posedge clk);
+    check(reacq_valid, "reacquisition job offered");
+    check(reacq_job[5:0] == 6'd5 && reacq_job[7:6] == 2'b10 && reacq_job[9:8] == 2'd0,
+          "job tag and band");
+    check(reacq_job[10] && reacq_job[13:12] == 2'd0 && reacq_job[23:22] == 2'b11,
+          "job rate, capture source, dwell and chirp");
+    check(reacq_job[29:24] == 6'd5 && reacq_job[31], "job hands off to the lost channel");
+    check(reacq_job[32+:32] == 32'h6000_4D03 && reacq_job[64+:32] == 32'd260, "job search words");
+    check(reacq_job[192+:8] == gen_of[5] && reacq_job[200], "job generation and check bit");
+    check($signed(reacq_job[96+:32]) > 850 && $signed(reacq_job[96+:32]) < 950, $sformatf(
+          "job centre Doppler near 900 Hz (%0d)", $signed(reacq_job[96+:32])));
+    // a restart of the channel while the job waits leaves the job and its generation check
+    start_channel(5, 79, 45.0, 100.0, 0.0, 1);
+    repeat (20) @(posedge clk);
+    check(reacq_valid && reacq_job[192+:8] == gen_of[5] - 8'd1,
+          "waiting job keeps the old generation");
+    reacq_ready <= 1'b1;
+    @(posedge clk);
+    reacq_ready <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(reacq_events == 1 && !reacq_valid, "job taken once with event 1");
+
+    // reset in mid-traffic, then an access right after release
+    model_dump(5, w);
+    fork
+      send_dump(w);
+    join_none
+    repeat (2) @(posedge clk);
+    rst_n = 1'b0;
+    disable fork;
+    dump_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    rb_access(1'b0, 12'h004, 32'd0, v, err);
+    check(!err && v == 32'h01F4_0064, $sformatf(
+          "register read in the first cycle after reset (%08x, %0d)", v, err));
+    repeat (150) @(posedge clk);
+    check(!upd_valid && !reacq_valid, "no update or job after reset");
+    model_reg(12'h000, 32'h0000_0008);
+    model_reg(12'h004, 32'h01F4_0064);
+    model_reg(12'h014, 32'h0000_0307);
+    model_reg(12'h024, 32'h0);
+    for (c = 0; c < 7; c = c + 1) model_reg(12'h040 + 4 * c, 0);
+    setup_loops(100);
+    reset_counts();
+    start_channel(7, 99, 40.0, 300.0, 10.0, 1);
+    chans.delete();
+    chans.push_back(7);
+    run_loop(chans, 300, 300, sum_sq, counted);
+    check(updates_seen[7] == 300, "updates after reset");
+
+    check(exact_checks > 0 && exact_fails == 0, $sformatf(
+          "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails));
+    $display("tb_trk: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("tb_trk failed");
+    $finish;
+  end
+
+  initial begin
+    #(400_000_000);
+    $display("tb_trk: %0d passed, %0d failed (watchdog)", passed, failed + 1);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,24 @@
+# tracking unit testbench: closed loop on model dumps, bit-exact updates, target 3 jitter
+TRK_SOURCES := +incdir+$(CURDIR)/rtl/include +incdir+$(CURDIR)/rtl/include/large \
+  -F $(CURDIR)/rtl/trk/trk.f $(CURDIR)/rtl/lib/kg_lib_cordic.v $(CURDIR)/rtl/lib/kg_lib_ram_1r1w.v \
+  $(wildcard $(CURDIR)/dv/checkers/kg_trk_checker.sv) \
+  $(CURDIR)/dv/units/trk/tb_trk.sv $(CURDIR)/dv/units/trk/trk_model.cpp
+
+# a run passes only with its closing line and no failure
+trk_check = grep -q '^tb_trk: [0-9]* passed, 0 failed$$' $(1) || { tail -n 30 $(1); exit 1; }
+
+.PHONY: test-trk
+UNIT_TESTS += test-trk
+
+test-trk:
+	mkdir -p $(BUILD)/trk
+	cd $(BUILD)/trk && { $(call sim_run,tb_trk,1,$(TRK_SOURCES)) > tb_trk.log 2>&1; \
+	  echo "exit $$?" >> tb_trk.log; }
+	grep -E '^(jitter|C/N0 estimate|pull-in)' $(BUILD)/trk/tb_trk.log
+	$(call trk_check,$(BUILD)/trk/tb_trk.log)
+	grep -q '^exit 0$$' $(BUILD)/trk/tb_trk.log
+	cd $(BUILD)/trk && { $(call sim_run_random,tb_trk,7,kg_trk_top,$(TRK_SOURCES)) \
+	  > tb_trk_random.log 2>&1; echo "exit $$?" >> tb_trk_random.log; }
+	$(call trk_check,$(BUILD)/trk/tb_trk_random.log)
+	grep -q '^exit 0$$' $(BUILD)/trk/tb_trk_random.log
+	@grep '^tb_trk:' $(BUILD)/trk/tb_trk.log $(BUILD)/trk/tb_trk_random.log

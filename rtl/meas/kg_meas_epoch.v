@@ -1,0 +1,149 @@
+module kg_meas_epoch (
+    clk,
+    rst_n,
+    ctrl,
+    period,
+    periodic_arm,
+    time_mark,
+    band_valid,
+    band_count,
+    band_rst,
+    collecting,
+    epoch_accept,
+    epoch_refused,
+    epoch_index,
+    epoch_by_mark,
+    mark_event,
+    mark_index
+);
+
+  `include "kg_defs.vh"
+
+  parameter integer NB = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2:0] ctrl;
+  input wire [31:0] period;
+  input wire periodic_arm;
+  input wire time_mark;
+  input wire [NB-1:0] band_valid;
+  input wire [NB*KG_CNT_W-1:0] band_count;
+  input wire [NB-1:0] band_rst;
+  input wire collecting;
+  output reg epoch_accept;
+  output reg [1:0] epoch_refused;
+  output reg [NB*KG_CNT_W-1:0] epoch_index;
+  output reg epoch_by_mark;
+  output reg mark_event;
+  output reg [NB*KG_CNT_W-1:0] mark_index;
+
+  // next sample index of each band
+  reg [NB*KG_CNT_W-1:0] next_index;
+  integer b;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_index <= {NB * KG_CNT_W{1'b0}};
+    end else begin
+      for (b = 0; b < NB; b = b + 1) begin
+        if (band_rst[b]) begin
+          next_index[b*KG_CNT_W+:KG_CNT_W] <= {KG_CNT_W{1'b0}};
+        end else if (band_valid[b]) begin
+          next_index[b*KG_CNT_W+:KG_CNT_W] <= band_count[b*KG_CNT_W+:KG_CNT_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // periodic schedule on the reference band
+  wire ref_band = (NB > 1) ? ctrl[2] : 1'b0;
+  wire [KG_CNT_W-1:0] ref_count = band_count[ref_band*KG_CNT_W+:KG_CNT_W];
+  wire [KG_CNT_W-1:0] ref_next = next_index[ref_band*KG_CNT_W+:KG_CNT_W];
+  reg [KG_CNT_W-1:0] armed;
+  reg [KG_CNT_W-1:0] armed_plus;
+  reg periodic_q;
+
+  wire periodic_hit = ctrl[0] && periodic_q && band_valid[ref_band] && !band_rst[ref_band] &&
+      (ref_count == armed);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed      <= {KG_CNT_W{1'b0}};
+      armed_plus <= {KG_CNT_W{1'b0}};
+      periodic_q <= 1'b0;
+    end else begin
+      periodic_q <= ctrl[0];
+      armed_plus <= armed + {16'd0, period};
+      if (band_rst[ref_band]) begin
+        armed <= {16'd0, period};
+      end else if (periodic_arm) begin
+        armed <= ref_next + {16'd0, period};
+      end else if (periodic_hit) begin
+        armed <= armed_plus;
+      end
+    end
+  end
+
+  // time mark
+  wire mark_sync;
+  reg  mark_q;
+
+  kg_lib_sync_bit #(
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_mark_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(time_mark),
+      .q(mark_sync)
+  );
+
+  wire mark_rise = mark_sync && !mark_q;
+  wire mark_hit = mark_rise && ctrl[1];
+
+  // one epoch at a time, the periodic one first
+  reg [NB*KG_CNT_W-1:0] periodic_index;
+  always @(*) begin
+    periodic_index = next_index;
+    periodic_index[ref_band*KG_CNT_W+:KG_CNT_W] = armed;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q        <= 1'b0;
+      mark_event    <= 1'b0;
+      mark_index    <= {NB * KG_CNT_W{1'b0}};
+      epoch_accept  <= 1'b0;
+      epoch_refused <= 2'b00;
+      epoch_index   <= {NB * KG_CNT_W{1'b0}};
+      epoch_by_mark <= 1'b0;
+    end else begin
+      mark_q        <= mark_sync;
+      mark_event    <= mark_rise;
+      epoch_accept  <= 1'b0;
+      epoch_refused <= 2'b00;
+      if (mark_rise) begin
+        mark_index <= next_index;
+      end
+      if (periodic_hit) begin
+        if (collecting || epoch_accept) begin
+          epoch_refused[0] <= 1'b1;
+        end else begin
+          epoch_accept  <= 1'b1;
+          epoch_index   <= periodic_index;
+          epoch_by_mark <= 1'b0;
+        end
+        epoch_refused[1] <= mark_hit;
+      end else if (mark_hit) begin
+        if (collecting || epoch_accept) begin
+          epoch_refused[1] <= 1'b1;
+        end else begin
+          epoch_accept  <= 1'b1;
+          epoch_index   <= next_index;
+          epoch_by_mark <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

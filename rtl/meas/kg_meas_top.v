@@ -1,0 +1,344 @@
+module kg_meas_top (
+    clk,
+    rst_n,
+    rb_req,
+    rb_write,
+    rb_addr,
+    rb_wdata,
+    rb_wstrb,
+    rb_ack,
+    rb_err,
+    rb_rdata,
+    time_mark,
+    band_valid,
+    band_count,
+    band_rst,
+    start_valid,
+    start_chan,
+    start_gen,
+    start_band,
+    epoch_valid,
+    epoch_index,
+    latch_valid,
+    latch_chan,
+    latch_status,
+    latch_code_phase,
+    latch_carr_phase,
+    latch_code_rate,
+    latch_carr_rate,
+    latch_band_done,
+    stat_rd_chan,
+    stat_cn0,
+    stat_lock,
+    meas_valid,
+    meas_rec,
+    epoch_pulse,
+    evt
+);
+
+  `include "kg_defs.vh"
+
+  parameter integer NB = 2;
+  parameter integer NCH = 64;
+
+  localparam [11:0] A_CTRL = 12'h000;
+  localparam [11:0] A_PERIOD = 12'h004;
+  localparam [11:0] A_EPOCH_COUNT = 12'h008;
+  localparam [11:0] A_REFUSED = 12'h00C;
+  localparam [11:0] A_STATUS = 12'h010;
+  localparam [11:0] A_TM_COUNT = 12'h014;
+  localparam [11:0] A_LATE = 12'h018;
+  localparam [11:0] A_TM_BASE = 12'h020;
+  localparam [11:0] A_EPOCH_BASE = 12'h040;
+  localparam [31:0] PERIOD_MIN = 32'd8192;
+  localparam [31:0] PERIOD_RESET = 32'd4092000;
+  localparam [2:0] BANDS = NB[2:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire rb_req;
+  input wire rb_write;
+  input wire [KG_RB_AW-1:0] rb_addr;
+  input wire [KG_RB_DW-1:0] rb_wdata;
+  input wire [3:0] rb_wstrb;
+  output reg rb_ack;
+  output reg rb_err;
+  output reg [KG_RB_DW-1:0] rb_rdata;
+  input wire time_mark;
+  input wire [NB-1:0] band_valid;
+  input wire [NB*KG_CNT_W-1:0] band_count;
+  input wire [NB-1:0] band_rst;
+  input wire start_valid;
+  input wire [KG_CH_W-1:0] start_chan;
+  input wire [KG_CHGEN_W-1:0] start_gen;
+  input wire [1:0] start_band;
+  output wire epoch_valid;
+  output wire [NB*KG_CNT_W-1:0] epoch_index;
+  input wire latch_valid;
+  input wire [KG_CH_W-1:0] latch_chan;
+  input wire [KG_LATCH_ST_W-1:0] latch_status;
+  input wire [KG_CPH_W-1:0] latch_code_phase;
+  input wire [2*KG_NCO_W-1:0] latch_carr_phase;
+  input wire [KG_NCO_W-1:0] latch_code_rate;
+  input wire [KG_NCO_W-1:0] latch_carr_rate;
+  input wire [NB-1:0] latch_band_done;
+  output wire [KG_CH_W-1:0] stat_rd_chan;
+  input wire [KG_CN0_W-1:0] stat_cn0;
+  input wire [KG_LOCK_W-1:0] stat_lock;
+  output reg meas_valid;
+  output reg [KG_REC_W-1:0] meas_rec;
+  output wire epoch_pulse;
+  output reg [KG_MEAS_EVT_W-1:0] evt;
+
+  // registers
+  reg [2:0] ctrl;
+  reg [31:0] period;
+  reg [31:0] epoch_count;
+  reg [31:0] refused_count;
+  reg [31:0] mark_count;
+  reg [31:0] late_count;
+  reg [15:0] high_latch;
+  reg periodic_arm;
+  reg collecting;
+  reg [NB-1:0] bands_done;
+
+  wire epoch_accept;
+  wire [1:0] epoch_refused;
+  wire [NB*KG_CNT_W-1:0] epoch_index_q;
+  wire epoch_by_mark;
+  wire mark_event;
+  wire [NB*KG_CNT_W-1:0] mark_index;
+
+  kg_meas_epoch #(
+      .NB(NB)
+  ) u_epoch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl(ctrl),
+      .period(period),
+      .periodic_arm(periodic_arm),
+      .time_mark(time_mark),
+      .band_valid(band_valid),
+      .band_count(band_count),
+      .band_rst(band_rst),
+      .collecting(collecting),
+      .epoch_accept(epoch_accept),
+      .epoch_refused(epoch_refused),
+      .epoch_index(epoch_index_q),
+      .epoch_by_mark(epoch_by_mark),
+      .mark_event(mark_event),
+      .mark_index(mark_index)
+  );
+
+  assign epoch_valid = epoch_accept;
+  assign epoch_index = epoch_index_q;
+  assign epoch_pulse = epoch_accept;
+
+  // register access, answered two cycles after the request
+  reg req_q;
+  reg write_q;
+  reg [11:0] addr_q;
+  reg [31:0] wdata_q;
+  reg strobe_ok_q;
+
+  wire [1:0] index_band = addr_q[4:3];
+  wire band_ok = ({1'b0, index_band} < BANDS);
+  wire [KG_CNT_W-1:0] mark_at = mark_index[index_band[NB-1:0]*KG_CNT_W+:KG_CNT_W];
+  wire [KG_CNT_W-1:0] epoch_at = epoch_index_q[index_band[NB-1:0]*KG_CNT_W+:KG_CNT_W];
+  wire is_mark = (addr_q[11:5] == A_TM_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
+  wire is_epoch = (addr_q[11:5] == A_EPOCH_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
+
+  reg read_ok;
+  reg write_ok;
+  reg [31:0] read_value;
+  always @(*) begin
+    read_ok = 1'b1;
+    write_ok = 1'b0;
+    read_value = 32'd0;
+    case (addr_q)
+      A_CTRL: begin
+        read_value = {29'd0, ctrl};
+        write_ok   = (NB > 1) || !wdata_q[2];
+      end
+      A_PERIOD: begin
+        read_value = period;
+        write_ok   = (wdata_q >= PERIOD_MIN);
+      end
+      A_EPOCH_COUNT: read_value = epoch_count;
+      A_REFUSED: read_value = refused_count;
+      A_STATUS: read_value = {22'd0, {(2 - NB) {1'b0}}, bands_done, 7'd0, collecting};
+      A_TM_COUNT: read_value = mark_count;
+      A_LATE: read_value = late_count;
+      default: begin
+        if (is_mark) begin
+          read_value = addr_q[2] ? {16'd0, high_latch} : mark_at[31:0];
+        end else if (is_epoch) begin
+          read_value = addr_q[2] ? {16'd0, high_latch} : epoch_at[31:0];
+        end else begin
+          read_ok = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  wire accept_write = req_q && write_q && write_ok && strobe_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q        <= 1'b0;
+      write_q      <= 1'b0;
+      addr_q       <= 12'd0;
+      wdata_q      <= 32'd0;
+      strobe_ok_q  <= 1'b0;
+      rb_ack       <= 1'b0;
+      rb_err       <= 1'b0;
+      rb_rdata     <= 32'd0;
+      ctrl         <= 3'd0;
+      period       <= PERIOD_RESET;
+      periodic_arm <= 1'b0;
+      high_latch   <= 16'd0;
+    end else begin
+      req_q        <= rb_req;
+      rb_ack       <= req_q;
+      rb_err       <= 1'b0;
+      rb_rdata     <= 32'd0;
+      periodic_arm <= 1'b0;
+      if (rb_req) begin
+        write_q     <= rb_write;
+        addr_q      <= rb_addr;
+        wdata_q     <= rb_wdata;
+        strobe_ok_q <= (rb_wstrb == 4'hF);
+      end
+      if (req_q) begin
+        if (write_q) begin
+          rb_err <= !(write_ok && strobe_ok_q);
+        end else begin
+          rb_err   <= !read_ok;
+          rb_rdata <= read_ok ? read_value : 32'd0;
+          if ((is_mark || is_epoch) && !addr_q[2]) begin
+            high_latch <= is_mark ? mark_at[47:32] : epoch_at[47:32];
+          end
+        end
+      end
+      if (accept_write) begin
+        case (addr_q)
+          A_CTRL: begin
+            ctrl <= wdata_q[2:0];
+            periodic_arm <= wdata_q[0] && !ctrl[0];
+          end
+          A_PERIOD: period <= wdata_q;
+          default:  ;
+        endcase
+      end
+    end
+  end
+
+  // collection and counters
+  wire [NB-1:0] done_next = bands_done | latch_band_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collecting    <= 1'b0;
+      bands_done    <= {NB{1'b0}};
+      epoch_count   <= 32'd0;
+      refused_count <= 32'd0;
+      mark_count    <= 32'd0;
+      late_count    <= 32'd0;
+      evt           <= {KG_MEAS_EVT_W{1'b0}};
+    end else begin
+      evt <= {|epoch_refused, epoch_accept};
+      if (epoch_accept) begin
+        collecting  <= 1'b1;
+        bands_done  <= {NB{1'b0}};
+        epoch_count <= epoch_count + 32'd1;
+      end else if (collecting) begin
+        bands_done <= done_next;
+        if (&done_next) begin
+          collecting <= 1'b0;
+        end
+      end
+      refused_count <= refused_count + {31'd0, epoch_refused[0]} + {31'd0, epoch_refused[1]};
+      if (mark_event) begin
+        mark_count <= mark_count + 32'd1;
+      end
+      if (latch_valid && !collecting) begin
+        late_count <= late_count + 32'd1;
+      end
+    end
+  end
+
+  // channel band and generation from the starts
+  reg [1:0] chan_band[0:NCH-1];
+  reg [KG_CHGEN_W-1:0] chan_gen[0:NCH-1];
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        chan_band[c] <= 2'd0;
+        chan_gen[c]  <= {KG_CHGEN_W{1'b0}};
+      end
+    end else if (start_valid) begin
+      chan_band[start_chan] <= start_band;
+      chan_gen[start_chan]  <= start_gen;
+    end
+  end
+
+  // records: the status read answers in the cycle after the report
+  assign stat_rd_chan = latch_chan;
+
+  reg rec_valid_q;
+  reg [KG_CH_W-1:0] rec_chan_q;
+  reg [1:0] rec_band_q;
+  reg [KG_CHGEN_W-1:0] rec_gen_q;
+  reg [KG_LATCH_ST_W-1:0] rec_status_q;
+  reg [KG_CPH_W-1:0] rec_code_phase_q;
+  reg [2*KG_NCO_W-1:0] rec_carr_phase_q;
+  reg [KG_NCO_W-1:0] rec_code_rate_q;
+  reg [KG_NCO_W-1:0] rec_carr_rate_q;
+  reg [KG_CNT_W-1:0] rec_index_q;
+
+  wire [1:0] latch_band = chan_band[latch_chan];
+  wire [KG_CNT_W-1:0] latch_index = ({1'b0, latch_band} < BANDS) ?
+      epoch_index_q[latch_band[NB-1:0]*KG_CNT_W+:KG_CNT_W] : {KG_CNT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+      meas_valid  <= 1'b0;
+    end else begin
+      rec_valid_q <= latch_valid;
+      meas_valid  <= rec_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (latch_valid) begin
+      rec_chan_q       <= latch_chan;
+      rec_band_q       <= latch_band;
+      rec_gen_q        <= chan_gen[latch_chan];
+      rec_status_q     <= latch_status;
+      rec_code_phase_q <= latch_code_phase;
+      rec_carr_phase_q <= latch_carr_phase;
+      rec_code_rate_q  <= latch_code_rate;
+      rec_carr_rate_q  <= latch_carr_rate;
+      rec_index_q      <= latch_index;
+    end
+    if (rec_valid_q) begin
+      meas_rec <= {
+        128'd0,
+        32'd0,
+        {8'd0, stat_lock, stat_cn0},
+        rec_code_rate_q,
+        rec_carr_rate_q,
+        rec_carr_phase_q,
+        {16'd0, rec_code_phase_q[47:32]},
+        rec_code_phase_q[31:0],
+        {15'd0, epoch_by_mark, rec_index_q[47:32]},
+        rec_index_q[31:0],
+        epoch_count,
+        {5'd0, rec_status_q, rec_gen_q, rec_band_q, rec_chan_q, 4'd0, KG_REC_TYPE_MEAS[3:0]}
+      };
+    end
+  end
+
+endmodule

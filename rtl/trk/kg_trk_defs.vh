@@ -1,0 +1,65 @@
+// channel state word, one per channel in the state RAM
+localparam integer TRK_ST_C1 = 0;
+localparam integer TRK_ST_C2 = 64;
+localparam integer TRK_ST_CD = 128;
+localparam integer TRK_ST_THETA = 192;
+localparam integer TRK_ST_KPREV = 224;
+localparam integer TRK_ST_PREV = 256;
+localparam integer TRK_ST_MODE_CNT = 257;
+localparam integer TRK_ST_PLI = 273;
+localparam integer TRK_ST_WIN = 297;
+localparam integer TRK_ST_SREF = 307;
+localparam integer TRK_ST_M2 = 311;
+localparam integer TRK_ST_M4 = 353;
+localparam integer TRK_ST_CN0 = 395;
+localparam integer TRK_ST_LOSS = 411;
+localparam integer TRK_ST_HIST = 419;
+localparam integer TRK_ST_EDGE = 539;
+localparam integer TRK_ST_W = 544;
+
+localparam integer TRK_WIN_W = 10;
+localparam integer TRK_SUM_W = 42;
+localparam integer TRK_PLI_W = 24;
+localparam integer TRK_BINS = 20;
+localparam integer TRK_BIN_W = 6;
+localparam integer TRK_SHIFT_W = 4;
+
+// configuration record fields kept per channel
+localparam integer TRK_CFG_BAND = 0;
+localparam integer TRK_CFG_CODE = 2;
+localparam integer TRK_CFG_CODE_RATE = 8;
+localparam integer TRK_CFG_CARR_RATE = 40;
+localparam integer TRK_CFG_RATIO = 72;
+localparam integer TRK_CFG_W = 104;
+
+// lock flag bits
+localparam integer TRK_LK_CODE = 0;
+localparam integer TRK_LK_PHASE = 1;
+localparam integer TRK_LK_FLL = 2;
+localparam integer TRK_LK_SLIP = 3;
+localparam integer TRK_LK_BIT_SYNC = 4;
+localparam integer TRK_LK_TRACKING = 5;
+localparam integer TRK_LK_LOST = 6;
+localparam integer TRK_LK_CN0_VALID = 7;
+
+// coefficient registers: mantissa [15:0], shift [20:16]
+localparam integer TRK_COEF_W = 21;
+
+// frame schedule, cycles within the 16-cycle frame
+localparam [3:0] TRK_PH_LAST = 4'd15;
+localparam [3:0] TRK_PH_VEC_P = 4'd2;
+localparam [3:0] TRK_PH_VEC_E = 4'd3;
+localparam [3:0] TRK_PH_VEC_L = 4'd4;
+localparam [3:0] TRK_PH_RES_P = 4'd7;
+localparam [3:0] TRK_PH_RES_E = 4'd8;
+localparam [3:0] TRK_PH_RES_L = 4'd9;
+localparam [3:0] TRK_PH_ROT = 4'd8;
+localparam [3:0] TRK_PH_RES_ROT = 4'd13;
+localparam [3:0] TRK_PH_REACQ_RD = 4'd8;
+
+// cordic operation tags
+localparam [1:0] TRK_OP_VEC_P = 2'd0;
+localparam [1:0] TRK_OP_VEC_E = 2'd1;
+localparam [1:0] TRK_OP_VEC_L = 2'd2;
+localparam [1:0] TRK_OP_ROT = 2'd3;
+localparam integer TRK_CORDIC_DW = 24;

@@ -1,0 +1,388 @@
+module kg_trk_disc (
+    clk,
+    rst_n,
+    ph,
+    pll_4q,
+    fll_4q,
+    fll_assist,
+    pli_shift,
+    coef_k1,
+    coef_k2,
+    coef_k3,
+    coef_kf1,
+    coef_kf2,
+    coef_kd1,
+    coef_kd2,
+    valid_a,
+    chan_a,
+    gen_a,
+    count_a,
+    band_a,
+    state_a,
+    cfg_a,
+    lock_a,
+    shift_a,
+    bin_a,
+    cordic_x,
+    cordic_angle,
+    rot_valid,
+    rot_angle,
+    valid_b,
+    chan_b,
+    valid_c,
+    chan_c,
+    gen_c,
+    tag_c,
+    state_c,
+    cfg_c,
+    lock_c,
+    bin_c,
+    trans_c,
+    term_k1_c,
+    term_k2_c,
+    term_k3_c,
+    term_kf1_c,
+    term_kf2_c,
+    term_kd1_c,
+    term_kd2_c,
+    power_c,
+    power_sq_c
+);
+
+  `include "kg_defs.vh"
+  `include "kg_trk_defs.vh"
+
+  localparam [15:0] SEED_SLOPE = 16'd30840;
+  localparam [15:0] SEED_OFFSET = 16'd46261;
+  localparam [16:0] TWO_Q14 = 17'd32768;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [3:0] ph;
+  input wire [1:0] pll_4q;
+  input wire fll_4q;
+  input wire fll_assist;
+  input wire [3:0] pli_shift;
+  input wire [TRK_COEF_W-1:0] coef_k1;
+  input wire [TRK_COEF_W-1:0] coef_k2;
+  input wire [TRK_COEF_W-1:0] coef_k3;
+  input wire [TRK_COEF_W-1:0] coef_kf1;
+  input wire [TRK_COEF_W-1:0] coef_kf2;
+  input wire [TRK_COEF_W-1:0] coef_kd1;
+  input wire [TRK_COEF_W-1:0] coef_kd2;
+  input wire valid_a;
+  input wire [KG_CH_W-1:0] chan_a;
+  input wire [KG_CHGEN_W-1:0] gen_a;
+  input wire [31:0] count_a;
+  input wire [1:0] band_a;
+  input wire [TRK_ST_W-1:0] state_a;
+  input wire [TRK_CFG_W-1:0] cfg_a;
+  input wire [4:0] lock_a;
+  input wire [TRK_SHIFT_W-1:0] shift_a;
+  input wire [4:0] bin_a;
+  input wire [TRK_CORDIC_DW-1:0] cordic_x;
+  input wire [31:0] cordic_angle;
+  output wire rot_valid;
+  output wire [31:0] rot_angle;
+  output reg valid_b;
+  output reg [KG_CH_W-1:0] chan_b;
+  output reg valid_c;
+  output reg [KG_CH_W-1:0] chan_c;
+  output reg [KG_CHGEN_W-1:0] gen_c;
+  output reg [KG_EPOCH_TAG_W-1:0] tag_c;
+  output reg [TRK_ST_W-1:0] state_c;
+  output reg [TRK_CFG_W-1:0] cfg_c;
+  output reg [4:0] lock_c;
+  output reg [4:0] bin_c;
+  output reg trans_c;
+  output reg [63:0] term_k1_c;
+  output reg [63:0] term_k2_c;
+  output reg [63:0] term_k3_c;
+  output reg [63:0] term_kf1_c;
+  output reg [63:0] term_kf2_c;
+  output reg [63:0] term_kd1_c;
+  output reg [63:0] term_kd2_c;
+  output reg [31:0] power_c;
+  output reg [31:0] power_sq_c;
+
+  // half-cycle fold of the two-quadrant discriminators
+  function [31:0] fold_half;
+    input [31:0] angle;
+    begin
+      fold_half = {angle[30], angle[30:0]};
+    end
+  endfunction
+
+  // stage b: discriminators from the cordic results
+  reg [KG_CHGEN_W-1:0] gen_b;
+  reg [31:0] count_b;
+  reg [1:0] band_b;
+  reg [TRK_ST_W-1:0] state_b;
+  reg [TRK_CFG_W-1:0] cfg_b;
+  reg [4:0] lock_b;
+  reg [TRK_SHIFT_W-1:0] shift_b;
+  reg [4:0] bin_b;
+  reg [31:0] theta_b;
+  reg [22:0] mag_p_b;
+  reg [22:0] mag_e_b;
+  reg [22:0] mag_l_b;
+  reg [31:0] err_p_b;
+  reg [31:0] err_f_b;
+  reg trans_b;
+  reg [23:0] sum_b;
+  reg signed [24:0] diff_b;
+  reg [15:0] den_b;
+  reg signed [16:0] num_b;
+  reg [15:0] amp_b;
+
+  wire [31:0] delta_b = theta_b - state_b[TRK_ST_THETA+:32];
+  wire consecutive_b = state_b[TRK_ST_PREV] && (count_b == state_b[TRK_ST_KPREV+:32] + 32'd1);
+  wire pll_four_b = pll_4q[band_b[0]];
+
+  reg [4:0] sum_msb;
+  integer k;
+  always @(*) begin
+    sum_msb = 5'd0;
+    for (k = 0; k < 24; k = k + 1) begin
+      if (sum_b[k]) begin
+        sum_msb = k[4:0];
+      end
+    end
+  end
+
+  wire [4:0] norm_shift = 5'd31 - sum_msb;
+  wire [31:0] sum_norm = {8'd0, sum_b} << norm_shift;
+  wire signed [32:0] diff_norm = {{8{diff_b[24]}}, diff_b} <<< norm_shift;
+
+  wire first_b = (state_b[TRK_ST_WIN+:TRK_WIN_W] == {TRK_WIN_W{1'b0}});
+  wire [TRK_SHIFT_W-1:0] sref_b = first_b ? shift_b : state_b[TRK_ST_SREF+:TRK_SHIFT_W];
+  wire [TRK_SHIFT_W-1:0] up_shift = shift_b - sref_b;
+  wire [TRK_SHIFT_W-1:0] down_shift = sref_b - shift_b;
+  wire [33:0] amp_wide = (shift_b >= sref_b) ? ({11'd0, mag_p_b} << up_shift) :
+      ({11'd0, mag_p_b} >> down_shift);
+  wire [26:0] amp_scaled = amp_wide[33:7];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b <= 1'b0;
+      chan_b  <= {KG_CH_W{1'b0}};
+    end else if (ph == TRK_PH_LAST) begin
+      valid_b <= valid_a;
+      chan_b  <= chan_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ph == TRK_PH_LAST) begin
+      gen_b   <= gen_a;
+      count_b <= count_a;
+      band_b  <= band_a;
+      state_b <= state_a;
+      cfg_b   <= cfg_a;
+      lock_b  <= lock_a;
+      shift_b <= shift_a;
+      bin_b   <= bin_a;
+    end
+    if (ph == TRK_PH_RES_P) begin
+      theta_b <= cordic_angle;
+      mag_p_b <= cordic_x[22:0];
+    end
+    if (ph == TRK_PH_RES_E) begin
+      mag_e_b <= cordic_x[22:0];
+      err_p_b <= pll_four_b ? theta_b : fold_half(theta_b);
+      err_f_b <= consecutive_b ? (fll_4q ? delta_b : fold_half(delta_b)) : 32'd0;
+      trans_b <= consecutive_b && (delta_b[31] ^ delta_b[30]);
+      state_b[TRK_ST_THETA+:32] <= theta_b;
+      state_b[TRK_ST_KPREV+:32] <= count_b;
+      state_b[TRK_ST_PREV] <= 1'b1;
+    end
+    if (ph == TRK_PH_RES_L) begin
+      mag_l_b <= cordic_x[22:0];
+    end
+    if (ph == 4'd10) begin
+      sum_b  <= {1'b0, mag_e_b} + {1'b0, mag_l_b};
+      diff_b <= $signed({2'b00, mag_e_b}) - $signed({2'b00, mag_l_b});
+    end
+    if (ph == 4'd11) begin
+      if (sum_b == 24'd0) begin
+        den_b <= 16'h8000;
+        num_b <= 17'sd0;
+      end else begin
+        den_b <= sum_norm[31:16];
+        num_b <= diff_norm[32:16];
+      end
+    end
+    if (ph == 4'd12) begin
+      state_b[TRK_ST_SREF+:TRK_SHIFT_W] <= sref_b;
+      amp_b <= (amp_scaled > 27'd65535) ? 16'hFFFF : amp_scaled[15:0];
+    end
+  end
+
+  // phase-lock indicator rotation, 2^20 / 1.64676
+  assign rot_valid = valid_b && (ph == TRK_PH_ROT);
+  assign rot_angle = {theta_b[30:0], 1'b0};
+
+  // stage c: reciprocal, loop terms, power and the lock indicator
+  reg [31:0] err_p_c;
+  reg [31:0] err_f_c;
+  reg [15:0] den_c;
+  reg signed [16:0] num_c;
+  reg [15:0] amp_c;
+  reg [15:0] recip_c;
+  reg [16:0] corr_c;
+  reg signed [33:0] newton_prod;
+  reg signed [15:0] dll_c;
+  reg signed [33:0] term_prod;
+  reg signed [24:0] pli_diff_c;
+
+  wire signed [15:0] err_p16 = err_p_c[31:16];
+  wire signed [15:0] err_f16 = err_f_c[31:16];
+  wire pll_on = !lock_c[2];
+  wire fll_on = lock_c[2] || fll_assist;
+
+  // reciprocal chain, one multiply per cycle
+  reg signed [16:0] newton_a;
+  reg signed [16:0] newton_b;
+  always @(*) begin
+    newton_a = $signed({1'b0, den_c});
+    newton_b = $signed({1'b0, recip_c});
+    case (ph)
+      4'd0: newton_b = $signed({1'b0, SEED_SLOPE});
+      4'd4, 4'd8: begin
+        newton_a = $signed({1'b0, recip_c});
+        newton_b = $signed(corr_c);
+      end
+      4'd10: newton_a = num_c;
+      default: ;
+    endcase
+  end
+
+  wire signed [33:0] newton_mul = newton_a * newton_b;
+  wire signed [18:0] dll_wide = newton_prod[33:15];
+
+  // loop term products, one multiply per cycle
+  reg signed  [16:0] term_a;
+  reg signed  [16:0] term_b;
+  always @(*) begin
+    term_a = {err_p16[15], err_p16};
+    term_b = {1'b0, coef_k1[15:0]};
+    case (ph)
+      4'd1: term_b = {1'b0, coef_k2[15:0]};
+      4'd2: term_b = {1'b0, coef_k3[15:0]};
+      4'd3: begin
+        term_a = {err_f16[15], err_f16};
+        term_b = {1'b0, coef_kf1[15:0]};
+      end
+      4'd4: begin
+        term_a = {err_f16[15], err_f16};
+        term_b = {1'b0, coef_kf2[15:0]};
+      end
+      4'd5: begin
+        term_a = {1'b0, amp_c};
+        term_b = {1'b0, amp_c};
+      end
+      4'd7: begin
+        term_a = {1'b0, power_c[31:16]};
+        term_b = {1'b0, power_c[31:16]};
+      end
+      4'd12: begin
+        term_a = {dll_c[15], dll_c};
+        term_b = {1'b0, coef_kd1[15:0]};
+      end
+      4'd13: begin
+        term_a = {dll_c[15], dll_c};
+        term_b = {1'b0, coef_kd2[15:0]};
+      end
+      default: ;
+    endcase
+  end
+
+  wire signed [33:0] term_mul = term_a * term_b;
+
+  // sra(product 2^16, h) on 64 bits
+  reg [4:0] term_shift;
+  always @(*) begin
+    case (ph)
+      4'd1: term_shift = coef_k1[20:16];
+      4'd2: term_shift = coef_k2[20:16];
+      4'd3: term_shift = coef_k3[20:16];
+      4'd4: term_shift = coef_kf1[20:16];
+      4'd5: term_shift = coef_kf2[20:16];
+      4'd13: term_shift = coef_kd1[20:16];
+      default: term_shift = coef_kd2[20:16];
+    endcase
+  end
+
+  wire signed [63:0] term_wide = {{14{term_prod[33]}}, term_prod, 16'd0};
+  wire [63:0] term_value = term_wide >>> term_shift;
+
+  wire signed [23:0] pli_now = state_c[TRK_ST_PLI+:TRK_PLI_W];
+  wire signed [24:0] pli_step = pli_diff_c >>> pli_shift;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c <= 1'b0;
+      chan_c  <= {KG_CH_W{1'b0}};
+    end else if (ph == TRK_PH_LAST) begin
+      valid_c <= valid_b;
+      chan_c  <= chan_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    newton_prod <= newton_mul;
+    term_prod   <= term_mul;
+    if (ph == TRK_PH_LAST) begin
+      gen_c   <= gen_b;
+      tag_c   <= count_b[KG_EPOCH_TAG_W-1:0];
+      state_c <= state_b;
+      cfg_c   <= cfg_b;
+      lock_c  <= lock_b;
+      bin_c   <= bin_b;
+      trans_c <= trans_b;
+      err_p_c <= err_p_b;
+      err_f_c <= err_f_b;
+      den_c   <= den_b;
+      num_c   <= num_b;
+      amp_c   <= amp_b;
+    end
+
+    case (ph)
+      4'd1: recip_c <= SEED_OFFSET - newton_prod[31:16];
+      4'd3, 4'd7: corr_c <= TWO_Q14 - {1'b0, newton_prod[31:16]};
+      4'd5, 4'd9: recip_c <= newton_prod[29:14];
+      4'd11: begin
+        if (dll_wide > 19'sd32767) begin
+          dll_c <= 16'sd32767;
+        end else if (dll_wide < -19'sd32768) begin
+          dll_c <= -16'sd32768;
+        end else begin
+          dll_c <= dll_wide[15:0];
+        end
+      end
+      default: ;
+    endcase
+
+    case (ph)
+      4'd1: term_k1_c <= pll_on ? term_value : 64'd0;
+      4'd2: term_k2_c <= pll_on ? term_value : 64'd0;
+      4'd3: term_k3_c <= pll_on ? term_value : 64'd0;
+      4'd4: term_kf1_c <= fll_on ? term_value : 64'd0;
+      4'd5: term_kf2_c <= fll_on ? term_value : 64'd0;
+      4'd6: power_c <= term_prod[31:0];
+      4'd8: power_sq_c <= term_prod[31:0];
+      4'd13: term_kd1_c <= term_value;
+      4'd14: term_kd2_c <= term_value;
+      default: ;
+    endcase
+
+    if (ph == TRK_PH_RES_ROT) begin
+      pli_diff_c <= $signed({cordic_x[TRK_CORDIC_DW-1], cordic_x}) -
+          $signed({pli_now[23], pli_now});
+    end
+    if (ph == 4'd14) begin
+      state_c[TRK_ST_PLI+:TRK_PLI_W] <= pli_now + pli_step[23:0];
+    end
+  end
+
+endmodule
