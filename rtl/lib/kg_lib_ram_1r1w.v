@@ -12,19 +12,209 @@ module kg_lib_ram_1r1w #(
     output reg  [WIDTH-1:0] rd_data
 );
 
-  // behavioural model; a read of the address written in the same cycle returns the old word
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // synthesis builds arrays up to this size from flip-flops
+  localparam integer FLOP_BITS = 4096;
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+`ifdef SYNTHESIS
+  localparam integer MACRO = (WIDTH * DEPTH > FLOP_BITS) ? 1 : 0;
+`else
+  localparam integer MACRO = 0;
+`endif
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+  generate
+    if (MACRO != 0) begin : g_macro
+`ifdef SYNTHESIS
+      // register-file tiles: 0 is 128x64, 1 is 64x64, 2 is 32x46
+      localparam integer KINDS = 3;
+      localparam integer MACRO_COST = 100;
+
+      // words per macro row: a power of two, written through the bit mask
+      function integer fold_of;
+        input integer tile_width;
+        integer fold;
+        begin
+          fold = 1;
+          while (2 * fold * WIDTH <= tile_width) fold = 2 * fold;
+          fold_of = fold;
+        end
+      endfunction
+
+      function integer tile_depth;
+        input integer kind;
+        tile_depth = (kind == 0) ? 128 : (kind == 1) ? 64 : 32;
+      endfunction
+
+      function integer tile_width;
+        input integer kind;
+        tile_width = (kind == 2) ? 46 : 64;
+      endfunction
+
+      function integer tile_area;
+        input integer kind;
+        tile_area = (kind == 0) ? 275 : (kind == 1) ? 229 : 82;
+      endfunction
+
+      function integer tile_count;
+        input integer kind;
+        integer fold;
+        integer rows;
+        begin
+          fold = fold_of(tile_width(kind));
+          rows = (DEPTH + fold - 1) / fold;
+          tile_count = ((rows + tile_depth(kind) - 1) / tile_depth(kind)) *
+              ((fold * WIDTH + tile_width(kind) - 1) / tile_width(kind));
+        end
+      endfunction
+
+      function integer best_kind;
+        input integer unused;
+        integer kind;
+        integer best;
+        begin
+          best = 0;
+          for (kind = 1; kind < KINDS; kind = kind + 1) begin
+            if (tile_count(kind) * (tile_area(kind) + MACRO_COST) <
+                tile_count(best) * (tile_area(best) + MACRO_COST)) begin
+              best = kind;
+            end
+          end
+          best_kind = best;
+        end
+      endfunction
+
+      function integer log2_of;
+        input integer value;
+        integer bits;
+        begin
+          bits = 0;
+          while ((1 << bits) < value) bits = bits + 1;
+          log2_of = bits;
+        end
+      endfunction
+
+      localparam integer KIND = best_kind(0);
+      localparam integer TILE_DEPTH = tile_depth(KIND);
+      localparam integer TILE_WIDTH = tile_width(KIND);
+      localparam integer TILE_AW = log2_of(TILE_DEPTH);
+      localparam integer FOLD = fold_of(TILE_WIDTH);
+      localparam integer FOLD_BITS = log2_of(FOLD);
+      localparam integer ROW_WIDTH = FOLD * WIDTH;
+      localparam integer COLS = (ROW_WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam integer ROWS = ((DEPTH + FOLD - 1) / FOLD + TILE_DEPTH - 1) / TILE_DEPTH;
+      localparam integer BANK_W = (ROWS > 1) ? log2_of(ROWS) : 1;
+      localparam integer LANE_W = (FOLD > 1) ? FOLD_BITS : 1;
+      localparam integer BUS_W = COLS * TILE_WIDTH;
+
+      // address split: lane within a row, row within a tile, tile bank
+      wire [AW-1:0] wr_row = wr_addr >> FOLD_BITS;
+      wire [AW-1:0] rd_row = rd_addr >> FOLD_BITS;
+      wire [AW-1:0] wr_bank = wr_row >> TILE_AW;
+      wire [AW-1:0] rd_bank = rd_row >> TILE_AW;
+      wire [LANE_W-1:0] wr_lane;
+      wire [LANE_W-1:0] rd_lane;
+
+      if (FOLD > 1) begin : g_lane
+        assign wr_lane = wr_addr[FOLD_BITS-1:0];
+        assign rd_lane = rd_addr[FOLD_BITS-1:0];
+      end else begin : g_no_lane
+        assign wr_lane = 1'b0;
+        assign rd_lane = 1'b0;
+      end
+
+      // write word and bit mask
+      wire [BUS_W-1:0] wr_word;
+      wire [BUS_W-1:0] wr_mask;
+      genvar lane;
+      for (lane = 0; lane < FOLD; lane = lane + 1) begin : g_word
+        assign wr_word[lane*WIDTH+:WIDTH] = wr_data;
+        assign wr_mask[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == lane}};
+      end
+      if (BUS_W > ROW_WIDTH) begin : g_pad
+        assign wr_word[BUS_W-1:ROW_WIDTH] = {(BUS_W - ROW_WIDTH) {1'b0}};
+        assign wr_mask[BUS_W-1:ROW_WIDTH] = {(BUS_W - ROW_WIDTH) {1'b0}};
+      end
+
+      // tiles
+      wire [ROWS*BUS_W-1:0] tile_rd_data;
+      genvar bank;
+      genvar col;
+      for (bank = 0; bank < ROWS; bank = bank + 1) begin : g_bank
+        wire bank_wr = wr_en && (wr_bank == bank);
+        wire bank_rd = rd_en && (rd_bank == bank);
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          if (KIND == 0) begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk(clk),
+                .wen_in(bank_wr),
+                .waddr_in(wr_row[TILE_AW-1:0]),
+                .wdata_in(wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in(wr_mask[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rclk(clk),
+                .ren_in(bank_rd),
+                .raddr_in(rd_row[TILE_AW-1:0]),
+                .rdata_out(tile_rd_data[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
+            );
+          end else if (KIND == 1) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk(clk),
+                .wen_in(bank_wr),
+                .waddr_in(wr_row[TILE_AW-1:0]),
+                .wdata_in(wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in(wr_mask[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rclk(clk),
+                .ren_in(bank_rd),
+                .raddr_in(rd_row[TILE_AW-1:0]),
+                .rdata_out(tile_rd_data[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk(clk),
+                .wen_in(bank_wr),
+                .waddr_in(wr_row[TILE_AW-1:0]),
+                .wdata_in(wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in(wr_mask[col*TILE_WIDTH+:TILE_WIDTH]),
+                .rclk(clk),
+                .ren_in(bank_rd),
+                .raddr_in(rd_row[TILE_AW-1:0]),
+                .rdata_out(tile_rd_data[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
+            );
+          end
+        end
+      end
+
+      // read select; a tile keeps its output between reads, so the data hold as the flop array's do
+      reg [BANK_W-1:0] rd_bank_q;
+      reg [LANE_W-1:0] rd_lane_q;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_bank_q <= rd_bank[BANK_W-1:0];
+          rd_lane_q <= rd_lane;
+        end
+      end
+
+      wire [BUS_W-1:0] rd_row_data = tile_rd_data[rd_bank_q*BUS_W+:BUS_W];
+
+      always @* begin
+        rd_data = rd_row_data[rd_lane_q*WIDTH+:WIDTH];
+      end
+`endif
+    end else begin : g_flop
+      // behavioural model; a read of the address written in the same cycle returns the old word
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem[rd_addr];
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
