@@ -1,0 +1,259 @@
+#!/usr/bin/env python3
+"""Sample files and their truth for the Kriens-GNSS testbench.
+
+Band files hold 40.92 Msps front-end samples, snapshot files hold 4.096 or 16.384 Msps
+snapshot samples. Both use one byte per sample, I code in bits [3:0] and Q code in bits
+[7:4]. The truth is written beside each file as JSON.
+"""
+
+import argparse
+import json
+import sys
+
+import numpy as np
+
+BAND_RATE = 40.92e6
+SNAPSHOT_RATES = {4096: 4.096e6, 16384: 16.384e6}
+CA_CHIP_RATE = 1.023e6
+CA_LENGTH = 1023
+L1_HZ = 1575.42e6
+BIT_CODE_PERIODS = 20
+
+# G2 phase-select stages of each C/A satellite
+CA_PHASE_SELECT = {
+    1: (2, 6), 2: (3, 7), 3: (4, 8), 4: (5, 9), 5: (1, 9), 6: (2, 10), 7: (1, 8), 8: (2, 9),
+    9: (3, 10), 10: (2, 3), 11: (3, 4), 12: (5, 6), 13: (6, 7), 14: (7, 8), 15: (8, 9),
+    16: (9, 10), 17: (1, 4), 18: (2, 5), 19: (3, 6), 20: (4, 7), 21: (5, 8), 22: (6, 9),
+    23: (1, 3), 24: (4, 6), 25: (5, 7), 26: (6, 8), 27: (7, 9), 28: (8, 10), 29: (1, 6),
+    30: (2, 7), 31: (3, 8), 32: (4, 9),
+}
+G1_TAPS = (3, 10)
+G2_TAPS = (2, 3, 6, 8, 9, 10)
+
+
+def lfsr_outputs(taps, outputs, length, steps):
+    """Fibonacci register, all ones at the start, stage 1 fed by the XOR of the taps."""
+    stages = [1] * (length + 1)
+    chips = np.zeros(steps, dtype=np.uint8)
+    for n in range(steps):
+        value = 0
+        for stage in outputs:
+            value ^= stages[stage]
+        chips[n] = value
+        feedback = 0
+        for stage in taps:
+            feedback ^= stages[stage]
+        stages[2:] = stages[1:length]
+        stages[1] = feedback
+    return chips
+
+
+def ca_chips(prn):
+    """C/A chips of a satellite as 0 and 1 (0 stands for +1)."""
+    g1 = lfsr_outputs(G1_TAPS, (10,), 10, CA_LENGTH)
+    g2 = lfsr_outputs(G2_TAPS, CA_PHASE_SELECT[prn], 10, CA_LENGTH)
+    return g1 ^ g2
+
+
+def quantize(x, levels_per_unit=1.0):
+    """Level x (in units of the code levels 2c+1) to the code c, saturating at -8 and +7."""
+    return np.clip(np.floor(x * levels_per_unit / 2.0), -8, 7).astype(np.int16)
+
+
+def pack(i_codes, q_codes):
+    return ((i_codes & 0xF) | ((q_codes & 0xF) << 4)).astype(np.uint8)
+
+
+def parse_pairs(text):
+    values = {}
+    for item in text.split(","):
+        key, _, value = item.partition("=")
+        values[key.strip()] = float(value)
+    return values
+
+
+def satellite_signal(sat, count, rate, noise_sigma, rng):
+    """Complex baseband of one satellite; noise_sigma is per component, in level units."""
+    prn = int(sat["prn"])
+    cn0_db = sat.get("cn0", 45.0)
+    doppler = sat.get("doppler", 0.0)
+    delay = sat.get("delay", 0.0)
+    phase = sat.get("phase", 0.0)
+    code_rate = CA_CHIP_RATE * (1.0 + doppler / L1_HZ)
+
+    # C/N0 against a white noise floor of 2 sigma^2 over the sample rate
+    amplitude = np.sqrt(10.0 ** (cn0_db / 10.0) * 2.0 * noise_sigma ** 2 / rate)
+
+    k = np.arange(count, dtype=np.float64)
+    chips_elapsed = (k - delay) / rate * code_rate
+    chip_index = np.floor(chips_elapsed).astype(np.int64)
+    code = ca_chips(prn)[np.mod(chip_index, CA_LENGTH)]
+    sign = 1.0 - 2.0 * code.astype(np.float64)
+
+    bits = None
+    if sat.get("data", 0.0):
+        bit_offset = int(sat.get("bit_offset", 0))
+        periods = np.floor_divide(chip_index, CA_LENGTH) + bit_offset
+        bit_index = np.floor_divide(periods, BIT_CODE_PERIODS)
+        first = int(bit_index.min())
+        bits = rng.integers(0, 2, int(bit_index.max()) - first + 1)
+        sign = sign * (1.0 - 2.0 * bits[bit_index - first])
+        bits = {"first_index": first, "values": bits.tolist(), "bit_offset_periods": bit_offset}
+
+    carrier = np.exp(1j * (2.0 * np.pi * doppler * k / rate + phase))
+    truth = {
+        "prn": prn,
+        "cn0_dbhz": cn0_db,
+        "doppler_hz": doppler,
+        "delay_samples": delay,
+        "code_rate_chips_per_s": code_rate,
+        "carrier_phase_rad": phase,
+        "amplitude_levels": amplitude,
+    }
+    if bits is not None:
+        truth["data_bits"] = bits
+    return amplitude * sign * carrier, truth
+
+
+def interference(args, count, rate, noise_sigma):
+    k = np.arange(count, dtype=np.float64)
+    signal = np.zeros(count, dtype=np.complex128)
+    truth = []
+    for text in args.cw or []:
+        cw = parse_pairs(text)
+        # power relative to the noise power 2 sigma^2 of the sampled band
+        amplitude = np.sqrt(2.0 * noise_sigma ** 2 * 10.0 ** (cw.get("db", 0.0) / 10.0))
+        start = int(cw.get("start", 0))
+        stop = int(cw.get("stop", count))
+        tone = amplitude * np.exp(1j * (2.0 * np.pi * cw["freq"] * k / rate + cw.get("phase", 0.0)))
+        tone[:start] = 0
+        tone[stop:] = 0
+        signal += tone
+        truth.append({"kind": "cw", "freq_hz": cw["freq"], "db_over_noise": cw.get("db", 0.0),
+                      "amplitude_levels": amplitude, "start": start, "stop": stop})
+    for text in args.pulse or []:
+        pulse = parse_pairs(text)
+        period = int(pulse["period"])
+        width = int(pulse["width"])
+        start = int(pulse.get("start", 0))
+        amplitude = pulse.get("amplitude", 20.0)
+        on = ((k - start) >= 0) & (np.mod(k - start, period) < width)
+        signal += np.where(on, amplitude * (1 + 1j) / np.sqrt(2.0), 0)
+        truth.append({"kind": "pulse", "period": period, "width": width, "start": start,
+                      "amplitude_levels": amplitude})
+    return signal, truth
+
+
+def make_samples(args, count, rate, noise_sigma, gain_scale):
+    rng = np.random.default_rng(args.seed)
+    noise = noise_sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    total = noise.copy()
+    sats = []
+    for text in args.sat or []:
+        signal, truth = satellite_signal(parse_pairs(text), count, rate, noise_sigma, rng)
+        total += signal
+        sats.append(truth)
+    extra, extra_truth = interference(args, count, rate, noise_sigma)
+    total += extra
+    total *= gain_scale
+    i_codes = quantize(total.real)
+    q_codes = quantize(total.imag)
+    saturated = int(np.count_nonzero((i_codes == -8) | (i_codes == 7) | (q_codes == -8) | (q_codes == 7)))
+    return pack(i_codes, q_codes), sats, extra_truth, saturated
+
+
+def gain_law(word):
+    """Amplitude gain of the front end for a 6-bit gain word, 0.5 dB per step about 32."""
+    return 10.0 ** ((word - 32) * 0.5 / 20.0)
+
+
+def write(path, data, truth):
+    data.tofile(path)
+    with open(path + ".json", "w", encoding="ascii") as handle:
+        json.dump(truth, handle, indent=1)
+        handle.write("\n")
+
+
+def cmd_band(args):
+    count = args.samples
+    packed, sats, extra, saturated = make_samples(args, count, BAND_RATE, args.noise, gain_law(args.gain))
+    truth = {
+        "kind": "band", "rate_sps": BAND_RATE, "samples": count, "seed": args.seed,
+        "gain_word": args.gain, "noise_sigma_levels": args.noise, "satellites": sats,
+        "interference": extra, "saturated_samples": saturated,
+    }
+    write(args.out, packed, truth)
+
+
+def cmd_snapshot(args):
+    rate = SNAPSHOT_RATES[args.rate]
+    count = args.ms * args.rate
+    packed, sats, extra, saturated = make_samples(args, count, rate, args.noise, 1.0)
+    truth = {
+        "kind": "snapshot", "rate_sps": rate, "samples_per_ms": args.rate, "samples": count,
+        "seed": args.seed, "noise_sigma_levels": args.noise, "satellites": sats,
+        "interference": extra, "saturated_samples": saturated,
+        "note": "doppler is relative to the centre frequency the snapshot was mixed with",
+    }
+    write(args.out, packed, truth)
+
+
+def cmd_ca(args):
+    chips = ca_chips(args.prn)
+    sys.stdout.write("".join(str(int(c)) for c in chips) + "\n")
+
+
+def self_check():
+    """Periodic autocorrelation of every C/A code is 1023 at zero lag and -1, 63 or -65 elsewhere."""
+    for prn in CA_PHASE_SELECT:
+        values = 1 - 2 * ca_chips(prn).astype(np.int64)
+        spectrum = np.fft.fft(values)
+        correlation = np.rint(np.fft.ifft(spectrum * np.conj(spectrum)).real).astype(np.int64)
+        if correlation[0] != CA_LENGTH or not set(correlation[1:].tolist()) <= {-1, 63, -65}:
+            raise SystemExit(f"C/A code of satellite {prn} fails the Gold correlation check")
+    # the first ten chips of satellite 1 are 1440 in octal, counting a chip of 1 as a one
+    first = int("".join(str(int(c)) for c in ca_chips(1)[:10]), 2)
+    if first != 0o1440:
+        raise SystemExit("C/A code of satellite 1 does not start with 1440 octal")
+    print("kg_gen self-check: 32 C/A codes pass")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    def common(p):
+        p.add_argument("--out", required=True)
+        p.add_argument("--seed", type=int, default=1)
+        p.add_argument("--sat", action="append",
+                       help="prn=N,cn0=DBHZ,doppler=HZ,delay=SAMPLES[,phase=RAD][,data=1][,bit_offset=P]")
+        p.add_argument("--cw", action="append", help="freq=HZ,db=DB[,phase=RAD][,start=S][,stop=S]")
+        p.add_argument("--pulse", action="append", help="period=S,width=S[,start=S][,amplitude=LEVELS]")
+
+    band = sub.add_parser("band", help="40.92 Msps front-end samples")
+    common(band)
+    band.add_argument("--samples", type=int, default=40920)
+    band.add_argument("--gain", type=int, default=32, help="6-bit gain word of the front end")
+    band.add_argument("--noise", type=float, default=3.07, help="noise sigma at gain 32, level units")
+    band.set_defaults(run=cmd_band)
+
+    snap = sub.add_parser("snapshot", help="4.096 or 16.384 Msps snapshot samples")
+    common(snap)
+    snap.add_argument("--rate", type=int, choices=sorted(SNAPSHOT_RATES), default=4096)
+    snap.add_argument("--ms", type=int, default=16)
+    snap.add_argument("--noise", type=float, default=5.0, help="noise sigma, level units")
+    snap.set_defaults(run=cmd_snapshot)
+
+    ca = sub.add_parser("ca", help="print the C/A chips of a satellite")
+    ca.add_argument("--prn", type=int, required=True)
+    ca.set_defaults(run=cmd_ca)
+
+    check = sub.add_parser("check", help="check every C/A code against the Gold correlation values")
+    check.set_defaults(run=lambda _args: self_check())
+
+    args = parser.parse_args()
+    args.run(args)
+
+
+if __name__ == "__main__":
+    main()

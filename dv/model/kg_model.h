@@ -1,0 +1,188 @@
+#pragma once
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <vector>
+
+namespace kgm {
+
+enum : uint8_t { OKAY = 0, SLVERR = 2, DECERR = 3 };
+
+struct Build {
+  unsigned bands;
+  unsigned channels;
+  unsigned lanes;
+  unsigned log2_max;
+
+  static Build large() { return {2, 64, 4, 14}; }
+  static Build small() { return {1, 16, 1, 12}; }
+  uint32_t build_word() const { return bands | (channels << 8) | (lanes << 16) | (log2_max << 20); }
+};
+
+using Record = std::array<uint32_t, 16>;
+
+// register answer; known is false where the value depends on timing the model does not follow
+struct Answer {
+  uint8_t resp = OKAY;
+  uint32_t data = 0;
+  bool known = true;
+};
+
+struct Ring {
+  uint32_t base = 0;
+  uint32_t size = 0;
+  uint32_t wr_index = 0;
+  uint32_t rd_index = 0;
+  bool enable = false;
+  bool stopped = false;
+  uint8_t error = 0;
+  uint32_t drops = 0;
+
+  bool full() const { return size <= 16 && wr_index - rd_index >= (1u << size); }
+  uint64_t entry_addr(uint32_t index) const {
+    return static_cast<uint64_t>(base) + 64ull * (index & ((1u << size) - 1));
+  }
+};
+
+// host window, rings and interrupt status
+class HostModel {
+ public:
+  explicit HostModel(const Build& build) : build_(build) {}
+
+  Build build_;
+  Ring ring[3];
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  bool soft_reset_busy = false;
+  bool load_busy = false;
+  bool load_error = false;
+  uint8_t load_resp = 0;
+
+  void reset();
+
+  // checks the host interface makes before any register bus request
+  static bool refused_early(uint32_t addr, bool write, uint8_t strb, bool soft_reset_holding);
+
+  Answer read(uint32_t addr);
+  Answer write(uint32_t addr, uint32_t data, uint8_t strb);
+
+  // hardware events
+  void record_visible(unsigned ring_id);
+  void record_error(unsigned ring_id, uint8_t resp);
+  void record_dropped(unsigned ring_id);
+  void event(unsigned bit) { irq_status |= 1u << bit; }
+  bool irq() const { return (irq_status & irq_enable) != 0; }
+};
+
+// code descriptor of the code generator window
+struct CodeDescriptor {
+  uint32_t word[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+
+  unsigned kind() const { return word[0] & 1; }
+  bool boc() const { return (word[0] >> 1) & 1; }
+  unsigned g1_length() const { return ((word[0] >> 4) & 0xF) + 1; }
+  unsigned g2_length() const { return ((word[0] >> 8) & 0xF) + 1; }
+  unsigned period() const;
+  unsigned overlay_length() const { return (word[6] >> 20) & 0x1F; }
+
+  static CodeDescriptor ca(unsigned prn);
+};
+
+// chips 0 to period-1 of a descriptor (0 stands for +1), code memory chip n in bit n mod 32 of word n/32
+std::vector<uint8_t> code_chips(const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory);
+
+// acquisition generator samples from gen_start (phase: whole chips [47:32], fraction [31:0])
+std::vector<uint8_t> acq_code_samples(const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
+                                      unsigned samples_per_ms, uint64_t phase, size_t count);
+
+// job descriptor in the eight staging words
+struct Job {
+  uint32_t word[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+
+  unsigned tag() const { return word[0] & 0xFF; }
+  unsigned band() const { return (word[0] >> 8) & 3; }
+  unsigned rate() const { return (word[0] >> 10) & 1; }
+  unsigned source() const { return (word[0] >> 12) & 3; }
+  unsigned code() const { return (word[0] >> 16) & 0x3F; }
+  bool dwell() const { return (word[0] >> 22) & 1; }
+  unsigned handoff_channel() const { return (word[0] >> 24) & 0x3F; }
+  bool handoff() const { return (word[0] >> 31) & 1; }
+  unsigned ms() const { return (word[1] & 0xF) + 1; }
+  unsigned bins() const { return (word[1] >> 8) & 0xFF; }
+  unsigned reuse_tag() const { return (word[1] >> 16) & 0xFF; }
+  unsigned cfar() const { return word[1] >> 24; }
+  unsigned spacing() const { return word[2] & 0xFFFF; }
+  int32_t centre() const { return static_cast<int32_t>(word[3]); }
+  uint32_t load_addr() const { return word[4]; }
+  unsigned load_words() const { return word[5] & 0x1FFF; }
+
+  static Job make(unsigned tag, unsigned band, unsigned rate, unsigned source, unsigned code, unsigned ms,
+                  unsigned bins, unsigned spacing, int32_t centre);
+};
+
+// status 5 when the job fails a job check, else -1
+int job_check(const Job& job, const Build& build);
+
+// the record of a job that ends before its search; words 9 to 11 are left zero
+Record early_result(const Job& job, unsigned status, bool reacquisition = false);
+
+// the result words the model predicts for an early result: everything but word 9
+uint16_t early_result_mask();
+
+// job queue: one result per job, SLVERR on a full queue, flush
+class JobQueueModel {
+ public:
+  static constexpr unsigned kDepth = 32;
+  std::vector<Job> queue;
+  std::vector<bool> flushed;
+  uint32_t jobs_in = 0;
+
+  // returns the AXI response of a host push
+  uint8_t push(const Job& job);
+  void flush();
+  bool pop(Job& job, bool& was_flushed);
+};
+
+}  // namespace kgm
+
+namespace kgm {
+
+// reset value of a register as the specification gives it
+struct RegisterReset {
+  uint32_t addr;
+  uint32_t value;
+  const char* name;
+};
+
+// every register with a stated reset value that does not move without traffic
+std::vector<RegisterReset> reset_values(const Build& build);
+
+}  // namespace kgm
+
+namespace kgm {
+
+struct Complex {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+// the FFT engine: natural-order input, natural-order output X[0..N-1], block exponent
+std::vector<Complex> fft_engine(const std::vector<Complex>& input, bool inverse, uint32_t schedule,
+                                unsigned& exponent);
+
+// registers of the acquisition window that the search reads
+struct AcqSettings {
+  uint32_t sched_code = 0;
+  uint32_t sched_fwd = 0;
+  uint32_t sched_inv = 0;
+  uint32_t dwell_factor = 0x30;
+};
+
+// the search, dwell and result words of a completed job on a snapshot in the buffer
+Record search_result(const Job& job, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
+                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings);
+
+// the words of search_result that the model predicts: all but 9 (cycles) and 15 (handoff block)
+uint16_t search_result_mask();
+
+}  // namespace kgm

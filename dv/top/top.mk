@@ -1,0 +1,154 @@
+# top-level testbench
+
+DV_OUT := $(BUILD)/dv
+DV_HARNESS := dv/harness
+DV_SELFTEST := $(DV_HARNESS)/selftest
+DV_SIMS := verilator sim
+DV_SEED ?= 1
+DV_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+DV_HARNESS_CPP := $(DV_HARNESS)/kg_bench.cpp $(DV_HARNESS)/kg_main.cpp
+DV_MODEL_CPP := $(sort $(wildcard dv/model/*.cpp))
+DV_GEN := $(PYTHON) dv/gen/kg_gen.py
+DV_JOB_SNAPSHOT := $(DV_OUT)/cases/job_snapshot.bin
+DV_TOP_CPP := $(sort $(wildcard dv/top/*.cpp))
+DV_HEADERS := $(wildcard $(DV_HARNESS)/*.h dv/model/*.h sw/include/*.h)
+DV_RTL := $(wildcard rtl/*.v rtl/*.f rtl/*/*.v rtl/*/*.f rtl/include/*.vh rtl/include/*/*.vh) $(CHECKERS)
+
+DV_NB_large := 2
+DV_NB_small := 1
+DV_FRONT_verilator = $(VERILATOR)
+DV_FRONT_sim = $(SIM_VERILATE)
+
+# warnings stay fatal; the simulator's front end takes the same options
+DV_VFLAGS = --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+  --top-module kg_top -O2 \
+  -CFLAGS "-O2 -std=c++17 -DKG_NB=$(DV_NB_$(1)) -I$(abspath $(DV_HARNESS)) -I$(abspath dv/model) \
+  -I$(abspath sw/include)"
+
+# $(call DV_BIN,sim,build) and $(call DV_SELFTEST_BIN,sim,build)
+DV_BIN = $(DV_OUT)/$(1)-$(2)/kg_top_bench
+DV_SELFTEST_BIN = $(DV_OUT)/selftest-$(1)-$(2)/kg_top_bench
+
+define DV_NEWLINE
+
+
+endef
+
+# $(call DV_CHECK_RUN,command,log,test name): the result line must be present and show no failure
+define DV_CHECK_RUN
+	@mkdir -p $(dir $(2))
+	@status=0; $(1) > $(2) 2>&1 || status=$$?; cat $(2); \
+	line=$$(grep -E '^$(3): [0-9]+ passed, [0-9]+ failed$$' $(2) | tail -n 1); \
+	if [ -z "$$line" ]; then echo "$(3): no result line (exit $$status)"; exit 1; fi; \
+	if ! echo "$$line" | grep -qE ', 0 failed$$'; then exit 1; fi; \
+	if [ $$status -ne 0 ]; then echo "$(3): exit $$status"; exit 1; fi
+endef
+
+define DV_BUILD_RULES
+$(call DV_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS) $(DV_RTL)
+	@mkdir -p $$(dir $$@)
+	$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
+	  -F rtl/kg_$(2).f $(CHECKERS) $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP))
+
+$(call DV_SELFTEST_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_SELFTEST)/selftest.cpp $(DV_SELFTEST)/kg_top.v $(DV_HEADERS)
+	@mkdir -p $$(dir $$@)
+	$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
+	  +incdir+rtl/include +incdir+rtl/include/$(2) $(DV_SELFTEST)/kg_top.v \
+	  $(abspath $(DV_HARNESS_CPP) $(DV_SELFTEST)/selftest.cpp)
+
+dv-build-$(1)-$(2): $(call DV_BIN,$(1),$(2))
+endef
+
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_BUILD_RULES,$(s),$(b)))))
+
+# harness self-test against the stand-in top
+DV_SELFTEST_NAMES := selftest_regs selftest_dma selftest_fe
+
+define DV_SELFTEST_RULE
+dv-selftest-$(1)-$(2)-$(3): $(call DV_SELFTEST_BIN,$(2),$(3))
+	$$(call DV_CHECK_RUN,$(call DV_SELFTEST_BIN,$(2),$(3)) --test $(1) --seed $(DV_SEED) \
+	  $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/selftest-$(1)-$(2)-$(3).log,$(1))
+DV_SELFTEST_TARGETS += dv-selftest-$(1)-$(2)-$(3)
+endef
+
+$(foreach t,$(DV_SELFTEST_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_SELFTEST_RULE,$(t),$(s),$(b))))))
+
+.PHONY: dv-selftest $(DV_SELFTEST_TARGETS)
+dv-selftest: $(DV_SELFTEST_TARGETS)
+
+TOP_TESTS += dv-selftest
+
+# reference model checks, against the generator's C/A chips
+DV_MODEL_TEST := $(DV_OUT)/model/kg_model_test
+DV_CA_CHIPS := $(DV_OUT)/model/ca_chips.txt
+
+$(DV_CA_CHIPS): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) check
+	for prn in $$(seq 1 32); do $(DV_GEN) ca --prn $$prn || exit 1; done > $@
+
+$(DV_MODEL_TEST): dv/model/test/kg_model_test.cpp $(DV_MODEL_CPP) $(wildcard dv/model/*.h) sw/include/kg_regs.h
+	@mkdir -p $(dir $@)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
+
+.PHONY: dv-model
+dv-model: $(DV_MODEL_TEST) $(DV_CA_CHIPS) $(DV_JOB_SNAPSHOT)
+	$(call DV_CHECK_RUN,$(DV_MODEL_TEST) $(DV_CA_CHIPS) $(DV_JOB_SNAPSHOT),$(DV_OUT)/logs/model.log,model)
+
+TOP_TESTS += dv-model
+
+# top-level tests; every run starts from the random state of its seed, with assertions on
+DV_TOP_NAMES := regs resets rings random_init job
+DV_RANDOM_SEEDS ?= 1 2 3
+
+$(DV_JOB_SNAPSHOT): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 2 --seed 11 --sat prn=3,cn0=50,doppler=500,delay=1000
+
+DV_ARGS_job = --snapshot $(DV_JOB_SNAPSHOT)
+DV_DEPS_job = $(DV_JOB_SNAPSHOT)
+
+# $(call DV_TOP_RULE,test,sim,build,seed)
+define DV_TOP_RULE
+top-$(1)-$(2)-$(3)-$(4): $(call DV_BIN,$(2),$(3)) $(DV_DEPS_$(1))
+	$$(call DV_CHECK_RUN,$(call DV_BIN,$(2),$(3)) --test $(1) --seed $(4) $(DV_ARGS_$(1)) \
+	  $(call DV_RANDOM_STATE,$(4)),$(DV_OUT)/logs/top-$(1)-$(2)-$(3)-$(4).log,$(1))
+.PHONY: top-$(1)-$(2)-$(3)-$(4)
+DV_TOP_TARGETS += top-$(1)-$(2)-$(3)-$(4)
+endef
+
+$(foreach t,$(filter-out random_init,$(DV_TOP_NAMES)),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+  $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach n,$(DV_RANDOM_SEEDS),\
+  $(eval $(call DV_TOP_RULE,random_init,$(s),$(b),$(n))))))
+
+# target 1 trials: one seed runs in make test
+DV_TARGET1_SEEDS ?= 1
+$(DV_OUT)/cases/target1-%.bin: dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $* --sat prn=3,cn0=40,doppler=3200,delay=1000
+
+define DV_TARGET1_RULE
+top-target1-sim-$(1)-$(2): $(call DV_BIN,sim,$(1)) $(DV_OUT)/cases/target1-$(2).bin
+	$$(call DV_CHECK_RUN,$(call DV_BIN,sim,$(1)) --test target1 --seed $(2) \
+	  --snapshot $(DV_OUT)/cases/target1-$(2).bin $(call DV_RANDOM_STATE,$(2)),$(DV_OUT)/logs/top-target1-$(1)-$(2).log,target1)
+.PHONY: top-target1-sim-$(1)-$(2)
+DV_TOP_TARGETS += top-target1-sim-$(1)-$(2)
+endef
+
+$(foreach b,$(BUILDS),$(foreach n,$(DV_TARGET1_SEEDS),$(eval $(call DV_TARGET1_RULE,$(b),$(n)))))
+
+.PHONY: dv-top
+dv-top: $(DV_TOP_TARGETS)
+
+TOP_TESTS += $(DV_TOP_TARGETS)
+
+# the simulator's core cycle rate on each build's top level, for sizing the test plan
+DV_SIMRATE_CYCLES ?= 200000
+
+.PHONY: simrate
+simrate: $(foreach b,$(BUILDS),$(call DV_BIN,sim,$(b)))
+	$(foreach b,$(BUILDS),$(call DV_CHECK_RUN,$(call DV_BIN,sim,$(b)) --test simrate --cycles $(DV_SIMRATE_CYCLES),\
+	  $(DV_OUT)/logs/simrate-$(b).log,simrate)$(DV_NEWLINE))
+	@for b in $(BUILDS); do printf '%s: ' $$b; grep -E '^simrate: [0-9]+ bands' $(DV_OUT)/logs/simrate-$$b.log; done

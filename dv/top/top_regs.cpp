@@ -1,0 +1,144 @@
+#include "kg_top_util.h"
+
+namespace {
+
+// replays accepted requests in the order the host interface serves them and compares reads
+void replay_against_model(kg::Bench& bench, kgm::HostModel& model, size_t first_op) {
+  std::vector<size_t> order;
+  for (size_t i = first_op; i < bench.lite.ops.size(); i++) order.push_back(i);
+  // served in acceptance order, a write ahead of a read that became complete in the same cycle
+  std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    const kg::LiteOp& x = bench.lite.ops[a];
+    const kg::LiteOp& y = bench.lite.ops[b];
+    if (x.accept_cycle != y.accept_cycle) return x.accept_cycle < y.accept_cycle;
+    return x.write && !y.write;
+  });
+  for (size_t index : order) {
+    const kg::LiteOp& op = bench.lite.ops[index];
+    kgm::Answer answer = op.write ? model.write(op.addr, op.data, op.strb) : model.read(op.addr);
+    bench.checks.expect(op.done && op.resp == answer.resp, "op %zu %s 0x%04x: expected resp %u, seen %u", index,
+                        op.write ? "write" : "read", op.addr, answer.resp, op.resp);
+    if (!op.write && answer.known && answer.resp == kgm::OKAY)
+      bench.checks.expect(op.rdata == answer.data, "op %zu read 0x%04x: expected 0x%08x, seen 0x%08x", index,
+                          op.addr, answer.data, op.rdata);
+  }
+}
+
+}  // namespace
+
+KG_TEST(regs) {
+  kgm::HostModel model(kgt::build());
+
+  // a read waiting at the release is issued in the first cycle after it
+  bench.core_reset(true);
+  for (int b = 0; b < kg::kBands; b++) bench.fe_reset(b, true);
+  bench.run(20);
+  for (int b = 0; b < kg::kBands; b++) bench.fe_reset(b, false);
+  int first = bench.lite.push_read(KG_ID);
+  bench.core_reset(false);
+  if (bench.wait_op(first, 64)) {
+    const kg::LiteOp& op = bench.lite.ops[first];
+    bench.checks.expect(op.resp == kg::RESP_OKAY && op.rdata == KG_ID_VALUE,
+                        "read in the first cycle after reset: resp %u data 0x%08x", op.resp, op.rdata);
+  }
+
+  kgt::check_reset_values(bench, "after reset");
+
+  // refusals the host interface makes itself
+  kgt::expect_resp(bench, false, KG_ID + 2, kg::RESP_SLVERR, "unaligned");
+  kgt::expect_resp(bench, true, KG_IRQ_ENABLE + 1, kg::RESP_SLVERR, "unaligned");
+  kgt::expect_resp(bench, true, KG_IRQ_ENABLE, kg::RESP_SLVERR, "partial", 0x7);
+  kgt::expect_read(bench, KG_IRQ_ENABLE, 0, "IRQ_ENABLE after refused writes");
+  for (uint32_t window = 9; window < 16; window++) {
+    kgt::expect_resp(bench, false, window << 12, kg::RESP_SLVERR, "window");
+    kgt::expect_resp(bench, true, (window << 12) | 0x10, kg::RESP_SLVERR, "window");
+  }
+  const uint32_t undefined[] = {0x024, 0x028, 0x03C, 0x05C, 0x07C, 0x09C, 0x0A0, 0x100, 0xFFC};
+  for (uint32_t offset : undefined) {
+    kgt::expect_resp(bench, false, offset, kg::RESP_SLVERR, "undefined host offset");
+    kgt::expect_resp(bench, true, offset, kg::RESP_SLVERR, "undefined host offset");
+  }
+  const uint32_t read_only[] = {KG_ID, KG_BUILD, KG_STATUS, KG_CYCLES_LO, KG_CYCLES_HI, KG_RB_TIMEOUTS,
+                                KG_RING_BASE(0) + KG_RING_WR_INDEX, KG_RING_BASE(1) + KG_RING_STATUS,
+                                KG_RING_BASE(2) + KG_RING_DROPS};
+  for (uint32_t offset : read_only) kgt::expect_resp(bench, true, offset, kg::RESP_SLVERR, "read-only");
+  kgt::expect_read(bench, KG_ID, KG_ID_VALUE, "ID after a refused write");
+
+  // ring registers
+  for (unsigned r = 0; r < 3; r++) {
+    uint32_t base = KG_RING_BASE(r);
+    kgt::write_ok(bench, base + KG_RING_ADDR, 0x12345FFF, "BASE");
+    kgt::expect_read(bench, base + KG_RING_ADDR, 0x12345FC0, "BASE keeps bits above 5");
+    kgt::write_ok(bench, base + KG_RING_SIZE, 16, "SIZE");
+    kgt::expect_read(bench, base + KG_RING_SIZE, 16, "SIZE 16");
+    kgt::expect_resp(bench, true, base + KG_RING_SIZE, kg::RESP_OKAY, "SIZE 0");
+    uint8_t resp = bench.write(base + KG_RING_SIZE, 17);
+    bench.checks.expect(resp == kg::RESP_SLVERR, "SIZE 17 answered %u, expected SLVERR", resp);
+    kgt::expect_read(bench, base + KG_RING_SIZE, 0, "SIZE kept after 17");
+    kgt::write_ok(bench, base + KG_RING_SIZE, 0xFFFFFFE3, "SIZE with high bits");
+    kgt::expect_read(bench, base + KG_RING_SIZE, 3, "SIZE ignores bits above 4");
+    kgt::write_ok(bench, base + KG_RING_CTRL, KG_RING_CTRL_RESTART, "CTRL restart");
+    kgt::expect_read(bench, base + KG_RING_CTRL, 0, "CTRL RESTART reads 0");
+    kgt::expect_resp(bench, false, base + 0x1C, kg::RESP_SLVERR, "ring +0x1C");
+    kgt::write_ok(bench, base + KG_RING_ADDR, 0, "BASE");
+    kgt::write_ok(bench, base + KG_RING_SIZE, 0, "SIZE");
+  }
+  kgt::write_ok(bench, KG_CTRL, 0xFFFFFFFE, "CTRL without SOFT_RST");
+  kgt::expect_read(bench, KG_CTRL, 0, "CTRL reads 0");
+
+  // a write and a read offered in the same cycle: the read sees the write
+  kgt::write_ok(bench, KG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+  int write = bench.lite.push_write(KG_IRQ_ENABLE, 0x00C0FFEE);
+  int read = bench.lite.push_read(KG_IRQ_ENABLE);
+  bench.lite.max_outstanding = 2;
+  bench.wait_idle();
+  const kg::LiteOp& w = bench.lite.ops[write];
+  const kg::LiteOp& r = bench.lite.ops[read];
+  uint32_t expected = r.accept_cycle < w.accept_cycle ? 0 : 0x00C0FFEE;
+  bench.checks.expect(r.rdata == expected, "read meeting a write (accepted @%llu and @%llu): expected 0x%08x, seen 0x%08x",
+                      static_cast<unsigned long long>(r.accept_cycle), static_cast<unsigned long long>(w.accept_cycle),
+                      expected, r.rdata);
+  bench.checks.expect(w.accept_cycle == r.accept_cycle, "same-cycle offer: write @%llu, read @%llu",
+                      static_cast<unsigned long long>(w.accept_cycle), static_cast<unsigned long long>(r.accept_cycle));
+  model.write(KG_IRQ_ENABLE, 0x00C0FFEE, 0xF);
+
+  // random traffic on the host window with backpressure, split channels and overlapping requests
+  for (unsigned ring = 0; ring < 3; ring++) model.ring[ring] = kgm::Ring();
+  bench.lite.bready_chance = 0.5;
+  bench.lite.rready_chance = 0.5;
+  bench.lite.max_channel_delay = 4;
+  const uint32_t targets[] = {KG_IRQ_ENABLE, KG_RING_BASE(0) + KG_RING_ADDR, KG_RING_BASE(1) + KG_RING_SIZE,
+                              KG_RING_BASE(2) + KG_RING_RD_INDEX, KG_RING_BASE(0) + KG_RING_RD_INDEX,
+                              KG_ID, KG_BUILD, 0x0030, KG_RING_BASE(1) + KG_RING_ADDR};
+  size_t first_random = bench.lite.ops.size();
+  for (int i = 0; i < 400; i++) {
+    uint32_t addr = targets[bench.random.range(0, 8)];
+    uint32_t data = bench.random.u32();
+    if (addr == KG_RING_BASE(1) + KG_RING_SIZE) data &= 0x1F;
+    uint8_t strb = bench.random.chance(0.05) ? 0x3 : 0xF;
+    if (bench.random.chance(0.5)) bench.lite.push_write(addr, data, strb);
+    else bench.lite.push_read(addr);
+    if (bench.random.chance(0.3)) bench.run(bench.random.range(1, 6));
+  }
+  bench.wait_idle(40000);
+  replay_against_model(bench, model, first_random);
+  bench.lite.max_channel_delay = 0;
+  bench.lite.bready_chance = bench.lite.rready_chance = 1.0;
+
+  // unit windows answer through the register bus
+  kgt::write_ok(bench, KG_RS_BASE + KG_RS_SCALE0, 0x1234, "RS SCALE0");
+  kgt::expect_read(bench, KG_RS_BASE + KG_RS_SCALE0, 0x1234, "RS SCALE0");
+  kgt::write_ok(bench, KG_ACQ_BASE + KG_ACQ_JOB(3), 0xCAFEF00D, "ACQ JOB3");
+  kgt::expect_read(bench, KG_ACQ_BASE + KG_ACQ_JOB(3), 0xCAFEF00D, "ACQ JOB3");
+  kgt::write_ok(bench, KG_CG_BASE + KG_CG_DESC_WORD(63, 7), 0x5A5A0001, "CG descriptor 63 word 7");
+  kgt::expect_read(bench, KG_CG_BASE + KG_CG_DESC_WORD(63, 7), 0x5A5A0001, "CG descriptor 63 word 7");
+  kgt::write_ok(bench, KG_CG_BASE + KG_CG_CODEMEM(511), 0x80000001, "CG code memory 511");
+  kgt::expect_read(bench, KG_CG_BASE + KG_CG_CODEMEM(511), 0x80000001, "CG code memory 511");
+  kgt::expect_resp(bench, true, KG_CG_BASE + KG_CG_CODEMEM(0), kg::RESP_SLVERR, "CG partial", 0x1);
+  kgt::expect_resp(bench, true, KG_ACQ_BASE + KG_ACQ_STATUS, kg::RESP_SLVERR, "ACQ read-only");
+  kgt::expect_resp(bench, false, KG_ACQ_BASE + 0x0FC, kg::RESP_SLVERR, "ACQ undefined");
+  kgt::expect_resp(bench, false, KG_RS_BASE + 0x0FC, kg::RESP_SLVERR, "RS undefined");
+  kgt::expect_resp(bench, false, KG_FE_BASE(0) + 0x0FC, kg::RESP_SLVERR, "FE undefined");
+  kgt::expect_resp(bench, true, KG_FE_BASE(0) + KG_FE_DROPS, kg::RESP_SLVERR, "FE read-only");
+  kgt::expect_read(bench, KG_RB_TIMEOUTS, 0, "no register bus time-out so far");
+}
