@@ -1,0 +1,51 @@
+# synthesis commands for syn/syn.mk
+
+SYNTH_SCRIPT ?= tools/synth.tcl
+SYNTH_THREADS ?= 4
+
+# one top: $(call synth_run,top,out folder,constraints,file lists,parameters,further words)
+# A constraint that fails to apply (SDC-002) or a port left without a clock (SDC-006) fails
+# the run, because the timing figures would then be incomplete.
+synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
+  $(SYNTH) --run-record $(2)/run.json $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(3) \
+    $(addprefix list=,$(4)) $(addprefix param=,$(5)) $(addprefix lib=,$(SYN_LIBS)) \
+    $(addprefix lef=,$(SYN_LEFS)) $(addprefix dont_use=,$(SYN_DONT_USE)) \
+    threads=$(SYNTH_THREADS) $(6) > $(2)/synth.log 2>&1 \
+  || { grep -E '^ERROR' $(2)/synth.log | head -20; echo "synthesis of $(1) failed, see $(2)/synth.log"; exit 1; }; \
+  if grep -E '\[SDC-00[26]\]' $(2)/synth.log; then echo "constraints of $(1) not applied"; exit 1; fi; \
+  test -s $(2)/figures.txt && cat $(2)/figures.txt
+
+# timing summary of a run, as the note of the whole design gives it
+synth_summary = grep -E '\[FLOW-04[0-2]\]' $(1)/synth.log && grep -q '\[FLOW-040\]' $(1)/synth.log
+
+# equivalence of a unit's netlist with its RTL, macros compared at their pins:
+# $(call equiv_run,top,folder,constraints,file list,parameters,clocks)
+# The checker refuses inputs in its working folder, so they lie in in/ below it. Only exit 0
+# passes: 2 (no answer) fails like 1 (not equivalent).
+EQCHECK_WALL_S ?= 1800
+equiv_run = rm -rf $(2) && mkdir -p $(2)/in && \
+  $(call synth_run,$(1),$(2)/in/syn,$(3),$(4),$(5),stages=$(2)/in/stages) && \
+  $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix -G ,$(5)) -F $(4) \
+    -o $(2)/in/ref.v --findings $(2)/in/ref.findings > $(2)/ref.log 2>&1 \
+  || { tail -20 $(2)/ref.log; exit 1; }; \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/syn/$(1).v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)'"; \
+    echo "verilog_design2_top: '$(1)'"; \
+    echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYN_LIBS),'$(lib)'))]"; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: [$(subst $(eval) ,$(comma) ,$(6))]"; \
+    $(if $(word 2,$(6)),echo "control_rule: off";) \
+    echo "hints: ['in/stages']"; \
+    echo "report_json: 'eqcheck.json'"; \
+    echo "budget_wall_s: $(EQCHECK_WALL_S)"; } > $(2)/job.yaml && \
+  cd $(2) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+  tail -5 $(2)/eqcheck.log; echo "equivalence of $(1): exit $$status"; test $$status -eq 0
+comma := ,
+
+# the RAM wrappers instance the platform macros under synthesis, so the elaboration check reads
+# their models as trusted cells
+SYNTH_LINT += $(addprefix --ours ,$(sort $(wildcard $(RTL_DIR)/lib/models/*.v)))

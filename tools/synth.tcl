@@ -1,0 +1,113 @@
+# synthesis of one top module at the slow corner; words are name=value, and lib, lef, list,
+# param and dont_use may repeat; stages names a folder of inner stages for the equivalence check
+set settings [dict create lib {} lef {} list {} param {} dont_use {} threads 1 paths 20]
+foreach word $argv {
+  set at [string first = $word]
+  if {$at < 1} {
+    error "expected name=value, found '$word'"
+  }
+  set name [string range $word 0 [expr {$at - 1}]]
+  set value [string range $word [expr {$at + 1}] end]
+  if {$name in {lib lef list param dont_use}} {
+    dict lappend settings $name $value
+  } else {
+    dict set settings $name $value
+  }
+}
+foreach name {top sdc out} {
+  if {![dict exists $settings $name]} {
+    error "missing $name="
+  }
+}
+set top [dict get $settings top]
+set out [dict get $settings out]
+file mkdir $out
+
+# file lists: sources, +incdir+, -F relative to the list, -f relative to the current folder
+proc read_file_list {path} {
+  global sources includes
+  set base [file dirname $path]
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  foreach line [split $text \n] {
+    regsub {//.*$} $line {} line
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    if {[string match +incdir+* $line]} {
+      foreach folder [split [string range $line 8 end] +] {
+        if {$folder ne ""} {
+          lappend includes [file normalize [file join $base $folder]]
+        }
+      }
+    } elseif {[regexp {^-F\s+(\S+)$} $line -> list]} {
+      read_file_list [file join $base $list]
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> list]} {
+      read_file_list $list
+    } else {
+      lappend sources [file normalize [file join $base $line]]
+    }
+  }
+}
+
+set sources {}
+set includes {}
+foreach list [dict get $settings list] {
+  read_file_list $list
+}
+
+# libraries: standard cells first, as the first sets the units, macros last
+set_thread_count [dict get $settings threads]
+foreach library [dict get $settings lib] {
+  read_liberty $library
+}
+if {[llength [dict get $settings dont_use]] > 0} {
+  set_dont_use [dict get $settings dont_use]
+}
+foreach lef [dict get $settings lef] {
+  read_lef $lef
+}
+
+# design
+set_design_rules -same_polarity
+set read_options [list -top $top]
+foreach folder $includes {
+  lappend read_options -include $folder
+}
+foreach parameter [dict get $settings param] {
+  lappend read_options -parameter $parameter
+}
+read_rtl {*}$read_options $sources
+link_design
+read_sdc [dict get $settings sdc]
+if {[dict exists $settings stages]} {
+  synthesize -stages [dict get $settings stages]
+} else {
+  synthesize
+}
+
+# reports
+write_netlist $out/$top.v
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+report_checks -path_count [dict get $settings paths] > $out/paths.rpt
+report_checks -path_count 200 -format end > $out/endpoints.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_check_types > $out/design_rules.rpt
+
+# one line of figures for the summary table
+set cells [get_cells *]
+set macros 0
+foreach cell $cells {
+  if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
+    incr macros
+  }
+}
+set registers [expr {[llength [all_registers -cells]] - $macros}]
+set handle [open $out/figures.txt w]
+puts $handle [format "top=%s cells=%d registers=%d macros=%d wns_ps=%.1f tns_ps=%.1f" $top \
+  [llength $cells] $registers $macros [worst_slack -max] [total_negative_slack -max]]
+close $handle
