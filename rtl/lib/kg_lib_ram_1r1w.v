@@ -12,11 +12,81 @@ module kg_lib_ram_1r1w #(
     output reg  [WIDTH-1:0] rd_data
 );
 
-  // synthesis builds arrays up to this size from flip-flops
-  localparam integer FLOP_BITS = 4096;
-
 `ifdef SYNTHESIS
-  localparam integer MACRO = (WIDTH * DEPTH > FLOP_BITS) ? 1 : 0;
+  // synthesis builds arrays of up to 4,096 bits from flip-flops
+  localparam integer MACRO = (WIDTH * DEPTH > 4096) ? 1 : 0;
+
+  // register-file tiles: 0 is 128x64, 1 is 64x64, 2 is 32x46
+  localparam integer KINDS = 3;
+  localparam integer MACRO_COST = 100;
+
+  // words per macro row: a power of two, written through the bit mask
+  function integer fold_of;
+    input integer tile_width;
+    integer fold;
+    begin
+      fold = 1;
+      while (2 * fold * WIDTH <= tile_width) fold = 2 * fold;
+      fold_of = fold;
+    end
+  endfunction
+
+  function integer tile_depth;
+    input integer kind;
+    tile_depth = (kind == 0) ? 128 : (kind == 1) ? 64 : 32;
+  endfunction
+
+  function integer tile_width;
+    input integer kind;
+    tile_width = (kind == 2) ? 46 : 64;
+  endfunction
+
+  function integer tile_area;
+    input integer kind;
+    tile_area = (kind == 0) ? 275 : (kind == 1) ? 229 : 82;
+  endfunction
+
+  function integer tile_count;
+    input integer kind;
+    integer fold;
+    integer rows;
+    begin
+      fold = fold_of(tile_width(kind));
+      rows = (DEPTH + fold - 1) / fold;
+      tile_count = ((rows + tile_depth(kind) - 1) / tile_depth(kind)) *
+          ((fold * WIDTH + tile_width(kind) - 1) / tile_width(kind));
+    end
+  endfunction
+
+  function integer best_kind;
+    input integer first;
+    integer kind;
+    integer best;
+    integer cost;
+    integer best_cost;
+    begin
+      best = first;
+      best_cost = tile_count(first) * (tile_area(first) + MACRO_COST);
+      for (kind = first + 1; kind < KINDS; kind = kind + 1) begin
+        cost = tile_count(kind) * (tile_area(kind) + MACRO_COST);
+        if (cost < best_cost) begin
+          best = kind;
+          best_cost = cost;
+        end
+      end
+      best_kind = best;
+    end
+  endfunction
+
+  function integer log2_of;
+    input integer value;
+    integer bits;
+    begin
+      bits = 0;
+      while ((1 << bits) < value) bits = bits + 1;
+      log2_of = bits;
+    end
+  endfunction
 `else
   localparam integer MACRO = 0;
 `endif
@@ -24,74 +94,6 @@ module kg_lib_ram_1r1w #(
   generate
     if (MACRO != 0) begin : g_macro
 `ifdef SYNTHESIS
-      // register-file tiles: 0 is 128x64, 1 is 64x64, 2 is 32x46
-      localparam integer KINDS = 3;
-      localparam integer MACRO_COST = 100;
-
-      // words per macro row: a power of two, written through the bit mask
-      function integer fold_of;
-        input integer tile_width;
-        integer fold;
-        begin
-          fold = 1;
-          while (2 * fold * WIDTH <= tile_width) fold = 2 * fold;
-          fold_of = fold;
-        end
-      endfunction
-
-      function integer tile_depth;
-        input integer kind;
-        tile_depth = (kind == 0) ? 128 : (kind == 1) ? 64 : 32;
-      endfunction
-
-      function integer tile_width;
-        input integer kind;
-        tile_width = (kind == 2) ? 46 : 64;
-      endfunction
-
-      function integer tile_area;
-        input integer kind;
-        tile_area = (kind == 0) ? 275 : (kind == 1) ? 229 : 82;
-      endfunction
-
-      function integer tile_count;
-        input integer kind;
-        integer fold;
-        integer rows;
-        begin
-          fold = fold_of(tile_width(kind));
-          rows = (DEPTH + fold - 1) / fold;
-          tile_count = ((rows + tile_depth(kind) - 1) / tile_depth(kind)) *
-              ((fold * WIDTH + tile_width(kind) - 1) / tile_width(kind));
-        end
-      endfunction
-
-      function integer best_kind;
-        input integer unused;
-        integer kind;
-        integer best;
-        begin
-          best = 0;
-          for (kind = 1; kind < KINDS; kind = kind + 1) begin
-            if (tile_count(kind) * (tile_area(kind) + MACRO_COST) <
-                tile_count(best) * (tile_area(best) + MACRO_COST)) begin
-              best = kind;
-            end
-          end
-          best_kind = best;
-        end
-      endfunction
-
-      function integer log2_of;
-        input integer value;
-        integer bits;
-        begin
-          bits = 0;
-          while ((1 << bits) < value) bits = bits + 1;
-          log2_of = bits;
-        end
-      endfunction
-
       localparam integer KIND = best_kind(0);
       localparam integer TILE_DEPTH = tile_depth(KIND);
       localparam integer TILE_WIDTH = tile_width(KIND);

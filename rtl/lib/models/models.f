@@ -1,0 +1,5 @@
+fakeregfile_128x64.v
+fakeregfile_64x64.v
+fakeregfile_32x46.v
+fakeram7_2048x39.v
+fakeram7_256x32.v
