@@ -1,0 +1,366 @@
+Acquisition controller
+======================
+
+The acquisition controller takes jobs from a 32-entry queue and runs them one at a time,
+in the order they were pushed. A job obtains a snapshot (capture, reuse or load), searches
+every code phase of every coarse Doppler bin with the FFT engine, tests the peak, optionally
+confirms it with a verification dwell, hands a detected signal to a correlator channel and
+writes exactly one result record. Every job yields one result, whether it is rejected,
+aborted, flushed, refused as invalid or completed.
+
+In the text below N is the transform length of the job (4,096 at the 4,096 rate and 16,384
+at the 16,384 rate), n is log2 N, B = N/4 is the number of beats of one transform, K is the
+number of non-coherent milliseconds (job word 1 bits [3:0] plus one) and M is the coarse
+bin count (job word 1 bits [15:8]).
+
+Registers
+---------
+
+The window is at 0x5000. Write-only registers read as zero. A write to a read-only
+register, an access to an offset not listed, a write with ``rb_wstrb`` other than 1111 and
+a push into a full queue are answered with SLVERR and change nothing. Every request is
+answered two cycles after ``rb_req``.
+
+=======  ==============  ======  ==========  ===============================================
+offset   name            access  reset       description
+=======  ==============  ======  ==========  ===============================================
+0x000    JOB0 to JOB7    RW      0           staging words 0 to 7 of the job descriptor, at
+ to                                          0x000 + 4 w
+0x01C
+0x020    JOB_PUSH        WO      --          any write pushes the eight staging words as one
+                                             job, SLVERR when the queue is full
+0x024    FLUSH           WO      --          [0] write 1 to flush every queued job
+0x028    STATUS          RO      0           [5:0] DEPTH, jobs in the queue; [8] BUSY, a job
+                                             has left the queue and its result is not yet
+                                             accepted; [9] FULL; [10] FLUSHING
+0x02C    JOBS_IN         RO      0           jobs pushed by the host and the tracking unit,
+                                             free-running
+0x030    JOBS_DONE       RO      0           result records accepted on the result port,
+                                             free-running
+0x034    SCHED_CODE      RW      0x007F      [13:0] stage-scaling schedule of the code
+                                             transform
+0x038    SCHED_FWD       RW      0           [13:0] schedule of the forward transforms
+0x03C    SCHED_INV       RW      0x0001      [13:0] schedule of the inverse transforms
+0x040    DWELL_FACTOR    RW      0x30        [7:0] dwell threshold, unsigned with four
+                                             fraction bits
+0x044    HO_LEAD         RW      2           [7:0] blocks between the band's current block
+                                             and the handoff start block, 1 to 255
+0x100    CODE_PERIOD(b)  RW      1,023 (b0)  [15:0] code period in chips of band b, at
+                                 10,230 (b1) 0x100 + 0x10 b
+0x104    CODE_RATE(b)    RW      107374182   code rate word of band b at zero Doppler
+                                 (b0)
+                                 1073741824
+                                 (b1)
+0x108    CODE_AID(b)     RW      4,467 (b0)  [15:0] code rate change per 1/256 Hz of Doppler
+                                 59,814 (b1) in 2^-56 chips per 40.92 Msps sample
+=======  ==============  ======  ==========  ===============================================
+
+The band registers of a band that the build does not have are not defined. A schedule is
+passed to the FFT engine with the first beat of every transform of its kind. At the 16,384
+rate the engine receives {schedule[11:0], 11}, so the two extra stages of the longer
+transform halve. The reset values are set for snapshots whose 4-bit codes have a standard
+deviation of about two. A stronger signal in the snapshot needs more halving stages in
+SCHED_INV, because a saturated correlation peak flattens the profile.
+
+Job queue
+---------
+
+The queue holds 32 jobs. A host push writes the staging words as they are when JOB_PUSH is
+written. The tracking unit pushes with ``reacq_valid`` and ``reacq_ready``. ``reacq_ready``
+is high while the queue has room and is low in a cycle in which a host push is entered, so a
+host push and a reacquisition push that meet are entered host first, and the reacquisition
+job is entered in a later cycle. A host push into a full queue is answered with SLVERR,
+changes nothing and raises event 1.
+
+Writing FLUSH marks every job in the queue at that moment as flushed. Marked jobs leave
+the queue in order, each with a flushed result, ahead of every job pushed after the write.
+The job in progress is not affected. STATUS.FLUSHING reads 1 until the last marked job's
+result is accepted, and event 3 is raised then, or at once when the queue was empty.
+Except in the cycle in which a job leaves the queue, JOBS_IN equals JOBS_DONE plus DEPTH
+plus BUSY.
+
+Job checks
+----------
+
+A job leaves the queue when the controller is idle. It is refused with status 5 (invalid
+job) when any of these holds:
+
+* the band is not present in the build;
+* the rate is 16,384 and the build's largest transform is 4,096;
+* the snapshot source is 3;
+* the bin count M is zero;
+* the search needs more milliseconds than the snapshot holds (K > 4 at the 16,384 rate);
+* the centre Doppler is outside -2^23 to 2^23-1 Hz;
+* a load job's address is not 64-byte aligned, or its length is zero or above 4,096 words;
+* handoff is enabled and the channel is not present in the build.
+
+A reacquisition job from the tracking unit always captures, whatever its source field says,
+and its result has bit 27 of word 0 set.
+
+Snapshot source
+---------------
+
+A capture job computes the centre rate word floor((256 F x 6,878,665 + 2^23) / 2^24), with F
+the centre Doppler in Hz (job word 3), then pulses ``cap_start``.
+``cap_band``, ``cap_rate``, ``cap_freq`` and ``cap_tag`` hold the job's band, rate, centre
+rate word and tag from then until the job's result is accepted. ``cap_done`` starts the
+search, and ``cap_origin`` is recorded as the snapshot origin together with the band's
+timeline generation at ``cap_start``. ``cap_abort`` ends the job with status 2 (aborted by
+band reset) when the band's ``band_rst`` was high or its timeline generation changed since
+``cap_start``, and with status 6 (aborted, no samples) otherwise.
+
+A reuse job searches the snapshot in the buffer. It is rejected with status 1 unless
+``snap_valid`` is high, ``snap_tag`` equals the job's expected tag (word 1 bits [23:16]) and
+``snap_band`` and ``snap_rate`` equal the job's band and rate. Its origin is the one
+recorded at the capture that filled the buffer, and its capture generation is
+``snap_gen``.
+
+A load job pulses ``ld_req`` with the job's address and length, with the ``cap_*`` fields
+held as for a capture. ``ld_done`` starts the search and ``ld_err`` ends the job with status
+4. A loaded snapshot has no origin on a band timeline. Result words 10 and 11 are zero, and
+a handoff is refused with handoff status 3.
+
+Search
+------
+
+Millisecond m of the snapshot is samples mN to mN+N-1. The search reads milliseconds 0 to
+K-1. Bin b (0 to M-1) lies at the frequency offset
+
+  f_b = (2b - M + 1) S / 2 Hz
+
+from the centre Doppler, where S is the bin spacing (job word 2). The resampler has already
+removed the centre Doppler from a captured snapshot, and a loaded snapshot must have been
+mixed the same way.
+
+The search runs these transforms on the FFT engine, back to back:
+
+1. The code transform: one code period from the code generator at the job's rate, started
+   at phase 0, as the real input +524,288 for a chip value 0 and -524,288 for 1. Beats
+   offered in the first three cycles after ``gen_start`` are not taken, because they can
+   belong to the generator's previous stream.
+2. For each bin b and millisecond m, in the order b outer and m inner, pair p = bK + m: a
+   forward transform F_p of the wiped snapshot millisecond, and an inverse transform I_p
+   of the product of that spectrum with the conjugate code spectrum.
+
+Each transform enters the engine as soon as its input is ready, in one fixed order: the
+code transform, then the next forward transform whenever fewer than S forward transforms
+are ahead of the inverse transforms issued so far, else the next inverse transform. S is the
+number of spectrum slots, four for a 4,096-point job of the large build and two otherwise.
+F_p writes slot p mod S, and I_p reads it once F_p's last output beat is written and the
+code spectrum is complete. With the engine's latency of about four transforms, the engine
+then alternates forward and inverse transforms without idle cycles after the first few.
+Slot s lies in product buffer s mod 2, at words 4,096 floor(s/2) onwards. ``flush`` is held
+low, because the engine delivers its last transforms by draining.
+
+Every transform is fed four samples per beat, sample 4j+l on lane l of beat j, with the real
+part in bits [21:0] and the imaginary part in bits [43:22] of the lane. ``in_size`` is 1 at
+the 16,384 rate and ``in_inverse`` is 1 for I_p.
+
+Carrier wipe-off
+~~~~~~~~~~~~~~~~
+
+The phase of snapshot sample k of millisecond m is the 32-bit value
+
+  phi_k = (k - mN) d_b mod 2^32,
+
+restarting at zero in every millisecond. The bin increment is d_b = d_0 + b d_step mod
+2^32, with
+
+  d_0 = floor(((1 - M) S R + 2^23) / 2^24),  d_step = floor((2 S R + 2^23) / 2^24),
+
+both taken modulo 2^32, where R is 8,796,093,022 at the 4,096 rate and 2,199,023,256 at
+the 16,384 rate (2^55 over the sample rate in Hz, rounded).
+
+The table index is t = phi_k[31:24]. The table holds C(t) = round(127 cos(2 pi t/256)) and
+S(t) = round(127 sin(2 pi t/256)), with halves rounded away from zero; it is generated by
+``kg_acq_sincos_gen.py``. With the sample levels I = 2c_I+1 and Q = 2c_Q+1 of the snapshot
+byte, the wiped sample is
+
+  re = I C(t) + Q S(t),  im = Q C(t) - I S(t),
+
+exact in 14 bits and sign-extended into the lane.
+
+Spectra and products
+~~~~~~~~~~~~~~~~~~~~
+
+Let r(v) = floor((v + 32) / 64) saturated to -32,768 to 32,767. Each output sample of the
+code transform, with index k, is stored as the conjugate (r(re), -r(im)) saturated to the
+same range, at index k of the code spectrum. Each output sample of F_p is stored as
+(r(re), r(im)) at index k of product buffer p mod 2. Both are read back in natural index
+order for I_p, and with F = (a, b) and conj C = (c, d) the inverse input is
+
+  re = sat22(floor((a c - b d + 2^10) / 2^11)),  im = sat22(floor((a d + b c + 2^10) / 2^11)),
+
+where sat22 saturates to -2^21 to 2^21-1.
+
+Non-coherent sum and profile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let e_c, e_f and e_i be the ``out_exp`` of the code transform, of F_p and of I_p, sampled
+with ``out_first``, and let s_p = e_f + e_i and s_0 the value of the first pair. Each output
+sample y of I_p, at index k, gives
+
+  u = (r(y_re)^2 + r(y_im)^2) >> 4,
+
+a 28-bit value, aligned by d = 2 (s_p - s_0): u << d saturated to 2^28-1 when d is
+positive, u >> -d when it is negative. The non-coherent sum of index k is the aligned value
+at m = 0 and the sum with the aligned value for later milliseconds, saturated to 2^32-1.
+When the bin's last millisecond streams out, the final sum A of index k updates the
+profile: at bin 0 the profile cell takes (A, 0), at later bins it takes (A, b) when A is
+greater than the held value. Every final sum A is also added into the cell sum, a 54-bit
+count of all M N cells.
+
+As the last bin's sums stream out, the peak is found: the largest profile value, ties
+resolved towards the lowest code phase, with its bin. One pass over the profile in index
+order then gives:
+
+* the second peak, the largest profile value at a circular distance of at least E from the
+  peak's code phase, where E is the smallest integer with E times the code period at least
+  N (5 for a C/A code at the 4,096 rate); zero if every cell is inside;
+* the noise floor, the sum of all N profile values shifted right by n.
+
+Result word 8 holds the exponent 2 (e_c + s_0) + 62. Words 5 to 7 times 2 to that
+exponent are the squared correlation magnitudes of the engine's unscaled transforms.
+
+Detection test
+--------------
+
+The CFAR test passes when
+
+  peak x M x 2^(n+4) >= CFAR x cell sum,
+
+with CFAR the job's factor (word 1 bits [31:24], four fraction bits). A job whose search
+found every cell zero fails.
+
+Verification dwell
+------------------
+
+When the CFAR test passes and the job enables the dwell, the controller correlates
+directly at the peak's bin and at the code phases p-1, p and p+1 (modulo N) around the peak
+code phase p, over two milliseconds: 4 and 5 at the 4,096 rate when K is at most 4, and 0
+and 1 otherwise. In the latter case result bit 23 is set, because the dwell reuses the
+search data.
+
+For lag L and millisecond m the correlation is c = sum over k of x_k s(k - L), where x_k is
+the wiped sample as in the search (with the phase restarting at each millisecond) and s(i)
+is +1 for chip value 0 and -1 for 1 of code sample i mod N, as the code transform used it.
+The energy of the millisecond is E_m = sum of re^2 + im^2 of the wiped samples. With
+q(v) = floor((v + 512) / 1024) saturated to 16 bits, the dwell power of a lag is the sum over
+the two milliseconds of q(c_re)^2 + q(c_im)^2, saturated to 2^32-1, and Q is the largest of
+the three lags (ties are resolved in the order p, p-1, p+1). With the dwell energy
+W = floor(E_a / 2^20) + floor(E_b / 2^20), the dwell confirms when
+
+  16 Q >= DWELL_FACTOR x W.
+
+For noise alone Q / W is about one, so DWELL_FACTOR is the threshold in units of the noise
+power.
+
+The signal is detected (word 0 bit 19) when the CFAR test passes and, with the dwell
+enabled, the dwell confirms.
+
+The chirp stage is not built. Fine Doppler (word 4) is zero, bits 21 and 22 are clear and
+the chirp enable bit of the job has no effect. The engine's per-transform schedule input
+and the memory plan (a 16,384-word code spectrum and product buffers) are sized for it.
+
+Handoff
+-------
+
+A detected job with handoff enabled sends one start command. Its fields are:
+
+==================  =====================================================================
+field               value
+==================  =====================================================================
+ho_chan             job word 0 bits [29:24]
+ho_gen              job word 6 bits [7:0]
+ho_gen_check        job word 6 bit 8
+ho_band, code id    the job's band and code descriptor
+ho_timeline_gen     the band's timeline generation at the capture
+ho_block            T = the band's current block (``band_count`` >> 11) plus HO_LEAD
+ho_code_phase       code phase at the first sample of block T, see below
+ho_code_rate        CODE_RATE(b) + floor((D x CODE_AID(b) + 2^23) / 2^24)
+ho_carr_rate        floor((D x 6,878,665 + 2^23) / 2^24)
+ho_carr_phase       carrier phase at the first sample of block T, see below
+==================  =====================================================================
+
+D is the coarse Doppler of result word 3. With the origin O of the snapshot (48 integer and
+16 fraction bits), the interval is Delta = 2^27 T - O in 2^-16 samples. Delta is positive,
+because the origin lies before the band's current block. The code phase at
+the origin, in chips with 32 fraction bits, is
+
+  phi_0 = ((N - p) mod N) x P x 2^(32-n),
+
+where P is CODE_PERIOD(b), and the code phase at block T is
+
+  phi = phi_0 + floor((ho_code_rate x Delta + 2^15) / 2^16),
+
+whose whole chips are reduced modulo P. The carrier phase at the origin is taken as zero,
+so ho_carr_phase is floor((ho_carr_rate x Delta + 2^15) / 2^16) modulo 2^32.
+
+No command is sent, and the handoff status is 3, when the band's timeline generation
+differs from the capture's (or the snapshot was loaded). Otherwise the correlator's
+``ho_resp_status`` is recorded. No answer within 16 cycles is recorded as refused busy.
+Handoff status 5 is recorded when handoff is enabled and the signal is not detected, and 0
+when handoff is disabled or the job ended before its search.
+
+Result record
+-------------
+
+The result is offered on ``res_valid`` and held until ``res_ready``. Word 9 counts the
+cycles from the cycle the job left the queue to the first cycle of ``res_valid``. The
+acquisition section of the record is:
+
+=====  ========  ==================================================================
+word   bits      field
+=====  ========  ==================================================================
+12     31:0      dwell power Q of the best lag
+13     31:0      dwell energy W
+14     15:0      code phase of the best dwell lag
+14     16        CFAR test passed
+14     17        dwell ran
+14     23:20     OR of the snapshot flags (``snap_ms_flags``) of every millisecond the job
+                 read
+14     29:24     exponent e_c of the code transform
+15     31:0      handoff start block T, bits [31:0]
+=====  ========  ==================================================================
+
+A result that ends before the search (status other than 0) carries words 0, 1 and 9, and
+zeros elsewhere. Words 10 and 11 are zero unless the snapshot came from a capture. Word 3
+of a completed job is the coarse Doppler (2 centre + (2b - M + 1) S) x 128 of the peak's
+bin b.
+
+Events
+------
+
+===  =================  ==========================================================
+bit  name               event
+===  =================  ==========================================================
+0    JOB_DONE           a result record was accepted on the result port
+1    QUEUE_FULL         a host push was refused because the queue was full
+2    HANDOFF_REFUSED    a result with handoff status 2, 3 or 4 was accepted
+3    FLUSH_DONE         the last job marked by a FLUSH write yielded its result
+===  =================  ==========================================================
+
+Memories
+--------
+
+The code spectrum, the two product buffers, the non-coherent sum and the profile hold
+16,384 words each in the large build (4,096 in the small build), in four banks of a quarter
+each. Sample k lies in bank k[n-1:n-2] XOR k[1:0] at address k[n-1:2], so four consecutive
+indices (natural order) and the four indices of one engine output beat fall into four
+different banks. The engine delivers sample k of output beat p at the bit reversal of
+4p + k, so the four indices of a beat differ in bits [n-1:n-2] only. The job queue is a
+32-word memory of 257 bits (the descriptor and the reacquisition bit).
+
+Measured performance
+--------------------
+
+Target 1 is measured by ``make test-acq-target1`` (20 trials) and ``make
+test-acq-target1-100`` (100 trials). Each trial loads a 4.096 Msps snapshot written by the
+NumPy generator (C/A code of satellite 1 at 40 dB-Hz, 3,200 Hz and a code phase of 1,000
+samples, or noise alone) and runs one job of 77 bins spaced 263 Hz, four non-coherent
+milliseconds, CFAR factor 6.0 and the dwell at its reset factor of 3.0, with the FFT engine
+and the code generator of this block. The factors were chosen from the NumPy model of the
+search. The 100-trial run detected 98 of 100 signals, all within one sample of the true code
+phase, and raised 1 false alarm in 100 noise-only trials. Every job took 641,511 to 644,856
+cycles. Both misses failed the CFAR test, and one of them had its peak on a noise cell, so
+the margin on the detection target is nil.

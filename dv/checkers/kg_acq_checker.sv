@@ -1,0 +1,196 @@
+module kg_acq_checker #(
+    parameter int FFT_LOG2_MAX = 14
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         res_valid,
+    input logic         res_ready,
+    input logic [511:0] res_rec,
+    input logic         reacq_ready,
+    input logic         host_push,
+    input logic         queue_full,
+    input logic [  5:0] queue_depth,
+    input logic [ 31:0] jobs_in,
+    input logic [ 31:0] jobs_done,
+    input logic [  4:0] ctrl_state,
+    input logic         pop,
+    input logic         pop_valid,
+    input logic         fft_in_valid,
+    input logic         fft_in_first,
+    input logic         fft_in_size,
+    input logic         ho_valid,
+    input logic         cap_start,
+    input logic         ld_req
+);
+
+  localparam logic [4:0] ST_IDLE = 5'd0;
+  localparam logic [4:0] ST_POP = 5'd1;
+
+  // jobs in the queue plus the one in progress
+  logic in_flight;
+  assign in_flight = (ctrl_state != ST_IDLE && ctrl_state != ST_POP) ||
+      (ctrl_state == ST_POP && pop_valid);
+
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_in == jobs_done + 32'(queue_depth) + 32'(in_flight))
+  else $error("acquisition queue lost or duplicated a job");
+
+  a_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_depth <= 6'd32);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) host_push |-> !queue_full);
+
+  a_reacq_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_full |-> !reacq_ready);
+
+  a_reacq_host_first :
+  assert property (@(posedge clk) disable iff (!rst_n) host_push |-> !reacq_ready);
+
+  // one result per job, held until taken
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_ready |=> res_valid && $stable(
+      res_rec
+  ));
+
+  a_result_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> in_flight);
+
+  a_result_type :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_rec[3:0] == 4'd1);
+
+  int unsigned results_of_job;
+  int unsigned handoffs_of_job;
+  int unsigned starts_of_job;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_of_job  <= 0;
+      handoffs_of_job <= 0;
+      starts_of_job   <= 0;
+    end else if (ctrl_state == ST_IDLE) begin
+      results_of_job  <= 0;
+      handoffs_of_job <= 0;
+      starts_of_job   <= 0;
+    end else begin
+      if (res_valid && res_ready) results_of_job <= results_of_job + 1;
+      if (ho_valid) handoffs_of_job <= handoffs_of_job + 1;
+      if (cap_start || ld_req) starts_of_job <= starts_of_job + 1;
+    end
+  end
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) results_of_job <= 1);
+
+  a_one_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n) handoffs_of_job <= 1);
+
+  a_one_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_of_job <= 1);
+
+  // engine input: whole transforms of N/4 beats, first beat marked
+  int unsigned beats_open;
+  int unsigned beats_needed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_open   <= 0;
+      beats_needed <= 0;
+    end else if (fft_in_valid) begin
+      if (fft_in_first) begin
+        beats_needed <= fft_in_size ? 4096 : 1024;
+        beats_open   <= ((fft_in_size ? 4096 : 1024) == 1) ? 0 : 1;
+      end else if (beats_open + 1 == beats_needed) begin
+        beats_open <= 0;
+      end else begin
+        beats_open <= beats_open + 1;
+      end
+    end
+  end
+
+  a_first_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_in_valid && beats_open == 0 |-> fft_in_first)
+  else $error("engine beat without an open transform");
+
+  a_no_first_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_in_valid && beats_open != 0 |-> !fft_in_first)
+  else $error("engine transform restarted while open");
+
+  a_size_supported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_in_valid && fft_in_first |-> (FFT_LOG2_MAX == 14) || !fft_in_size);
+
+  a_pop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> ctrl_state == ST_POP);
+
+endmodule
+
+module kg_acq_bank_checker #(
+    parameter int LOG2_MAX = 14
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  size,
+    input logic                  wr_valid,
+    input logic [4*LOG2_MAX-1:0] wr_index,
+    input logic                  rd_valid,
+    input logic [4*LOG2_MAX-1:0] rd_index
+);
+
+  function automatic logic [3:0] banks(logic [4*LOG2_MAX-1:0] index, logic size_16k);
+    logic [3:0] hit = '0;
+    for (int l = 0; l < 4; l++) begin
+      logic [1:0] top = size_16k ? index[l*LOG2_MAX+LOG2_MAX-2+:2] : index[l*LOG2_MAX+10+:2];
+      hit[top^index[l*LOG2_MAX+:2]] = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  a_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> banks(wr_index, size) == 4'hF)
+  else $error("four writes of a beat meet in one bank");
+
+  a_read_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> banks(rd_index, size) == 4'hF)
+  else $error("four reads of a beat meet in one bank");
+
+endmodule
+
+bind kg_acq_top kg_acq_checker #(
+    .FFT_LOG2_MAX(FFT_LOG2_MAX)
+) u_acq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .res_valid(res_valid),
+    .res_ready(res_ready),
+    .res_rec(res_rec),
+    .reacq_ready(reacq_ready),
+    .host_push(host_push),
+    .queue_full(queue_full),
+    .queue_depth(queue_depth),
+    .jobs_in(jobs_in),
+    .jobs_done(jobs_done),
+    .ctrl_state(u_ctrl.state),
+    .pop(pop),
+    .pop_valid(pop_valid),
+    .fft_in_valid(fft_in_valid),
+    .fft_in_first(fft_in_first),
+    .fft_in_size(fft_in_size),
+    .ho_valid(ho_valid),
+    .cap_start(cap_start),
+    .ld_req(ld_req)
+);
+
+bind kg_acq_bank kg_acq_bank_checker #(
+    .LOG2_MAX(LOG2_MAX)
+) u_bank_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .size(size),
+    .wr_valid(wr_valid),
+    .wr_index(wr_index),
+    .rd_valid(rd_valid),
+    .rd_index(rd_index)
+);

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Checks the directed testbench's search and handoff records against the model."""
+
+import argparse
+import sys
+
+import numpy as np
+
+import acq_model as model
+
+N = 4096
+LOG2N = 12
+BINS = 5
+SPACING = 500
+MS = 2
+CFAR = 0x40
+LEAD = 3
+PERIOD = 1023
+CODE_RATE = 107374182
+CODE_AID = 4467
+CARR_SCALE = 6878665
+
+# label: code descriptor (the satellite is descriptor plus one), dwell enabled
+SEARCHES = {
+    "queue": (0, True),
+    "search_edge": (0, True),
+    "search_wrap": (1, True),
+    "search_flip": (2, False),
+    "search_16k": (3, True),
+    "handoff_accept": (0, True),
+    "handoff_timeline": (0, True),
+    "handoff_busy": (0, True),
+    "handoff_generation": (0, True),
+}
+
+
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, condition, what):
+        if condition:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print("FAIL", what)
+
+
+def signed32(value):
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--snap", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--snap16")
+    parser.add_argument("--large", type=int, default=1)
+    parser.add_argument("--name", default="acq_directed_model")
+    args = parser.parse_args()
+    snapshots = {0: np.load(args.snap)}
+    if args.snap16:
+        snapshots[1] = np.load(args.snap16)
+    tally = Tally()
+    records = []
+    handoffs = {}
+    with open(args.results) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts[0] == "result":
+                records.append((parts[1], [int(w, 16) for w in parts[2:18]]))
+            elif parts[0] == "handoff":
+                handoffs[parts[1]] = parts[2:]
+    cache = {}
+    searched = 0
+    for label, words in records:
+        if label not in SEARCHES or (words[0] >> 16) & 7 != 0:
+            continue
+        code, dwell_enabled = SEARCHES[label]
+        rate = (words[1] >> 8) & 1
+        n = 4096 << (2 * rate)
+        bins = 3 if rate else BINS
+        levels = snapshots[rate]
+        if (code, rate) not in cache:
+            cache[(code, rate)] = model.search(levels, code + 1, bins, SPACING, MS, rate=rate)
+        expect = cache[(code, rate)]
+        searched += 1
+        peak_phase = words[2] & 0xFFFF
+        second_phase = words[2] >> 16
+        peak_bin = words[1] >> 24
+        tally.check(peak_phase == expect["peak_phase"],
+                    "%s: peak phase %d, model %d" % (label, peak_phase, expect["peak_phase"]))
+        tally.check(peak_bin == expect["peak_bin"],
+                    "%s: peak bin %d, model %d" % (label, peak_bin, expect["peak_bin"]))
+        if expect["second_over_peak"] < 0.8:
+            tally.check(second_phase == expect["second_phase"],
+                        "%s: second phase %d, model %d" % (label, second_phase,
+                                                             expect["second_phase"]))
+        doppler = (2 * peak_bin - bins + 1) * SPACING * 128
+        tally.check(signed32(words[3]) == doppler, "%s: coarse Doppler word" % label)
+        peak, second, floor = words[5], words[6], words[7]
+        tally.check(abs(second / peak - expect["second_over_peak"]) < 0.02,
+                    "%s: second/peak %.4f, model %.4f" % (label, second / peak,
+                                                         expect["second_over_peak"]))
+        tally.check(abs(floor / peak - expect["floor_over_peak"]) < 0.02,
+                    "%s: floor/peak %.4f, model %.4f" % (label, floor / peak,
+                                                        expect["floor_over_peak"]))
+        cfar_model = expect["cfar_ratio"] >= CFAR / 16
+        tally.check(((words[14] >> 16) & 1) == int(cfar_model), "%s: CFAR decision" % label)
+        exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + 0 + 1) + 62
+        tally.check(words[8] & 0xFF == exponent, "%s: exponent" % label)
+        tally.check(((words[0] >> 23) & 1) == int(rate == 1 and dwell_enabled),
+                    "%s: reused search data bit" % label)
+        if dwell_enabled and cfar_model:
+            d0, step = model.increments(bins, SPACING, rate)
+            increment = model.wrap32(d0 + peak_bin * step)
+            dwell = model.dwell(levels, code + 1, increment, peak_phase, 0 if rate else 4,
+                                rate=rate)
+            tally.check(words[12] == dwell["power"],
+                        "%s: dwell power %d, model %d" % (label, words[12], dwell["power"]))
+            tally.check(words[13] == dwell["energy"],
+                        "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
+            tally.check(words[14] & 0xFFFF == dwell["lag"],
+                        "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
+            confirm = 16 * dwell["power"] >= 0x30 * dwell["energy"]
+            tally.check(((words[0] >> 20) & 1) == int(confirm), "%s: dwell decision" % label)
+        if label in handoffs:
+            fields = handoffs[label]
+            block = int(fields[4], 16)
+            code_phase = int(fields[5], 16)
+            code_rate = int(fields[6], 16)
+            carr_phase = int(fields[7], 16)
+            carr_rate = int(fields[8], 16)
+            count = int(fields[10], 16)
+            origin = (words[10] << 16) | ((words[11] & 0xFFFF) << 48) | (words[11] >> 16)
+            tally.check(block in ((count >> 11) + LEAD, (count >> 11) + LEAD - 1),
+                        "%s: start block %d near %d" % (label, block, (count >> 11) + LEAD))
+            tally.check(words[15] == block & 0xFFFFFFFF, "%s: result start block" % label)
+            want_carr_rate = (doppler * CARR_SCALE + (1 << 23)) >> 24
+            want_code_rate = (CODE_RATE + ((doppler * CODE_AID + (1 << 23)) >> 24)) & 0xFFFFFFFF
+            delta = (block << 27) - origin
+            phi0 = (((N - peak_phase) % N) * PERIOD) << (32 - LOG2N)
+            phi = phi0 + ((want_code_rate * delta + (1 << 15)) >> 16)
+            want_phase = (((phi >> 32) % PERIOD) << 32) | (phi & 0xFFFFFFFF)
+            want_carr_phase = ((want_carr_rate * delta + (1 << 15)) >> 16) & 0xFFFFFFFF
+            tally.check(carr_rate == want_carr_rate & 0xFFFFFFFF,
+                        "%s: carrier rate %08x, model %08x" % (label, carr_rate,
+                                                              want_carr_rate & 0xFFFFFFFF))
+            tally.check(code_rate == want_code_rate,
+                        "%s: code rate %08x, model %08x" % (label, code_rate, want_code_rate))
+            tally.check(code_phase == want_phase,
+                        "%s: code phase %012x, model %012x" % (label, code_phase, want_phase))
+            tally.check(carr_phase == want_carr_phase,
+                        "%s: carrier phase %08x, model %08x" % (label, carr_phase,
+                                                               want_carr_phase))
+    tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
+                "searched records found (%d)" % searched)
+    tally.check("handoff_accept" in handoffs, "accepted handoff logged")
+    tally.check("handoff_timeline" not in handoffs, "no command after a timeline change")
+    print("%s: %d passed, %d failed" % (args.name, tally.passed, tally.failed))
+    return 1 if tally.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

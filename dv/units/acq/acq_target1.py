@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Target 1 figures from the records of the trial run."""
+
+import argparse
+import math
+import sys
+
+N = 4096
+TRUE_PHASE = 1000
+CYCLE_LIMIT = 800000
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    args = parser.parse_args()
+    signal = []
+    noise = []
+    with open(args.results) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts[0] != "result":
+                continue
+            words = [int(w, 16) for w in parts[2:18]]
+            (signal if parts[1].startswith("signal") else noise).append(words)
+    passed = 0
+    failed = 0
+
+    def check(condition, what):
+        nonlocal passed, failed
+        if condition:
+            passed += 1
+        else:
+            failed += 1
+            print("FAIL", what)
+
+    detections = 0
+    within = 0
+    cycles = []
+    for words in signal:
+        detected = (words[0] >> 19) & 1
+        phase = words[2] & 0xFFFF
+        distance = min((phase - TRUE_PHASE) % N, (TRUE_PHASE - phase) % N)
+        if detected:
+            detections += 1
+            within += distance <= 1
+        cycles.append(words[9])
+    false_alarms = sum((w[0] >> 19) & 1 for w in noise)
+    cycles += [w[9] for w in noise]
+    trials = len(signal)
+    print("target 1: %d signal trials, %d detected, %d of them within one sample; "
+          "%d noise trials, %d false alarms; cycles per job %d to %d"
+          % (trials, detections, within, len(noise), false_alarms, min(cycles), max(cycles)))
+    check(trials == args.count and len(noise) == args.count,
+          "%d signal and %d noise records, %d each expected" % (trials, len(noise), args.count))
+    check(detections >= math.ceil(0.98 * trials), "detection in at least 98%% (%d of %d)"
+          % (detections, trials))
+    check(within == detections, "code phase within one sample (%d of %d)" % (within, detections))
+    check(false_alarms <= math.floor(0.01 * len(noise)), "at most 1%% false alarms (%d of %d)"
+          % (false_alarms, len(noise)))
+    for value in cycles:
+        check(value < CYCLE_LIMIT, "job of %d cycles under %d" % (value, CYCLE_LIMIT))
+    print("acq_target1: %d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,895 @@
+`timescale 1ns / 1ps
+
+module tb_acq;
+
+  `include "kg_defs.vh"
+  `include "kg_build.vh"
+
+  localparam int NB = KG_NB;
+  localparam int NCH = KG_NCH;
+  localparam int LOG2_MAX = KG_FFT_LOG2_MAX;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.111 clk = ~clk;
+
+  // acquisition register bus
+  logic rb_req = 1'b0;
+  logic rb_write = 1'b0;
+  logic [KG_RB_AW-1:0] rb_addr = '0;
+  logic [31:0] rb_wdata = '0;
+  logic [3:0] rb_wstrb = 4'hF;
+  logic rb_ack;
+  logic rb_err;
+  logic [31:0] rb_rdata;
+
+  // code generator register bus
+  logic cg_req = 1'b0;
+  logic cg_write = 1'b0;
+  logic [KG_RB_AW-1:0] cg_addr = '0;
+  logic [31:0] cg_wdata = '0;
+  logic cg_ack;
+  logic cg_err;
+  logic [31:0] cg_rdata;
+
+  // band timeline
+  logic [NB-1:0] band_rst = '0;
+  logic [NB*KG_GEN_W-1:0] timeline_gen = '0;
+  logic [NB*KG_CNT_W-1:0] band_count = '0;
+
+  logic reacq_valid = 1'b0;
+  logic reacq_ready;
+  logic [KG_JOB_W-1:0] reacq_job = '0;
+  logic res_valid;
+  logic res_ready = 1'b0;
+  logic [KG_REC_W-1:0] res_rec;
+
+  logic cap_start;
+  logic [1:0] cap_band;
+  logic cap_rate;
+  logic [KG_NCO_W-1:0] cap_freq;
+  logic [7:0] cap_tag;
+  logic cap_done = 1'b0;
+  logic cap_abort = 1'b0;
+  logic [KG_ORIGIN_W-1:0] cap_origin = '0;
+  logic snap_valid = 1'b0;
+  logic [7:0] snap_tag = '0;
+  logic [1:0] snap_band = '0;
+  logic snap_rate = 1'b0;
+  logic [KG_GEN_W-1:0] snap_gen = '0;
+  logic [KG_SNAP_MS_MAX*KG_FLAG_W-1:0] snap_ms_flags = '0;
+  logic snap_rd_en;
+  logic [KG_SNAP_AW-1:0] snap_rd_addr;
+  logic [KG_SNAP_WORD_W-1:0] snap_rd_data;
+  logic ld_req;
+  logic [KG_AXI_AW-1:0] ld_addr;
+  logic [KG_LD_WORDS_W-1:0] ld_words;
+  logic ld_done = 1'b0;
+  logic ld_err = 1'b0;
+
+  logic gen_start;
+  logic [KG_CODE_ID_W-1:0] gen_code_id;
+  logic gen_rate;
+  logic [KG_CPH_W-1:0] gen_phase;
+  logic gen_valid;
+  logic gen_ready;
+  logic [3:0] gen_chips;
+  logic gen_last;
+
+  logic fft_in_valid;
+  logic fft_in_first;
+  logic fft_in_size;
+  logic fft_in_inverse;
+  logic [KG_FFT_SCHED_W-1:0] fft_in_sched;
+  logic [4*2*KG_FFT_DW-1:0] fft_in_data;
+  logic fft_flush;
+  logic fft_out_valid;
+  logic fft_out_first;
+  logic fft_out_last;
+  logic [4*2*KG_FFT_DW-1:0] fft_out_data;
+  logic [4*LOG2_MAX-1:0] fft_out_index;
+  logic [KG_FFT_EXP_W-1:0] fft_out_exp;
+  logic fft_busy;
+
+  logic ho_valid;
+  logic [KG_CH_W-1:0] ho_chan;
+  logic [KG_CHGEN_W-1:0] ho_gen;
+  logic ho_gen_check;
+  logic [1:0] ho_band;
+  logic [KG_CODE_ID_W-1:0] ho_code_id;
+  logic [KG_GEN_W-1:0] ho_timeline_gen;
+  logic [KG_BLK_W-1:0] ho_block;
+  logic [KG_CPH_W-1:0] ho_code_phase;
+  logic [KG_NCO_W-1:0] ho_code_rate;
+  logic [KG_NCO_W-1:0] ho_carr_phase;
+  logic [KG_NCO_W-1:0] ho_carr_rate;
+  logic ho_resp_valid = 1'b0;
+  logic [KG_HO_ST_W-1:0] ho_resp_status = '0;
+  logic [KG_ACQ_EVT_W-1:0] evt;
+
+  kg_acq_top #(
+      .NB(NB),
+      .NCH(NCH),
+      .FFT_LOG2_MAX(LOG2_MAX)
+  ) dut (
+      .*
+  );
+
+  kg_fft_engine #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_fft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fft_in_valid),
+      .in_first(fft_in_first),
+      .in_size(fft_in_size),
+      .in_inverse(fft_in_inverse),
+      .in_sched(fft_in_sched),
+      .in_data(fft_in_data),
+      .flush(fft_flush),
+      .out_valid(fft_out_valid),
+      .out_first(fft_out_first),
+      .out_last(fft_out_last),
+      .out_data(fft_out_data),
+      .out_index(fft_out_index),
+      .out_exp(fft_out_exp),
+      .busy(fft_busy)
+  );
+
+
+  logic [KG_DESC_W-1:0] lane_desc_rd_data;
+  logic lane_mem_rd_ack;
+  logic [KG_CODEMEM_WORD_W-1:0] lane_mem_rd_data;
+
+  kg_cg_top #(
+      .NLANE(1)
+  ) u_cg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rb_req(cg_req),
+      .rb_write(cg_write),
+      .rb_addr(cg_addr),
+      .rb_wdata(cg_wdata),
+      .rb_wstrb(4'hF),
+      .rb_ack(cg_ack),
+      .rb_err(cg_err),
+      .rb_rdata(cg_rdata),
+      .acq_gen_start(gen_start),
+      .acq_gen_code_id(gen_code_id),
+      .acq_gen_rate(gen_rate),
+      .acq_gen_phase(gen_phase),
+      .acq_gen_valid(gen_valid),
+      .acq_gen_ready(gen_ready),
+      .acq_gen_chips(gen_chips),
+      .acq_gen_last(gen_last),
+      .lane_desc_rd_en(1'b0),
+      .lane_desc_rd_id('0),
+      .lane_desc_rd_data(lane_desc_rd_data),
+      .lane_mem_rd_en(1'b0),
+      .lane_mem_rd_addr('0),
+      .lane_mem_rd_ack(lane_mem_rd_ack),
+      .lane_mem_rd_data(lane_mem_rd_data)
+  );
+
+  // snapshot buffer, two-cycle read
+  logic [127:0] snap_mem  [0:4095];
+  logic [127:0] snap_pipe;
+  always @(posedge clk) begin
+    snap_pipe <= snap_rd_en ? snap_mem[snap_rd_addr] : 128'hx;
+    snap_rd_data <= snap_pipe;
+  end
+
+  // band timelines, one sample every 11 cycles
+  int tick = 0;
+  always @(posedge clk) begin
+    tick <= (tick == 10) ? 0 : tick + 1;
+    if (tick == 10) begin
+      for (int b = 0; b < NB; b++) begin
+        band_count[b*KG_CNT_W+:KG_CNT_W] <= band_count[b*KG_CNT_W+:KG_CNT_W] + 1;
+      end
+    end
+  end
+
+  // test bookkeeping
+  int passed = 0;
+  int failed = 0;
+  int result_file;
+  string label = "none";
+  int backpressure = 30;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s (time %0t)", what, $time);
+    end
+  endtask
+
+  // results
+  logic [KG_REC_W-1:0] results[$];
+  int result_count = 0;
+  always @(posedge clk) begin
+    res_ready <= ($urandom_range(99) >= backpressure);
+    if (rst_n && res_valid && res_ready) begin
+      results.push_back(res_rec);
+      result_count++;
+      $fwrite(result_file, "result %s", label);
+      for (int w = 0; w < 16; w++) $fwrite(result_file, " %08x", res_rec[w*32+:32]);
+      $fwrite(result_file, "\n");
+    end
+  end
+
+  // result port holds its record while stalled
+  logic [KG_REC_W-1:0] held_rec;
+  logic held_valid = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && held_valid) begin
+      if (!(res_valid && res_rec == held_rec)) begin
+        failed++;
+        $display("FAIL result changed while stalled (time %0t)", $time);
+      end
+    end
+    held_valid <= res_valid && !res_ready;
+    held_rec   <= res_rec;
+  end
+
+  // events
+  int evt_count[4] = '{0, 0, 0, 0};
+  always @(posedge clk) begin
+    for (int e = 0; e < 4; e++) if (rst_n && evt[e]) evt_count[e]++;
+    if (trace && rst_n && evt[0]) $display("%0t event job done", $time);
+    if (trace && rst_n && res_valid && res_ready) $display("%0t result taken", $time);
+  end
+
+  // capture and load
+  int cap_mode = 0;
+  bit cap_release = 0;
+  bit cap_release_abort = 0;
+  bit load_fail = 0;
+  int cap_starts = 0;
+
+  // one-cycle answers, requested by the processes below
+  bit cap_done_req = 0;
+  bit cap_abort_req = 0;
+  bit ld_done_req = 0;
+  bit ld_err_req = 0;
+  always @(negedge clk) begin
+    cap_done <= cap_done_req;
+    cap_abort <= cap_abort_req;
+    ld_done <= ld_done_req;
+    ld_err <= ld_err_req;
+    cap_done_req = 0;
+    cap_abort_req = 0;
+    ld_done_req = 0;
+    ld_err_req = 0;
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cap_start) begin
+        cap_starts++;
+        snap_valid <= 1'b0;
+        fork
+          begin
+            automatic int mode = cap_mode;
+            automatic bit abort = cap_release_abort;
+            if (mode == 1) begin
+              wait (cap_release);
+              cap_release = 0;
+            end else begin
+              repeat (200) @(posedge clk);
+            end
+            if (mode == 1 && abort) begin
+              cap_abort_req = 1;
+            end else begin
+              cap_done_req = 1;
+              cap_origin <= {band_count[cap_band*KG_CNT_W+:KG_CNT_W] >> 1, 16'h4321};
+              snap_valid <= 1'b1;
+              snap_tag   <= cap_tag;
+              snap_band  <= cap_band;
+              snap_rate  <= cap_rate;
+              snap_gen   <= timeline_gen[cap_band*KG_GEN_W+:KG_GEN_W];
+            end
+          end
+        join_none
+      end
+      if (ld_req) begin
+        snap_valid <= 1'b0;
+        fork
+          begin
+            repeat (100) @(posedge clk);
+            if (load_fail) begin
+              ld_err_req = 1;
+            end else begin
+              ld_done_req = 1;
+              snap_valid <= 1'b1;
+              snap_tag   <= cap_tag;
+              snap_band  <= cap_band;
+              snap_rate  <= cap_rate;
+            end
+          end
+        join_none
+      end
+    end
+  end
+
+  // correlator side of the handoff
+  int corr_status = 1;
+  logic [7:0] chan_gen = 8'd7;
+  int handoffs = 0;
+  initial begin
+    forever begin
+      @(posedge clk);
+      ho_resp_valid <= 1'b0;
+      if (ho_valid) begin
+        handoffs++;
+        $fwrite(result_file, "handoff %s %0d %0d %0d %0d %012x %012x %08x %08x %08x %08x %016x\n",
+                label, ho_chan, ho_band, ho_code_id, ho_timeline_gen, ho_block, ho_code_phase,
+                ho_code_rate, ho_carr_phase, ho_carr_rate, 0,
+                band_count[ho_band*KG_CNT_W+:KG_CNT_W]);
+        repeat (4) @(posedge clk);
+        ho_resp_valid <= 1'b1;
+        if (ho_gen_check && ho_gen != chan_gen) begin
+          ho_resp_status <= KG_HO_REFUSED_GENERATION[2:0];
+        end else begin
+          ho_resp_status <= corr_status[2:0];
+        end
+      end
+    end
+  end
+
+  // bus access
+  task automatic acq_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output bit err);
+    int waited = 0;
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= write;
+    rb_addr  <= addr;
+    rb_wdata <= data;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack && waited < 32) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(rb_ack, $sformatf("acknowledge of 0x%03x", addr));
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  task automatic acq_write(input logic [11:0] addr, input logic [31:0] data, input bit expect_err);
+    logic [31:0] rdata;
+    bit err;
+    acq_access(1'b1, addr, data, rdata, err);
+    check(err == expect_err, $sformatf("write 0x%03x answered %0d", addr, err));
+  endtask
+
+  task automatic acq_read(input logic [11:0] addr, output logic [31:0] value);
+    bit err;
+    acq_access(1'b0, addr, 32'd0, value, err);
+    check(!err, $sformatf("read 0x%03x", addr));
+  endtask
+
+  task automatic cg_write_word(input logic [11:0] addr, input logic [31:0] data);
+    @(posedge clk);
+    cg_req   <= 1'b1;
+    cg_write <= 1'b1;
+    cg_addr  <= addr;
+    cg_wdata <= data;
+    @(posedge clk);
+    cg_req <= 1'b0;
+    while (!cg_ack) @(posedge clk);
+  endtask
+
+  // C/A descriptor: G1 taps 3 and 10, G2 taps 2, 3, 6, 8, 9, 10, phase selects per satellite
+  task automatic program_ca(input int id, input int first, input int second);
+    cg_write_word(12'h000 + 32 * id, {16'd1023, 4'd0, 4'd9, 4'd9, 4'd0});
+    cg_write_word(12'h004 + 32 * id, {16'd0, 16'h0204});
+    cg_write_word(12'h008 + 32 * id, {16'd0, 16'h03A6});
+    cg_write_word(12'h00C + 32 * id, {16'h03FF, 16'h03FF});
+    cg_write_word(12'h010 + 32 * id, {16'((1 << (first - 1)) | (1 << (second - 1))), 16'h0200});
+    cg_write_word(12'h014 + 32 * id, 32'd0);
+    cg_write_word(12'h018 + 32 * id, 32'd0);
+    cg_write_word(12'h01C + 32 * id, 32'd0);
+  endtask
+
+  typedef struct {
+    int tag;
+    int band;
+    int rate;
+    int source;
+    int code;
+    bit dwell;
+    int channel;
+    bit handoff;
+    int ms;
+    int bin_count;
+    int expected_tag;
+    int cfar;
+    int spacing;
+    int centre;
+    int load_address;
+    int load_words;
+    int expected_gen;
+    bit gen_check;
+  } job_t;
+
+  function automatic job_t default_job(int tag);
+    job_t j;
+    j.tag = tag;
+    j.band = 0;
+    j.rate = 0;
+    j.source = 2;
+    j.code = 0;
+    j.dwell = 1;
+    j.channel = 3;
+    j.handoff = 0;
+    j.ms = 2;
+    j.bin_count = 5;
+    j.expected_tag = 0;
+    j.cfar = 8'h40;
+    j.spacing = 500;
+    j.centre = 0;
+    j.load_address = 32'h0001_0000;
+    j.load_words = 4096;
+    j.expected_gen = 0;
+    j.gen_check = 0;
+    return j;
+  endfunction
+
+  function automatic logic [KG_JOB_W-1:0] pack(job_t j);
+    logic [KG_JOB_W-1:0] w = '0;
+    w[7:0] = j.tag;
+    w[9:8] = j.band;
+    w[10] = j.rate;
+    w[13:12] = j.source;
+    w[21:16] = j.code;
+    w[22] = j.dwell;
+    w[29:24] = j.channel;
+    w[31] = j.handoff;
+    w[35:32] = j.ms - 1;
+    w[47:40] = j.bin_count;
+    w[55:48] = j.expected_tag;
+    w[63:56] = j.cfar;
+    w[79:64] = j.spacing;
+    w[127:96] = j.centre;
+    w[159:128] = j.load_address;
+    w[172:160] = j.load_words;
+    w[199:192] = j.expected_gen;
+    w[200] = j.gen_check;
+    return w;
+  endfunction
+
+  task automatic push(input job_t j, input bit expect_err);
+    logic [KG_JOB_W-1:0] w = pack(j);
+    for (int k = 0; k < 8; k++) acq_write(12'h000 + 4 * k, w[32*k+:32], 1'b0);
+    acq_write(12'h020, 32'd1, expect_err);
+  endtask
+
+  task automatic wait_results(input int count, input int limit);
+    int waited = 0;
+    while (results.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(results.size() >= count, $sformatf(
+          "%0d results within %0d cycles (%s)", count, limit, label));
+  endtask
+
+  function automatic int field(logic [KG_REC_W-1:0] rec, int word, int hi, int lo);
+    return (rec[word*32+:32] >> lo) & ((64'd1 << (hi - lo + 1)) - 1);
+  endfunction
+
+  task automatic expect_result(input int tag, input int status, input string what);
+    logic [KG_REC_W-1:0] rec;
+    if (results.size() == 0) begin
+      check(1'b0, {what, ": result missing"});
+      return;
+    end
+    rec = results.pop_front();
+    check(field(rec, 0, 3, 0) == 1, {what, ": record type"});
+    check(field(rec, 0, 15, 8) == tag, $sformatf(
+          "%s: tag %0d, expected %0d", what, field(rec, 0, 15, 8), tag));
+    check(field(rec, 0, 18, 16) == status, $sformatf(
+          "%s: status %0d, expected %0d", what, field(rec, 0, 18, 16), status));
+  endtask
+
+  // state trace on request
+  bit trace = 0;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && dut.u_ctrl.state != $past(dut.u_ctrl.state)) begin
+      $display("%0t ctrl state %0d op %0d", $time, dut.u_ctrl.state, dut.u_ctrl.op);
+    end
+    if (trace && dut.u_feed.state != $past(dut.u_feed.state)) begin
+      $display("%0t feed state %0d kind %0d fwd %0d inv %0d written %0d code %0d", $time,
+               dut.u_feed.state, dut.u_feed.kind, dut.u_feed.fwd_count, dut.u_feed.inv_count,
+               dut.fwd_written, dut.code_written);
+    end
+  end
+
+  int out_max = 0;
+  int in_max = 0;
+  always @(posedge clk) begin
+    if (fft_out_valid) begin
+      for (int l = 0; l < 8; l++) begin
+        int v = $signed(fft_out_data[l*22+:22]);
+        if (v < 0) v = -v;
+        if (v > out_max) out_max = v;
+      end
+      if (fft_out_last) begin
+        if (trace) $display("%0t transform output max %0d exp %0d", $time, out_max, fft_out_exp);
+        out_max = 0;
+      end
+    end
+    if (fft_in_valid) begin
+      for (int l = 0; l < 8; l++) begin
+        int v = $signed(fft_in_data[l*22+:22]);
+        if (v < 0) v = -v;
+        if (v > in_max) in_max = v;
+      end
+      if (trace && fft_in_first) begin
+        $display("%0t previous transform input max %0d", $time, in_max);
+        in_max = 0;
+      end
+    end
+  end
+  int fft_in_beats = 0;
+  int fft_out_beats = 0;
+  always @(posedge clk) begin
+    if (fft_in_valid) fft_in_beats++;
+    if (fft_out_valid) fft_out_beats++;
+    if (trace && fft_out_valid && fft_out_first) begin
+      $display("%0t fft output first, exp %0d, in beats %0d", $time, fft_out_exp, fft_in_beats);
+    end
+    if (trace && fft_out_valid && fft_out_last) begin
+      $display("%0t fft output last, head tag %h rd %0d wr %0d", $time, dut.u_accum.tag_head,
+               dut.u_accum.tag_rd, dut.u_accum.tag_wr);
+    end
+    if (trace && dut.u_accum.code_last3) $display("%0t code written", $time);
+    if (trace && dut.tag_push) $display("%0t tag push %h", $time, dut.tag_data);
+    if (trace && fft_in_valid && fft_in_first) begin
+      $display("%0t fft input first, inverse %0d sched %h", $time, fft_in_inverse, fft_in_sched);
+    end
+  end
+
+  // target 1 trials: one load job per snapshot of the list
+  task automatic run_trials(input string list_file);
+    int list;
+    string path;
+    string kind;
+    int index;
+    job_t j;
+    list = $fopen(list_file, "r");
+    if (list == 0) $fatal(1, "no trial list");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    program_ca(0, 2, 6);
+    backpressure = 10;
+    while ($fscanf(
+        list, "%s %s %d", path, kind, index
+    ) == 3) begin
+      $readmemh(path, snap_mem);
+      label = $sformatf("%s_%0d", kind, index);
+      j = default_job(index);
+      j.bin_count = 77;
+      j.spacing = 263;
+      j.ms = 4;
+      j.cfar = 8'h60;
+      j.dwell = 1;
+      push(j, 1'b0);
+      wait_results(1, 2000000);
+      if (results.size() > 0) begin
+        check(field(results[0], 0, 18, 16) == 0, {label, ": completed"});
+        void'(results.pop_front());
+      end
+    end
+    $fclose(list);
+  endtask
+
+  // directed sequence
+  initial begin
+    string snap_file;
+    string out_file;
+    logic [31:0] value;
+    job_t j;
+    int seed;
+
+    if (!$value$plusargs("out=%s", out_file)) $fatal(1, "no +out");
+    result_file = $fopen(out_file, "w");
+    if ($value$plusargs("trials=%s", snap_file)) begin
+      run_trials(snap_file);
+      $fclose(result_file);
+      $display("acq_target1_tb: %0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
+    $readmemh(snap_file, snap_mem);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // reset values and refused accesses
+    label = "registers";
+    acq_read(12'h028, value);
+    check(value == 32'd0, "STATUS reset");
+    acq_read(12'h034, value);
+    check(value == 32'h7F, "SCHED_CODE reset");
+    acq_read(12'h03C, value);
+    check(value == 32'h1, "SCHED_INV reset");
+    acq_read(12'h040, value);
+    check(value == 32'h30, "DWELL_FACTOR reset");
+    acq_read(12'h044, value);
+    check(value == 32'd2, "HO_LEAD reset");
+    acq_read(12'h100, value);
+    check(value == 32'd1023, "CODE_PERIOD(0) reset");
+    acq_read(12'h104, value);
+    check(value == 32'd107374182, "CODE_RATE(0) reset");
+    acq_write(12'h028, 32'd1, 1'b1);
+    acq_write(12'h800, 32'd1, 1'b1);
+    acq_write(12'h044, 32'd3, 1'b0);
+    acq_read(12'h044, value);
+    check(value == 32'd3, "HO_LEAD write");
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= 1'b1;
+    rb_addr  <= 12'h044;
+    rb_wdata <= 32'd9;
+    rb_wstrb <= 4'h3;
+    @(posedge clk);
+    rb_req   <= 1'b0;
+    rb_wstrb <= 4'hF;
+    wait (rb_ack);
+    check(rb_err, "partial write refused");
+    acq_read(12'h044, value);
+    check(value == 32'd3, "partial write changed nothing");
+
+    program_ca(0, 2, 6);
+    program_ca(1, 3, 7);
+    program_ca(2, 4, 8);
+    program_ca(3, 5, 9);
+
+    // full queue, refusal and flush
+    label = "queue";
+    cap_mode = 1;
+    cap_release_abort = 1;
+    j = default_job(1);
+    j.source = 0;
+    push(j, 1'b0);
+    wait (dut.u_ctrl.state == 5'd6);
+    for (int k = 0; k < 32; k++) begin
+      j = default_job(10 + k);
+      j.bin_count = 0;
+      push(j, 1'b0);
+    end
+    acq_read(12'h028, value);
+    check(value[5:0] == 6'd32 && value[9] && value[8], "STATUS full and busy");
+    j = default_job(99);
+    push(j, 1'b1);
+    check(evt_count[1] == 1, "queue-full event");
+    acq_read(12'h02C, value);
+    check(value == 32'd33, "JOBS_IN after refusal");
+    reacq_job   <= pack(default_job(60));
+    reacq_valid <= 1'b1;
+    repeat (3) @(posedge clk);
+    check(!reacq_ready, "reacquisition ready low while full");
+    acq_write(12'h024, 32'd1, 1'b0);
+    acq_read(12'h028, value);
+    check(value[10], "STATUS flushing");
+    cap_release = 1;
+    repeat (2) @(posedge clk);
+    cap_mode = 0;
+    wait (reacq_ready);
+    @(posedge clk);
+    reacq_valid <= 1'b0;
+    wait_results(34, 400000);
+    expect_result(1, KG_RES_ABORT_NO_SAMPLES, "capture without samples");
+    for (int k = 0; k < 32; k++) expect_result(10 + k, KG_RES_FLUSHED, "flushed job");
+    check(evt_count[3] == 1, "flush-done event");
+    check(results.size() > 0 && field(results[0], 0, 27, 27) == 1, "reacquisition bit");
+    expect_result(60, KG_RES_DONE, "reacquisition job searched");
+    acq_read(12'h030, value);
+    check(value == 32'd34, "JOBS_DONE");
+    acq_read(12'h028, value);
+    check(value == 32'd0, "STATUS idle after flush");
+
+    // band reset in mid-capture
+    label = "band_reset";
+    cap_mode = 1;
+    cap_release_abort = 1;
+    j = default_job(2);
+    j.source = 0;
+    push(j, 1'b0);
+    wait (dut.u_ctrl.state == 5'd6);
+    repeat (20) @(posedge clk);
+    band_rst[0] <= 1'b1;
+    repeat (5) @(posedge clk);
+    band_rst[0] <= 1'b0;
+    timeline_gen[7:0] <= timeline_gen[7:0] + 1;
+    repeat (5) @(posedge clk);
+    cap_release = 1;
+    wait_results(1, 100000);
+    expect_result(2, KG_RES_ABORT_BAND, "band reset in capture");
+    cap_mode = 0;
+
+    // reuse mismatches, load error, invalid load
+    label = "reject";
+    snap_valid <= 1'b1;
+    snap_tag   <= 8'd7;
+    snap_band  <= 2'd0;
+    snap_rate  <= 1'b0;
+    j = default_job(3);
+    j.source = 1;
+    j.expected_tag = 8;
+    push(j, 1'b0);
+    j = default_job(4);
+    j.source = 1;
+    j.expected_tag = 7;
+    j.band = 1;
+    push(j, 1'b0);
+    load_fail = 1;
+    j = default_job(5);
+    push(j, 1'b0);
+    j = default_job(6);
+    j.load_words = 0;
+    push(j, 1'b0);
+    wait_results(4, 100000);
+    expect_result(3, KG_RES_REJECT_REUSE, "reuse with another tag");
+    expect_result(4, (NB > 1) ? KG_RES_REJECT_REUSE : KG_RES_BAD_JOB, "reuse of another band");
+    expect_result(5, KG_RES_LOAD_ERROR, "load error");
+    expect_result(6, KG_RES_BAD_JOB, "load of zero words");
+    load_fail = 0;
+
+    // searches of the loaded snapshot, checked against the model afterwards
+    label = "search_edge";
+    j = default_job(20);
+    j.code = 0;
+    j.handoff = 1;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+    label = "search_wrap";
+    j = default_job(21);
+    j.code = 1;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+    label = "search_flip";
+    j = default_job(22);
+    j.code = 2;
+    j.dwell = 0;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+
+    // a 16,384-point job on its own snapshot, refused by the small build
+    if ($value$plusargs("snap16=%s", snap_file)) begin
+      $readmemh(snap_file, snap_mem);
+      label = "search_16k";
+      j = default_job(23);
+      j.rate = 1;
+      j.code = 3;
+      j.bin_count = 3;
+      push(j, 1'b0);
+      wait_results(1, 400000);
+      if (LOG2_MAX == 14) begin
+        void'(results.pop_front());
+      end else begin
+        expect_result(23, KG_RES_BAD_JOB, "16,384-point job in the small build");
+      end
+      if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
+      $readmemh(snap_file, snap_mem);
+    end
+
+    // capture and handoff
+    label = "handoff_accept";
+    corr_status = 1;
+    j = default_job(30);
+    j.source = 0;
+    j.handoff = 1;
+    j.channel = 5;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+    label = "handoff_timeline";
+    timeline_gen[7:0] <= timeline_gen[7:0] + 1;
+    j = default_job(31);
+    j.source = 1;
+    j.expected_tag = 30;
+    j.handoff = 1;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+    label = "handoff_busy";
+    corr_status = 2;
+    j = default_job(32);
+    j.source = 0;
+    j.handoff = 1;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+    label = "handoff_generation";
+    corr_status = 1;
+    j = default_job(33);
+    j.source = 1;
+    j.expected_tag = 32;
+    j.handoff = 1;
+    j.gen_check = 1;
+    j.expected_gen = 3;
+    push(j, 1'b0);
+    wait_results(1, 200000);
+    void'(results.pop_front());
+
+    repeat (3) @(posedge clk);
+    check(evt_count[2] == 4, $sformatf("handoff-refused events %0d, expected 4", evt_count[2]));
+    check(evt_count[0] == result_count, $sformatf(
+          "job-done events %0d, results %0d", evt_count[0], result_count));
+
+    // host and tracking pushes in one cycle, host first
+    label = "same_cycle";
+    cap_mode = 1;
+    cap_release_abort = 1;
+    j = default_job(40);
+    j.source = 0;
+    push(j, 1'b0);
+    wait (dut.u_ctrl.state == 5'd6);
+    j = default_job(41);
+    j.bin_count = 0;
+    for (int k = 0; k < 8; k++) acq_write(12'h000 + 4 * k, pack(j) >> (32 * k), 1'b0);
+    j = default_job(42);
+    j.bin_count = 0;
+    reacq_job <= pack(j);
+    fork
+      acq_write(12'h020, 32'd1, 1'b0);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        reacq_valid <= 1'b1;
+        while (!(reacq_valid && reacq_ready)) @(posedge clk);
+        reacq_valid <= 1'b0;
+      end
+    join
+    cap_release = 1;
+    wait_results(3, 100000);
+    expect_result(40, KG_RES_ABORT_NO_SAMPLES, "blocking capture");
+    expect_result(41, KG_RES_BAD_JOB, "host push first");
+    expect_result(42, KG_RES_BAD_JOB, "tracking push second");
+    cap_mode = 0;
+
+    // reset in mid-job, then an access in the first cycle after release
+    label = "reset";
+    j = default_job(50);
+    push(j, 1'b0);
+    repeat (3000) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    results.delete();
+    acq_read(12'h028, value);
+    check(value == 32'd0, "STATUS after reset");
+    j = default_job(51);
+    j.bin_count = 0;
+    program_ca(0, 2, 6);
+    push(j, 1'b0);
+    wait_results(1, 100000);
+    expect_result(51, KG_RES_BAD_JOB, "job after reset");
+
+    $fclose(result_file);
+    $display("acq_directed_tb: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    int limit_ms = 50;
+    void'($value$plusargs("limit_ms=%d", limit_ms));
+    repeat (limit_ms) #1ms;
+    $display("acq_directed_tb: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "time-out");
+  end
+
+endmodule

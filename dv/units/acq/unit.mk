@@ -1,0 +1,68 @@
+# acquisition controller: directed cases with the FFT engine and the code generator in both
+# builds and from a random initial state, checked by the testbench and against the model,
+# and the target 1 trials
+ACQ_DIR := dv/units/acq
+ACQ_BUILD = $(BUILD)/acq
+ACQ_RTL = -F rtl/lib/lib.f -F rtl/fft/fft.f -F rtl/cg/cg.f -F rtl/acq/acq.f \
+  dv/checkers/kg_acq_checker.sv
+ACQ_TB = $(ACQ_DIR)/tb_acq.sv
+ACQ_LARGE = +incdir+rtl/include +incdir+rtl/include/large $(ACQ_RTL) $(ACQ_TB)
+ACQ_SMALL = +incdir+rtl/include +incdir+rtl/include/small $(ACQ_RTL) $(ACQ_TB)
+ACQ_SNAP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 1000, "cn0": 50}, \
+  {"prn": 2, "phase": 4094, "doppler": -500, "cn0": 50}, \
+  {"prn": 3, "phase": 300, "doppler": 0, "cn0": 50, "flip_at": 6096}]'
+ACQ_SNAP16_SIGNALS = '[{"prn": 4, "phase": 5000, "doppler": 500, "cn0": 50}]'
+ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex
+ACQ_TRIALS ?= 20
+
+# $(call acq_directed,run name,1 for the large build,simulator command)
+define acq_directed
+	@mkdir -p $(ACQ_BUILD)/$(1)
+	$(3) > $(ACQ_BUILD)/$(1)/sim.log 2>&1 \
+	  || { tail -20 $(ACQ_BUILD)/$(1)/sim.log; echo "acq $(1): simulator error"; exit 1; }
+	@tail -1 $(ACQ_BUILD)/$(1)/sim.log
+	@grep -q "^acq_directed_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/$(1)/sim.log \
+	  || { grep FAIL $(ACQ_BUILD)/$(1)/sim.log | head -20; echo "acq $(1): failed"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
+	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --large $(2) \
+	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
+endef
+
+.PHONY: test-acq test-acq-target1 test-acq-target1-100
+
+test-acq:
+	@mkdir -p $(ACQ_BUILD)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 5 --out $(ACQ_BUILD)/snap.hex \
+	  --signals $(ACQ_SNAP_SIGNALS)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 6 --rate 1 --out $(ACQ_BUILD)/snap16.hex \
+	  --signals $(ACQ_SNAP16_SIGNALS)
+	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
+	  +out=$(ACQ_BUILD)/large/results.txt))
+	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
+	  $(ACQ_SNAPS) +out=$(ACQ_BUILD)/random/results.txt))
+	$(call acq_directed,small,0,$(call sim_run,tb_acq,3,$(ACQ_SMALL) $(ACQ_SNAPS) \
+	  +out=$(ACQ_BUILD)/small/results.txt))
+
+# $(call acq_target1,trial count)
+define acq_target1
+	@mkdir -p $(ACQ_BUILD)/target1_$(1)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py trials --count $(1) --first 100 \
+	  --dir $(ACQ_BUILD)/target1_$(1)
+	$(call sim_run,tb_acq,11,$(ACQ_LARGE) +trials=$(ACQ_BUILD)/target1_$(1)/trials.txt \
+	  +out=$(ACQ_BUILD)/target1_$(1)/results.txt +limit_ms=$$((3 * $(1) + 10))) \
+	  > $(ACQ_BUILD)/target1_$(1)/sim.log 2>&1 \
+	  || { tail -20 $(ACQ_BUILD)/target1_$(1)/sim.log; echo "acq target 1: simulator error"; exit 1; }
+	@tail -1 $(ACQ_BUILD)/target1_$(1)/sim.log
+	@grep -q "^acq_target1_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/target1_$(1)/sim.log \
+	  || { grep FAIL $(ACQ_BUILD)/target1_$(1)/sim.log | head; echo "acq target 1: failed"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/acq_target1.py --results $(ACQ_BUILD)/target1_$(1)/results.txt \
+	  --count $(1)
+endef
+
+test-acq-target1:
+	$(call acq_target1,$(ACQ_TRIALS))
+
+test-acq-target1-100:
+	$(call acq_target1,100)
+
+UNIT_TESTS += test-acq test-acq-target1

@@ -1,0 +1,508 @@
+module kg_acq_feed (
+    clk,
+    rst_n,
+    size,
+    bin_count,
+    last_ms,
+    dwell_ms,
+    increment_first,
+    increment_step,
+    dwell_increment,
+    dwell_phase,
+    code_id,
+    sched_code,
+    sched_fwd,
+    sched_inv,
+    search_start,
+    dwell_start,
+    fwd_written,
+    code_written,
+    tag_push,
+    tag_data,
+    gen_start,
+    gen_code_id,
+    gen_rate,
+    gen_phase,
+    gen_valid,
+    gen_ready,
+    gen_chips,
+    snap_rd_en,
+    snap_rd_addr,
+    snap_rd_data,
+    code_rd_valid,
+    prod_rd_valid,
+    prod_rd_buffer,
+    code_rd_index,
+    prod_rd_index,
+    code_rd_data,
+    prod_rd_data,
+    dwell_valid,
+    dwell_re,
+    dwell_im,
+    dwell_side,
+    fft_in_valid,
+    fft_in_first,
+    fft_in_size,
+    fft_in_inverse,
+    fft_in_sched,
+    fft_in_data
+);
+
+  `include "kg_defs.vh"
+
+  parameter integer LOG2_MAX = 14;
+
+  localparam integer LANES = KG_FFT_LANES;
+  localparam integer DW = KG_FFT_DW;
+  localparam integer SPEC_W = 16;
+  localparam integer WIPE_W = 14;
+  localparam integer BEAT_W = 12;
+  localparam integer PAIR_W = 12;
+  localparam integer SIDE_W = 12;
+  localparam integer TAG_W = 16;
+  localparam integer PROD_W = 2 * SPEC_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam [1:0] KIND_CODE = 2'd0;
+  localparam [1:0] KIND_FWD = 2'd1;
+  localparam [1:0] KIND_INV = 2'd2;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_RUN = 3'd1;
+  localparam [2:0] ST_PICK = 3'd2;
+  localparam [2:0] ST_PRIME = 3'd3;
+  localparam [2:0] ST_DWELL = 3'd4;
+  localparam signed [DW-1:0] CODE_PLUS = 22'sd524288;
+  localparam signed [DW-1:0] CODE_MINUS = -22'sd524288;
+  localparam signed [SUM_W-1:0] PROD_ROUND = 33'sd1024;
+  localparam signed [SUM_W-1:0] SAT_HIGH = 33'sd2097151;
+  localparam signed [SUM_W-1:0] SAT_LOW = -33'sd2097152;
+
+  input wire clk;
+  input wire rst_n;
+  input wire size;
+  input wire [7:0] bin_count;
+  input wire [3:0] last_ms;
+  input wire [3:0] dwell_ms;
+  input wire [KG_NCO_W-1:0] increment_first;
+  input wire [KG_NCO_W-1:0] increment_step;
+  input wire [KG_NCO_W-1:0] dwell_increment;
+  input wire [KG_CPH_W-1:0] dwell_phase;
+  input wire [KG_CODE_ID_W-1:0] code_id;
+  input wire [KG_FFT_SCHED_W-1:0] sched_code;
+  input wire [KG_FFT_SCHED_W-1:0] sched_fwd;
+  input wire [KG_FFT_SCHED_W-1:0] sched_inv;
+  input wire search_start;
+  input wire dwell_start;
+  input wire [PAIR_W-1:0] fwd_written;
+  input wire code_written;
+  output reg tag_push;
+  output reg [TAG_W-1:0] tag_data;
+  output reg gen_start;
+  output wire [KG_CODE_ID_W-1:0] gen_code_id;
+  output wire gen_rate;
+  output reg [KG_CPH_W-1:0] gen_phase;
+  input wire gen_valid;
+  output wire gen_ready;
+  input wire [LANES-1:0] gen_chips;
+  output wire snap_rd_en;
+  output wire [KG_SNAP_AW-1:0] snap_rd_addr;
+  input wire [KG_SNAP_WORD_W-1:0] snap_rd_data;
+  output reg code_rd_valid;
+  output reg prod_rd_valid;
+  output reg prod_rd_buffer;
+  output reg [LANES*LOG2_MAX-1:0] code_rd_index;
+  output reg [LANES*LOG2_MAX-1:0] prod_rd_index;
+  input wire [LANES*PROD_W-1:0] code_rd_data;
+  input wire [LANES*PROD_W-1:0] prod_rd_data;
+  output wire dwell_valid;
+  output wire [LANES*WIPE_W-1:0] dwell_re;
+  output wire [LANES*WIPE_W-1:0] dwell_im;
+  output wire [SIDE_W-1:0] dwell_side;
+  output reg fft_in_valid;
+  output reg fft_in_first;
+  output reg fft_in_size;
+  output reg fft_in_inverse;
+  output reg [KG_FFT_SCHED_W-1:0] fft_in_sched;
+  output reg [LANES*2*DW-1:0] fft_in_data;
+
+  reg  [         2:0] state;
+  reg  [         1:0] kind;
+  reg  [  BEAT_W-1:0] beat;
+  reg  [  PAIR_W-1:0] fwd_count;
+  reg  [  PAIR_W-1:0] inv_count;
+  reg  [         7:0] fwd_bin;
+  reg  [         3:0] fwd_ms;
+  reg  [         7:0] inv_bin;
+  reg  [         3:0] inv_ms;
+  reg  [KG_NCO_W-1:0] increment;
+  reg  [   LANES-1:0] code_hold;
+  reg                 dwell_second;
+  reg  [         1:0] gen_wait;
+  wire                gen_settled;
+
+  assign gen_settled = (gen_wait == 2'd0);
+
+  wire [BEAT_W-1:0] last_beat;
+  wire              code_take;
+  wire              issue;
+  wire              fwd_left;
+  wire              fwd_allowed;
+  wire              inv_ready;
+  wire              at_last_beat;
+  wire              dwell_take;
+  wire [PAIR_W-1:0] ahead;
+  wire              four_slots;
+
+  // a 4,096-point job of the large build keeps four spectra, two per buffer
+  assign four_slots = !size && (LOG2_MAX == 14);
+
+  assign last_beat = size ? {BEAT_W{1'b1}} : {{(BEAT_W - 10) {1'b0}}, {10{1'b1}}};
+  assign at_last_beat = (beat == last_beat);
+  assign gen_code_id = code_id;
+  assign gen_rate = size;
+  // a beat offered before the generator has seen gen_start belongs to the old stream
+  assign code_take = (state == ST_RUN) && (kind == KIND_CODE) && gen_valid && gen_settled;
+  assign dwell_take = ((state == ST_PRIME) || (state == ST_DWELL)) && gen_valid && gen_settled;
+  assign gen_ready = (((state == ST_RUN) && (kind == KIND_CODE)) || (state == ST_PRIME) ||
+                      (state == ST_DWELL)) && gen_settled;
+  assign issue = (state == ST_RUN) && ((kind != KIND_CODE) || (gen_valid && gen_settled));
+  assign ahead = fwd_count - inv_count;
+  assign fwd_left = (fwd_bin != bin_count);
+  assign fwd_allowed = fwd_left && (ahead <= (four_slots ? 3 : 1));
+  assign inv_ready = code_written && (fwd_written > inv_count);
+
+  // transform sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      kind <= KIND_CODE;
+      beat <= {BEAT_W{1'b0}};
+      fwd_count <= {PAIR_W{1'b0}};
+      inv_count <= {PAIR_W{1'b0}};
+      fwd_bin <= 8'd0;
+      fwd_ms <= 4'd0;
+      inv_bin <= 8'd0;
+      inv_ms <= 4'd0;
+      increment <= {KG_NCO_W{1'b0}};
+      gen_start <= 1'b0;
+      gen_phase <= {KG_CPH_W{1'b0}};
+      tag_push <= 1'b0;
+      tag_data <= {TAG_W{1'b0}};
+      code_hold <= {LANES{1'b0}};
+      dwell_second <= 1'b0;
+      gen_wait <= 2'd0;
+    end else begin
+      if (gen_start) begin
+        gen_wait <= 2'd2;
+      end else if (gen_wait != 2'd0) begin
+        gen_wait <= gen_wait - 1'b1;
+      end
+      gen_start <= 1'b0;
+      tag_push  <= 1'b0;
+      case (state)
+        ST_IDLE: begin
+          if (search_start) begin
+            state <= ST_RUN;
+            kind <= KIND_CODE;
+            beat <= {BEAT_W{1'b0}};
+            fwd_count <= {PAIR_W{1'b0}};
+            inv_count <= {PAIR_W{1'b0}};
+            fwd_bin <= 8'd0;
+            fwd_ms <= 4'd0;
+            inv_bin <= 8'd0;
+            inv_ms <= 4'd0;
+            increment <= increment_first;
+            gen_start <= 1'b1;
+            gen_wait <= 2'd3;
+            gen_phase <= {KG_CPH_W{1'b0}};
+          end else if (dwell_start) begin
+            state <= ST_PRIME;
+            beat <= {BEAT_W{1'b0}};
+            dwell_second <= 1'b0;
+            increment <= dwell_increment;
+            gen_start <= 1'b1;
+            gen_wait <= 2'd3;
+            gen_phase <= dwell_phase;
+          end
+        end
+        ST_RUN: begin
+          if (issue) begin
+            if (beat == {BEAT_W{1'b0}}) begin
+              tag_push <= 1'b1;
+              if (kind == KIND_FWD) begin
+                tag_data <= {
+                  kind,
+                  fwd_count[1:0] & {four_slots, 1'b1},
+                  fwd_bin,
+                  fwd_ms == 4'd0,
+                  fwd_ms == last_ms,
+                  fwd_bin == 8'd0,
+                  fwd_bin == bin_count - 1'b1
+                };
+              end else begin
+                tag_data <= {
+                  kind,
+                  inv_count[1:0] & {four_slots, 1'b1},
+                  inv_bin,
+                  inv_ms == 4'd0,
+                  inv_ms == last_ms,
+                  inv_bin == 8'd0,
+                  inv_bin == bin_count - 1'b1
+                };
+              end
+            end
+            beat <= beat + 1'b1;
+            if (at_last_beat) begin
+              beat  <= {BEAT_W{1'b0}};
+              state <= ST_PICK;
+              if (kind == KIND_FWD) begin
+                fwd_count <= fwd_count + 1'b1;
+                if (fwd_ms == last_ms) begin
+                  fwd_ms <= 4'd0;
+                  fwd_bin <= fwd_bin + 1'b1;
+                  increment <= increment + increment_step;
+                end else begin
+                  fwd_ms <= fwd_ms + 1'b1;
+                end
+              end else if (kind == KIND_INV) begin
+                inv_count <= inv_count + 1'b1;
+                if (inv_ms == last_ms) begin
+                  inv_ms  <= 4'd0;
+                  inv_bin <= inv_bin + 1'b1;
+                end else begin
+                  inv_ms <= inv_ms + 1'b1;
+                end
+              end
+            end
+          end
+        end
+        ST_PICK: begin
+          if (fwd_allowed) begin
+            state <= ST_RUN;
+            kind  <= KIND_FWD;
+          end else if (inv_bin == bin_count) begin
+            state <= ST_IDLE;
+          end else if (inv_ready) begin
+            state <= ST_RUN;
+            kind  <= KIND_INV;
+          end
+        end
+        ST_PRIME: begin
+          if (dwell_take) begin
+            code_hold <= gen_chips;
+            state <= ST_DWELL;
+          end
+        end
+        ST_DWELL: begin
+          if (dwell_take) begin
+            code_hold <= gen_chips;
+            beat <= beat + 1'b1;
+            if (at_last_beat) begin
+              beat <= {BEAT_W{1'b0}};
+              dwell_second <= 1'b1;
+              if (dwell_second) begin
+                state <= ST_IDLE;
+              end
+            end
+          end
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // wipe-off for forward transforms and the dwell
+  wire                    wipe_valid;
+  wire                    wipe_first;
+  wire [             3:0] wipe_ms;
+  wire [      SIDE_W-1:0] wipe_side;
+  wire                    wipe_out_valid;
+  wire [LANES*WIPE_W-1:0] wipe_re;
+  wire [LANES*WIPE_W-1:0] wipe_im;
+  wire [      SIDE_W-1:0] wipe_out_side;
+
+  assign wipe_valid = (issue && kind == KIND_FWD) || ((state == ST_DWELL) && dwell_take);
+  assign wipe_first = (beat == {BEAT_W{1'b0}});
+  assign wipe_ms = (state == ST_DWELL) ? (dwell_ms + {3'd0, dwell_second}) : fwd_ms;
+  assign wipe_side = {
+    state == ST_DWELL, wipe_first, at_last_beat, dwell_second, gen_chips, code_hold
+  };
+
+  kg_acq_wipe #(
+      .SIDE_W(SIDE_W)
+  ) u_wipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .size(size),
+      .beat_valid(wipe_valid),
+      .beat_first(wipe_first),
+      .beat_index(beat),
+      .beat_ms(wipe_ms),
+      .beat_side(wipe_side),
+      .increment(increment),
+      .snap_rd_en(snap_rd_en),
+      .snap_rd_addr(snap_rd_addr),
+      .snap_rd_data(snap_rd_data),
+      .out_valid(wipe_out_valid),
+      .out_re(wipe_re),
+      .out_im(wipe_im),
+      .out_side(wipe_out_side)
+  );
+
+  assign dwell_valid = wipe_out_valid && wipe_out_side[SIDE_W-1];
+  assign dwell_re = wipe_re;
+  assign dwell_im = wipe_im;
+  assign dwell_side = wipe_out_side;
+
+  // code and inverse feeds, six cycles like the wipe-off
+  reg  [         6:1] code_valid_q;
+  reg  [   LANES-1:0] code_chips_q [      1:6];
+  reg  [         6:1] inv_valid_q;
+  reg  [         6:1] first_q;
+  reg  [         1:0] kind_q       [      1:6];
+  reg  [LOG2_MAX-1:0] natural_index[0:LANES-1];
+  wire [LOG2_MAX-1:0] slot_offset;
+
+  // the second spectrum of a buffer sits above the 4,096 words of the first
+  generate
+    if (LOG2_MAX > 12) begin : g_slot_high
+      assign slot_offset = {{(LOG2_MAX - 13) {1'b0}}, four_slots && inv_count[1], 12'd0};
+    end else begin : g_slot_none
+      assign slot_offset = {LOG2_MAX{1'b0}};
+    end
+  endgenerate
+  integer l;
+  integer s;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      natural_index[l] = {beat[LOG2_MAX-3:0], l[1:0]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_valid_q <= 6'd0;
+      inv_valid_q <= 6'd0;
+      first_q <= 6'd0;
+      code_rd_valid <= 1'b0;
+      prod_rd_valid <= 1'b0;
+      prod_rd_buffer <= 1'b0;
+    end else begin
+      code_valid_q <= {code_valid_q[5:1], code_take};
+      inv_valid_q <= {inv_valid_q[5:1], issue && (kind == KIND_INV)};
+      first_q <= {first_q[5:1], issue && wipe_first};
+      code_rd_valid <= issue && (kind == KIND_INV);
+      prod_rd_valid <= issue && (kind == KIND_INV);
+      if (issue && (kind == KIND_INV)) begin
+        prod_rd_buffer <= inv_count[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    code_chips_q[1] <= gen_chips;
+    kind_q[1] <= kind;
+    for (s = 2; s <= 6; s = s + 1) begin
+      code_chips_q[s] <= code_chips_q[s-1];
+      kind_q[s] <= kind_q[s-1];
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      code_rd_index[l*LOG2_MAX+:LOG2_MAX] <= natural_index[l];
+      prod_rd_index[l*LOG2_MAX+:LOG2_MAX] <= natural_index[l] | slot_offset;
+    end
+  end
+
+  // conjugate code spectrum times forward spectrum
+  reg signed [PROD_W-1:0] ac_q4[0:LANES-1];
+  reg signed [PROD_W-1:0] bd_q4[0:LANES-1];
+  reg signed [PROD_W-1:0] ad_q4[0:LANES-1];
+  reg signed [PROD_W-1:0] bc_q4[0:LANES-1];
+  reg signed [SUM_W-1:0] mul_re_q5[0:LANES-1];
+  reg signed [SUM_W-1:0] mul_im_q5[0:LANES-1];
+  reg signed [DW-1:0] inv_re_q6[0:LANES-1];
+  reg signed [DW-1:0] inv_im_q6[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_re_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_im_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] code_re_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] code_im_w[0:LANES-1];
+  wire signed [SUM_W-1:0] round_re_w[0:LANES-1];
+  wire signed [SUM_W-1:0] round_im_w[0:LANES-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_mul
+      assign prod_re_w[g]  = prod_rd_data[g*PROD_W+:SPEC_W];
+      assign prod_im_w[g]  = prod_rd_data[g*PROD_W+SPEC_W+:SPEC_W];
+      assign code_re_w[g]  = code_rd_data[g*PROD_W+:SPEC_W];
+      assign code_im_w[g]  = code_rd_data[g*PROD_W+SPEC_W+:SPEC_W];
+      assign round_re_w[g] = (mul_re_q5[g] + PROD_ROUND) >>> 11;
+      assign round_im_w[g] = (mul_im_q5[g] + PROD_ROUND) >>> 11;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      ac_q4[l] <= prod_re_w[l] * code_re_w[l];
+      bd_q4[l] <= prod_im_w[l] * code_im_w[l];
+      ad_q4[l] <= prod_re_w[l] * code_im_w[l];
+      bc_q4[l] <= prod_im_w[l] * code_re_w[l];
+      mul_re_q5[l] <= ac_q4[l] - bd_q4[l];
+      mul_im_q5[l] <= ad_q4[l] + bc_q4[l];
+      inv_re_q6[l] <= sat22(round_re_w[l]);
+      inv_im_q6[l] <= sat22(round_im_w[l]);
+    end
+  end
+
+  function signed [DW-1:0] sat22;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > SAT_HIGH) begin
+        sat22 = SAT_HIGH[DW-1:0];
+      end else if (value < SAT_LOW) begin
+        sat22 = SAT_LOW[DW-1:0];
+      end else begin
+        sat22 = value[DW-1:0];
+      end
+    end
+  endfunction
+
+  // engine input register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_in_valid <= 1'b0;
+      fft_in_first <= 1'b0;
+      fft_in_size <= 1'b0;
+      fft_in_inverse <= 1'b0;
+      fft_in_sched <= {KG_FFT_SCHED_W{1'b0}};
+      fft_in_data <= {LANES * 2 * DW{1'b0}};
+    end else begin
+      fft_in_valid <= code_valid_q[6] || inv_valid_q[6] ||
+          (wipe_out_valid && !wipe_out_side[SIDE_W-1]);
+      fft_in_first <= first_q[6];
+      fft_in_size <= size;
+      fft_in_inverse <= (kind_q[6] == KIND_INV);
+      case (kind_q[6])
+        KIND_CODE: fft_in_sched <= size ? {sched_code[11:0], 2'b11} : sched_code;
+        KIND_FWD:  fft_in_sched <= size ? {sched_fwd[11:0], 2'b11} : sched_fwd;
+        default:   fft_in_sched <= size ? {sched_inv[11:0], 2'b11} : sched_inv;
+      endcase
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (code_valid_q[6]) begin
+          fft_in_data[l*2*DW+:DW] <= code_chips_q[6][l] ? CODE_MINUS : CODE_PLUS;
+          fft_in_data[l*2*DW+DW+:DW] <= {DW{1'b0}};
+        end else if (inv_valid_q[6]) begin
+          fft_in_data[l*2*DW+:DW] <= inv_re_q6[l];
+          fft_in_data[l*2*DW+DW+:DW] <= inv_im_q6[l];
+        end else begin
+          fft_in_data[l*2*DW+:DW] <= {
+            {(DW - WIPE_W) {wipe_re[l*WIPE_W+WIPE_W-1]}}, wipe_re[l*WIPE_W+:WIPE_W]
+          };
+          fft_in_data[l*2*DW+DW+:DW] <= {
+            {(DW - WIPE_W) {wipe_im[l*WIPE_W+WIPE_W-1]}}, wipe_im[l*WIPE_W+:WIPE_W]
+          };
+        end
+      end
+    end
+  end
+
+endmodule
