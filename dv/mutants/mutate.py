@@ -176,7 +176,11 @@ def run_one(row, root, build, timeout):
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone", ""
+        # an edit above the line moves it; a unique match of the old text still counts
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
