@@ -33,8 +33,7 @@ lint-verilator-%:
 	  $(RTL_DIR)/lint_waivers.vlt
 
 lint-slang-%:
-	$(SLANG) --top kg_top -F $(FILELIST_$*) --error-limit 20 -Weverything \
-	  -Wno-unused -Wno-padded
+	$(SLANG) --top kg_top -F $(FILELIST_$*) --error-limit 20 -Werror
 
 test: unit-test top-test
 
