@@ -8,7 +8,7 @@ module kg_meas_epoch (
     band_valid,
     band_count,
     band_rst,
-    collecting,
+    busy,
     epoch_accept,
     epoch_refused,
     epoch_index,
@@ -21,6 +21,8 @@ module kg_meas_epoch (
 
   parameter integer NB = 2;
 
+  localparam integer HIGH_W = KG_CNT_W - 32;
+
   input wire clk;
   input wire rst_n;
   input wire [2:0] ctrl;
@@ -30,7 +32,7 @@ module kg_meas_epoch (
   input wire [NB-1:0] band_valid;
   input wire [NB*KG_CNT_W-1:0] band_count;
   input wire [NB-1:0] band_rst;
-  input wire collecting;
+  input wire busy;
   output reg epoch_accept;
   output reg [1:0] epoch_refused;
   output reg [NB*KG_CNT_W-1:0] epoch_index;
@@ -59,27 +61,37 @@ module kg_meas_epoch (
   wire ref_band = (NB > 1) ? ctrl[2] : 1'b0;
   wire [KG_CNT_W-1:0] ref_count = band_count[ref_band*KG_CNT_W+:KG_CNT_W];
   wire [KG_CNT_W-1:0] ref_next = next_index[ref_band*KG_CNT_W+:KG_CNT_W];
+  wire ref_valid = band_valid[ref_band];
+  wire ref_rst = band_rst[ref_band];
+
   reg [KG_CNT_W-1:0] armed;
-  reg [KG_CNT_W-1:0] armed_plus;
-  reg periodic_q;
+  reg add_busy;
+  reg [32:0] add_low;
+  reg [HIGH_W-1:0] add_high;
 
-  wire periodic_hit = ctrl[0] && periodic_q && band_valid[ref_band] && !band_rst[ref_band] &&
+  wire periodic_hit = ctrl[0] && !periodic_arm && !add_busy && ref_valid && !ref_rst &&
       (ref_count == armed);
+  wire [KG_CNT_W-1:0] add_base = periodic_arm ? ref_next : armed;
 
+  // the next armed index takes two cycles, low word then high carry, and samples are
+  // at least eight cycles apart, so no hit is missed while it settles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed      <= {KG_CNT_W{1'b0}};
-      armed_plus <= {KG_CNT_W{1'b0}};
-      periodic_q <= 1'b0;
+      armed    <= {KG_CNT_W{1'b0}};
+      add_busy <= 1'b0;
+      add_low  <= 33'd0;
+      add_high <= {HIGH_W{1'b0}};
     end else begin
-      periodic_q <= ctrl[0];
-      armed_plus <= armed + {16'd0, period};
-      if (band_rst[ref_band]) begin
-        armed <= {16'd0, period};
-      end else if (periodic_arm) begin
-        armed <= ref_next + {16'd0, period};
-      end else if (periodic_hit) begin
-        armed <= armed_plus;
+      if (ref_rst) begin
+        armed    <= {{HIGH_W{1'b0}}, period};
+        add_busy <= 1'b0;
+      end else if (periodic_arm || periodic_hit) begin
+        add_busy <= 1'b1;
+        add_low  <= {1'b0, add_base[31:0]} + {1'b0, period};
+        add_high <= add_base[KG_CNT_W-1:32];
+      end else if (add_busy) begin
+        add_busy <= 1'b0;
+        armed    <= {add_high + {{(HIGH_W - 1) {1'b0}}, add_low[32]}, add_low[31:0]};
       end
     end
   end
@@ -126,7 +138,7 @@ module kg_meas_epoch (
         mark_index <= next_index;
       end
       if (periodic_hit) begin
-        if (collecting || epoch_accept) begin
+        if (busy || epoch_accept) begin
           epoch_refused[0] <= 1'b1;
         end else begin
           epoch_accept  <= 1'b1;
@@ -135,7 +147,7 @@ module kg_meas_epoch (
         end
         epoch_refused[1] <= mark_hit;
       end else if (mark_hit) begin
-        if (collecting || epoch_accept) begin
+        if (busy || epoch_accept) begin
           epoch_refused[1] <= 1'b1;
         end else begin
           epoch_accept  <= 1'b1;

@@ -48,10 +48,16 @@ module kg_meas_top (
   localparam [11:0] A_STATUS = 12'h010;
   localparam [11:0] A_TM_COUNT = 12'h014;
   localparam [11:0] A_LATE = 12'h018;
+  localparam [11:0] A_TIMEOUT = 12'h01C;
   localparam [11:0] A_TM_BASE = 12'h020;
   localparam [11:0] A_EPOCH_BASE = 12'h040;
+  localparam [11:0] A_TIMEOUTS = 12'h060;
   localparam [31:0] PERIOD_MIN = 32'd8192;
   localparam [31:0] PERIOD_RESET = 32'd4092000;
+  localparam [31:0] TIMEOUT_MIN = 32'h0002_0000;
+  localparam [31:0] TIMEOUT_RESET = 32'h0200_0000;
+  localparam integer TABLE_W = 2 + KG_CHGEN_W;
+  localparam integer CHAN_AW = (NCH > 1) ? $clog2(NCH) : 1;
   localparam [2:0] BANDS = NB[2:0];
 
   input wire clk;
@@ -93,14 +99,20 @@ module kg_meas_top (
   // registers
   reg [2:0] ctrl;
   reg [31:0] period;
+  reg [31:0] timeout;
   reg [31:0] epoch_count;
   reg [31:0] refused_count;
   reg [31:0] mark_count;
   reg [31:0] late_count;
+  reg [31:0] timeout_count;
   reg [15:0] high_latch;
   reg periodic_arm;
+
+  // collection state
   reg collecting;
   reg [NB-1:0] bands_done;
+  reg [NB-1:0] held;
+  reg [31:0] timer;
 
   wire epoch_accept;
   wire [1:0] epoch_refused;
@@ -108,6 +120,7 @@ module kg_meas_top (
   wire epoch_by_mark;
   wire mark_event;
   wire [NB*KG_CNT_W-1:0] mark_index;
+  wire busy = collecting || (held != {NB{1'b0}});
 
   kg_meas_epoch #(
       .NB(NB)
@@ -121,7 +134,7 @@ module kg_meas_top (
       .band_valid(band_valid),
       .band_count(band_count),
       .band_rst(band_rst),
-      .collecting(collecting),
+      .busy(busy),
       .epoch_accept(epoch_accept),
       .epoch_refused(epoch_refused),
       .epoch_index(epoch_index_q),
@@ -134,6 +147,10 @@ module kg_meas_top (
   assign epoch_index = epoch_index_q;
   assign epoch_pulse = epoch_accept;
 
+  // fields of the epoch in collection, taken over when the collection opens
+  reg [NB*KG_CNT_W-1:0] cur_index;
+  reg cur_by_mark;
+
   // register access, answered two cycles after the request
   reg req_q;
   reg write_q;
@@ -143,8 +160,9 @@ module kg_meas_top (
 
   wire [1:0] index_band = addr_q[4:3];
   wire band_ok = ({1'b0, index_band} < BANDS);
-  wire [KG_CNT_W-1:0] mark_at = mark_index[index_band[NB-1:0]*KG_CNT_W+:KG_CNT_W];
-  wire [KG_CNT_W-1:0] epoch_at = epoch_index_q[index_band[NB-1:0]*KG_CNT_W+:KG_CNT_W];
+  wire index_second = (NB > 1) && index_band[0];
+  wire [KG_CNT_W-1:0] mark_at = mark_index[index_second*KG_CNT_W+:KG_CNT_W];
+  wire [KG_CNT_W-1:0] epoch_at = cur_index[index_second*KG_CNT_W+:KG_CNT_W];
   wire is_mark = (addr_q[11:5] == A_TM_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
   wire is_epoch = (addr_q[11:5] == A_EPOCH_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
 
@@ -166,9 +184,20 @@ module kg_meas_top (
       end
       A_EPOCH_COUNT: read_value = epoch_count;
       A_REFUSED: read_value = refused_count;
-      A_STATUS: read_value = {22'd0, {(2 - NB) {1'b0}}, bands_done, 7'd0, collecting};
+      A_STATUS: begin
+        read_value = 32'd0;
+        read_value[0] = collecting;
+        read_value[1] = (held != {NB{1'b0}});
+        read_value[8+:NB] = bands_done;
+        read_value[12+:NB] = held;
+      end
       A_TM_COUNT: read_value = mark_count;
       A_LATE: read_value = late_count;
+      A_TIMEOUT: begin
+        read_value = timeout;
+        write_ok   = (wdata_q >= TIMEOUT_MIN);
+      end
+      A_TIMEOUTS: read_value = timeout_count;
       default: begin
         if (is_mark) begin
           read_value = addr_q[2] ? {16'd0, high_latch} : mark_at[31:0];
@@ -195,6 +224,7 @@ module kg_meas_top (
       rb_rdata     <= 32'd0;
       ctrl         <= 3'd0;
       period       <= PERIOD_RESET;
+      timeout      <= TIMEOUT_RESET;
       periodic_arm <= 1'b0;
       high_latch   <= 16'd0;
     end else begin
@@ -216,7 +246,7 @@ module kg_meas_top (
           rb_err   <= !read_ok;
           rb_rdata <= read_ok ? read_value : 32'd0;
           if ((is_mark || is_epoch) && !addr_q[2]) begin
-            high_latch <= is_mark ? mark_at[47:32] : epoch_at[47:32];
+            high_latch <= is_mark ? mark_at[KG_CNT_W-1:32] : epoch_at[KG_CNT_W-1:32];
           end
         end
       end
@@ -224,38 +254,60 @@ module kg_meas_top (
         case (addr_q)
           A_CTRL: begin
             ctrl <= wdata_q[2:0];
-            periodic_arm <= wdata_q[0] && !ctrl[0];
+            // arm on setting PERIODIC, and again on a change of reference band
+            periodic_arm <= wdata_q[0] && (!ctrl[0] || (wdata_q[2] != ctrl[2]));
           end
-          A_PERIOD: period <= wdata_q;
-          default:  ;
+          A_PERIOD:  period <= wdata_q;
+          A_TIMEOUT: timeout <= wdata_q;
+          default:   ;
         endcase
       end
     end
   end
 
-  // collection and counters
+  // collection, time-out and counters
   wire [NB-1:0] done_next = bands_done | latch_band_done;
+  wire timer_end = (timer == 32'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       collecting    <= 1'b0;
       bands_done    <= {NB{1'b0}};
+      held          <= {NB{1'b0}};
+      timer         <= 32'd0;
+      cur_index     <= {NB * KG_CNT_W{1'b0}};
+      cur_by_mark   <= 1'b0;
       epoch_count   <= 32'd0;
       refused_count <= 32'd0;
       mark_count    <= 32'd0;
       late_count    <= 32'd0;
+      timeout_count <= 32'd0;
       evt           <= {KG_MEAS_EVT_W{1'b0}};
     end else begin
       evt <= {|epoch_refused, epoch_accept};
+      if (busy) begin
+        timer <= timer - 32'd1;
+      end
       if (epoch_accept) begin
         collecting  <= 1'b1;
         bands_done  <= {NB{1'b0}};
+        timer       <= timeout;
+        cur_index   <= epoch_index_q;
+        cur_by_mark <= epoch_by_mark;
         epoch_count <= epoch_count + 32'd1;
       end else if (collecting) begin
         bands_done <= done_next;
         if (&done_next) begin
           collecting <= 1'b0;
+        end else if (timer_end) begin
+          // bands that never answered hold off new epochs for one more time-out
+          collecting    <= 1'b0;
+          held          <= ~done_next;
+          timer         <= timeout;
+          timeout_count <= timeout_count + 32'd1;
         end
+      end else if (held != {NB{1'b0}}) begin
+        held <= timer_end ? {NB{1'b0}} : (held & ~latch_band_done);
       end
       refused_count <= refused_count + {31'd0, epoch_refused[0]} + {31'd0, epoch_refused[1]};
       if (mark_event) begin
@@ -267,39 +319,45 @@ module kg_meas_top (
     end
   end
 
-  // channel band and generation from the starts
-  reg [1:0] chan_band[0:NCH-1];
-  reg [KG_CHGEN_W-1:0] chan_gen[0:NCH-1];
-  integer c;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < NCH; c = c + 1) begin
-        chan_band[c] <= 2'd0;
-        chan_gen[c]  <= {KG_CHGEN_W{1'b0}};
-      end
-    end else if (start_valid) begin
-      chan_band[start_chan] <= start_band;
-      chan_gen[start_chan]  <= start_gen;
-    end
-  end
+  // channel band and generation of the last start
+  wire [TABLE_W-1:0] table_rd_data;
 
-  // records: the status read answers in the cycle after the report
+  kg_lib_ram_1r1w #(
+      .WIDTH(TABLE_W),
+      .DEPTH(NCH),
+      .AW(CHAN_AW)
+  ) u_chan_table (
+      .clk(clk),
+      .wr_en(start_valid),
+      .wr_addr(start_chan[CHAN_AW-1:0]),
+      .wr_data({start_gen, start_band}),
+      .rd_en(latch_valid),
+      .rd_addr(latch_chan[CHAN_AW-1:0]),
+      .rd_data(table_rd_data)
+  );
+
+  // channel numbers beyond the build's channels are never reported
+  wire unused_chan = ^{start_chan, latch_chan};
+
+  // records: the table and the status port answer in the cycle after the report
   assign stat_rd_chan = latch_chan;
 
   reg rec_valid_q;
   reg [KG_CH_W-1:0] rec_chan_q;
-  reg [1:0] rec_band_q;
-  reg [KG_CHGEN_W-1:0] rec_gen_q;
   reg [KG_LATCH_ST_W-1:0] rec_status_q;
   reg [KG_CPH_W-1:0] rec_code_phase_q;
   reg [2*KG_NCO_W-1:0] rec_carr_phase_q;
   reg [KG_NCO_W-1:0] rec_code_rate_q;
   reg [KG_NCO_W-1:0] rec_carr_rate_q;
-  reg [KG_CNT_W-1:0] rec_index_q;
+  reg [31:0] rec_count_q;
+  reg rec_by_mark_q;
+  reg [NB*KG_CNT_W-1:0] rec_index_q;
 
-  wire [1:0] latch_band = chan_band[latch_chan];
-  wire [KG_CNT_W-1:0] latch_index = ({1'b0, latch_band} < BANDS) ?
-      epoch_index_q[latch_band[NB-1:0]*KG_CNT_W+:KG_CNT_W] : {KG_CNT_W{1'b0}};
+  wire [1:0] rec_band = table_rd_data[1:0];
+  wire [KG_CHGEN_W-1:0] rec_gen = table_rd_data[TABLE_W-1:2];
+  wire rec_second = (NB > 1) && rec_band[0];
+  wire [KG_CNT_W-1:0] rec_index = ({1'b0, rec_band} < BANDS) ?
+      rec_index_q[rec_second*KG_CNT_W+:KG_CNT_W] : {KG_CNT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,14 +372,14 @@ module kg_meas_top (
   always @(posedge clk) begin
     if (latch_valid) begin
       rec_chan_q       <= latch_chan;
-      rec_band_q       <= latch_band;
-      rec_gen_q        <= chan_gen[latch_chan];
       rec_status_q     <= latch_status;
       rec_code_phase_q <= latch_code_phase;
       rec_carr_phase_q <= latch_carr_phase;
       rec_code_rate_q  <= latch_code_rate;
       rec_carr_rate_q  <= latch_carr_rate;
-      rec_index_q      <= latch_index;
+      rec_count_q      <= epoch_count;
+      rec_by_mark_q    <= cur_by_mark;
+      rec_index_q      <= cur_index;
     end
     if (rec_valid_q) begin
       meas_rec <= {
@@ -331,12 +389,12 @@ module kg_meas_top (
         rec_code_rate_q,
         rec_carr_rate_q,
         rec_carr_phase_q,
-        {16'd0, rec_code_phase_q[47:32]},
+        {16'd0, rec_code_phase_q[KG_CPH_W-1:32]},
         rec_code_phase_q[31:0],
-        {15'd0, epoch_by_mark, rec_index_q[47:32]},
-        rec_index_q[31:0],
-        epoch_count,
-        {5'd0, rec_status_q, rec_gen_q, rec_band_q, rec_chan_q, 4'd0, KG_REC_TYPE_MEAS[3:0]}
+        {15'd0, rec_by_mark_q, rec_index[KG_CNT_W-1:32]},
+        rec_index[31:0],
+        rec_count_q,
+        {5'd0, rec_status_q, rec_gen, rec_band, rec_chan_q, 4'd0, KG_REC_TYPE_MEAS[3:0]}
       };
     end
   end
