@@ -25,13 +25,20 @@ register bus request and without any change:
 #. the window is 1 to 8 while a soft reset holds the units (from the end of the drain to
    the release of the engine reset).
 
-A host window access is answered by the host interface itself, two cycles after it is
+A host window access is answered by the host interface itself, three cycles after it is
 started. A request to windows 1 to 8 is sent on the register bus with the full 16-bit
 address. It is answered with the unit's ``rb_err`` (SLVERR when set) and ``rb_rdata``, or
 with SLVERR when no ``rb_ack`` arrives within 32 cycles of ``rb_req``. A time-out counts in
-RB_TIMEOUTS. An acknowledge that arrives later than that is ignored. After a core reset the
-engine reset is released three cycles after the host interface, and a request to windows 1
-to 8 waits in its holding register until then.
+RB_TIMEOUTS. After a core reset the engine reset is released three cycles after the host
+interface, and a request to windows 1 to 8 waits in its holding register until then.
+
+Only the acknowledge of the window that was requested is taken, together with that
+window's ``rb_err`` and ``rb_rdata``. An acknowledge that arrives after its request has
+timed out is dropped and changes nothing, whether the interface is idle, serves a host
+window access or waits for another window. The one case it can corrupt is a late
+acknowledge from a window that has a newer request outstanding, which is taken as the
+answer to that request. Units answer within 16 cycles, so a late acknowledge only follows a
+unit fault, and the time-out it caused is visible in RB_TIMEOUTS.
 
 Host window registers
 ---------------------
@@ -52,7 +59,7 @@ offset   name            access  reset     description
 0x018    CYCLES_LO       RO      0         core cycles since the core reset, bits [31:0];
                                            a read latches bits [63:32]
 0x01C    CYCLES_HI       RO      0         bits [63:32] latched by the last CYCLES_LO read
-0x020    RB_TIMEOUTS     RC      0         register bus time-outs, modulo 2^32
+0x020    RB_TIMEOUTS     RC      0         register bus time-outs, held at 2^32 - 1
 =======  ==============  ======  ========  ===================================================
 
 The ring registers behave as follows.
@@ -69,8 +76,9 @@ RD_INDEX    Any 32-bit value is taken. A legal update moves RD_INDEX forward, to
 CTRL        ENABLE is bit 0. A write with bit 1 set clears STOPPED and the error response.
 STATUS      FULL is set when WR_INDEX - RD_INDEX, modulo 2^32, is 2^SIZE or more. It is
             computed from the indices of the previous cycle.
-DROPS       A read returns the count and clears it. A drop in the cycle of the read counts
-            towards the next read. The count is modulo 2^32. The result ring reads 0.
+DROPS       A read returns the count and clears it. A drop is counted one cycle after it
+            happens, and a drop counted in the cycle of the read counts towards the next
+            read. The count stops at 2^32 - 1. The result ring reads 0.
 ==========  ================================================================================
 
 Clearing ENABLE stops new records only. Records already issued complete, and each one is
@@ -99,22 +107,25 @@ counted instead when its ring is disabled, stopped or full. A ring has a free en
 
     issued - RD_INDEX < 2^SIZE (modulo 2^32)
 
-where issued counts the records made visible and those in flight. After a record is issued,
-and after a write of RD_INDEX, SIZE, BASE or CTRL of its ring, the ring's next record is
-considered one cycle later, so a host write of RD_INDEX that meets a record is applied
-first. A new record can be issued every five cycles.
+where issued counts the records made visible and those in flight. After a write of
+RD_INDEX, SIZE, BASE or CTRL of a ring, the ring's next record is considered one cycle
+later, so a host write of RD_INDEX that meets a record is applied first. After a record is
+issued, its ring's next record is considered two cycles later. A new record can be issued
+every five cycles.
 
 Each record is one INCR burst of four 16-byte beats with all strobes set, at
 BASE + 64 (i mod 2^SIZE) where i is the record's index, modulo 2^32. Its write ID is the
-ring number (0 results, 1 dumps, 2 measurements). Write data may be offered before the
-address is accepted. BREADY is high outside reset. A response with ID 3 is taken and
-ignored.
+ring number (0 results, 1 dumps, 2 measurements), so IDs 3 to 15 are never issued. Write
+data may be offered before the address is accepted. BREADY is high outside reset.
 
 Write responses
 ---------------
 
-Responses of one ring return in order because they share an ID. An OKAY response
-increments WR_INDEX of its ring. For the result ring it also empties the result buffer and
+Responses of one ring return in order because they share an ID. A response is registered
+before use, so it acts one cycle after its handshake. The interconnect must return each
+response with the ID of a write in flight. A response with another ID (3 to 15) is taken,
+matches no ring and changes nothing; the bound checker flags it as a protocol fault. An
+OKAY response increments WR_INDEX of its ring. For the result ring it also empties the result buffer and
 sets IRQ RESULT.
 
 An error response (SLVERR or DECERR) sets STATUS.STOPPED and the error response of its
@@ -145,8 +156,27 @@ ends with ``ld_done``. A load of zero words ends with ``ld_done`` without any re
 
 On the first beat with an error response the load stops issuing bursts. That beat and the
 beats after it are not written. When every outstanding burst has returned, the load ends
-with ``ld_err`` and sets IRQ LOAD_ERR, STATUS.LOAD_ERROR and STATUS.LOAD_RESP. A
-``ld_req`` during a load, or during a soft reset, is ignored.
+with ``ld_err`` and sets IRQ LOAD_ERR, STATUS.LOAD_ERROR and STATUS.LOAD_RESP.
+
+Every ``ld_req`` is answered by exactly one ``ld_done`` or ``ld_err``, unless an engine
+reset intervenes.
+
+=====================================  =====================================================
+``ld_req`` arrives                     outcome
+=====================================  =====================================================
+no load in progress, outside a soft    the load starts
+reset
+in the cycle in which a load ends      the ending load answers in the next cycle and the
+                                       new load starts at once
+while a load is in progress            refused: ``ld_err`` in the next cycle, with no IRQ
+                                       and no change of STATUS; the load in progress goes
+                                       on and answers as usual
+in the drain or quiesce step of a      the load starts but issues no burst, and the reset
+soft reset, with no load in progress   step abandons it like a load in progress
+in the reset step of a soft reset      refused as above (the requester is held in reset)
+in the release step, with no load in   the load starts and issues its bursts once the
+progress                               release is complete
+=====================================  =====================================================
 
 Interrupts
 ----------

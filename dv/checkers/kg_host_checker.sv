@@ -21,6 +21,8 @@ module kg_host_checker (
     input logic         m_axi_wlast,
     input logic         m_axi_wvalid,
     input logic         m_axi_wready,
+    input logic [  3:0] m_axi_bid,
+    input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [ 31:0] m_axi_araddr,
     input logic [  7:0] m_axi_arlen,
@@ -35,6 +37,8 @@ module kg_host_checker (
     input logic         ld_req,
     input logic         ld_done,
     input logic         ld_err,
+    input logic         load_busy,
+    input logic         load_settled,
     input logic         dma_idle,
     input logic         load_idle,
     input logic [ 95:0] ring_wr,
@@ -144,18 +148,47 @@ module kg_host_checker (
       res_rec
   ));
 
-  // exactly one answer per accepted load
-  logic ld_open;
+  // exactly one answer per load request; the engine reset takes back the requests
+  logic [1:0] ld_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ld_open <= 1'b0;
-    else if (!eng_rst_n) ld_open <= 1'b0;
-    else if (ld_req) ld_open <= 1'b1;
-    else if (ld_done || ld_err) ld_open <= 1'b0;
+    if (!rst_n) ld_pending <= 2'd0;
+    else if (!eng_rst_n) ld_pending <= 2'd0;
+    else ld_pending <= ld_pending + 2'(ld_req) - 2'(ld_done || ld_err);
   end
 
   a_ld_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (ld_done || ld_err) |-> ld_open && !(ld_done && ld_err));
+  assert property (@(posedge clk) disable iff (!rst_n) (ld_done || ld_err) |->
+                   ld_pending != 2'd0 && !(ld_done && ld_err));
+
+  a_ld_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || !eng_rst_n) ld_pending <= 2'd2);
+
+  // a request while a load runs is refused in the next cycle
+  a_ld_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n || !eng_rst_n) ld_req && load_busy &&
+                   !load_settled |=> ld_err);
+
+  // only the ring IDs 0 to 2 are issued, and every write response matches a write in flight
+  logic [4:0] aw_open[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 3; i++) aw_open[i] <= 5'd0;
+    end else begin
+      for (int i = 0; i < 3; i++) begin
+        aw_open[i] <= aw_open[i] + 5'(m_axi_awvalid && m_axi_awready && m_axi_awid == 4'(i)) -
+            5'(m_axi_bvalid && m_axi_bready && m_axi_bid == 4'(i));
+      end
+    end
+  end
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid < 4'd3);
+
+  a_b_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |->
+                   m_axi_bid < 4'd3 && aw_open[m_axi_bid[1:0]] != 5'd0);
 
   // the engine reset falls only with the memory master drained
   a_soft_drained :
@@ -250,6 +283,8 @@ bind kg_host_top kg_host_checker u_host_checker (
     .m_axi_wlast(m_axi_wlast),
     .m_axi_wvalid(m_axi_wvalid),
     .m_axi_wready(m_axi_wready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arlen(m_axi_arlen),
@@ -264,6 +299,8 @@ bind kg_host_top kg_host_checker u_host_checker (
     .ld_req(ld_req),
     .ld_done(ld_done),
     .ld_err(ld_err),
+    .load_busy(load_busy),
+    .load_settled(u_load.settled),
     .dma_idle(dma_idle),
     .load_idle(load_idle),
     .ring_wr(ring_wr),

@@ -97,6 +97,8 @@ module kg_fe_agc (
   end
 
   // loop update: error, product, clamp and accumulate, one step per cycle
+  // the loop gain is copied next to its multiplier to keep the register read mux off the path
+  reg [LOOP_W-1:0] loop_gain_q;
   reg err_valid_q;
   reg signed [ERR_W-1:0] err_q;
   reg prod_valid_q;
@@ -113,12 +115,14 @@ module kg_fe_agc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      loop_gain_q  <= {LOOP_W{1'b0}};
       err_valid_q  <= 1'b0;
       err_q        <= {ERR_W{1'b0}};
       prod_valid_q <= 1'b0;
       prod_q       <= {PROD_W{1'b0}};
       last_count   <= {HIT_W{1'b0}};
     end else begin
+      loop_gain_q  <= loop_gain;
       err_valid_q  <= end_q & enable;
       prod_valid_q <= err_valid_q & enable;
       if (end_q) begin
@@ -132,7 +136,7 @@ module kg_fe_agc (
         );
       end
       if (err_valid_q) begin
-        prod_q <= err_q * $signed({{(ERR_W - LOOP_W) {1'b0}}, loop_gain});
+        prod_q <= err_q * $signed({{(ERR_W - LOOP_W) {1'b0}}, loop_gain_q});
       end
     end
   end

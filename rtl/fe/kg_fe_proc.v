@@ -231,14 +231,30 @@ module kg_fe_proc (
     end
   end
 
-  // stage 4: estimator update
+  // stage 4: estimator step, registered apart from the accumulate for timing
   wire [SHIFT_W-1:0] shift = (dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX : dc_shift;
   wire signed [DC_W:0] step_i_full = $signed(diff_i_q) >>> shift;
   wire signed [DC_W:0] step_q_full = $signed(diff_q_q) >>> shift;
-  wire [DC_W-1:0] step_i = step_i_full[DC_W-1:0];
-  wire [DC_W-1:0] step_q = step_q_full[DC_W-1:0];
   wire [1:0] unused_step_bits = {step_i_full[DC_W], step_q_full[DC_W]};
+  reg [DC_W-1:0] step_i_q;
+  reg [DC_W-1:0] step_q_q;
+  reg step_update_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_i_q <= {DC_W{1'b0}};
+      step_q_q <= {DC_W{1'b0}};
+      step_update_q <= 1'b0;
+    end else begin
+      step_update_q <= update_q & dc_en;
+      if (update_q) begin
+        step_i_q <= step_i_full[DC_W-1:0];
+        step_q_q <= step_q_full[DC_W-1:0];
+      end
+    end
+  end
+
+  // stage 5: estimator update, done before the next sample reaches stage 3
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_i_q <= {DC_W{1'b0}};
@@ -246,9 +262,9 @@ module kg_fe_proc (
     end else if (!dc_en) begin
       dc_i_q <= {DC_W{1'b0}};
       dc_q_q <= {DC_W{1'b0}};
-    end else if (update_q) begin
-      dc_i_q <= dc_i_q + step_i;
-      dc_q_q <= dc_q_q + step_q;
+    end else if (step_update_q) begin
+      dc_i_q <= dc_i_q + step_i_q;
+      dc_q_q <= dc_q_q + step_q_q;
     end
   end
 

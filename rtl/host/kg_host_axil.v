@@ -26,6 +26,7 @@ module kg_host_axil (
     rb_ack,
     rb_err,
     rb_rdata,
+    host_dec,
     host_acc,
     host_write,
     host_offset,
@@ -58,6 +59,7 @@ module kg_host_axil (
   localparam [2:0] ST_HOST_ACC = 3'd2;
   localparam [2:0] ST_HOST_RESP = 3'd3;
   localparam [2:0] ST_UNIT = 3'd4;
+  localparam [2:0] ST_HOST_DEC = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +91,7 @@ module kg_host_axil (
   input wire [NWIN-1:0] rb_err;
   input wire [NWIN*KG_RB_DW-1:0] rb_rdata;
 
+  output wire host_dec;
   output wire host_acc;
   output wire host_write;
   output wire [KG_RB_AW-1:0] host_offset;
@@ -120,6 +123,7 @@ module kg_host_axil (
   reg [KG_RB_DW-1:0] op_wdata_q;
   reg [3:0] op_wstrb_q;
   reg [NWIN-1:0] rb_req_q;
+  reg [NWIN-1:0] unit_sel_q;
   reg [TMO_W-1:0] tmo_q;
   reg timeout_q;
 
@@ -218,19 +222,19 @@ module kg_host_axil (
     end
   end
 
-  // unit answers are zero outside their acknowledge, so they are ORed
+  // only the addressed window answers, so a late acknowledge of another window is dropped
   reg [KG_RB_DW-1:0] unit_rdata;
   integer j;
 
   always @(*) begin
     unit_rdata = {KG_RB_DW{1'b0}};
     for (j = 0; j < NWIN; j = j + 1) begin
-      unit_rdata = unit_rdata | rb_rdata[j*KG_RB_DW+:KG_RB_DW];
+      unit_rdata = unit_rdata | (rb_rdata[j*KG_RB_DW+:KG_RB_DW] & {KG_RB_DW{unit_sel_q[j]}});
     end
   end
 
-  wire unit_ack = |rb_ack;
-  wire unit_err = |(rb_err & rb_ack);
+  wire unit_ack = |(rb_ack & unit_sel_q);
+  wire unit_err = |(rb_err & rb_ack & unit_sel_q);
   wire unit_wait = (state_q == ST_UNIT);
   wire unit_done = unit_wait & unit_ack;
   wire unit_tmo = unit_wait & ~unit_ack & (tmo_q == TIMEOUT_CYCLES);
@@ -273,6 +277,7 @@ module kg_host_axil (
       op_wdata_q <= {KG_RB_DW{1'b0}};
       op_wstrb_q <= 4'd0;
       rb_req_q <= {NWIN{1'b0}};
+      unit_sel_q <= {NWIN{1'b0}};
       tmo_q <= {TMO_W{1'b0}};
       timeout_q <= 1'b0;
     end else begin
@@ -290,12 +295,16 @@ module kg_host_axil (
             if (pick_bad) begin
               state_q <= ST_BAD;
             end else if (pick_host) begin
-              state_q <= ST_HOST_ACC;
+              state_q <= ST_HOST_DEC;
             end else begin
-              state_q  <= ST_UNIT;
+              state_q <= ST_UNIT;
               rb_req_q <= pick_onehot;
+              unit_sel_q <= pick_onehot;
             end
           end
+        end
+        ST_HOST_DEC: begin
+          state_q <= ST_HOST_ACC;
         end
         ST_HOST_ACC: begin
           state_q <= ST_HOST_RESP;
@@ -304,6 +313,7 @@ module kg_host_axil (
           tmo_q <= tmo_q + 1'b1;
           if (answer) begin
             state_q <= ST_IDLE;
+            unit_sel_q <= {NWIN{1'b0}};
           end
         end
         default: begin
@@ -351,6 +361,7 @@ module kg_host_axil (
   assign rb_write = op_write_q;
   assign rb_req = rb_req_q;
 
+  assign host_dec = (state_q == ST_HOST_DEC);
   assign host_acc = (state_q == ST_HOST_ACC);
   assign host_write = op_write_q;
   assign host_offset = op_addr_q[KG_RB_AW-1:0];

@@ -53,7 +53,6 @@ module kg_host_dma_wr (
   localparam [1:0] ID_RES = 2'd0;
   localparam [1:0] ID_DUMP = 2'd1;
   localparam [1:0] ID_MEAS = 2'd2;
-  localparam [1:0] ID_NONE = 2'd3;
   localparam [BEAT_W-1:0] BEAT_LAST = 2'd3;
 
   // dma event bits, in interrupt order
@@ -120,6 +119,7 @@ module kg_host_dma_wr (
   reg [NRING-1:0] flush_q;
   reg [NRING-1:0] stale_q;
   reg [NRING-1:0] room_q;
+  reg [NRING-1:0] issued_q;
 
   reg [OUT_W-1:0] out_count_q;
   reg res_full_q;
@@ -209,28 +209,43 @@ module kg_host_dma_wr (
       .full(meas_full)
   );
 
-  // write responses
-  wire b_take = m_axi_bvalid & m_axi_bready;
-  wire [1:0] b_ring = m_axi_bid[1:0];
-  wire unused_bid = ^m_axi_bid[KG_AXI_IDW-1:2];
-  wire b_fail_resp = m_axi_bresp[1];
-
+  // write responses, registered before use
+  // Only IDs 0 to 2 are issued. A response with any other ID, which the interconnect must not
+  // return, is taken and matches no ring, so it changes nothing.
   reg [NRING-1:0] b_hit;
-  reg [NRING-1:0] b_discard;
-  reg [NRING-1:0] b_ok;
-  reg [NRING-1:0] b_fail;
+  reg [1:0] b_resp_q;
   integer k;
 
-  always @(*) begin
-    for (k = 0; k < NRING; k = k + 1) begin
-      b_hit[k] = b_take & (b_ring == k[1:0]);
-      b_discard[k] = b_hit[k] & flush_q[k];
-      b_ok[k] = b_hit[k] & ~flush_q[k] & ~b_fail_resp;
-      b_fail[k] = b_hit[k] & ~flush_q[k] & b_fail_resp;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_hit <= {NRING{1'b0}};
+      b_resp_q <= 2'd0;
+    end else begin
+      for (k = 0; k < NRING; k = k + 1) begin
+        b_hit[k] <= m_axi_bvalid & m_axi_bready & (m_axi_bid == k[KG_AXI_IDW-1:0]);
+      end
+      if (m_axi_bvalid & m_axi_bready) begin
+        b_resp_q <= m_axi_bresp;
+      end
     end
   end
 
-  wire b_known = b_take & (b_ring != ID_NONE);
+  wire b_fail_resp = b_resp_q[1];
+
+  reg [NRING-1:0] b_discard;
+  reg [NRING-1:0] b_ok;
+  reg [NRING-1:0] b_fail;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < NRING; i = i + 1) begin
+      b_discard[i] = b_hit[i] & flush_q[i];
+      b_ok[i] = b_hit[i] & ~flush_q[i] & ~b_fail_resp;
+      b_fail[i] = b_hit[i] & ~flush_q[i] & b_fail_resp;
+    end
+  end
+
+  wire b_known = |b_hit;
 
   // free entries and entry addresses, one cycle behind the ring state
   reg [NRING-1:0] room_next;
@@ -266,6 +281,7 @@ module kg_host_dma_wr (
       flush_q <= {NRING{1'b0}};
       stale_q <= {NRING{1'b1}};
       room_q <= {NRING{1'b0}};
+      issued_q <= {NRING{1'b0}};
       for (q = 0; q < NRING; q = q + 1) begin
         wr_index_q[q] <= {IDX_W{1'b0}};
         issue_index_q[q] <= {IDX_W{1'b0}};
@@ -278,16 +294,19 @@ module kg_host_dma_wr (
         inflight_q[q] <= inflight_next[q];
         room_q[q] <= room_next[q];
         addr_q[q] <= addr_next[q];
-        stale_q[q] <= issue[q] | ring_cfg_wr[q] | b_fail[q];
+        stale_q[q] <= issue[q] | issued_q[q] | ring_cfg_wr[q] | b_fail[q];
+        issued_q[q] <= issue[q] & ~b_fail[q];
 
         if (b_ok[q]) begin
           wr_index_q[q] <= wr_index_q[q] + 1'b1;
         end
 
-        // a failed record's index is the visible count, as responses return in order
+        // a failed record's index is the visible count, as responses return in order;
+        // the issue count steps one cycle after the issue, which keeps the issue decision
+        // off its carry chain, and the ring stays stale until it has stepped
         if (b_fail[q]) begin
           issue_index_q[q] <= wr_index_q[q];
-        end else if (issue[q]) begin
+        end else if (issued_q[q]) begin
           issue_index_q[q] <= issue_index_q[q] + 1'b1;
         end
 
@@ -299,7 +318,7 @@ module kg_host_dma_wr (
 
         if (b_fail[q]) begin
           stopped_q[q] <= 1'b1;
-          resp_q[q] <= m_axi_bresp;
+          resp_q[q] <= b_resp_q;
         end else if (ring_restart[q]) begin
           stopped_q[q] <= 1'b0;
           resp_q[q] <= 2'd0;

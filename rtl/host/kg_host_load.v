@@ -83,6 +83,7 @@ module kg_host_load (
   reg [LEN_W-1:0] len_q;
   reg len_stale_q;
   reg ar_valid_q;
+  reg err_evt_q;
   reg [BEAT_AW-1:0] ar_addr_q;
   reg [LEN_W-1:0] ar_len_q;
 
@@ -100,7 +101,6 @@ module kg_host_load (
   wire [LEN_W-1:0] len_next = (left_q < {{(KG_LD_WORDS_W - LEN_W) {1'b0}}, page_limit}) ?
       left_q[LEN_W-1:0] : page_limit;
 
-  wire start = ld_req & ~active_q & ~drain;
   wire ar_issue = active_q & ~err_q & ~drain & (left_q != {KG_LD_WORDS_W{1'b0}}) &
       ~ar_valid_q & (out_q < OUT_LIMIT) & ~len_stale_q;
   wire r_take = m_axi_rvalid & m_axi_rready;
@@ -110,6 +110,10 @@ module kg_host_load (
       (out_q == {OUT_W{1'b0}});
   wire finish_ok = settled & ~err_q & ~abort;
   wire finish_err = settled & err_q & ~abort;
+
+  // a request is taken when no load runs or in the cycle one ends; any other is refused
+  wire start = ld_req & ~abort & (~active_q | finish_ok | finish_err);
+  wire refuse = ld_req & ~start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,13 +131,15 @@ module kg_host_load (
       ar_len_q <= {LEN_W{1'b0}};
       ld_done <= 1'b0;
       ld_err <= 1'b0;
+      err_evt_q <= 1'b0;
       load_error <= 1'b0;
       load_resp <= 2'd0;
     end else begin
       len_q <= len_next;
       len_stale_q <= start | ar_issue;
       ld_done <= finish_ok;
-      ld_err <= finish_err;
+      ld_err <= finish_err | refuse;
+      err_evt_q <= finish_err;
 
       if (start) begin
         active_q <= 1'b1;
@@ -202,6 +208,6 @@ module kg_host_load (
 
   assign busy = active_q;
   assign idle = ~ar_valid_q & (out_q == {OUT_W{1'b0}});
-  assign err_evt = ld_err;
+  assign err_evt = err_evt_q;
 
 endmodule

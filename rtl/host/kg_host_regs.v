@@ -1,6 +1,7 @@
 module kg_host_regs (
     clk,
     rst_n,
+    host_dec,
     host_acc,
     host_write,
     host_offset,
@@ -70,6 +71,7 @@ module kg_host_regs (
   input wire clk;
   input wire rst_n;
 
+  input wire host_dec;
   input wire host_acc;
   input wire host_write;
   input wire [KG_RB_AW-1:0] host_offset;
@@ -104,7 +106,7 @@ module kg_host_regs (
   reg [SIZE_W-1:0] size_q[0:NRING-1];
   reg [IDX_W-1:0] rd_q[0:NRING-1];
   reg [NRING-1:0] enable_q;
-  reg [IDX_W-1:0] drops_q[0:NRING-1];
+  wire [IDX_W-1:0] drops[0:NRING-1];
   reg [NRING-1:0] full_q;
 
   reg [KG_IRQ_W-1:0] irq_status_q;
@@ -171,7 +173,7 @@ module kg_host_regs (
           read_data = {28'd0, resp[ring_sel], full_q[ring_sel], ring_stopped[ring_sel]};
         end
         RING_DROPS: begin
-          read_data = drops_q[ring_sel];
+          read_data = drops[ring_sel];
         end
         default: begin
           defined = 1'b0;
@@ -233,16 +235,31 @@ module kg_host_regs (
   wire wr_irq_status = acc_ok_write & ~ring_hit & (host_offset == OFF_IRQ_STATUS);
   wire wr_irq_enable = acc_ok_write & ~ring_hit & (host_offset == OFF_IRQ_ENABLE);
   wire rd_cycles_lo = acc_read & ~ring_hit & (host_offset == OFF_CYCLES_LO);
-  wire rd_timeouts = acc_read & ~ring_hit & (host_offset == OFF_RB_TIMEOUTS);
 
   reg [NRING-1:0] wr_ring;
-  reg [NRING-1:0] rd_drops;
   integer r;
 
   always @(*) begin
     for (r = 0; r < NRING; r = r + 1) begin
-      wr_ring[r]  = acc_ok_write & ring_hit & (ring_sel == r[1:0]);
-      rd_drops[r] = acc_read & ring_hit & (ring_sel == r[1:0]) & (ring_reg == RING_DROPS);
+      wr_ring[r] = acc_ok_write & ring_hit & (ring_sel == r[1:0]);
+    end
+  end
+
+  // clear-on-read strobes, decoded in the cycle before the access for timing
+  wire dec_read = host_dec & ~host_write;
+  reg [NRING-1:0] rd_drops_q;
+  reg rd_timeouts_q;
+  integer d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_drops_q <= {NRING{1'b0}};
+      rd_timeouts_q <= 1'b0;
+    end else begin
+      for (d = 0; d < NRING; d = d + 1) begin
+        rd_drops_q[d] <= dec_read & ring_hit & (ring_sel == d[1:0]) & (ring_reg == RING_DROPS);
+      end
+      rd_timeouts_q <= dec_read & ~ring_hit & (host_offset == OFF_RB_TIMEOUTS);
     end
   end
 
@@ -260,8 +277,7 @@ module kg_host_regs (
       for (n = 0; n < NRING; n = n + 1) begin
         base_q[n] <= {BASE_W{1'b0}};
         size_q[n] <= {SIZE_W{1'b0}};
-        rd_q[n] <= {IDX_W{1'b0}};
-        drops_q[n] <= {IDX_W{1'b0}};
+        rd_q[n]   <= {IDX_W{1'b0}};
         full_q[n] <= 1'b0;
       end
     end else begin
@@ -279,16 +295,43 @@ module kg_host_regs (
           enable_q[n] <= host_wdata[0];
         end
 
-        if (rd_drops[n]) begin
-          drops_q[n] <= {30'd0, ring_drop_inc[n*2+:2]};
-        end else begin
-          drops_q[n] <= drops_q[n] + {30'd0, ring_drop_inc[n*2+:2]};
-        end
-
         full_q[n] <= |((wr_index[n] - rd_q[n]) & ({IDX_W{1'b1}} << size_q[n]));
       end
     end
   end
+
+  // drop counts, cleared by a read and held at 2^32 - 1; the increments arrive from the
+  // record ports and are registered first
+  genvar c;
+  generate
+    for (c = 0; c < NRING; c = c + 1) begin : g_drops
+      reg [IDX_W-1:0] drops_q;
+      reg [1:0] inc;
+      wire [IDX_W:0] drops_sum = {1'b0, drops_q} + {{(IDX_W - 1) {1'b0}}, inc};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          inc <= 2'd0;
+        end else begin
+          inc <= ring_drop_inc[c*2+:2];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          drops_q <= {IDX_W{1'b0}};
+        end else if (rd_drops_q[c]) begin
+          drops_q <= {{(IDX_W - 2) {1'b0}}, inc};
+        end else if (drops_sum[IDX_W]) begin
+          drops_q <= {IDX_W{1'b1}};
+        end else begin
+          drops_q <= drops_sum[IDX_W-1:0];
+        end
+      end
+
+      assign drops[c] = drops_q;
+    end
+  endgenerate
 
   genvar g;
   generate
@@ -342,14 +385,14 @@ module kg_host_regs (
     end
   end
 
-  // register bus time-outs
+  // register bus time-outs, cleared by a read and held at 2^32 - 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeouts_q <= 32'd0;
-    end else if (rd_timeouts) begin
+    end else if (rd_timeouts_q) begin
       timeouts_q <= {31'd0, rb_timeout};
-    end else begin
-      timeouts_q <= timeouts_q + {31'd0, rb_timeout};
+    end else if (rb_timeout && timeouts_q != 32'hFFFF_FFFF) begin
+      timeouts_q <= timeouts_q + 32'd1;
     end
   end
 

@@ -200,6 +200,7 @@ module kg_host_top (
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, m_axi_rid};
 
   // host window access
+  wire host_dec;
   wire host_acc;
   wire host_write;
   wire [KG_RB_AW-1:0] host_offset;
@@ -267,6 +268,7 @@ module kg_host_top (
       .rb_ack(rb_ack),
       .rb_err(rb_err),
       .rb_rdata(rb_rdata),
+      .host_dec(host_dec),
       .host_acc(host_acc),
       .host_write(host_write),
       .host_offset(host_offset),
@@ -282,6 +284,7 @@ module kg_host_top (
   kg_host_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
+      .host_dec(host_dec),
       .host_acc(host_acc),
       .host_write(host_write),
       .host_offset(host_offset),

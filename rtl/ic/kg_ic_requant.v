@@ -156,9 +156,25 @@ module kg_ic_requant (
     end
   end
 
-  // stage 3: scale accumulator
-  wire signed [ DIFF_W:0] step = diff_q >>> shift;
-  wire signed [ACC_W+1:0] step_wide = $signed({{(ACC_W + 1 - DIFF_W) {step[DIFF_W]}}, step});
+  // stage 3: scale step, registered apart from the accumulate for timing
+  wire signed [DIFF_W:0] step = diff_q >>> shift;
+  reg signed [DIFF_W:0] step_q;
+  reg step_update_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= {(DIFF_W + 1) {1'b0}};
+      step_update_q <= 1'b0;
+    end else begin
+      step_update_q <= update_q & ~band_rst;
+      if (update_q) begin
+        step_q <= step;
+      end
+    end
+  end
+
+  // stage 4: scale accumulator, done before the next sample reaches stage 1
+  wire signed [ACC_W+1:0] step_wide = $signed({{(ACC_W + 1 - DIFF_W) {step_q[DIFF_W]}}, step_q});
   wire signed [ACC_W+1:0] acc_next = $signed({2'b00, acc_q}) + step_wide;
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,7 +184,7 @@ module kg_ic_requant (
       acc_q <= {scale_wdata, {SCALE_FRAC_W{1'b0}}};
     end else if (band_rst) begin
       acc_q <= ACC_RESET;
-    end else if (update_q) begin
+    end else if (step_update_q) begin
       if (acc_next < 0) begin
         acc_q <= {ACC_W{1'b0}};
       end else if (acc_next > ACC_MAX) begin

@@ -220,6 +220,36 @@ module kg_rs_ctrl (
     origin_high_q, origin_low_q, origin_frac_q ? ORIGIN_FRAC : {KG_ORIGIN_FRAC_W{1'b0}}
   };
 
+  // event counts, one cycle behind their events so that the ports reach only a flag
+  reg load_done_q;
+  reg load_err_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_done_q <= 1'b0;
+      load_err_q <= 1'b0;
+      cap_done_count <= {COUNT_W{1'b0}};
+      cap_abort_count <= {COUNT_W{1'b0}};
+      load_done_count <= {COUNT_W{1'b0}};
+      load_err_count <= {COUNT_W{1'b0}};
+    end else begin
+      load_done_q <= loading & ~clear & ld_done;
+      load_err_q  <= loading & ~clear & ~ld_done & ld_err;
+      if (cap_done) begin
+        cap_done_count <= cap_done_count + 1'b1;
+      end
+      if (cap_abort) begin
+        cap_abort_count <= cap_abort_count + 1'b1;
+      end
+      if (load_done_q) begin
+        load_done_count <= load_done_count + 1'b1;
+      end
+      if (load_err_q) begin
+        load_err_count <= load_err_count + 1'b1;
+      end
+    end
+  end
+
   // capture and load sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,26 +267,19 @@ module kg_rs_ctrl (
       snap_band <= 2'd0;
       snap_rate <= 1'b0;
       snap_gen <= {KG_GEN_W{1'b0}};
-      cap_done_count <= {COUNT_W{1'b0}};
-      cap_abort_count <= {COUNT_W{1'b0}};
-      load_done_count <= {COUNT_W{1'b0}};
-      load_err_count <= {COUNT_W{1'b0}};
     end else begin
       cap_done  <= 1'b0;
       cap_abort <= 1'b0;
 
       if (superseded) begin
-        cap_abort <= 1'b1;
+        cap_abort   <= 1'b1;
         abort_cause <= CAUSE_SUPERSEDED;
-        cap_abort_count <= cap_abort_count + 1'b1;
       end else if (abort_now) begin
         cap_abort <= 1'b1;
         abort_cause <= cond_q;
-        cap_abort_count <= cap_abort_count + 1'b1;
         state_q <= STATE_IDLE;
       end else if (done_now) begin
         cap_done <= 1'b1;
-        cap_done_count <= cap_done_count + 1'b1;
         abort_cause <= CAUSE_NONE;
         state_q <= STATE_IDLE;
         snap_valid <= 1'b1;
@@ -274,10 +297,8 @@ module kg_rs_ctrl (
           snap_band <= band;
           snap_rate <= rate;
           snap_gen <= gen_q;
-          load_done_count <= load_done_count + 1'b1;
         end else if (ld_err) begin
           state_q <= STATE_IDLE;
-          load_err_count <= load_err_count + 1'b1;
         end
       end
 

@@ -66,7 +66,11 @@ module kg_rs_farrow_poly (
   reg signed [C_W-1:0] c1_s1;
   reg signed [C_W-1:0] c2_s1;
   reg signed [C_W-1:0] c3_s1;
-  reg [MU_W-1:0] mu_s1;
+
+  // each multiplier half reads its own copy of the fraction and of the scale, so that no
+  // copy fans out far; merged into one they missed the clock
+  (* keep *) reg [MU_W-1:0] mu_upper_s1;
+  (* keep *) reg [MU_W-1:0] mu_lower_s1;
 
   always @(posedge clk) begin
     if (in_valid) begin
@@ -74,76 +78,111 @@ module kg_rs_farrow_poly (
       c1_s1 <= (c <<< 2) + (c <<< 1) - (a <<< 1) - (b <<< 1) - b - d;
       c2_s1 <= (a <<< 1) + a + (c <<< 1) + c - (b <<< 2) - (b <<< 1);
       c3_s1 <= (b <<< 1) + b + d - a - (c <<< 1) - c;
-      mu_s1 <= in_mu;
+      mu_upper_s1 <= in_mu;
+      mu_lower_s1 <= in_mu;
     end
   end
 
-  // horner steps, one multiply or one add per stage
-  wire signed [MU_W:0] mu_signed_s1 = {1'b0, mu_s1};
-  reg signed [C_W+MU_W:0] h3_s2;
+  // horner steps: a product in partial products, then their sum with the coefficient
+  wire signed [C_W+MU_W:0] h3_s2;
   reg signed [C_W-1:0] c0_s2;
   reg signed [C_W-1:0] c1_s2;
   reg signed [C_W-1:0] c2_s2;
   reg [MU_W-1:0] mu_s2;
 
+  kg_rs_farrow_mul #(
+      .X_W(C_W),
+      .Y_W(MU_W)
+  ) u_h3 (
+      .clk(clk),
+      .load(valid_q[0]),
+      .x(c3_s1),
+      .y_upper(mu_upper_s1),
+      .y_lower(mu_lower_s1),
+      .prod(h3_s2)
+  );
+
   always @(posedge clk) begin
     if (valid_q[0]) begin
-      h3_s2 <= c3_s1 * mu_signed_s1;
       c0_s2 <= c0_s1;
       c1_s2 <= c1_s1;
       c2_s2 <= c2_s1;
-      mu_s2 <= mu_s1;
+      mu_s2 <= mu_upper_s1;
     end
   end
 
   reg signed [V2_W-1:0] v2_s3;
   reg signed [C_W-1:0] c0_s3;
   reg signed [C_W-1:0] c1_s3;
-  reg [MU_W-1:0] mu_s3;
+  (* keep *) reg [MU_W-1:0] mu_upper_s3;
+  (* keep *) reg [MU_W-1:0] mu_lower_s3;
 
   always @(posedge clk) begin
     if (valid_q[1]) begin
       v2_s3 <= {c2_s2[C_W-1], c2_s2} + h3_s2[C_W+MU_W:MU_W];
       c0_s3 <= c0_s2;
       c1_s3 <= c1_s2;
-      mu_s3 <= mu_s2;
+      mu_upper_s3 <= mu_s2;
+      mu_lower_s3 <= mu_s2;
     end
   end
 
-  wire signed [MU_W:0] mu_signed_s3 = {1'b0, mu_s3};
-  reg signed [V2_W+MU_W:0] h2_s4;
+  wire signed [V2_W+MU_W:0] h2_s4;
   reg signed [C_W-1:0] c0_s4;
   reg signed [C_W-1:0] c1_s4;
   reg [MU_W-1:0] mu_s4;
 
+  kg_rs_farrow_mul #(
+      .X_W(V2_W),
+      .Y_W(MU_W)
+  ) u_h2 (
+      .clk(clk),
+      .load(valid_q[2]),
+      .x(v2_s3),
+      .y_upper(mu_upper_s3),
+      .y_lower(mu_lower_s3),
+      .prod(h2_s4)
+  );
+
   always @(posedge clk) begin
     if (valid_q[2]) begin
-      h2_s4 <= v2_s3 * mu_signed_s3;
       c0_s4 <= c0_s3;
       c1_s4 <= c1_s3;
-      mu_s4 <= mu_s3;
+      mu_s4 <= mu_upper_s3;
     end
   end
 
   reg signed [V1_W-1:0] v1_s5;
   reg signed [C_W-1:0] c0_s5;
-  reg [MU_W-1:0] mu_s5;
+  (* keep *) reg [MU_W-1:0] mu_upper_s5;
+  (* keep *) reg [MU_W-1:0] mu_lower_s5;
 
   always @(posedge clk) begin
     if (valid_q[3]) begin
       v1_s5 <= {{(V1_W - C_W) {c1_s4[C_W-1]}}, c1_s4} + h2_s4[V2_W+MU_W:MU_W];
       c0_s5 <= c0_s4;
-      mu_s5 <= mu_s4;
+      mu_upper_s5 <= mu_s4;
+      mu_lower_s5 <= mu_s4;
     end
   end
 
-  wire signed [MU_W:0] mu_signed_s5 = {1'b0, mu_s5};
-  reg signed [V1_W+MU_W:0] h1_s6;
+  wire signed [V1_W+MU_W:0] h1_s6;
   reg signed [C_W-1:0] c0_s6;
+
+  kg_rs_farrow_mul #(
+      .X_W(V1_W),
+      .Y_W(MU_W)
+  ) u_h1 (
+      .clk(clk),
+      .load(valid_q[4]),
+      .x(v1_s5),
+      .y_upper(mu_upper_s5),
+      .y_lower(mu_lower_s5),
+      .prod(h1_s6)
+  );
 
   always @(posedge clk) begin
     if (valid_q[4]) begin
-      h1_s6 <= v1_s5 * mu_signed_s5;
       c0_s6 <= c0_s5;
     end
   end
@@ -157,15 +196,28 @@ module kg_rs_farrow_poly (
     end
   end
 
-  // requantizer
-  wire signed [ SCALE_W:0] scale_signed = {1'b0, scale};
-  reg signed  [PROD_W-1:0] level_s8;
+  // requantizer, with the scale registered ahead of its multiplier
+  (* keep *)reg [SCALE_W-1:0] scale_upper_q;
+  (* keep *)reg [SCALE_W-1:0] scale_lower_q;
 
   always @(posedge clk) begin
-    if (valid_q[6]) begin
-      level_s8 <= v0_s7 * scale_signed;
-    end
+    scale_upper_q <= scale;
+    scale_lower_q <= scale;
   end
+
+  wire signed [PROD_W-1:0] level_s8;
+
+  kg_rs_farrow_mul #(
+      .X_W(V0_W),
+      .Y_W(SCALE_W)
+  ) u_level (
+      .clk(clk),
+      .load(valid_q[6]),
+      .x(v0_s7),
+      .y_upper(scale_upper_q),
+      .y_lower(scale_lower_q),
+      .prod(level_s8)
+  );
 
   wire signed [PROD_W-CODE_SHIFT-1:0] code_wide_s8 = level_s8[PROD_W-1:CODE_SHIFT];
   wire signed [PROD_W-CODE_SHIFT-1:0] code_max = 7;

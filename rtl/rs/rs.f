@@ -1,6 +1,7 @@
 kg_rs_sine_rom.v
 kg_rs_mixer.v
 kg_rs_prefilter.v
+kg_rs_farrow_mul.v
 kg_rs_farrow_poly.v
 kg_rs_farrow.v
 kg_rs_pack.v

@@ -7,9 +7,20 @@ FE_CHECKERS := dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.
 FE_TESTS := pipeline overflow overlong fe_reset core_reset random_init agc_low agc_mid agc_high
 FE_SEED_random_init := $(call SIM_RANDOM_STATE,7,kg_fe_band)
 
-.PHONY: test-fe $(addprefix test-fe-,$(FE_TESTS))
+.PHONY: test-fe $(addprefix test-fe-,$(FE_TESTS)) test-fe-sync_handshake
 
-test-fe: $(addprefix test-fe-,$(FE_TESTS))
+test-fe: $(addprefix test-fe-,$(FE_TESTS)) test-fe-sync_handshake
+
+# the gain word handshake of the shared blocks, between two unrelated clocks
+test-fe-sync_handshake:
+	@mkdir -p $(FE_BUILD)/sync_handshake
+	$(SIM) $(SIM_FLAGS) -F rtl/lib/lib.f $(FE_UNIT_DIR)/tb_sync_handshake.sv --top tb_sync_handshake \
+	  --seed 3 > $(FE_BUILD)/sync_handshake/sim.txt 2>&1 \
+	  || { tail -20 $(FE_BUILD)/sync_handshake/sim.txt; echo "sync_handshake: simulation failed"; exit 1; }
+	@grep -E "^sync_handshake: [0-9]+ passed, [0-9]+ failed$$" $(FE_BUILD)/sync_handshake/sim.txt \
+	  | grep -q " 0 failed$$" \
+	  || { tail -20 $(FE_BUILD)/sync_handshake/sim.txt; echo "sync_handshake: failed"; exit 1; }
+	@grep -E "^sync_handshake: " $(FE_BUILD)/sync_handshake/sim.txt
 
 # each test: write the stimulus, run the testbench, compare its log with the model
 $(addprefix test-fe-,$(FE_TESTS)): test-fe-%:

@@ -149,6 +149,7 @@ module tb_host;
 
   // results
   string test_name;
+  string run_name;
   int passed = 0;
   int failed = 0;
 
@@ -183,6 +184,17 @@ module tb_host;
   int rb_faults = 0;
   int rb_requests = 0;
 
+  // one window can be made to answer late, after the time-out; the others can take a fixed time
+  localparam int LATE_CYCLES = 48;
+  int rb_late_win = -1;
+  int rb_fixed_wait = -1;
+  int late_wait = -1;
+  int late_win = 0;
+  logic [15:0] late_addr;
+  logic late_write;
+  int late_acks = 0;
+  int late_while_busy = 0;
+
   function automatic logic [31:0] unit_fill(logic [15:0] a);
     return {a, ~a} ^ 32'h3C5A_0F96;
   endfunction
@@ -216,7 +228,24 @@ module tb_host;
         rb_wait--;
       end
     end
-    if (rst_n && |rb_req) begin
+    if (!eng_rst_n) begin
+      late_wait = -1;
+    end else if (late_wait > 0) begin
+      late_wait--;
+    end else if (late_wait == 0) begin
+      ack[late_win] = 1'b1;
+      if (!late_write) data[late_win*32+:32] = unit_fill(late_addr);
+      late_wait = -1;
+      late_acks++;
+      if (dut.rb_busy) late_while_busy++;
+    end
+    if (rst_n && |rb_req && rb_late_win >= 0 && rb_req[rb_late_win]) begin
+      rb_requests++;
+      late_win   = rb_late_win;
+      late_addr  = rb_addr;
+      late_write = rb_write;
+      late_wait  = LATE_CYCLES - 1;
+    end else if (rst_n && |rb_req) begin
       rb_requests++;
       if (!$onehot(rb_req) || rb_req[0] || rb_pending || !eng_rst_n) rb_faults++;
       rb_win = 0;
@@ -227,7 +256,7 @@ module tb_host;
       rb_write_q = rb_write;
       if (rb_write && !rb_addr[11]) unit_mem[rb_addr] = rb_wdata;
       if (!rb_mute[rb_win]) begin
-        rb_wait = $urandom_range(0, 15);
+        rb_wait = (rb_fixed_wait >= 0) ? rb_fixed_wait : $urandom_range(0, 15);
         if (rb_wait == 0) rb_answer(ack, err, data);
         else begin
           rb_wait--;
@@ -527,6 +556,7 @@ module tb_host;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    if (!$value$plusargs("NAME=%s", run_name)) run_name = test_name;
     #0.1 rst_n = 1'b0;
     model_clear();
     tick(4);
@@ -545,14 +575,14 @@ module tb_host;
     endcase
     check(mem.faults == 0, $sformatf("memory model saw %0d protocol faults", mem.faults));
     check(rb_faults == 0, $sformatf("unit stand-ins saw %0d register bus faults", rb_faults));
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    $display("%s: %0d passed, %0d failed", run_name, passed, failed);
     $finish;
   end
 
   initial begin
     #4ms;
     check(0, "watchdog: the test did not finish");
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    $display("%s: %0d passed, %0d failed", run_name, passed, failed);
     $finish;
   end
 

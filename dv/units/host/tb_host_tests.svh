@@ -183,6 +183,47 @@ task automatic test_regs();
   rd_expect(A_RB_TIMEOUTS, 2, "RB_TIMEOUTS counts");
   rd_expect(A_RB_TIMEOUTS, 0, "RB_TIMEOUTS clears on read");
 
+  // RB_TIMEOUTS holds at its largest value
+  force dut.u_regs.timeouts_q = 32'hFFFF_FFFE;
+  tick();
+  release dut.u_regs.timeouts_q;
+  rb_mute[3] = 1'b1;
+  repeat (2) rd(16'h3000, d, SLVERR);
+  rb_mute[3] = 1'b0;
+  rd_expect(A_RB_TIMEOUTS, 32'hFFFF_FFFF, "RB_TIMEOUTS saturates");
+  rd_expect(A_RB_TIMEOUTS, 0, "RB_TIMEOUTS clears after saturating");
+
+  // a late acknowledge answers nothing: another window's request that waits gets its own
+  // answer, and with no request waiting it is dropped
+  a = 16'h6020;
+  v = unit_mem.exists(a) ? unit_mem[a] : unit_fill(a);
+  rb_late_win = 4;
+  rb_fixed_wait = 15;
+  rd(16'h4010, d, SLVERR);
+  rd_expect(a, v, "read answered by its own window while a late acknowledge arrives");
+  check(late_acks == 1 && late_while_busy == 1, $sformatf(
+        "the late acknowledge met a waiting request (%0d of %0d)", late_while_busy, late_acks));
+  wr(16'h4014, 32'h1234, SLVERR);
+  tick(LATE_CYCLES + 10);
+  check(late_acks == 2 && late_while_busy == 1, "a late acknowledge with no request waiting");
+  rd_expect(a, v, "unit window after a dropped acknowledge");
+  rd_expect(A_ID, 32'h4B474E53, "host window after a dropped acknowledge");
+  rb_late_win = -1;
+  rb_fixed_wait = -1;
+  rd_expect(A_RB_TIMEOUTS, 2, "late windows counted as time-outs");
+
+  // DROPS holds at its largest value
+  force dut.u_regs.g_drops[1].drops_q = 32'hFFFF_FFFD;
+  tick();
+  release dut.u_regs.g_drops[1].drops_q;
+  repeat (5) begin
+    send_dump();
+    tick(3);
+  end
+  rd_expect(ring_reg(1, R_DROPS), 32'hFFFF_FFFF, "DROPS saturates");
+  rd_expect(ring_reg(1, R_DROPS), 0, "DROPS clears after saturating");
+  offered[1].delete();
+
   // address and data in either order
   axil_skew = 5;
   for (int i = 0; i < 30; i++) begin
@@ -738,6 +779,7 @@ task automatic load_case(logic [31:0] addr, int words, int err_beat, logic [1:0]
 endtask
 
 task automatic test_load();
+  logic [31:0] d;
   mem.ready_pct = 60;
   mem.lat_min   = 1;
   mem.lat_max   = 30;
@@ -754,18 +796,48 @@ task automatic test_load();
   load_case(32'h4300_4000, 64, 63, SLVERR);
   load_case(32'h4300_6000, 50, -1, OKAY);
 
-  // a request during a load is ignored
+  // a request during a load is refused at once, and the load goes on
+  wr(A_IRQ_STATUS, 32'hFF);
   load_start(32'h4400_0000, 300);
   tick(10);
   ld_addr = 32'h4500_0000;
   ld_req  = 1'b1;
   tick();
   ld_req = 1'b0;
+  check(ld_err && ld_errs == 0 && ld_dones == 0, "second request refused in the next cycle");
+  tick();
+  check(ld_errs == 1, "one refusal");
+  ld_errs = 0;
   load_wait();
   tick(200);
-  check(ld_dones == 1 && ld_errs == 0 && snap_writes == 300, "second request ignored");
+  check(ld_dones == 1 && ld_errs == 0 && snap_writes == 300, "first load completes");
   for (int k = 0; k < 300; k++)
     check(snap[k] == mem.peek(32'h4400_0000 + 16 * k), "first load data");
+  rd(A_STATUS, d);
+  check(d[2] == 1'b0, "a refusal leaves LOAD_ERROR clear");
+  rd(A_IRQ_STATUS, d);
+  check(d[7] == 1'b0, "a refusal sets no LOAD_ERR");
+
+  // a request in the cycle a load ends starts the next load
+  load_start(32'h4600_0000, 40);
+  while (!(dut.u_load.finish_ok)) tick();
+  ld_addr  = 32'h4700_0000;
+  ld_words = 24;
+  ld_req   = 1'b1;
+  tick();
+  ld_req = 1'b0;
+  check(ld_done && !ld_err, "the first load ends");
+  tick();
+  snap.delete();
+  snap_writes = 0;
+  snap_order_faults = 0;
+  ld_dones = 0;
+  ld_errs = 0;
+  load_wait();
+  check(ld_dones == 1 && ld_errs == 0 && snap_writes == 24, "the next load runs at once");
+  check(snap_order_faults == 0, "the next load writes from word 0");
+  for (int k = 0; k < 24; k++)
+    check(snap[k] == mem.peek(32'h4700_0000 + 16 * k), "next load data");
 endtask
 
 task automatic test_random();

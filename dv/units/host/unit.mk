@@ -10,10 +10,10 @@ HOST_SIM = $(SIM) $(SIM_FLAGS) +incdir+$(RTL_DIR)/include --top tb_host --seed $
 # run one test, then require its closing line with no failure and a clean exit
 define host_run
 	@mkdir -p $(HOST_OUT)
-	@$(HOST_SIM) $(2) $(HOST_SOURCES) +TEST=$(1) > $(HOST_OUT)/$(3).log 2>&1; \
+	@$(HOST_SIM) $(2) $(HOST_SOURCES) +TEST=$(1) +NAME=$(3) > $(HOST_OUT)/$(3).log 2>&1; \
 	  status=$$?; \
-	  line=$$(grep -E '^$(1): [0-9]+ passed, [0-9]+ failed$$' $(HOST_OUT)/$(3).log); \
-	  echo "$(3): $${line:-no closing line}"; \
+	  line=$$(grep -E '^$(3): [0-9]+ passed, [0-9]+ failed$$' $(HOST_OUT)/$(3).log); \
+	  echo "$${line:-$(3): no closing line}"; \
 	  if [ $$status -ne 0 ] || [ -z "$$line" ] || ! echo "$$line" | grep -q ' 0 failed$$'; then \
 	    tail -n 30 $(HOST_OUT)/$(3).log; exit 1; fi
 endef

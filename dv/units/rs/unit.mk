@@ -1,6 +1,7 @@
 # resampler and capture unit test: the full run, then a run from a random initial state
 RS_DIR := dv/units/rs
 RS_BUILD = $(BUILD)/rs
+YOSYS ?= yosys
 RS_SOURCES = +incdir+rtl/include +incdir+rtl/include/large -F rtl/lib/lib.f -F rtl/rs/rs.f \
   dv/checkers/kg_rs_checker.sv $(RS_DIR)/tb_rs.sv
 
@@ -21,5 +22,6 @@ test-rs:
 	@tail -1 $(RS_BUILD)/tb_rs_random.log
 	@grep -q "^tb_rs: [0-9]* passed, 0 failed" $(RS_BUILD)/tb_rs_random.log \
 	  || { tail -20 $(RS_BUILD)/tb_rs_random.log; echo "tb_rs random start: failed"; exit 1; }
+	sh $(RS_DIR)/rs_band_equiv.sh $(YOSYS) $(RS_BUILD)/band_equiv
 
 UNIT_TESTS += test-rs
