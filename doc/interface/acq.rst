@@ -58,9 +58,12 @@ offset   name            access  reset       description
 The band registers of a band that the build does not have are not defined. A schedule is
 passed to the FFT engine with the first beat of every transform of its kind. At the 16,384
 rate the engine receives {schedule[11:0], 11}, so the two extra stages of the longer
-transform halve. The reset values are set for snapshots whose 4-bit codes have a standard
-deviation of about two. A stronger signal in the snapshot needs more halving stages in
-SCHED_INV, because a saturated correlation peak flattens the profile.
+transform halve. The reset values of SCHED_CODE (0x007F) and SCHED_INV (0x0001) are not
+zero on purpose. Every engine stage saturates to 22 bits, and the code transform, whose
+input is plus or minus 524,288, saturates unless its first seven stages halve, so a zero
+schedule would not give a usable search. The reset values are set for snapshots whose 4-bit codes have a
+standard deviation of about two. A stronger signal in the snapshot needs more halving stages
+in SCHED_INV, because a saturated correlation peak flattens the profile.
 
 Job queue
 ---------
@@ -252,11 +255,19 @@ W = floor(E_a / 2^20) + floor(E_b / 2^20), the dwell confirms when
 
   16 Q >= DWELL_FACTOR x W.
 
-For noise alone Q / W is about one, so DWELL_FACTOR is the threshold in units of the noise
-power.
+For noise alone 16 Q / W has a median of about 20 (Q / W about 1.3), so DWELL_FACTOR is
+the threshold in units of the noise power.
+
+A job whose peak fails the CFAR test but passes it at three quarters of the CFAR factor,
+
+  4 x peak x M x 2^(n+4) >= 3 x CFAR x cell sum,
+
+also gets the dwell when the dwell is enabled, and then confirms only at twice the dwell
+factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR test at the
+full factor, and bits 17 and 20 report the dwell and its decision.
 
 The signal is detected (word 0 bit 19) when the CFAR test passes and, with the dwell
-enabled, the dwell confirms.
+enabled, the dwell confirms, or when the second-chance dwell above confirms.
 
 The chirp stage is not built. Fine Doppler (word 4) is zero, bits 21 and 22 are clear and
 the chirp enable bit of the job has no effect. The engine's per-transform schedule input
@@ -359,8 +370,22 @@ test-acq-target1-100`` (100 trials). Each trial loads a 4.096 Msps snapshot writ
 NumPy generator (C/A code of satellite 1 at 40 dB-Hz, 3,200 Hz and a code phase of 1,000
 samples, or noise alone) and runs one job of 77 bins spaced 263 Hz, four non-coherent
 milliseconds, CFAR factor 6.0 and the dwell at its reset factor of 3.0, with the FFT engine
-and the code generator of this block. The factors were chosen from the NumPy model of the
-search. The 100-trial run detected 98 of 100 signals, all within one sample of the true code
-phase, and raised 1 false alarm in 100 noise-only trials. Every job took 641,511 to 644,856
-cycles. Both misses failed the CFAR test, and one of them had its peak on a noise cell, so
-the margin on the detection target is nil.
+and the code generator of this block.
+
+The second-chance dwell was chosen from the NumPy model of the search and the dwell, on
+1,100 signal and 844 noise snapshots from seeds other than those of the trials, and 6,844
+noise-only dwells. Without it the model detects 98.8 % of the signals. Of the misses, ten in
+1,100 fail the CFAR test and three fail the dwell. With it the model detects 99.55 %, and
+the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass rate of noise
+(2.0 % at 6.0 and 97 % at 4.5) and the dwell pass rate of noise (4.2 % at 3.0 and none of
+6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
+false-alarm rate of 0.2 %.
+
+The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
+one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. Every
+job took 642,111 to 645,657 cycles. The same run without the second-chance dwell detected
+98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
+their full factors (16 Q / W of 52.4). One signal trial was rescued by the second-chance
+dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), which no
+dwell at the peak can recover. The margin on the detection target is therefore one trial,
+and the false-alarm count is at its limit of 1 in 100.

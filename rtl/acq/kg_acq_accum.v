@@ -77,9 +77,9 @@ module kg_acq_accum (
   output wire pass_done;
   output reg [KG_FFT_EXP_W-1:0] code_exp;
   output reg [KG_FFT_EXP_W:0] pair_exp;
-  output reg [SUM_W-1:0] peak_value;
-  output reg [LOG2_MAX-1:0] peak_phase;
-  output reg [7:0] peak_bin;
+  output wire [SUM_W-1:0] peak_value;
+  output wire [LOG2_MAX-1:0] peak_phase;
+  output wire [7:0] peak_bin;
   output wire [SUM_W-1:0] second_value;
   output wire [LOG2_MAX-1:0] second_phase;
   output wire [SUM_W-1:0] floor_value;
@@ -305,107 +305,129 @@ module kg_acq_accum (
     end
   end
 
-  // stages 3 to 5: squared magnitude and alignment
-  reg v3;
-  reg v4;
-  reg v5;
-  reg [6:3] last_q;
-  reg [5:3] first_ms_q;
-  reg [6:3] last_ms_q;
-  reg [6:3] first_bin_q;
-  reg [6:3] last_bin_q;
-  reg [7:0] bin_q[3:6];
-  reg [LOG2_MAX-1:0] index_q[3:7][0:LANES-1];
-  reg [2*SPEC_W-1:0] sq_re3[0:LANES-1];
-  reg [2*SPEC_W-1:0] sq_im3[0:LANES-1];
-  reg signed [KG_FFT_EXP_W+2:0] shift3;
-  reg signed [KG_FFT_EXP_W+2:0] shift4;
-  reg [MAG_W-1:0] mag4[0:LANES-1];
-  reg [MAG_W-1:0] aligned5[0:LANES-1];
+  // stages 3 to 7: squared magnitude and alignment. Each square is split at bit 8 of the
+  // operand, and the alignment shifts in one stage and saturates in the next.
+  localparam integer PART_W = SPEC_W + 9;
+  localparam integer WIDE_W = 2 * MAG_W;
+  localparam integer SHIFT_W = KG_FFT_EXP_W + 3;
+  localparam integer NC_LOW_W = 16;
+  localparam signed [SHIFT_W-1:0] SHIFT_LIMIT = 9'sd27;
+
+  reg [9:3] v_q;
+  reg [10:3] last_q;
+  reg [7:3] first_ms_q;
+  reg [9:3] last_ms_q;
+  reg [9:3] first_bin_q;
+  reg [9:3] last_bin_q;
+  reg [7:0] bin_q[3:9];
+  reg [LOG2_MAX-1:0] index_q[3:10][0:LANES-1];
+  reg signed [PART_W-1:0] re_high3[0:LANES-1];
+  reg signed [PART_W-1:0] re_low3[0:LANES-1];
+  reg signed [PART_W-1:0] im_high3[0:LANES-1];
+  reg signed [PART_W-1:0] im_low3[0:LANES-1];
+  reg [2*SPEC_W-1:0] sq_re4[0:LANES-1];
+  reg [2*SPEC_W-1:0] sq_im4[0:LANES-1];
+  reg [MAG_W-1:0] mag5[0:LANES-1];
+  reg [WIDE_W-1:0] wide6[0:LANES-1];
+  reg [LANES-1:0] zero6;
+  reg beyond6;
+  reg [MAG_W-1:0] aligned7[0:LANES-1];
+  reg signed [SHIFT_W-1:0] shift_q[3:5];
   wire [2*SPEC_W:0] mag_w[0:LANES-1];
+  wire signed [8:0] re_high_w[0:LANES-1];
+  wire signed [8:0] re_low_w[0:LANES-1];
+  wire signed [8:0] im_high_w[0:LANES-1];
+  wire signed [8:0] im_low_w[0:LANES-1];
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_mag
-      assign mag_w[g] = sq_re3[g] + sq_im3[g];
+      assign re_high_w[g] = {re2[g][SPEC_W-1], re2[g][SPEC_W-1:8]};
+      assign re_low_w[g] = {1'b0, re2[g][7:0]};
+      assign im_high_w[g] = {im2[g][SPEC_W-1], im2[g][SPEC_W-1:8]};
+      assign im_low_w[g] = {1'b0, im2[g][7:0]};
+      assign mag_w[g] = sq_re4[g] + sq_im4[g];
     end
   endgenerate
 
-  localparam signed [KG_FFT_EXP_W+2:0] SHIFT_LIMIT = 9'sd27;
-
-  function [MAG_W-1:0] align;
-    input [MAG_W-1:0] value;
-    input signed [KG_FFT_EXP_W+2:0] shift;
-    reg [2*MAG_W-1:0] wide;
-    begin
-      if (!shift[KG_FFT_EXP_W+2]) begin
-        wide = {{MAG_W{1'b0}}, value} << shift;
-        if (shift > SHIFT_LIMIT) begin
-          align = (value == {MAG_W{1'b0}}) ? {MAG_W{1'b0}} : {MAG_W{1'b1}};
-        end else if (wide[2*MAG_W-1:MAG_W] != {MAG_W{1'b0}}) begin
-          align = {MAG_W{1'b1}};
-        end else begin
-          align = wide[MAG_W-1:0];
-        end
-      end else begin
-        align = value >> (-shift);
-      end
-    end
-  endfunction
-
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v3 <= 1'b0;
-      v4 <= 1'b0;
-      v5 <= 1'b0;
-      last_q <= 4'd0;
+      v_q <= 7'd0;
+      last_q <= 8'd0;
     end else begin
-      v3 <= v2 && (kind2 == KIND_INV);
-      v4 <= v3;
-      v5 <= v4;
-      last_q <= {last_q[5:3], last2 && (kind2 == KIND_INV)};
+      v_q <= {v_q[8:3], v2 && (kind2 == KIND_INV)};
+      last_q <= {last_q[9:3], last2 && (kind2 == KIND_INV)};
     end
   end
 
   always @(posedge clk) begin
-    first_ms_q <= {first_ms_q[4:3], first_ms2};
-    last_ms_q <= {last_ms_q[5:3], last_ms2};
-    first_bin_q <= {first_bin_q[5:3], first_bin2};
-    last_bin_q <= {last_bin_q[5:3], last_bin2};
+    first_ms_q <= {first_ms_q[6:3], first_ms2};
+    last_ms_q <= {last_ms_q[8:3], last_ms2};
+    first_bin_q <= {first_bin_q[8:3], first_bin2};
+    last_bin_q <= {last_bin_q[8:3], last_bin2};
     bin_q[3] <= bin2;
-    bin_q[4] <= bin_q[3];
-    bin_q[5] <= bin_q[4];
-    bin_q[6] <= bin_q[5];
-    shift3 <= {1'b0, pexp2, 1'b0} - {1'b0, pair_exp, 1'b0};
-    shift4 <= shift3;
+    for (l = 4; l <= 9; l = l + 1) begin
+      bin_q[l] <= bin_q[l-1];
+    end
+    shift_q[3] <= {1'b0, pexp2, 1'b0} - {1'b0, pair_exp, 1'b0};
+    shift_q[4] <= shift_q[3];
+    shift_q[5] <= shift_q[4];
+    beyond6 <= !shift_q[5][SHIFT_W-1] && (shift_q[5] > SHIFT_LIMIT);
     for (l = 0; l < LANES; l = l + 1) begin
       index_q[3][l] <= index2[l];
-      index_q[4][l] <= index_q[3][l];
-      index_q[5][l] <= index_q[4][l];
-      index_q[6][l] <= index_q[5][l];
-      index_q[7][l] <= index_q[6][l];
-      sq_re3[l] <= re2[l] * re2[l];
-      sq_im3[l] <= im2[l] * im2[l];
-      mag4[l] <= mag_w[l][2*SPEC_W-1:4];
-      aligned5[l] <= align(mag4[l], shift4);
+      re_high3[l] <= re2[l] * re_high_w[l];
+      re_low3[l] <= re2[l] * re_low_w[l];
+      im_high3[l] <= im2[l] * im_high_w[l];
+      im_low3[l] <= im2[l] * im_low_w[l];
+      sq_re4[l] <= {re_high3[l][PART_W-2:0], 8'd0} + {{(2 * SPEC_W - PART_W) {re_low3[l][PART_W-1]}}, re_low3[l]};
+      sq_im4[l] <= {im_high3[l][PART_W-2:0], 8'd0} + {{(2 * SPEC_W - PART_W) {im_low3[l][PART_W-1]}}, im_low3[l]};
+      mag5[l] <= mag_w[l][2*SPEC_W-1:4];
+      zero6[l] <= (mag5[l] == {MAG_W{1'b0}});
+      if (!shift_q[5][SHIFT_W-1]) begin
+        wide6[l] <= {{MAG_W{1'b0}}, mag5[l]} << shift_q[5][4:0];
+      end else begin
+        wide6[l] <= {{MAG_W{1'b0}}, mag5[l] >> (-shift_q[5])};
+      end
+      if (beyond6) begin
+        aligned7[l] <= zero6[l] ? {MAG_W{1'b0}} : {MAG_W{1'b1}};
+      end else if (wide6[l][WIDE_W-1:MAG_W] != {MAG_W{1'b0}}) begin
+        aligned7[l] <= {MAG_W{1'b1}};
+      end else begin
+        aligned7[l] <= wide6[l][MAG_W-1:0];
+      end
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      index_q[4][l]  <= index_q[3][l];
+      index_q[5][l]  <= index_q[4][l];
+      index_q[6][l]  <= index_q[5][l];
+      index_q[7][l]  <= index_q[6][l];
+      index_q[8][l]  <= index_q[7][l];
+      index_q[9][l]  <= index_q[8][l];
+      index_q[10][l] <= index_q[9][l];
     end
   end
 
-  // non-coherent sum, read at stage 3, written at stage 6
+  // non-coherent sum, read at stage 4, added in stages 8 and 9 and written at stage 9; the
+  // add is split at bit 16 and saturates on the carry of the high half
   wire [LANES*LOG2_MAX-1:0] nc_rd_index;
   wire [LANES*LOG2_MAX-1:0] nc_wr_index;
   wire [LANES*SUM_W-1:0] nc_wr_data;
   wire [LANES*SUM_W-1:0] nc_rd_data;
-  reg v6;
-  reg [SUM_W-1:0] sum6[0:LANES-1];
-  wire [SUM_W:0] nc_add_w[0:LANES-1];
+  reg [NC_LOW_W:0] nc_low8[0:LANES-1];
+  reg [SUM_W-1:NC_LOW_W] nc_high8[0:LANES-1];
+  reg [MAG_W-1:NC_LOW_W] aligned_high8[0:LANES-1];
+  reg [SUM_W-1:0] sum9[0:LANES-1];
+  wire [SUM_W-1:0] nc_old_w[0:LANES-1];
+  wire [SUM_W-NC_LOW_W:0] nc_high_sum_w[0:LANES-1];
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_nc
-      assign nc_rd_index[g*LOG2_MAX+:LOG2_MAX] = index_q[3][g];
-      assign nc_wr_index[g*LOG2_MAX+:LOG2_MAX] = index_q[6][g];
-      assign nc_wr_data[g*SUM_W+:SUM_W] = sum6[g];
-      assign nc_add_w[g] = nc_rd_data[g*SUM_W+:SUM_W] + {{(SUM_W - MAG_W) {1'b0}}, aligned5[g]};
+      assign nc_rd_index[g*LOG2_MAX+:LOG2_MAX] = index_q[4][g];
+      assign nc_wr_index[g*LOG2_MAX+:LOG2_MAX] = index_q[9][g];
+      assign nc_wr_data[g*SUM_W+:SUM_W] = sum9[g];
+      assign nc_old_w[g] = first_ms_q[7] ? {SUM_W{1'b0}} : nc_rd_data[g*SUM_W+:SUM_W];
+      assign nc_high_sum_w[g] = {1'b0, nc_high8[g]} +
+          {{(SUM_W - MAG_W + 1) {1'b0}}, aligned_high8[g]} +
+          {{(SUM_W - NC_LOW_W) {1'b0}}, nc_low8[g][NC_LOW_W]};
     end
   endgenerate
 
@@ -416,56 +438,58 @@ module kg_acq_accum (
       .clk(clk),
       .rst_n(rst_n),
       .size(size),
-      .wr_valid(v6 && !last_ms_q[6]),
+      .wr_valid(v_q[9] && !last_ms_q[9]),
       .wr_index(nc_wr_index),
       .wr_data(nc_wr_data),
-      .rd_valid(v3 && !first_ms_q[3]),
+      .rd_valid(v_q[4] && !first_ms_q[4]),
       .rd_index(nc_rd_index),
       .rd_data(nc_rd_data)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v6 <= 1'b0;
-    end else begin
-      v6 <= v5;
-    end
-  end
-
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      if (first_ms_q[5]) begin
-        sum6[l] <= {{(SUM_W - MAG_W) {1'b0}}, aligned5[l]};
-      end else if (nc_add_w[l][SUM_W]) begin
-        sum6[l] <= {SUM_W{1'b1}};
+      nc_low8[l] <= {1'b0, nc_old_w[l][NC_LOW_W-1:0]} + {1'b0, aligned7[l][NC_LOW_W-1:0]};
+      nc_high8[l] <= nc_old_w[l][SUM_W-1:NC_LOW_W];
+      aligned_high8[l] <= aligned7[l][MAG_W-1:NC_LOW_W];
+      if (nc_high_sum_w[l][SUM_W-NC_LOW_W]) begin
+        sum9[l] <= {SUM_W{1'b1}};
       end else begin
-        sum6[l] <= nc_add_w[l][SUM_W-1:0];
+        sum9[l] <= {nc_high_sum_w[l][SUM_W-NC_LOW_W-1:0], nc_low8[l][NC_LOW_W-1:0]};
       end
     end
   end
 
-  // profile, read at stage 4 or by the pass, written at stage 7
+  // profile, read at stage 6 or by the pass, written at stage 10
   wire pass_run;
   wire [LANES*LOG2_MAX-1:0] pass_index;
   wire [LANES*LOG2_MAX-1:0] prof_rd_index;
   wire [LANES*LOG2_MAX-1:0] prof_wr_index;
   wire [LANES*PROF_W-1:0] prof_wr_data;
   wire [LANES*PROF_W-1:0] prof_rd_data;
-  reg v7;
-  reg last_bin7;
-  reg [SUM_W-1:0] prof_value7[0:LANES-1];
-  reg [7:0] prof_bin7[0:LANES-1];
+  reg v10;
+  reg last_bin10;
+  reg [SUM_W-1:0] prof_value10[0:LANES-1];
+  reg [7:0] prof_bin10[0:LANES-1];
+  reg [SUM_W-1:0] final10[0:LANES-1];
   wire [SUM_W-1:0] old_value_w[0:LANES-1];
   wire [7:0] old_bin_w[0:LANES-1];
+  wire [LANES*SUM_W-1:0] peak_final;
+  wire [LANES*SUM_W-1:0] peak_value_in;
+  wire [LANES*8-1:0] peak_bin_in;
+  wire [LANES*LOG2_MAX-1:0] peak_index_in;
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_prof
       assign prof_rd_index[g*LOG2_MAX+:LOG2_MAX] =
-          pass_run ? pass_index[g*LOG2_MAX+:LOG2_MAX] : index_q[4][g];
-      assign prof_wr_index[g*LOG2_MAX+:LOG2_MAX] = index_q[7][g];
-      assign prof_wr_data[g*PROF_W+:PROF_W] = {prof_bin7[g], prof_value7[g]};
+          pass_run ? pass_index[g*LOG2_MAX+:LOG2_MAX] : index_q[6][g];
+      assign prof_wr_index[g*LOG2_MAX+:LOG2_MAX] = index_q[10][g];
+      assign prof_wr_data[g*PROF_W+:PROF_W] = {prof_bin10[g], prof_value10[g]};
       assign old_value_w[g] = prof_rd_data[g*PROF_W+:SUM_W];
       assign old_bin_w[g] = prof_rd_data[g*PROF_W+SUM_W+:8];
+      assign peak_final[g*SUM_W+:SUM_W] = final10[g];
+      assign peak_value_in[g*SUM_W+:SUM_W] = prof_value10[g];
+      assign peak_bin_in[g*8+:8] = prof_bin10[g];
+      assign peak_index_in[g*LOG2_MAX+:LOG2_MAX] = index_q[10][g];
     end
   endgenerate
 
@@ -476,172 +500,67 @@ module kg_acq_accum (
       .clk(clk),
       .rst_n(rst_n),
       .size(size),
-      .wr_valid(v7),
+      .wr_valid(v10),
       .wr_index(prof_wr_index),
       .wr_data(prof_wr_data),
-      .rd_valid(pass_run || (v4 && last_ms_q[4] && !first_bin_q[4])),
+      .rd_valid(pass_run || (v_q[6] && last_ms_q[6] && !first_bin_q[6])),
       .rd_index(prof_rd_index),
       .rd_data(prof_rd_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v7 <= 1'b0;
-      last_bin7 <= 1'b0;
+      v10 <= 1'b0;
+      last_bin10 <= 1'b0;
     end else begin
-      v7 <= v6 && last_ms_q[6];
-      last_bin7 <= v6 && last_ms_q[6] && last_bin_q[6];
+      v10 <= v_q[9] && last_ms_q[9];
+      last_bin10 <= v_q[9] && last_ms_q[9] && last_bin_q[9];
     end
   end
 
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
-      if (first_bin_q[6] || (sum6[l] > old_value_w[l])) begin
-        prof_value7[l] <= sum6[l];
-        prof_bin7[l]   <= bin_q[6];
+      final10[l] <= sum9[l];
+      if (first_bin_q[9] || (sum9[l] > old_value_w[l])) begin
+        prof_value10[l] <= sum9[l];
+        prof_bin10[l]   <= bin_q[9];
       end else begin
-        prof_value7[l] <= old_value_w[l];
-        prof_bin7[l]   <= old_bin_w[l];
+        prof_value10[l] <= old_value_w[l];
+        prof_bin10[l]   <= old_bin_w[l];
       end
     end
   end
 
-  // cell sum over every final non-coherent sum
-  reg [SUM_W:0] cell_pair8[0:1];
-  reg [SUM_W+1:0] cell_beat9;
-  reg cell_v8;
-  reg cell_v9;
-  reg [31:0] cell_lo;
-  reg cell_carry;
-  reg [CELL_W-33:0] cell_hi;
+  // peak and cell sum of the final profile
+  kg_acq_peak #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_peak (
+      .clk(clk),
+      .rst_n(rst_n),
+      .search_start(search_start),
+      .in_valid(v10),
+      .in_last_bin(last_bin10),
+      .in_final(peak_final),
+      .in_value(peak_value_in),
+      .in_bin(peak_bin_in),
+      .in_index(peak_index_in),
+      .peak_value(peak_value),
+      .peak_phase(peak_phase),
+      .peak_bin(peak_bin),
+      .cell_sum(cell_sum)
+  );
+
+  // end of the search once the last beat has left the peak stage and the cell sum
+  localparam integer DONE_DELAY = 10;
+  reg [DONE_DELAY-1:0] done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_v8 <= 1'b0;
-      cell_v9 <= 1'b0;
-      cell_lo <= 32'd0;
-      cell_carry <= 1'b0;
-      cell_hi <= {(CELL_W - 32) {1'b0}};
-    end else if (search_start) begin
-      cell_v8 <= 1'b0;
-      cell_v9 <= 1'b0;
-      cell_lo <= 32'd0;
-      cell_carry <= 1'b0;
-      cell_hi <= {(CELL_W - 32) {1'b0}};
-    end else begin
-      cell_v8 <= v7;
-      cell_v9 <= cell_v8;
-      if (cell_v9) begin
-        {cell_carry, cell_lo} <= {1'b0, cell_lo} + {1'b0, cell_beat9[31:0]};
-      end else begin
-        cell_carry <= 1'b0;
-      end
-      cell_hi <= cell_hi + {{(CELL_W - 34) {1'b0}}, (cell_v9 ? cell_beat9[SUM_W+1:SUM_W] : 2'd0)} +
-          {{(CELL_W - 33) {1'b0}}, cell_carry};
-    end
-  end
-
-  reg [SUM_W-1:0] final7[0:LANES-1];
-
-  always @(posedge clk) begin
-    for (l = 0; l < LANES; l = l + 1) begin
-      final7[l] <= sum6[l];
-    end
-    cell_pair8[0] <= final7[0] + final7[1];
-    cell_pair8[1] <= final7[2] + final7[3];
-    cell_beat9 <= cell_pair8[0] + cell_pair8[1];
-  end
-
-  assign cell_sum = {cell_hi, cell_lo};
-
-  // peak of the final profile, ties to the lowest code phase
-  function better;
-    input [SUM_W-1:0] value_a;
-    input [LOG2_MAX-1:0] index_a;
-    input [SUM_W-1:0] value_b;
-    input [LOG2_MAX-1:0] index_b;
-    begin
-      better = (value_a > value_b) || ((value_a == value_b) && (index_a < index_b));
-    end
-  endfunction
-
-  reg peak_v8;
-  reg peak_v9;
-  reg [SUM_W-1:0] pk_value8[0:1];
-  reg [LOG2_MAX-1:0] pk_index8[0:1];
-  reg [7:0] pk_bin8[0:1];
-  reg [SUM_W-1:0] pk_value9;
-  reg [LOG2_MAX-1:0] pk_index9;
-  reg [7:0] pk_bin9;
-  reg peak_seen;
-
-  always @(posedge clk) begin
-    if (better(prof_value7[1], index_q[7][1], prof_value7[0], index_q[7][0])) begin
-      pk_value8[0] <= prof_value7[1];
-      pk_index8[0] <= index_q[7][1];
-      pk_bin8[0]   <= prof_bin7[1];
-    end else begin
-      pk_value8[0] <= prof_value7[0];
-      pk_index8[0] <= index_q[7][0];
-      pk_bin8[0]   <= prof_bin7[0];
-    end
-    if (better(prof_value7[3], index_q[7][3], prof_value7[2], index_q[7][2])) begin
-      pk_value8[1] <= prof_value7[3];
-      pk_index8[1] <= index_q[7][3];
-      pk_bin8[1]   <= prof_bin7[3];
-    end else begin
-      pk_value8[1] <= prof_value7[2];
-      pk_index8[1] <= index_q[7][2];
-      pk_bin8[1]   <= prof_bin7[2];
-    end
-    if (better(pk_value8[1], pk_index8[1], pk_value8[0], pk_index8[0])) begin
-      pk_value9 <= pk_value8[1];
-      pk_index9 <= pk_index8[1];
-      pk_bin9   <= pk_bin8[1];
-    end else begin
-      pk_value9 <= pk_value8[0];
-      pk_index9 <= pk_index8[0];
-      pk_bin9   <= pk_bin8[0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_v8 <= 1'b0;
-      peak_v9 <= 1'b0;
-      peak_seen <= 1'b0;
-      peak_value <= {SUM_W{1'b0}};
-      peak_phase <= {LOG2_MAX{1'b0}};
-      peak_bin <= 8'd0;
-    end else if (search_start) begin
-      peak_v8 <= 1'b0;
-      peak_v9 <= 1'b0;
-      peak_seen <= 1'b0;
-      peak_value <= {SUM_W{1'b0}};
-      peak_phase <= {LOG2_MAX{1'b0}};
-      peak_bin <= 8'd0;
-    end else begin
-      peak_v8 <= last_bin7;
-      peak_v9 <= peak_v8;
-      if (peak_v9 && (!peak_seen || better(pk_value9, pk_index9, peak_value, peak_phase))) begin
-        peak_seen  <= 1'b1;
-        peak_value <= pk_value9;
-        peak_phase <= pk_index9;
-        peak_bin   <= pk_bin9;
-      end
-    end
-  end
-
-  // end of the search once the last beat has left the peak stage
-  reg [8:0] done_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q <= 9'd0;
+      done_q <= {DONE_DELAY{1'b0}};
       search_done <= 1'b0;
     end else begin
-      done_q <= {done_q[7:0], last_q[6] && last_ms_q[6] && last_bin_q[6]};
-      search_done <= done_q[8];
+      done_q <= {done_q[DONE_DELAY-2:0], last_q[10] && v10 && last_bin10};
+      search_done <= done_q[DONE_DELAY-1];
     end
   end
 

@@ -31,6 +31,9 @@ module kg_acq_bank #(
   reg     [      1:0] wr_bank       [0:LANES-1];
   reg     [      1:0] rd_bank       [0:LANES-1];
   reg     [      1:0] rd_bank_q     [0:LANES-1];
+  reg     [      1:0] rd_bank_q2    [0:LANES-1];
+  reg     [   AW-1:0] bank_rd_addr_q[0:LANES-1];
+  reg     [LANES-1:0] bank_rd_en_q;
   reg     [LANES-1:0] bank_wr_en_q;
   reg     [   AW-1:0] bank_wr_addr_q[0:LANES-1];
   reg     [WIDTH-1:0] bank_wr_data_q[0:LANES-1];
@@ -69,11 +72,13 @@ module kg_acq_bank #(
     end
   end
 
-  // write crossbar register
+  // crossbar registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_wr_en_q <= {LANES{1'b0}};
+      bank_rd_en_q <= {LANES{1'b0}};
     end else begin
+      bank_rd_en_q <= bank_rd_en;
       for (k = 0; k < LANES; k = k + 1) begin
         bank_wr_en_q[k] <= 1'b0;
         for (l = 0; l < LANES; l = l + 1) begin
@@ -87,8 +92,9 @@ module kg_acq_bank #(
 
   always @(posedge clk) begin
     for (k = 0; k < LANES; k = k + 1) begin
+      bank_rd_addr_q[k] <= bank_rd_addr[k];
       for (l = 0; l < LANES; l = l + 1) begin
-        if (wr_bank[l] == k[1:0]) begin
+        if (wr_valid && wr_bank[l] == k[1:0]) begin
           bank_wr_addr_q[k] <= wr_index[l*LOG2_MAX+2+:AW];
           bank_wr_data_q[k] <= wr_data[l*WIDTH+:WIDTH];
         end
@@ -108,8 +114,8 @@ module kg_acq_bank #(
           .wr_en(bank_wr_en_q[g]),
           .wr_addr(bank_wr_addr_q[g]),
           .wr_data(bank_wr_data_q[g]),
-          .rd_en(bank_rd_en[g]),
-          .rd_addr(bank_rd_addr[g]),
+          .rd_en(bank_rd_en_q[g]),
+          .rd_addr(bank_rd_addr_q[g]),
           .rd_data(bank_rd_data[g])
       );
     end
@@ -119,7 +125,8 @@ module kg_acq_bank #(
   always @(posedge clk) begin
     for (l = 0; l < LANES; l = l + 1) begin
       rd_bank_q[l] <= rd_bank[l];
-      rd_data[l*WIDTH+:WIDTH] <= bank_rd_data[rd_bank_q[l]];
+      rd_bank_q2[l] <= rd_bank_q[l];
+      rd_data[l*WIDTH+:WIDTH] <= bank_rd_data[rd_bank_q2[l]];
     end
   end
 

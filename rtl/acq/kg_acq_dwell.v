@@ -123,14 +123,27 @@ module kg_acq_dwell #(
     energy_pair2[1] <= {2'b00, sq1[4]} + {2'b00, sq1[5]} + {2'b00, sq1[6]} + {2'b00, sq1[7]};
   end
 
-  // stage 3: millisecond accumulators
+  // stage 3: millisecond accumulators. The energy of a beat is summed in halves split at bit
+  // 16 here, the low half is accumulated in stage 4 and the high half with its carry in stage 5.
+  localparam integer LOW_W = 16;
+  localparam integer ENERGY_W = EN_HI_W + 32;
+
   reg signed [ACC_W-1:0] acc_re[0:LAGS-1];
   reg signed [ACC_W-1:0] acc_im[0:LAGS-1];
-  reg [31:0] energy_lo;
-  reg energy_carry;
-  reg [EN_HI_W-1:0] energy_hi;
-  reg last3;
-  reg second3;
+  reg [LOW_W:0] energy_low3;
+  reg [SQ_W+2-LOW_W:0] energy_high3;
+  reg [SQ_W+2-LOW_W:0] energy_high4;
+  reg [1:0] energy_carry4;
+  reg [LOW_W-1:0] energy_low;
+  reg [ENERGY_W-LOW_W-1:0] energy_high;
+  reg [4:3] v_q;
+  reg [4:3] first_q;
+  reg [5:3] last_q;
+  reg [5:3] second_q;
+  wire [LOW_W+1:0] energy_low_sum;
+
+  assign energy_low_sum = (first_q[3] ? {(LOW_W + 2) {1'b0}} : {2'b00, energy_low}) +
+      {1'b0, energy_low3};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,52 +151,76 @@ module kg_acq_dwell #(
         acc_re[g] <= {ACC_W{1'b0}};
         acc_im[g] <= {ACC_W{1'b0}};
       end
-      energy_lo <= 32'd0;
-      energy_carry <= 1'b0;
-      energy_hi <= {EN_HI_W{1'b0}};
-      last3 <= 1'b0;
-      second3 <= 1'b0;
+      v_q <= 2'd0;
+      first_q <= 2'd0;
+      last_q <= 3'd0;
+      second_q <= 3'd0;
+      energy_carry4 <= 2'd0;
+      energy_low <= {LOW_W{1'b0}};
+      energy_high <= {(ENERGY_W - LOW_W) {1'b0}};
     end else begin
-      last3   <= last2;
-      second3 <= second2;
+      v_q <= {v_q[3], v2};
+      first_q <= {first_q[3], v2 && first2};
+      last_q <= {last_q[4:3], last2};
+      second_q <= {second_q[4:3], second2};
       if (v2) begin
         for (g = 0; g < LAGS; g = g + 1) begin
-          acc_re[g] <= (first2 ? {ACC_W{1'b0}} : acc_re[g]) +
-              {{(ACC_W - BEAT_SUM_W - 1) {beat_re2[g][BEAT_SUM_W]}}, beat_re2[g]};
-          acc_im[g] <= (first2 ? {ACC_W{1'b0}} : acc_im[g]) +
-              {{(ACC_W - BEAT_SUM_W - 1) {beat_im2[g][BEAT_SUM_W]}}, beat_im2[g]};
+          if (first2) begin
+            acc_re[g] <= {{(ACC_W - BEAT_SUM_W - 1) {beat_re2[g][BEAT_SUM_W]}}, beat_re2[g]};
+            acc_im[g] <= {{(ACC_W - BEAT_SUM_W - 1) {beat_im2[g][BEAT_SUM_W]}}, beat_im2[g]};
+          end else begin
+            acc_re[g] <= acc_re[g] +
+                {{(ACC_W - BEAT_SUM_W - 1) {beat_re2[g][BEAT_SUM_W]}}, beat_re2[g]};
+            acc_im[g] <= acc_im[g] +
+                {{(ACC_W - BEAT_SUM_W - 1) {beat_im2[g][BEAT_SUM_W]}}, beat_im2[g]};
+          end
         end
-        {energy_carry, energy_lo} <= (first2 ? 33'd0 : {1'b0, energy_lo}) +
-            ({3'b000, energy_pair2[0]} + {3'b000, energy_pair2[1]});
-        energy_hi <= first2 ? {EN_HI_W{1'b0}} : energy_hi + energy_carry;
-      end else begin
-        energy_carry <= 1'b0;
-        energy_hi <= energy_hi + energy_carry;
+      end
+      if (v_q[3]) begin
+        energy_low <= energy_low_sum[LOW_W-1:0];
+        energy_carry4 <= energy_low_sum[LOW_W+1:LOW_W];
+      end
+      if (v_q[4]) begin
+        energy_high <= (first_q[4] ? {(ENERGY_W - LOW_W) {1'b0}} : energy_high) +
+            {{(ENERGY_W - SQ_W - 3) {1'b0}}, energy_high4} +
+            {{(ENERGY_W - LOW_W - 2) {1'b0}}, energy_carry4};
       end
     end
   end
 
-  // per millisecond results, latched once the last carry has settled
+  always @(posedge clk) begin
+    energy_low3  <= {1'b0, energy_pair2[0][LOW_W-1:0]} + {1'b0, energy_pair2[1][LOW_W-1:0]};
+    energy_high3 <= {1'b0, energy_pair2[0][SQ_W+1:LOW_W]} + {1'b0, energy_pair2[1][SQ_W+1:LOW_W]};
+    energy_high4 <= energy_high3;
+  end
+
+  // per millisecond results: the correlations once the last beat is in, the energy half by half,
+  // since the first beat of the next millisecond can follow at once
   reg signed [ACC_W-1:0] corr_re[0:1][0:LAGS-1];
   reg signed [ACC_W-1:0] corr_im[0:1][0:LAGS-1];
-  reg [EN_HI_W+31:0] ms_energy[0:1];
+  reg [ENERGY_W-1:0] ms_energy[0:1];
   reg post_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       post_start <= 1'b0;
     end else begin
-      post_start <= last3 && second3;
+      post_start <= last_q[3] && second_q[3];
     end
   end
 
   always @(posedge clk) begin
-    if (last3) begin
+    if (last_q[3]) begin
       for (g = 0; g < LAGS; g = g + 1) begin
-        corr_re[second3][g] <= acc_re[g];
-        corr_im[second3][g] <= acc_im[g];
+        corr_re[second_q[3]][g] <= acc_re[g];
+        corr_im[second_q[3]][g] <= acc_im[g];
       end
-      ms_energy[second3] <= {energy_hi + energy_carry, energy_lo};
+    end
+    if (last_q[4]) begin
+      ms_energy[second_q[4]][LOW_W-1:0] <= energy_low;
+    end
+    if (last_q[5]) begin
+      ms_energy[second_q[5]][ENERGY_W-1:LOW_W] <= energy_high;
     end
   end
 
@@ -211,7 +248,15 @@ module kg_acq_dwell #(
   reg [2*Q_W-1:0] item_sq;
   reg [1:0] item_lag_sq;
   reg item_sq_v;
-  reg [2*Q_W:0] lag_power[0:LAGS-1];
+  reg [LOW_W-1:0] lag_low[0:LAGS-1];
+  reg [2*Q_W:LOW_W] lag_high[0:LAGS-1];
+  reg lag_carry;
+  reg [2*Q_W-1:LOW_W] item_sq_high;
+  reg [1:0] lag_index_high;
+  reg item_high_v;
+  reg post_end_high;
+  wire [2*Q_W:0] lag_power[0:LAGS-1];
+  wire [LOW_W:0] lag_low_sum;
   reg post_end_q;
   reg post_end_sq;
   reg post_end_acc;
@@ -222,7 +267,18 @@ module kg_acq_dwell #(
   wire [1:0] lag_index;
 
   // items run to eleven, so the lag never reaches three
-  assign lag_index = (item_lag_sq == 2'd3) ? 2'd2 : item_lag_sq;
+  assign lag_index   = (item_lag_sq == 2'd3) ? 2'd2 : item_lag_sq;
+
+  // lag powers: the low half adds in the square's cycle, the high half with the carry a cycle
+  // later
+  assign lag_low_sum = {1'b0, lag_low[lag_index]} + {1'b0, item_sq[LOW_W-1:0]};
+
+  genvar lag;
+  generate
+    for (lag = 0; lag < LAGS; lag = lag + 1) begin : g_lag
+      assign lag_power[lag] = {lag_high[lag], lag_low[lag]};
+    end
+  endgenerate
 
   assign item_lag = (item[3:2] == 2'd3) ? 2'd2 : item[3:2];
   assign item_ms = item[1];
@@ -238,12 +294,18 @@ module kg_acq_dwell #(
       post_end_q <= 1'b0;
       post_end_sq <= 1'b0;
       post_end_acc <= 1'b0;
+      post_end_high <= 1'b0;
+      item_high_v <= 1'b0;
+      lag_carry <= 1'b0;
+      item_sq_high <= {(2 * Q_W - LOW_W) {1'b0}};
+      lag_index_high <= 2'd0;
       done <= 1'b0;
       power <= 32'd0;
       best_lag <= 2'd1;
       energy <= 32'd0;
       for (g = 0; g < LAGS; g = g + 1) begin
-        lag_power[g] <= {(2 * Q_W + 1) {1'b0}};
+        lag_low[g]  <= {LOW_W{1'b0}};
+        lag_high[g] <= {(2 * Q_W + 1 - LOW_W) {1'b0}};
       end
     end else begin
       done <= 1'b0;
@@ -251,12 +313,15 @@ module kg_acq_dwell #(
       item_sq_v <= item_v;
       post_end_q <= post_run && (item == LAST_ITEM);
       post_end_sq <= post_end_q;
-      post_end_acc <= post_end_sq;
+      post_end_high <= post_end_sq;
+      post_end_acc <= post_end_high;
+      item_high_v <= item_sq_v;
       if (post_start) begin
         post_run <= 1'b1;
         item <= 4'd0;
         for (g = 0; g < LAGS; g = g + 1) begin
-          lag_power[g] <= {(2 * Q_W + 1) {1'b0}};
+          lag_low[g]  <= {LOW_W{1'b0}};
+          lag_high[g] <= {(2 * Q_W + 1 - LOW_W) {1'b0}};
         end
       end else if (post_run) begin
         item <= item + 1'b1;
@@ -265,9 +330,20 @@ module kg_acq_dwell #(
         end
       end
       if (item_sq_v) begin
+        lag_carry <= lag_low_sum[LOW_W];
+        item_sq_high <= item_sq[2*Q_W-1:LOW_W];
+        lag_index_high <= lag_index;
         for (g = 0; g < LAGS; g = g + 1) begin
           if (lag_index == g[1:0]) begin
-            lag_power[g] <= lag_power[g] + {1'b0, item_sq};
+            lag_low[g] <= lag_low_sum[LOW_W-1:0];
+          end
+        end
+      end
+      if (item_high_v) begin
+        for (g = 0; g < LAGS; g = g + 1) begin
+          if (lag_index_high == g[1:0]) begin
+            lag_high[g] <= lag_high[g] + {1'b0, item_sq_high} +
+                {{(2 * Q_W - LOW_W) {1'b0}}, lag_carry};
           end
         end
       end

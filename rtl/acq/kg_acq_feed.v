@@ -35,7 +35,8 @@ module kg_acq_feed (
     code_rd_index,
     prod_rd_index,
     code_rd_data,
-    prod_rd_data,
+    prod_rd_data0,
+    prod_rd_data1,
     dwell_valid,
     dwell_re,
     dwell_im,
@@ -62,6 +63,9 @@ module kg_acq_feed (
   localparam integer TAG_W = 16;
   localparam integer PROD_W = 2 * SPEC_W;
   localparam integer SUM_W = PROD_W + 1;
+  localparam integer PART_W = SPEC_W + 9;
+  localparam integer WIPE_DELAY = 3;
+  localparam integer FEED_DEPTH = 9;
   localparam [1:0] KIND_CODE = 2'd0;
   localparam [1:0] KIND_FWD = 2'd1;
   localparam [1:0] KIND_INV = 2'd2;
@@ -72,7 +76,7 @@ module kg_acq_feed (
   localparam [2:0] ST_DWELL = 3'd4;
   localparam signed [DW-1:0] CODE_PLUS = 22'sd524288;
   localparam signed [DW-1:0] CODE_MINUS = -22'sd524288;
-  localparam signed [SUM_W-1:0] PROD_ROUND = 33'sd1024;
+  localparam signed [PART_W-1:0] PROD_ROUND_HIGH = 25'sd4;
   localparam signed [SUM_W-1:0] SAT_HIGH = 33'sd2097151;
   localparam signed [SUM_W-1:0] SAT_LOW = -33'sd2097152;
 
@@ -112,7 +116,8 @@ module kg_acq_feed (
   output reg [LANES*LOG2_MAX-1:0] code_rd_index;
   output reg [LANES*LOG2_MAX-1:0] prod_rd_index;
   input wire [LANES*PROD_W-1:0] code_rd_data;
-  input wire [LANES*PROD_W-1:0] prod_rd_data;
+  input wire [LANES*PROD_W-1:0] prod_rd_data0;
+  input wire [LANES*PROD_W-1:0] prod_rd_data1;
   output wire dwell_valid;
   output wire [LANES*WIPE_W-1:0] dwell_re;
   output wire [LANES*WIPE_W-1:0] dwell_im;
@@ -141,16 +146,19 @@ module kg_acq_feed (
 
   assign gen_settled = (gen_wait == 2'd0);
 
-  wire [BEAT_W-1:0] last_beat;
-  wire              code_take;
-  wire              issue;
-  wire              fwd_left;
-  wire              fwd_allowed;
-  wire              inv_ready;
-  wire              at_last_beat;
-  wire              dwell_take;
-  wire [PAIR_W-1:0] ahead;
-  wire              four_slots;
+  integer              l;
+  integer              s;
+
+  wire    [BEAT_W-1:0] last_beat;
+  wire                 code_take;
+  wire                 issue;
+  wire                 fwd_left;
+  wire                 fwd_allowed;
+  wire                 inv_ready;
+  wire                 at_last_beat;
+  wire                 dwell_take;
+  wire    [PAIR_W-1:0] ahead;
+  wire                 four_slots;
 
   // a 4,096-point job of the large build keeps four spectra, two per buffer
   assign four_slots = !size && (LOG2_MAX == 14);
@@ -327,18 +335,48 @@ module kg_acq_feed (
     state == ST_DWELL, wipe_first, at_last_beat, dwell_second, gen_chips, code_hold
   };
 
+  // the wipe-off starts three cycles late, as the inverse feed reads two RAM stages more
+  reg [WIPE_DELAY:1] wipe_valid_d;
+  reg [WIPE_DELAY:1] wipe_first_d;
+  reg [  BEAT_W-1:0] wipe_beat_d     [1:WIPE_DELAY];
+  reg [         3:0] wipe_ms_d       [1:WIPE_DELAY];
+  reg [  SIDE_W-1:0] wipe_side_d     [1:WIPE_DELAY];
+  reg [KG_NCO_W-1:0] wipe_increment_d[1:WIPE_DELAY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wipe_valid_d <= {WIPE_DELAY{1'b0}};
+    end else begin
+      wipe_valid_d <= {wipe_valid_d[WIPE_DELAY-1:1], wipe_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    wipe_first_d <= {wipe_first_d[WIPE_DELAY-1:1], wipe_first};
+    wipe_beat_d[1] <= beat;
+    wipe_ms_d[1] <= wipe_ms;
+    wipe_side_d[1] <= wipe_side;
+    wipe_increment_d[1] <= increment;
+    for (s = 2; s <= WIPE_DELAY; s = s + 1) begin
+      wipe_beat_d[s] <= wipe_beat_d[s-1];
+      wipe_ms_d[s] <= wipe_ms_d[s-1];
+      wipe_side_d[s] <= wipe_side_d[s-1];
+      wipe_increment_d[s] <= wipe_increment_d[s-1];
+    end
+  end
+
   kg_acq_wipe #(
       .SIDE_W(SIDE_W)
   ) u_wipe (
       .clk(clk),
       .rst_n(rst_n),
       .size(size),
-      .beat_valid(wipe_valid),
-      .beat_first(wipe_first),
-      .beat_index(beat),
-      .beat_ms(wipe_ms),
-      .beat_side(wipe_side),
-      .increment(increment),
+      .beat_valid(wipe_valid_d[WIPE_DELAY]),
+      .beat_first(wipe_first_d[WIPE_DELAY]),
+      .beat_index(wipe_beat_d[WIPE_DELAY]),
+      .beat_ms(wipe_ms_d[WIPE_DELAY]),
+      .beat_side(wipe_side_d[WIPE_DELAY]),
+      .increment(wipe_increment_d[WIPE_DELAY]),
       .snap_rd_en(snap_rd_en),
       .snap_rd_addr(snap_rd_addr),
       .snap_rd_data(snap_rd_data),
@@ -353,13 +391,14 @@ module kg_acq_feed (
   assign dwell_im = wipe_im;
   assign dwell_side = wipe_out_side;
 
-  // code and inverse feeds, six cycles like the wipe-off
-  reg  [         6:1] code_valid_q;
-  reg  [   LANES-1:0] code_chips_q [      1:6];
-  reg  [         6:1] inv_valid_q;
-  reg  [         6:1] first_q;
-  reg  [         1:0] kind_q       [      1:6];
-  reg  [LOG2_MAX-1:0] natural_index[0:LANES-1];
+  // code and inverse feeds, as long as the delayed wipe-off
+  reg  [FEED_DEPTH:1] code_valid_q;
+  reg  [   LANES-1:0] code_chips_q [1:FEED_DEPTH];
+  reg  [FEED_DEPTH:1] inv_valid_q;
+  reg  [FEED_DEPTH:1] first_q;
+  reg  [         1:0] kind_q       [1:FEED_DEPTH];
+  reg  [LOG2_MAX-1:0] natural_index[   0:LANES-1];
+  reg  [         2:0] buffer_q;
   wire [LOG2_MAX-1:0] slot_offset;
 
   // the second spectrum of a buffer sits above the 4,096 words of the first
@@ -370,9 +409,6 @@ module kg_acq_feed (
       assign slot_offset = {LOG2_MAX{1'b0}};
     end
   endgenerate
-  integer l;
-  integer s;
-
   always @(*) begin
     for (l = 0; l < LANES; l = l + 1) begin
       natural_index[l] = {beat[LOG2_MAX-3:0], l[1:0]};
@@ -381,16 +417,18 @@ module kg_acq_feed (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_valid_q <= 6'd0;
-      inv_valid_q <= 6'd0;
-      first_q <= 6'd0;
+      code_valid_q <= {FEED_DEPTH{1'b0}};
+      inv_valid_q <= {FEED_DEPTH{1'b0}};
+      first_q <= {FEED_DEPTH{1'b0}};
       code_rd_valid <= 1'b0;
       prod_rd_valid <= 1'b0;
       prod_rd_buffer <= 1'b0;
+      buffer_q <= 3'd0;
     end else begin
-      code_valid_q <= {code_valid_q[5:1], code_take};
-      inv_valid_q <= {inv_valid_q[5:1], issue && (kind == KIND_INV)};
-      first_q <= {first_q[5:1], issue && wipe_first};
+      buffer_q <= {buffer_q[1:0], prod_rd_buffer};
+      code_valid_q <= {code_valid_q[FEED_DEPTH-1:1], code_take};
+      inv_valid_q <= {inv_valid_q[FEED_DEPTH-1:1], issue && (kind == KIND_INV)};
+      first_q <= {first_q[FEED_DEPTH-1:1], issue && wipe_first};
       code_rd_valid <= issue && (kind == KIND_INV);
       prod_rd_valid <= issue && (kind == KIND_INV);
       if (issue && (kind == KIND_INV)) begin
@@ -402,7 +440,7 @@ module kg_acq_feed (
   always @(posedge clk) begin
     code_chips_q[1] <= gen_chips;
     kind_q[1] <= kind;
-    for (s = 2; s <= 6; s = s + 1) begin
+    for (s = 2; s <= FEED_DEPTH; s = s + 1) begin
       code_chips_q[s] <= code_chips_q[s-1];
       kind_q[s] <= kind_q[s-1];
     end
@@ -412,44 +450,89 @@ module kg_acq_feed (
     end
   end
 
-  // conjugate code spectrum times forward spectrum
-  reg signed [PROD_W-1:0] ac_q4[0:LANES-1];
-  reg signed [PROD_W-1:0] bd_q4[0:LANES-1];
-  reg signed [PROD_W-1:0] ad_q4[0:LANES-1];
-  reg signed [PROD_W-1:0] bc_q4[0:LANES-1];
-  reg signed [SUM_W-1:0] mul_re_q5[0:LANES-1];
-  reg signed [SUM_W-1:0] mul_im_q5[0:LANES-1];
-  reg signed [DW-1:0] inv_re_q6[0:LANES-1];
-  reg signed [DW-1:0] inv_im_q6[0:LANES-1];
-  wire signed [SPEC_W-1:0] prod_re_w[0:LANES-1];
-  wire signed [SPEC_W-1:0] prod_im_w[0:LANES-1];
-  wire signed [SPEC_W-1:0] code_re_w[0:LANES-1];
-  wire signed [SPEC_W-1:0] code_im_w[0:LANES-1];
+  // conjugate code spectrum times forward spectrum. The read data are registered first, in two
+  // copies each to halve their fan-out, and each 16-bit product is split at bit 8 of the code
+  // value, so that no stage holds more than a 16x9 multiply or a 25-bit add. The second copy
+  // loads only with valid data, which keeps synthesis from merging it into the first.
+  reg [LANES*PROD_W-1:0] code_a_q5;
+  reg [LANES*PROD_W-1:0] code_b_q5;
+  reg [LANES*PROD_W-1:0] prod_c_q5;
+  reg [LANES*PROD_W-1:0] prod_d_q5;
+  reg signed [PART_W-1:0] ac_high_q6[0:LANES-1];
+  reg signed [PART_W-1:0] ac_low_q6[0:LANES-1];
+  reg signed [PART_W-1:0] bd_high_q6[0:LANES-1];
+  reg signed [PART_W-1:0] bd_low_q6[0:LANES-1];
+  reg signed [PART_W-1:0] ad_high_q6[0:LANES-1];
+  reg signed [PART_W-1:0] ad_low_q6[0:LANES-1];
+  reg signed [PART_W-1:0] bc_high_q6[0:LANES-1];
+  reg signed [PART_W-1:0] bc_low_q6[0:LANES-1];
+  reg signed [PART_W-1:0] re_high_q7[0:LANES-1];
+  reg signed [PART_W-1:0] re_low_q7[0:LANES-1];
+  reg signed [PART_W-1:0] im_high_q7[0:LANES-1];
+  reg signed [PART_W-1:0] im_low_q7[0:LANES-1];
+  reg signed [SUM_W-1:0] mul_re_q8[0:LANES-1];
+  reg signed [SUM_W-1:0] mul_im_q8[0:LANES-1];
+  reg signed [DW-1:0] inv_re_q9[0:LANES-1];
+  reg signed [DW-1:0] inv_im_q9[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_re_c_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_im_c_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_re_d_w[0:LANES-1];
+  wire signed [SPEC_W-1:0] prod_im_d_w[0:LANES-1];
+  wire signed [8:0] code_re_high_a_w[0:LANES-1];
+  wire signed [8:0] code_re_low_a_w[0:LANES-1];
+  wire signed [8:0] code_im_high_a_w[0:LANES-1];
+  wire signed [8:0] code_im_low_a_w[0:LANES-1];
+  wire signed [8:0] code_re_high_b_w[0:LANES-1];
+  wire signed [8:0] code_re_low_b_w[0:LANES-1];
+  wire signed [8:0] code_im_high_b_w[0:LANES-1];
+  wire signed [8:0] code_im_low_b_w[0:LANES-1];
   wire signed [SUM_W-1:0] round_re_w[0:LANES-1];
   wire signed [SUM_W-1:0] round_im_w[0:LANES-1];
 
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_mul
-      assign prod_re_w[g]  = prod_rd_data[g*PROD_W+:SPEC_W];
-      assign prod_im_w[g]  = prod_rd_data[g*PROD_W+SPEC_W+:SPEC_W];
-      assign code_re_w[g]  = code_rd_data[g*PROD_W+:SPEC_W];
-      assign code_im_w[g]  = code_rd_data[g*PROD_W+SPEC_W+:SPEC_W];
-      assign round_re_w[g] = (mul_re_q5[g] + PROD_ROUND) >>> 11;
-      assign round_im_w[g] = (mul_im_q5[g] + PROD_ROUND) >>> 11;
+      assign prod_re_c_w[g] = prod_c_q5[g*PROD_W+:SPEC_W];
+      assign prod_im_c_w[g] = prod_c_q5[g*PROD_W+SPEC_W+:SPEC_W];
+      assign prod_re_d_w[g] = prod_d_q5[g*PROD_W+:SPEC_W];
+      assign prod_im_d_w[g] = prod_d_q5[g*PROD_W+SPEC_W+:SPEC_W];
+      assign code_re_high_a_w[g] = {code_a_q5[g*PROD_W+15], code_a_q5[g*PROD_W+8+:8]};
+      assign code_re_low_a_w[g] = {1'b0, code_a_q5[g*PROD_W+:8]};
+      assign code_im_high_a_w[g] = {code_a_q5[g*PROD_W+SPEC_W+15], code_a_q5[g*PROD_W+SPEC_W+8+:8]};
+      assign code_im_low_a_w[g] = {1'b0, code_a_q5[g*PROD_W+SPEC_W+:8]};
+      assign code_re_high_b_w[g] = {code_b_q5[g*PROD_W+15], code_b_q5[g*PROD_W+8+:8]};
+      assign code_re_low_b_w[g] = {1'b0, code_b_q5[g*PROD_W+:8]};
+      assign code_im_high_b_w[g] = {code_b_q5[g*PROD_W+SPEC_W+15], code_b_q5[g*PROD_W+SPEC_W+8+:8]};
+      assign code_im_low_b_w[g] = {1'b0, code_b_q5[g*PROD_W+SPEC_W+:8]};
+      assign round_re_w[g] = mul_re_q8[g] >>> 11;
+      assign round_im_w[g] = mul_im_q8[g] >>> 11;
     end
   endgenerate
 
   always @(posedge clk) begin
+    code_a_q5 <= code_rd_data;
+    prod_c_q5 <= buffer_q[2] ? prod_rd_data1 : prod_rd_data0;
+    if (inv_valid_q[4]) begin
+      code_b_q5 <= code_rd_data;
+      prod_d_q5 <= buffer_q[2] ? prod_rd_data1 : prod_rd_data0;
+    end
     for (l = 0; l < LANES; l = l + 1) begin
-      ac_q4[l] <= prod_re_w[l] * code_re_w[l];
-      bd_q4[l] <= prod_im_w[l] * code_im_w[l];
-      ad_q4[l] <= prod_re_w[l] * code_im_w[l];
-      bc_q4[l] <= prod_im_w[l] * code_re_w[l];
-      mul_re_q5[l] <= ac_q4[l] - bd_q4[l];
-      mul_im_q5[l] <= ad_q4[l] + bc_q4[l];
-      inv_re_q6[l] <= sat22(round_re_w[l]);
-      inv_im_q6[l] <= sat22(round_im_w[l]);
+      ac_high_q6[l] <= prod_re_c_w[l] * code_re_high_a_w[l];
+      ac_low_q6[l] <= prod_re_c_w[l] * code_re_low_a_w[l];
+      bd_high_q6[l] <= prod_im_d_w[l] * code_im_high_b_w[l];
+      bd_low_q6[l] <= prod_im_d_w[l] * code_im_low_b_w[l];
+      ad_high_q6[l] <= prod_re_d_w[l] * code_im_high_a_w[l];
+      ad_low_q6[l] <= prod_re_d_w[l] * code_im_low_a_w[l];
+      bc_high_q6[l] <= prod_im_c_w[l] * code_re_high_b_w[l];
+      bc_low_q6[l] <= prod_im_c_w[l] * code_re_low_b_w[l];
+      re_high_q7[l] <= ac_high_q6[l] - bd_high_q6[l] + PROD_ROUND_HIGH;
+      re_low_q7[l] <= ac_low_q6[l] - bd_low_q6[l];
+      im_high_q7[l] <= ad_high_q6[l] + bc_high_q6[l] + PROD_ROUND_HIGH;
+      im_low_q7[l] <= ad_low_q6[l] + bc_low_q6[l];
+      mul_re_q8[l] <= {re_high_q7[l], 8'd0} + {{(SUM_W - PART_W) {re_low_q7[l][PART_W-1]}}, re_low_q7[l]};
+      mul_im_q8[l] <= {im_high_q7[l], 8'd0} + {{(SUM_W - PART_W) {im_low_q7[l][PART_W-1]}}, im_low_q7[l]};
+      inv_re_q9[l] <= sat22(round_re_w[l]);
+      inv_im_q9[l] <= sat22(round_im_w[l]);
     end
   end
 
@@ -476,23 +559,23 @@ module kg_acq_feed (
       fft_in_sched <= {KG_FFT_SCHED_W{1'b0}};
       fft_in_data <= {LANES * 2 * DW{1'b0}};
     end else begin
-      fft_in_valid <= code_valid_q[6] || inv_valid_q[6] ||
+      fft_in_valid <= code_valid_q[FEED_DEPTH] || inv_valid_q[FEED_DEPTH] ||
           (wipe_out_valid && !wipe_out_side[SIDE_W-1]);
-      fft_in_first <= first_q[6];
+      fft_in_first <= first_q[FEED_DEPTH];
       fft_in_size <= size;
-      fft_in_inverse <= (kind_q[6] == KIND_INV);
-      case (kind_q[6])
+      fft_in_inverse <= (kind_q[FEED_DEPTH] == KIND_INV);
+      case (kind_q[FEED_DEPTH])
         KIND_CODE: fft_in_sched <= size ? {sched_code[11:0], 2'b11} : sched_code;
         KIND_FWD:  fft_in_sched <= size ? {sched_fwd[11:0], 2'b11} : sched_fwd;
         default:   fft_in_sched <= size ? {sched_inv[11:0], 2'b11} : sched_inv;
       endcase
       for (l = 0; l < LANES; l = l + 1) begin
-        if (code_valid_q[6]) begin
-          fft_in_data[l*2*DW+:DW] <= code_chips_q[6][l] ? CODE_MINUS : CODE_PLUS;
+        if (code_valid_q[FEED_DEPTH]) begin
+          fft_in_data[l*2*DW+:DW] <= code_chips_q[FEED_DEPTH][l] ? CODE_MINUS : CODE_PLUS;
           fft_in_data[l*2*DW+DW+:DW] <= {DW{1'b0}};
-        end else if (inv_valid_q[6]) begin
-          fft_in_data[l*2*DW+:DW] <= inv_re_q6[l];
-          fft_in_data[l*2*DW+DW+:DW] <= inv_im_q6[l];
+        end else if (inv_valid_q[FEED_DEPTH]) begin
+          fft_in_data[l*2*DW+:DW] <= inv_re_q9[l];
+          fft_in_data[l*2*DW+DW+:DW] <= inv_im_q9[l];
         end else begin
           fft_in_data[l*2*DW+:DW] <= {
             {(DW - WIPE_W) {wipe_re[l*WIPE_W+WIPE_W-1]}}, wipe_re[l*WIPE_W+:WIPE_W]

@@ -49,9 +49,10 @@ module kg_acq_pass #(
     end
   endfunction
 
-  // second peak outside the chip around the peak, and the floor
-  localparam integer PASS_DEPTH = 8;
-  reg [6:1] pass_v;
+  // second peak outside the chip around the peak, and the floor; the profile answers in three
+  // cycles
+  localparam integer PASS_DEPTH = 11;
+  reg [7:1] pass_v;
   reg [PASS_DEPTH:1] pass_last;
   wire [LOG2_MAX-1:0] mask;
   wire [LOG2_MAX:0] cells;
@@ -59,19 +60,21 @@ module kg_acq_pass #(
   reg [LOG2_MAX-1:0] pidx2[0:LANES-1];
   reg [LOG2_MAX-1:0] pidx3[0:LANES-1];
   reg [LOG2_MAX-1:0] pidx4[0:LANES-1];
-  reg [LOG2_MAX-1:0] diff3[0:LANES-1];
-  reg [SUM_W-1:0] pval3[0:LANES-1];
+  reg [LOG2_MAX-1:0] pidx5[0:LANES-1];
+  reg [LOG2_MAX-1:0] diff4[0:LANES-1];
   reg [SUM_W-1:0] pval4[0:LANES-1];
-  reg out4[0:LANES-1];
-  reg [SUM_W-1:0] sval5[0:1];
-  reg [LOG2_MAX-1:0] sidx5[0:1];
-  reg sout5[0:1];
-  reg [SUM_W-1:0] sval6;
-  reg [LOG2_MAX-1:0] sidx6;
-  reg sout6;
+  reg [SUM_W-1:0] pval5[0:LANES-1];
+  reg out5[0:LANES-1];
+  reg [SUM_W-1:0] sval6[0:1];
+  reg [LOG2_MAX-1:0] sidx6[0:1];
+  reg sout6[0:1];
+  reg [SUM_W-1:0] sval7;
+  reg [LOG2_MAX-1:0] sidx7;
+  reg sout7;
   reg second_seen;
-  reg [SUM_W:0] fpair4[0:1];
-  reg [SUM_W+1:0] fbeat5;
+  wire floor_v;
+  wire [SUM_W+1:0] floor_beat;
+  wire [4*SUM_W-1:0] floor_in4;
   reg [31:0] floor_lo;
   reg floor_carry;
   reg [FLOOR_W-33:0] floor_hi;
@@ -109,12 +112,12 @@ module kg_acq_pass #(
     if (!rst_n) begin
       rd_valid <= 1'b0;
       pass_beat <= {BEAT_W{1'b0}};
-      pass_v <= 6'd0;
+      pass_v <= 7'd0;
       pass_last <= {PASS_DEPTH{1'b0}};
       done <= 1'b0;
     end else begin
       done <= pass_last[PASS_DEPTH];
-      pass_v <= {pass_v[5:1], rd_valid};
+      pass_v <= {pass_v[6:1], rd_valid};
       pass_last <= {pass_last[PASS_DEPTH-1:1], rd_valid && (pass_beat == pass_last_beat)};
       if (start) begin
         rd_valid  <= 1'b1;
@@ -134,37 +137,48 @@ module kg_acq_pass #(
       pidx2[l] <= pidx1[l];
       pidx3[l] <= pidx2[l];
       pidx4[l] <= pidx3[l];
-      diff3[l] <= (pidx2[l] - peak_phase) & mask;
-      pval3[l] <= rd_value[l*SUM_W+:SUM_W];
-      pval4[l] <= pval3[l];
-      out4[l]  <= outside(diff3[l], cells, exclusion);
+      pidx5[l] <= pidx4[l];
+      diff4[l] <= (pidx3[l] - peak_phase) & mask;
+      pval4[l] <= rd_value[l*SUM_W+:SUM_W];
+      pval5[l] <= pval4[l];
+      out5[l]  <= outside(diff4[l], cells, exclusion);
     end
-    fpair4[0] <= pval3[0] + pval3[1];
-    fpair4[1] <= pval3[2] + pval3[3];
-    fbeat5 <= fpair4[0] + fpair4[1];
     for (l = 0; l < 2; l = l + 1) begin
       if (better_out(
-              out4[2*l+1], pval4[2*l+1], pidx4[2*l+1], out4[2*l], pval4[2*l], pidx4[2*l]
+              out5[2*l+1], pval5[2*l+1], pidx5[2*l+1], out5[2*l], pval5[2*l], pidx5[2*l]
           )) begin
-        sval5[l] <= pval4[2*l+1];
-        sidx5[l] <= pidx4[2*l+1];
-        sout5[l] <= 1'b1;
+        sval6[l] <= pval5[2*l+1];
+        sidx6[l] <= pidx5[2*l+1];
+        sout6[l] <= 1'b1;
       end else begin
-        sval5[l] <= pval4[2*l];
-        sidx5[l] <= pidx4[2*l];
-        sout5[l] <= out4[2*l];
+        sval6[l] <= pval5[2*l];
+        sidx6[l] <= pidx5[2*l];
+        sout6[l] <= out5[2*l];
       end
     end
-    if (better_out(sout5[1], sval5[1], sidx5[1], sout5[0], sval5[0], sidx5[0])) begin
-      sval6 <= sval5[1];
-      sidx6 <= sidx5[1];
-      sout6 <= 1'b1;
+    if (better_out(sout6[1], sval6[1], sidx6[1], sout6[0], sval6[0], sidx6[0])) begin
+      sval7 <= sval6[1];
+      sidx7 <= sidx6[1];
+      sout7 <= 1'b1;
     end else begin
-      sval6 <= sval5[0];
-      sidx6 <= sidx5[0];
-      sout6 <= sout5[0];
+      sval7 <= sval6[0];
+      sidx7 <= sidx6[0];
+      sout7 <= sout6[0];
     end
   end
+
+  assign floor_in4 = {pval4[3], pval4[2], pval4[1], pval4[0]};
+
+  kg_acq_sum4 #(
+      .WIDTH(SUM_W)
+  ) u_floor_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pass_v[4]),
+      .in_value(floor_in4),
+      .out_valid(floor_v),
+      .out_sum(floor_beat)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,19 +196,19 @@ module kg_acq_pass #(
       floor_carry <= 1'b0;
       floor_hi <= {(FLOOR_W - 32) {1'b0}};
     end else begin
-      if (pass_v[6] && better_out(
-              sout6, sval6, sidx6, second_seen, second_value, second_phase
+      if (pass_v[7] && better_out(
+              sout7, sval7, sidx7, second_seen, second_value, second_phase
           )) begin
         second_seen  <= 1'b1;
-        second_value <= sval6;
-        second_phase <= sidx6;
+        second_value <= sval7;
+        second_phase <= sidx7;
       end
-      if (pass_v[5]) begin
-        {floor_carry, floor_lo} <= {1'b0, floor_lo} + {1'b0, fbeat5[31:0]};
+      if (floor_v) begin
+        {floor_carry, floor_lo} <= {1'b0, floor_lo} + {1'b0, floor_beat[31:0]};
       end else begin
         floor_carry <= 1'b0;
       end
-      floor_hi <= floor_hi + {{(FLOOR_W - 34) {1'b0}}, (pass_v[5] ? fbeat5[SUM_W+1:SUM_W] : 2'd0)} +
+      floor_hi <= floor_hi + {{(FLOOR_W - 34) {1'b0}}, (floor_v ? floor_beat[SUM_W+1:SUM_W] : 2'd0)} +
           {{(FLOOR_W - 33) {1'b0}}, floor_carry};
     end
   end

@@ -45,11 +45,14 @@ module kg_acq_queue (
   output wire full;
   output wire flush_pending;
   output reg flush_empty;
-  output reg [31:0] jobs_in;
+  output wire [31:0] jobs_in;
 
   reg  [    QAW-1:0] head;
   reg  [    QAW-1:0] tail;
   reg  [DEPTH_W-1:0] flush_count;
+  reg  [        5:0] jobs_in_low;
+  reg                jobs_in_carry;
+  reg  [       31:6] jobs_in_high;
   wire               push;
   wire               reacq_push;
   wire               do_pop;
@@ -79,6 +82,10 @@ module kg_acq_queue (
       .rd_data(rd_word)
   );
 
+  // the count of pushes: the low bits count at once, the high bits take the carry a cycle later
+  // and are read with it
+  assign jobs_in   = {jobs_in_high + {25'd0, jobs_in_carry}, jobs_in_low};
+
   assign pop_job   = rd_word[KG_JOB_W-1:0];
   assign pop_reacq = rd_word[KG_JOB_W];
 
@@ -88,18 +95,22 @@ module kg_acq_queue (
       head <= {QAW{1'b0}};
       tail <= {QAW{1'b0}};
       depth <= {DEPTH_W{1'b0}};
-      jobs_in <= 32'd0;
+      jobs_in_low <= 6'd0;
+      jobs_in_carry <= 1'b0;
+      jobs_in_high <= 26'd0;
       pop_valid <= 1'b0;
       pop_flushed <= 1'b0;
       pop_last_flushed <= 1'b0;
       flush_count <= {DEPTH_W{1'b0}};
       flush_empty <= 1'b0;
     end else begin
-      pop_valid   <= do_pop;
+      pop_valid <= do_pop;
       flush_empty <= flush && (depth == {{(DEPTH_W - 1) {1'b0}}, do_pop});
+      jobs_in_high <= jobs_in_high + {25'd0, jobs_in_carry};
+      jobs_in_carry <= push && (jobs_in_low == 6'h3F);
       if (push) begin
         tail <= tail + 1'b1;
-        jobs_in <= jobs_in + 1'b1;
+        jobs_in_low <= jobs_in_low + 1'b1;
       end
       if (do_pop) begin
         head <= head + 1'b1;

@@ -80,10 +80,10 @@ module kg_acq_regs (
   output wire [NB*32-1:0] code_rate;
   output wire [NB*16-1:0] code_aid;
 
-  reg     [        31:0] stage      [   0:7];
-  reg     [        15:0] period_q   [0:NB-1];
-  reg     [        31:0] rate_q     [0:NB-1];
-  reg     [        15:0] aid_q      [0:NB-1];
+  reg     [        31:0] stage       [   0:7];
+  reg     [        15:0] period_q    [0:NB-1];
+  reg     [        31:0] rate_q      [0:NB-1];
+  reg     [        15:0] aid_q       [0:NB-1];
 
   // request stage
   reg                    req_q;
@@ -91,6 +91,8 @@ module kg_acq_regs (
   reg     [KG_RB_AW-1:0] addr_q;
   reg     [KG_RB_DW-1:0] wdata_q;
   reg                    strb_ok_q;
+  reg                    push_hit_q;
+  reg                    flush_hit_q;
 
   reg                    hit;
   reg                    writable;
@@ -159,9 +161,10 @@ module kg_acq_regs (
   end
 
   assign write_ok = req_q && write_q && hit && writable && strb_ok_q;
-  assign host_push = write_ok && (addr_q == OFS_PUSH) && !queue_full;
-  assign push_refused = write_ok && (addr_q == OFS_PUSH) && queue_full;
-  assign flush = write_ok && (addr_q == OFS_FLUSH) && wdata_q[0];
+  // pushes and flushes are decoded as the request is taken, so that the queue sees a register
+  assign host_push = push_hit_q && !queue_full;
+  assign push_refused = push_hit_q && queue_full;
+  assign flush = flush_hit_q && wdata_q[0];
 
   genvar g;
   generate
@@ -182,11 +185,15 @@ module kg_acq_regs (
       addr_q <= {KG_RB_AW{1'b0}};
       wdata_q <= {KG_RB_DW{1'b0}};
       strb_ok_q <= 1'b0;
+      push_hit_q <= 1'b0;
+      flush_hit_q <= 1'b0;
       rb_ack <= 1'b0;
       rb_err <= 1'b0;
       rb_rdata <= {KG_RB_DW{1'b0}};
     end else begin
       req_q <= rb_req;
+      push_hit_q <= rb_req && rb_write && (rb_addr == OFS_PUSH) && (rb_wstrb == 4'b1111);
+      flush_hit_q <= rb_req && rb_write && (rb_addr == OFS_FLUSH) && (rb_wstrb == 4'b1111);
       if (rb_req) begin
         write_q <= rb_write;
         addr_q <= rb_addr;

@@ -394,11 +394,8 @@ module kg_acq_top (
   wire [LANES*FFT_LOG2_MAX-1:0] code_rd_index;
   wire [LANES*FFT_LOG2_MAX-1:0] prod_rd_index;
   wire [LANES*PROD_W-1:0] code_rd_data;
-  wire [LANES*PROD_W-1:0] prod_rd_data;
   wire [LANES*PROD_W-1:0] prod_rd_data0;
   wire [LANES*PROD_W-1:0] prod_rd_data1;
-  reg prod_rd_buffer_q1;
-  reg prod_rd_buffer_q2;
   wire dwell_valid;
   wire [LANES*WIPE_W-1:0] dwell_re;
   wire [LANES*WIPE_W-1:0] dwell_im;
@@ -443,7 +440,8 @@ module kg_acq_top (
       .code_rd_index(code_rd_index),
       .prod_rd_index(prod_rd_index),
       .code_rd_data(code_rd_data),
-      .prod_rd_data(prod_rd_data),
+      .prod_rd_data0(prod_rd_data0),
+      .prod_rd_data1(prod_rd_data1),
       .dwell_valid(dwell_valid),
       .dwell_re(dwell_re),
       .dwell_im(dwell_im),
@@ -510,13 +508,6 @@ module kg_acq_top (
       .rd_index(prod_rd_index),
       .rd_data(prod_rd_data1)
   );
-
-  always @(posedge clk) begin
-    prod_rd_buffer_q1 <= prod_rd_buffer;
-    prod_rd_buffer_q2 <= prod_rd_buffer_q1;
-  end
-
-  assign prod_rd_data = prod_rd_buffer_q2 ? prod_rd_data1 : prod_rd_data0;
 
   // transform outputs
   kg_acq_accum #(

@@ -50,13 +50,20 @@ module kg_acq_wipe (
   reg [SIDE_W-1:0] side_q[1:5];
   reg [1:0] lane_group_q[1:3];
 
-  reg [KG_NCO_W-1:0] phase_q[0:LANES-1];
+  localparam integer HALF_W = KG_NCO_W / 2;
+
+  reg [HALF_W-1:0] phase_low_q[0:LANES-1];
+  reg [LANES-1:0] phase_carry_q;
+  reg [HALF_W-1:0] phase_high_q2[0:LANES-1];
+  reg [HALF_W-1:0] start_high_q[0:LANES-1];
+  reg [HALF_W-1:0] step_high_q;
+  reg first_q;
+  reg [KG_NCO_W-1:0] step3_q;
   wire [KG_NCO_W-1:0] step4;
-  wire [KG_NCO_W-1:0] step3;
+  wire [KG_NCO_W-1:0] start[0:LANES-1];
+  wire [HALF_W:0] low_sum[0:LANES-1];
   wire signed [TRIG_W-1:0] cos_w[0:LANES-1];
   wire signed [TRIG_W-1:0] sin_w[0:LANES-1];
-  reg signed [TRIG_W-1:0] cos_q2[0:LANES-1];
-  reg signed [TRIG_W-1:0] sin_q2[0:LANES-1];
   reg signed [TRIG_W-1:0] cos_q3[0:LANES-1];
   reg signed [TRIG_W-1:0] sin_q3[0:LANES-1];
   reg signed [TRIG_W-1:0] cos_q4[0:LANES-1];
@@ -73,15 +80,28 @@ module kg_acq_wipe (
   integer s;
 
   assign step4 = increment << 2;
-  assign step3 = increment + (increment << 1);
+  assign start[0] = {KG_NCO_W{1'b0}};
+  assign start[1] = increment;
+  assign start[2] = increment << 1;
+  assign start[3] = step3_q;
 
-  // snapshot word and lane phases
+  // three times the increment, a cycle ahead, since the increment holds before a first beat
+  always @(posedge clk) begin
+    step3_q <= increment + (increment << 1);
+  end
+
+  // lane phases: the low half in the first stage, the high half with its carry in the next
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_rd_en   <= 1'b0;
+      snap_rd_en <= 1'b0;
       snap_rd_addr <= {KG_SNAP_AW{1'b0}};
+      phase_carry_q <= {LANES{1'b0}};
+      first_q <= 1'b0;
+      step_high_q <= {HALF_W{1'b0}};
       for (l = 0; l < LANES; l = l + 1) begin
-        phase_q[l] <= {KG_NCO_W{1'b0}};
+        phase_low_q[l]   <= {HALF_W{1'b0}};
+        phase_high_q2[l] <= {HALF_W{1'b0}};
+        start_high_q[l]  <= {HALF_W{1'b0}};
       end
     end else begin
       snap_rd_en <= beat_valid;
@@ -91,14 +111,26 @@ module kg_acq_wipe (
         end else begin
           snap_rd_addr <= {beat_ms, beat_index[9:2]};
         end
-        if (beat_first) begin
-          phase_q[0] <= {KG_NCO_W{1'b0}};
-          phase_q[1] <= increment;
-          phase_q[2] <= increment << 1;
-          phase_q[3] <= step3;
-        end else begin
-          for (l = 0; l < LANES; l = l + 1) begin
-            phase_q[l] <= phase_q[l] + step4;
+        first_q <= beat_first;
+        step_high_q <= step4[KG_NCO_W-1:HALF_W];
+        for (l = 0; l < LANES; l = l + 1) begin
+          start_high_q[l] <= start[l][KG_NCO_W-1:HALF_W];
+          if (beat_first) begin
+            phase_low_q[l]   <= start[l][HALF_W-1:0];
+            phase_carry_q[l] <= 1'b0;
+          end else begin
+            phase_low_q[l]   <= low_sum[l][HALF_W-1:0];
+            phase_carry_q[l] <= low_sum[l][HALF_W];
+          end
+        end
+      end
+      if (valid_q[1]) begin
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (first_q) begin
+            phase_high_q2[l] <= start_high_q[l];
+          end else begin
+            phase_high_q2[l] <= phase_high_q2[l] + step_high_q + {{(HALF_W - 1) {1'b0}},
+                                                                  phase_carry_q[l]};
           end
         end
       end
@@ -108,8 +140,10 @@ module kg_acq_wipe (
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      assign low_sum[g] = {1'b0, phase_low_q[g]} + {1'b0, step4[HALF_W-1:0]};
+
       kg_acq_sincos u_table (
-          .index (phase_q[g][KG_NCO_W-1-:8]),
+          .index (phase_high_q2[g][HALF_W-1-:8]),
           .cosine(cos_w[g]),
           .sine  (sin_w[g])
       );
@@ -139,10 +173,8 @@ module kg_acq_wipe (
     lane_group_q[3] <= lane_group_q[2];
     out_side <= side_q[5];
     for (l = 0; l < LANES; l = l + 1) begin
-      cos_q2[l] <= cos_w[l];
-      sin_q2[l] <= sin_w[l];
-      cos_q3[l] <= cos_q2[l];
-      sin_q3[l] <= sin_q2[l];
+      cos_q3[l] <= cos_w[l];
+      sin_q3[l] <= sin_w[l];
       cos_q4[l] <= cos_q3[l];
       sin_q4[l] <= sin_q3[l];
       level_i_q4[l] <= {sample_w[l][3:0], 1'b1};

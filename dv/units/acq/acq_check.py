@@ -31,6 +31,8 @@ SEARCHES = {
     "handoff_timeline": (0, True),
     "handoff_busy": (0, True),
     "handoff_generation": (0, True),
+    "reacq_generation": (0, True),
+    "reacq_generation_match": (0, True),
 }
 
 
@@ -107,12 +109,15 @@ def main():
                     "%s: floor/peak %.4f, model %.4f" % (label, floor / peak,
                                                         expect["floor_over_peak"]))
         cfar_model = expect["cfar_ratio"] >= CFAR / 16
+        second_chance = not cfar_model and expect["cfar_ratio"] >= 0.75 * CFAR / 16
         tally.check(((words[14] >> 16) & 1) == int(cfar_model), "%s: CFAR decision" % label)
         exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + 0 + 1) + 62
         tally.check(words[8] & 0xFF == exponent, "%s: exponent" % label)
         tally.check(((words[0] >> 23) & 1) == int(rate == 1 and dwell_enabled),
                     "%s: reused search data bit" % label)
-        if dwell_enabled and cfar_model:
+        tally.check(((words[14] >> 17) & 1) == int(dwell_enabled and (cfar_model or second_chance)),
+                    "%s: dwell ran" % label)
+        if dwell_enabled and (cfar_model or second_chance):
             d0, step = model.increments(bins, SPACING, rate)
             increment = model.wrap32(d0 + peak_bin * step)
             dwell = model.dwell(levels, code + 1, increment, peak_phase, 0 if rate else 4,
@@ -123,7 +128,8 @@ def main():
                         "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
             tally.check(words[14] & 0xFFFF == dwell["lag"],
                         "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
-            confirm = 16 * dwell["power"] >= 0x30 * dwell["energy"]
+            factor = 2 * 0x30 if second_chance else 0x30
+            confirm = 16 * dwell["power"] >= factor * dwell["energy"]
             tally.check(((words[0] >> 20) & 1) == int(confirm), "%s: dwell decision" % label)
         if label in handoffs:
             fields = handoffs[label]
@@ -158,6 +164,8 @@ def main():
                 "searched records found (%d)" % searched)
     tally.check("handoff_accept" in handoffs, "accepted handoff logged")
     tally.check("handoff_timeline" not in handoffs, "no command after a timeline change")
+    tally.check("reacq_generation" in handoffs and "reacq_generation_match" in handoffs,
+                "reacquisition handoffs logged")
     print("%s: %d passed, %d failed" % (args.name, tally.passed, tally.failed))
     return 1 if tally.failed else 0
 

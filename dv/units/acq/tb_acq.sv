@@ -319,12 +319,18 @@ module tb_acq;
   int corr_status = 1;
   logic [7:0] chan_gen = 8'd7;
   int handoffs = 0;
+  logic [KG_CH_W-1:0] last_ho_chan = '0;
+  logic [KG_CHGEN_W-1:0] last_ho_gen = '0;
+  logic last_ho_gen_check = 1'b0;
   initial begin
     forever begin
       @(posedge clk);
       ho_resp_valid <= 1'b0;
       if (ho_valid) begin
         handoffs++;
+        last_ho_chan = ho_chan;
+        last_ho_gen = ho_gen;
+        last_ho_gen_check = ho_gen_check;
         $fwrite(result_file, "handoff %s %0d %0d %0d %0d %012x %012x %08x %08x %08x %08x %016x\n",
                 label, ho_chan, ho_band, ho_code_id, ho_timeline_gen, ho_block, ho_code_phase,
                 ho_code_rate, ho_carr_phase, ho_carr_rate, 0,
@@ -469,6 +475,16 @@ module tb_acq;
     acq_write(12'h020, 32'd1, expect_err);
   endtask
 
+  // one job from the tracking unit, entered at the first edge that sees it
+  task automatic reacq_push(input job_t j);
+    @(posedge clk);
+    reacq_job   <= pack(j);
+    reacq_valid <= 1'b1;
+    @(posedge clk);
+    while (!reacq_ready) @(posedge clk);
+    reacq_valid <= 1'b0;
+  endtask
+
   task automatic wait_results(input int count, input int limit);
     int waited = 0;
     while (results.size() < count && waited < limit) begin
@@ -502,7 +518,7 @@ module tb_acq;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
     if (trace && dut.u_ctrl.state != $past(dut.u_ctrl.state)) begin
-      $display("%0t ctrl state %0d op %0d", $time, dut.u_ctrl.state, dut.u_ctrl.op);
+      $display("%0t ctrl state %0d op %0d", $time, dut.u_ctrl.state, dut.u_ctrl.u_arith.op);
     end
     if (trace && dut.u_feed.state != $past(dut.u_feed.state)) begin
       $display("%0t feed state %0d kind %0d fwd %0d inv %0d written %0d code %0d", $time,
@@ -829,6 +845,50 @@ module tb_acq;
     check(evt_count[2] == 4, $sformatf("handoff-refused events %0d, expected 4", evt_count[2]));
     check(evt_count[0] == result_count, $sformatf(
           "job-done events %0d, results %0d", evt_count[0], result_count));
+
+    // reacquisition jobs with the generation check: the command carries the job's generation
+    // and check bit, and the correlator's answer decides the handoff status
+    label = "reacq_generation";
+    begin
+      logic [KG_REC_W-1:0] rec;
+      int starts_before;
+      int refused_before;
+      int handoffs_before;
+      corr_status = 1;
+      for (int k = 0; k < 2; k++) begin
+        j = default_job(34 + k);
+        j.source = 2;
+        j.handoff = 1;
+        j.channel = 6;
+        j.gen_check = 1;
+        j.expected_gen = (k == 0) ? 5 : chan_gen;
+        label = (k == 0) ? "reacq_generation" : "reacq_generation_match";
+        starts_before = cap_starts;
+        refused_before = evt_count[2];
+        handoffs_before = handoffs;
+        reacq_push(j);
+        wait_results(1, 200000);
+        repeat (3) @(posedge clk);
+        if (results.size() > 0) begin
+          rec = results.pop_front();
+          check(field(rec, 0, 15, 8) == 34 + k, {label, ": tag"});
+          check(field(rec, 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+          check(field(rec, 0, 27, 27) == 1, {label, ": reacquisition bit"});
+          check(field(rec, 1, 10, 9) == 0, {label, ": source reads capture"});
+          check(cap_starts == starts_before + 1, {label, ": one capture"});
+          check(field(rec, 0, 19, 19) == 1, {label, ": detected"});
+          check(handoffs == handoffs_before + 1, {label, ": one start command"});
+          check(last_ho_chan == 6 && last_ho_gen == j.expected_gen && last_ho_gen_check,
+                $sformatf("%s: command channel %0d generation %0d check %0d", label,
+                          last_ho_chan, last_ho_gen, last_ho_gen_check));
+          check(field(rec, 0, 26, 24) ==
+                ((k == 0) ? KG_HO_REFUSED_GENERATION : KG_HO_ACCEPTED), $sformatf(
+                "%s: handoff status %0d", label, field(rec, 0, 26, 24)));
+          check(evt_count[2] == refused_before + ((k == 0) ? 1 : 0), {
+                label, ": handoff-refused event"});
+        end
+      end
+    end
 
     // host and tracking pushes in one cycle, host first
     label = "same_cycle";
