@@ -1,0 +1,371 @@
+Correlator engine
+=================
+
+The correlator engine writes each band's sample stream into a sample ring and serves every
+active channel once per 2,048-sample block with one of NLANE lanes. A lane takes two samples
+per cycle for one channel, wipes the carrier, correlates five code replicas and closes a dump
+at every code epoch. Between blocks the lane saves the channel's context into the context
+RAM and restores the next channel. Every change from outside reaches a channel through its
+mailbox, which has a command slot (host and handoff) and an update slot (tracking unit).
+
+Sample ring
+-----------
+
+Each band has a ring of four blocks of 2,048 samples in 512 words of 128 bits. A sample with
+band sample index n is byte ``n[3:0]`` of word ``n[12:4]``, with the I code in bits [3:0] and
+the Q code in bits [7:4]. The block index is ``n >> 11`` and its slot is ``n[12:11]``.
+
+Each slot has a flag word, the OR of the flags (gap, saturation, blank, settle) of every
+sample written into the block. A block whose first sample seen since the last band reset is
+not at offset 0 also gets its gap flag. A block is complete when its sample at offset 2,047
+is written. The band's complete count is then the block index plus one. Block N may be
+served while the complete count is at most N + 3, because block N + 4 reuses its slot.
+
+A band reset (``band_rst`` asserted, or a change of ``timeline_gen``) breaks the ring. The
+complete count and the flag words are cleared, a lane serving a channel of the band is
+abandoned without saving, and every channel scheduled on the band stops with the band-reset
+and slip status bits. Pending commands for the band are cleared as missed commands. No
+channel of the band is granted while ``band_rst`` is asserted.
+
+Scheduler
+---------
+
+A channel is scheduled from the acceptance of its start until it stops, and it keeps its
+band and the index of its next block. It is eligible when it is in no lane, its next block
+is complete and at least 16 cycles have passed since that block completed (the epoch hold,
+see Epoch latch). Free lanes take eligible channels in round-robin order: the search starts
+at the channel after the last one granted, and the lowest-numbered free lane is filled
+first, one grant per cycle. A channel is in at most one lane and is served for its blocks in
+order, each exactly once. Its next block is incremented when the lane releases it.
+
+A channel whose next block N has not been granted when block N + 3 completes has missed
+its deadline, because block N + 4 overwrites its slot. Such a block is still served, but
+without samples: every sample value is taken as zero while both NCOs, the code generator and
+the dumps advance as usual, so the phases stay exact. The miss is recorded when the block is
+granted: the sticky deadline status bit is set, the deadline counter is incremented and
+event 0 is raised. A lane checks the block again when its first sample pair is due, because
+a long code generator start-up can delay it, and serves the block without samples, with the
+same record of the miss, when the complete count has reached N + 4 by then. Every dump that
+holds a sample of such a block has bit 28 set. The grant reads the distance between the next block and the complete count one cycle late, so a
+grant in the cycle after block N + 3 completes may still take block N with its samples,
+which is safe because the first word of block N + 4 is written 176 cycles later.
+
+Lanes
+-----
+
+A lane serves one block in 1,024 cycles of sample pairs. It reads the ring one 128-bit word
+at a time through a round-robin arbiter per band and keeps two words ahead. The switch
+between two services (drain, context save, grant, context restore, descriptor read) takes
+15 cycles, measured by make test-corr-loaded-large as the shortest gap between the last
+pair of one service and the first pair of the next. The first service after a start is
+longer by the code generator's start-up (see Code generator), and a memory code waits for
+its code memory words. The results of a channel do not depend on which lane serves it, or
+when.
+
+Code NCO
+~~~~~~~~
+
+The code phase P is 48 bits: whole chips within the code period in [47:32] and a fraction
+in [31:0]. The code rate r is the code rate word with bit 31 ignored, in 2^-32 chips per
+sample, so a lane never advances more than one chip per sample pair. From sample s to s + 1,
+P advances by r, and the whole chips wrap from period - 1 to 0. The sample at which they wrap
+is a code epoch and increments the channel's 32-bit code period count K, which is zero at the
+start.
+
+Carrier NCO
+~~~~~~~~~~~
+
+The carrier phase is a signed 64-bit accumulation in 2^-32 cycles. Its low word is the
+32-bit carrier phase and its high word counts whole cycles since the start. At the start it
+is the command's carrier phase, zero-extended. From sample s to s + 1 it advances by the
+sign-extended carrier rate word.
+
+Code generator
+~~~~~~~~~~~~~~
+
+The lane keeps a window of six chips, from two before to three after the prompt chip, and
+generates chips in order at the leading end. The chip sequence is continuous across code
+periods: chip j of period p is the descriptor's chip j (LFSR pair or code memory, see the
+code descriptor), inverted when the overlay is enabled and overlay bit (p mod length) is
+one. The period holding the start phase has overlay index 0, and the period before it has
+index length - 1. An overlay length above 20 reads the missing overlay bits as zero. Code
+memory chip a is bit a[4:0] of word a[13:5], and chip j of a kind-1 code is at address
+first chip + j, modulo 16,384.
+
+The generator runs up to two chips ahead of the window and is saved with the context. At a
+start the lane reads the descriptor and steps the generator from chip 0 to two chips before
+the start chip, one chip per cycle for an LFSR code and at once for a memory code, then
+fills the window. An LFSR start therefore adds up to one cycle per chip of the start
+phase (10,236 cycles at most) to the first service.
+
+The lane reads the descriptor at every service. When its period is below 4 or above 10,230,
+or the channel's whole chips are not below it, the lane processes no sample of the block and
+stops the channel: the generation is incremented, ``chan_stop_valid`` is sent, the
+missed-command status bit and counter are set and event 2 is raised.
+
+Correlation
+~~~~~~~~~~~
+
+A sample with codes ci and cq has the values I = 2 ci + 1 and Q = 2 cq + 1. The carrier
+table has 64 entries. Entry k is C(k) = floor(31 cos(2 pi k / 64) + 0.5) and
+S(k) = floor(31 sin(2 pi k / 64) + 0.5). The entry of a sample is k = ((phi + 2^25) >> 26)
+mod 64, where phi is the low word of its carrier phase, so the index is rounded to the
+nearest entry. The wiped sample is
+
+* I' = I C(k) + Q S(k)
+* Q' = Q C(k) - I S(k)
+
+which lies within +-930. The taps sit at code phase offsets d of +v, +e, 0, -e and -v
+sixteenths of a chip (very early, early, prompt, late, very late), where e and v are the
+channel's spacings, 0 to 24, so an early tap sees a chip before the prompt tap does. A
+spacing above 24 is taken as 24. The tap phase is T = P + d 2^28, taken along the
+continuous chip sequence, and its chip is chip floor(T / 2^32) of the sequence. With
+BOC(1,1), the chip value is inverted when bit 31 of T mod 2^32 is one. A chip value of 0 adds I' and Q' to the tap's accumulators, and 1
+subtracts them.
+
+The ten accumulators are 32-bit two's complement and wrap on overflow.
+
+Dumps
+~~~~~
+
+A code epoch closes a dump that holds every sample from the previous epoch (or from the
+start) up to the sample before the epoch, and the epoch sample opens the next one. A dump
+record is formed as given in the dump record of this document, with these values.
+
+===========  ========================================================================
+field        value
+===========  ========================================================================
+generation   the channel's generation
+flags        OR of the flag words of every block that holds a sample of the dump
+bit 28       a sample of the dump lies in a block served without samples
+bit 29       a late NCO update was applied at the closing epoch
+word 1       K after the closing epoch (the first dump after a start has K = 1)
+words 2, 3   block index and offset of the closing epoch sample
+words 4-13   the ten accumulators
+words 14-15  code and carrier rate words that advanced the phases into the epoch sample
+===========  ========================================================================
+
+Every dump is offered to the host interface with ``dma_dump_valid`` for one cycle when it is
+formed. It is also queued for the tracking unit. The dump queue holds one entry per channel.
+A dump of a channel whose previous dump is still queued is not queued again, and the
+dump-overrun counter is incremented. Dumps leave the queue in the order they were formed,
+through ``dump_valid`` and ``dump_ready``.
+
+A code period must span at least 2,048 samples, so that a block holds at most one epoch of
+a channel.
+
+Channel mailbox
+---------------
+
+Command slot
+~~~~~~~~~~~~
+
+The host (through the CMD register) and the acquisition handoff share one port into the
+command slots. When both arrive in the same cycle the handoff is taken first, and the host
+command is taken in the next cycle, after the handoff's outcome. A command names the block
+of its band at which it applies. The slot holds one command and a pending bit. The timeline
+generation is checked when the command is taken, and a band reset clears every pending
+command of the band as missed, so a command never applies on another timeline.
+
+A command is checked in this order when it is taken.
+
+=====================================================  ============  ====================
+case                                                   host          handoff
+=====================================================  ============  ====================
+channel at or above NCH, band at or above NB,          rb_err        refused busy
+or invalid operation
+slot pending                                           rb_err        refused busy
+start for a channel scheduled on the other band        rb_err        refused busy
+reconfigure for a channel that is not scheduled        rb_err        --
+``ho_gen_check`` and generation not ``ho_gen``         --            refused generation
+timeline generation not the band's, or band in reset   missed        refused timeline
+block passed                                           missed        missed
+otherwise                                              pending       accepted
+=====================================================  ============  ====================
+
+For a host command the timeline generation is CMD_TIMELINE. A missed command is acknowledged
+(no ``rb_err``, or an accepted handoff), its slot is cleared at once, the channel is not
+changed, the missed-command status bit and counter are set and event 2 is raised. The block
+has passed when it is below the channel's next block for a scheduled channel, or equal to it
+while a lane serves the channel, or more than three blocks below the band's complete count for
+a channel that is not scheduled. A channel is in a lane from the cycle after its grant, and
+the lane reads the command slot one cycle later, so a command is either seen by the service
+of its block or refused as passed. A stop for a channel that is not scheduled is
+acknowledged and changes nothing.
+
+A start for a channel that is not scheduled schedules it on the band with its next block
+set to the command's block. Every pending command is then applied by the lane that restores
+the channel for the named block, before it processes any sample.
+
+=============  =======================================================================
+operation      outcome when applied
+=============  =======================================================================
+start          The generation is incremented. The channel takes the command's code
+               descriptor, code phase, code rate, carrier phase, carrier rate and
+               spacings, with K = 0 and empty accumulators, and ``start_valid`` is sent
+               with the new generation and the configuration record. The configuration
+               record comes from the command.
+stop           The generation is incremented, the channel is no longer scheduled and
+               ``chan_stop_valid`` is sent. The block is not served.
+reconfigure    The code rate, carrier rate and spacings are replaced from sample 0 of
+               the block. The phases, the open dump and the generation are kept.
+=============  =======================================================================
+
+A handoff start takes its spacings from HO_CONFIG and its code aiding ratio from HO_AIDING
+of its band. The configuration record ``start_cfg`` has these fields.
+
+=========  ==================================================================
+bits       field
+=========  ==================================================================
+1:0        band
+7:2        code descriptor
+39:8       code rate word
+71:40      carrier rate word
+103:72     code aiding ratio, unsigned, 2^-32 units, code rate change per
+           carrier rate change
+127:104    reserved, zero
+=========  ==================================================================
+
+Update slot
+~~~~~~~~~~~
+
+Only the tracking unit writes the update slot, with ``upd_valid``. An update whose
+generation is not the channel's is dropped. Otherwise it replaces the slot's contents and
+sets its pending bit with a new sequence number. A lane takes a copy of the slot when it
+restores the channel, after applying any command, and drops it if its generation is no
+longer the channel's.
+
+A stop request (``upd_stop``) is applied at that restore like a stop command, after a
+reconfigure or stop command of the same block. A stop that finds a start pending for a later
+block leaves the channel scheduled for that start, and any other pending command is then
+cleared as missed. An NCO update with tag t is applied at the
+first code epoch with count K for which (K - 1 - t) mod 2^16 is below 2^15. It is on time
+when that value is 0. Otherwise it is late: it is applied at that epoch, the closing dump
+has bit 29 set, the late-update status bit and counter are set and event 1 is raised. The
+new rates advance the phases from the epoch sample on, and at an epoch on sample 0 of a
+block they replace the rates of a reconfigure of that block. When the lane releases the channel
+it clears the pending bit only if it applied the update and the sequence number is still
+the one it copied, so an update written during a service is kept. An update written after
+the restore is not seen before the next service, and is late if its epoch falls within the
+current block.
+
+Stops and generations
+~~~~~~~~~~~~~~~~~~~~~
+
+Every start increments the 8-bit channel generation, and so does every stop (host command,
+tracking stop request and band reset). Every stop sends ``chan_stop_valid``. Stop notices
+that arise together are sent one per cycle, lowest channel first.
+
+Epoch latch
+-----------
+
+``epoch_valid`` opens a collection in every band whose previous collection is closed, one
+cycle after it is raised. An epoch for a band whose collection is still open is ignored for
+that band and counted in CNT_EPOCH_IGNORED. The epoch's block in band b is
+``epoch_index >> 11`` and its offset is the low 11 bits.
+
+The owed set of the band is the set of channels scheduled on the band whose next block is
+at or below the epoch's block, fixed in the cycle after that block completes. A block is
+not granted for 16 cycles after it completes, so an epoch that arrives within those 16
+cycles still finds every owed channel unserved, and its owed set is fixed on arrival. An
+epoch whose block completed earlier than that is too late to latch, and every channel
+scheduled on the band reports KG_LATCH_DEADLINE. Each owed channel reports once with
+``latch_valid``.
+
+=====================  ================================================================
+status                 cause
+=====================  ================================================================
+KG_LATCH_OK            the lane served the epoch's block; code phase, carrier phase and
+                       rates are those of the epoch sample
+KG_LATCH_STOPPED       the channel stopped (command or tracking request) before the block
+KG_LATCH_BAND_RESET    a band reset stopped the channel before or during the block
+KG_LATCH_DEADLINE      the block was served without samples, or the epoch arrived too late
+KG_LATCH_BAND_DEAD     the band was in reset or idle when the epoch arrived or while its
+                       block was awaited
+=====================  ================================================================
+
+The latched values are the code phase P of the epoch sample, its 64-bit carrier phase, and
+the code and carrier rate words that advance the phases from the epoch sample to the next.
+A not-latched report carries zero values. ``latch_band_done`` pulses for a band in the cycle
+after its last report, or at once when the owed set is empty.
+
+A lane reports an owed channel when its service reaches the epoch sample, so reports are
+not in channel order. A band is idle when it has delivered no sample for DEAD_TIMEOUT
+cycles. An epoch that finds
+its band in reset or idle closes that band's part at once and reports every channel
+scheduled on the band with KG_LATCH_BAND_DEAD. A band that becomes idle while its block is
+awaited is closed the same way, and a band reset while the block is awaited reports every
+channel scheduled on the band with KG_LATCH_BAND_RESET. Either closure raises event 3. The
+other band's collection is not affected.
+
+Events
+------
+
+=====  ===============  ======================================================================
+bit    name             event
+=====  ===============  ======================================================================
+0      DEADLINE         a block completion found at least one channel past its deadline
+1      LATE_UPDATE      a late NCO update was applied
+2      MISSED_CMD       a command was cleared as missed
+3      BAND_BROKEN      a band reset broke a ring, or a band's collection was closed as idle
+=====  ===============  ======================================================================
+
+Registers
+---------
+
+The correlator answers one cycle after the request. A write of CMD is answered when the
+mailbox has checked the command, five cycles after the request, or six when a handoff was
+taken first. A handoff is answered three or four cycles after ``ho_valid``. Unlisted offsets, the registers of a band at or above NB and
+the channel registers of a channel at or above NCH answer ``rb_err``. The command staging
+registers keep their values after a command.
+
+======================  ==============  ======  ========  ================================================
+offset                  name            access  reset     description
+======================  ==============  ======  ========  ================================================
+0x000                   CMD_CODE_FRAC   RW      0         start code phase, fraction of a chip
+0x004                   CMD_CODE_CHIP   RW      0         [15:0] start code phase, whole chips
+0x008                   CMD_CODE_RATE   RW      0         code rate word
+0x00C                   CMD_CARR_PHASE  RW      0         start carrier phase, 2^-32 cycles
+0x010                   CMD_CARR_RATE   RW      0         carrier rate word
+0x014                   CMD_AIDING      RW      0         code aiding ratio of a start
+0x018                   CMD_BLOCK_LO    RW      0         block of the command, bits [31:0]
+0x01C                   CMD_BLOCK_HI    RW      0         [4:0] block of the command, bits [36:32]
+0x020                   CMD_CONFIG      RW      0         [5:0] code descriptor, [9:8] band,
+                                                          [20:16] early spacing e,
+                                                          [28:24] very early spacing v
+0x024                   CMD_TIMELINE    RW      0         [7:0] band timeline generation
+0x028                   CMD             WO      --        [5:0] channel, [9:8] operation: 1 start,
+                                                          2 stop, 3 reconfigure; reads 0
+0x040 + 4 b             HO_CONFIG       RW      see text  [20:16] e, [28:24] v of handoff starts on band b
+0x048 + 4 b             HO_AIDING       RW      0         code aiding ratio of handoff starts on band b
+0x050                   DEAD_TIMEOUT    RW      0x10000   [23:0] idle cycles before a band is dead
+0x060                   CNT_DEADLINE    RO      0         deadline misses, one per channel and block
+0x064                   CNT_LATE        RO      0         late NCO updates
+0x068                   CNT_MISSED      RO      0         missed commands
+0x06C                   CNT_OVERRUN     RO      0         dumps not queued for the tracking unit
+0x070                   CNT_EPOCH_IGN   RO      0         epochs ignored for a band
+0x080 + 4 b             BAND_BLOCK      RO      0         complete count of band b, bits [31:0]
+0x088                   BAND_STATUS     RO      0         [2b] band b in reset, [2b+1] band b idle
+0x100 + 8 c             CHAN_STATUS     RO/W1C  0         channel c, see below
+0x104 + 8 c             CHAN_BLOCK      RO      0         next block of channel c, bits [31:0]
+======================  ==============  ======  ========  ================================================
+
+HO_CONFIG resets to 0x10080000 (e = 8, v = 16). The counters are 32-bit and wrap. CHAN_STATUS has these fields. A write of ones clears the
+sticky bits [12:8], and a start clears them too.
+
+=======  ==============  ============================================================
+bits     name            meaning
+=======  ==============  ============================================================
+0        SCHEDULED       the channel is scheduled (started, or its start is pending)
+1        RUNNING         the channel's start has been applied and it has not stopped
+2        CMD_PENDING     the command slot is pending
+3        UPD_PENDING     the update slot is pending
+4        IN_LANE         a lane is serving the channel
+8        DEADLINE        sticky, a block of the channel missed its deadline
+9        LATE            sticky, a late NCO update was applied
+10       MISSED          sticky, a command for the channel was missed
+11       BAND_RESET      sticky, a band reset stopped the channel
+12       SLIP            sticky, carrier continuity was lost (set with BAND_RESET)
+23:16    GENERATION      channel generation
+25:24    BAND            band of the channel
+=======  ==============  ============================================================

@@ -1,0 +1,250 @@
+// correlator engine checkers, bound to the top, the scheduler and each lane
+
+module kg_corr_top_checker #(
+    parameter int NLANE = 4,
+    parameter int NCH   = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rb_req,
+    input logic rb_ack,
+    input logic [31:0] rb_rdata,
+    input logic ho_valid,
+    input logic ho_resp_valid,
+    input logic dump_valid,
+    input logic dump_ready,
+    input logic [511:0] dump_rec,
+    input logic [NLANE-1:0] svc_valid,
+    input logic [5:0] svc_chan,
+    input logic [NLANE-1:0] save_ack,
+    input logic [NLANE*6-1:0] save_chan,
+    input logic [NLANE-1:0] lane_abort
+);
+
+  // register bus and handoff answers
+  rb_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_req |-> ##[1:16] rb_ack);
+  rb_data_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !rb_ack |-> rb_rdata == 32'd0);
+  ho_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) ho_valid |-> ##[1:8] ho_resp_valid);
+
+  // dump handshake holds its record
+  dump_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=>
+      dump_valid && $stable(
+      dump_rec
+  ));
+
+  // no channel in two lanes
+  logic [NLANE-1:0] occupied;
+  logic [5:0] lane_chan[NLANE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupied <= '0;
+      for (int l = 0; l < NLANE; l++) lane_chan[l] <= '0;
+    end else begin
+      for (int l = 0; l < NLANE; l++) begin
+        if (save_ack[l] || lane_abort[l]) occupied[l] <= 1'b0;
+        if (svc_valid[l]) begin
+          occupied[l]  <= 1'b1;
+          lane_chan[l] <= svc_chan;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NLANE; l++) begin : g_lane
+    service_to_free_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) svc_valid[l] |-> !occupied[l]);
+    for (genvar k = 0; k < NLANE; k++) begin : g_other
+      if (k != l) begin : g_pair
+        one_lane_per_channel :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            svc_valid[l] && occupied[k] |-> lane_chan[k] != svc_chan);
+      end
+    end
+    save_from_own_channel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_ack[l] |-> occupied[l] && save_chan[l*6+:6] == lane_chan[l]);
+  end
+
+endmodule
+
+module kg_corr_sched_checker #(
+    parameter int NCH   = 64,
+    parameter int BLK_W = 37
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic grant,
+    input logic [5:0] pick,
+    input logic [NCH-1:0] in_lane_q,
+    input logic sched_req,
+    input logic [5:0] sched_chan,
+    input logic stop_now,
+    input logic [5:0] stop_chan,
+    input logic desc_stop,
+    input logic [5:0] desc_stop_chan,
+    input logic rel_done,
+    input logic [5:0] save_chan_of,
+    input logic [BLK_W-1:0] rel_block
+);
+
+  // a granted channel is in no lane
+  grant_free_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !in_lane_q[pick]);
+
+  // each channel is served for its blocks in order, none twice and none skipped
+  logic [BLK_W-1:0] last_q  [NCH];
+  logic [  NCH-1:0] fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '1;
+      for (int c = 0; c < NCH; c++) last_q[c] <= '0;
+    end else begin
+      if (rel_done) begin
+        last_q[save_chan_of]  <= rel_block;
+        fresh_q[save_chan_of] <= 1'b0;
+      end
+      if (sched_req) fresh_q[sched_chan] <= 1'b1;
+      if (stop_now) fresh_q[stop_chan] <= 1'b1;
+      if (desc_stop) fresh_q[desc_stop_chan] <= 1'b1;
+    end
+  end
+
+  blocks_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_done && !fresh_q[save_chan_of] |-> rel_block == last_q[save_chan_of] + 1'b1);
+
+endmodule
+
+module kg_corr_lane_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+    input logic applied,
+    input logic due_q,
+    input logic epoch0_q,
+    input logic epoch1,
+    input logic [31:0] frac_q,
+    input logic [15:0] chip_q,
+    input logic [15:0] last_chip_q,
+    input logic [31:0] carr_lo_q,
+    input logic [31:0] carr_hi_q,
+    input logic [31:0] code_a,
+    input logic [31:0] code_b,
+    input logic [31:0] carr_a,
+    input logic [31:0] carr_b,
+    input logic cancel,
+    input logic lat_stage_q,
+    input logic lat_valid,
+    input logic lat_ack,
+    input logic acc_dump_new,
+    input logic dump_valid,
+    input logic dump_ack
+);
+
+  // an update is applied only at an epoch at which it is due
+  update_at_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) step && applied |-> due_q && (epoch0_q || epoch1));
+
+  // code and carrier phase advance by exactly the rates in force over the pair
+  logic [63:0] code_total;
+  logic [63:0] period_len;
+  logic [63:0] code_next;
+  logic [63:0] carr_next;
+
+  always_comb begin
+    period_len = {15'd0, last_chip_q + 17'd1, 32'd0};
+    code_total = {16'd0, chip_q, frac_q} + {33'd0, code_a[30:0]} + {33'd0, code_b[30:0]};
+    code_next  = (code_total >= period_len) ? code_total - period_len : code_total;
+    carr_next  = {carr_hi_q, carr_lo_q} + {{32{carr_a[31]}}, carr_a} + {{32{carr_b[31]}}, carr_b};
+  end
+
+  code_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !cancel |=>
+      {16'd0, chip_q, frac_q} == $past(
+      code_next
+  ));
+  carrier_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !cancel |=>
+      {carr_hi_q, carr_lo_q} == $past(
+      carr_next
+  ));
+
+  // the one-entry dump and latch registers are free when a new one is formed
+  dump_register_free :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_dump_new |-> !dump_valid || dump_ack);
+  latch_register_free :
+  assert property (@(posedge clk) disable iff (!rst_n) lat_stage_q |-> !lat_valid || lat_ack);
+
+endmodule
+
+bind kg_corr_top kg_corr_top_checker #(
+    .NLANE(NLANE),
+    .NCH  (NCH)
+) u_corr_top_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rb_req(rb_req),
+    .rb_ack(rb_ack),
+    .rb_rdata(rb_rdata),
+    .ho_valid(ho_valid),
+    .ho_resp_valid(ho_resp_valid),
+    .dump_valid(dump_valid),
+    .dump_ready(dump_ready),
+    .dump_rec(dump_rec),
+    .svc_valid(svc_valid),
+    .svc_chan(svc_chan),
+    .save_ack(lane_save_ack),
+    .save_chan(lane_save_chan),
+    .lane_abort(lane_abort)
+);
+
+bind kg_corr_sched kg_corr_sched_checker #(
+    .NCH(NCH)
+) u_corr_sched_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant(grant),
+    .pick(pick),
+    .in_lane_q(in_lane_q),
+    .sched_req(sched_req),
+    .sched_chan(sched_chan),
+    .stop_now(r1_live & r1_stop),
+    .stop_chan(r1_chan),
+    .desc_stop(rel_stop),
+    .desc_stop_chan(rel_chan_q),
+    .rel_done(rel_done),
+    .save_chan_of(rel_chan_q),
+    .rel_block(lane_block_q[rel_lane_q])
+);
+
+bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .step(step),
+    .applied(applied),
+    .due_q(due_q),
+    .epoch0_q(epoch0_q),
+    .epoch1(epoch1),
+    .frac_q(frac_q),
+    .chip_q(chip_q),
+    .last_chip_q(last_chip_q),
+    .carr_lo_q(carr_lo_q),
+    .carr_hi_q(carr_hi_q),
+    .code_a(code_a),
+    .code_b(code_b),
+    .carr_a(carr_a),
+    .carr_b(carr_b),
+    .cancel(cancel),
+    .lat_stage_q(lat_stage2_q),
+    .lat_valid(lat_valid),
+    .lat_ack(lat_ack),
+    .acc_dump_new(u_acc.valid_s3 & u_acc.epoch_s3),
+    .dump_valid(dump_valid),
+    .dump_ack(dump_ack)
+);

@@ -1,0 +1,939 @@
+#!/usr/bin/env python3
+"""Correlator engine unit tests: writes the stimulus of a test case and checks the
+testbench log against the reference model.
+
+usage: corr_test.py gen TEST DIR [--build large|small] [--seed N]
+       corr_test.py check TEST DIR
+"""
+
+import argparse
+import json
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import corr_model as cm  # noqa: E402
+
+SLOT0 = 100
+SLOT = 11
+BLOCK = 2048
+BLOCK_CYCLES = BLOCK * SLOT
+BUILDS = {"large": (2, 64, 4), "small": (1, 16, 1)}
+OP_START, OP_STOP, OP_RECONFIG = 1, 2, 3
+
+
+def block_done_cycle(block):
+    """Cycle at which the last sample of a block reaches the ring (no breaks)."""
+    return SLOT0 + SLOT * (block * BLOCK + BLOCK - 1) + 2
+
+
+class Case:
+    def __init__(self, name, build, seed):
+        self.name = name
+        self.build = build
+        self.nb, self.nch, self.nlane = BUILDS[build]
+        self.rng = random.Random(seed)
+        self.nrng = np.random.default_rng(seed)
+        self.events = []
+        self.descs = [[0] * 8 for _ in range(64)]
+        self.code_mem = [self.rng.getrandbits(32) for _ in range(512)]
+        self.lives = []
+        self.gen = [0] * 64
+        self.blocks = 0
+        self.slots = [[] for _ in range(self.nb)]
+        self.expect = []
+        self.epochs = []
+        self.ready = 70
+        self.timeline = [0] * self.nb
+        self.era = 0
+        self.dead = [None] * self.nb
+        self.reset_slot = [None] * self.nb
+
+    # stimulus pieces
+    def noise_band(self, band, blocks, flag_blocks=()):
+        n = blocks * BLOCK
+        i = self.nrng.integers(0, 16, n)
+        q = self.nrng.integers(0, 16, n)
+        f = np.zeros(n, dtype=np.int64)
+        for blk, bit in flag_blocks:
+            f[blk * BLOCK + self.rng.randrange(BLOCK)] |= 1 << bit
+        slots = [(1 << 15) | (int(f[k]) << 8) | (int(q[k]) << 4) | int(i[k]) for k in range(n)]
+        self.slots[band] = slots
+        self.blocks = max(self.blocks, blocks)
+
+    def lfsr_desc(self, index, period, boc=0, short=False, overlay=0):
+        g1len = self.rng.randrange(4, 16)
+        g2len = self.rng.randrange(4, 16)
+        w = [0] * 8
+        w[0] = (period << 16) | ((g2len - 1) << 8) | ((g1len - 1) << 4) | (boc << 1)
+        w[1] = self.rng.getrandbits(16) | ((self.rng.randrange(3, 60) if short else 0) << 16)
+        w[2] = self.rng.getrandbits(16)
+        w[3] = self.rng.getrandbits(32) | 1
+        w[4] = self.rng.getrandbits(32)
+        if overlay:
+            w[6] = (overlay << 20) | self.rng.getrandbits(20)
+        self.descs[index] = w
+
+    def ca_desc(self, index):
+        w = [0] * 8
+        w[0] = (1023 << 16) | (9 << 8) | (9 << 4)
+        w[1] = 0x0204
+        w[2] = 0x03A6
+        w[3] = 0x03FF03FF
+        w[4] = (0x0022 << 16) | 0x0200
+        self.descs[index] = w
+
+    def mem_desc(self, index, period, overlay=0):
+        w = [0] * 8
+        w[0] = (period << 16) | 1
+        w[5] = self.rng.randrange(16384)
+        if overlay:
+            w[6] = (overlay << 20) | self.rng.getrandbits(20)
+        self.descs[index] = w
+
+    def ev(self, cycle, kind, *args):
+        self.events.append((cycle, len(self.events), kind, args))
+
+    def host_cmd(self, cycle, chan, op, band, block, code_id=0, frac=0, chip=0, code_rate=0,
+                 carr_phase=0, carr_rate=0, aiding=0, spc_e=8, spc_v=16, timeline=None):
+        tl = self.timeline[band] if timeline is None else timeline
+        regs = [(0x000, frac), (0x004, chip), (0x008, code_rate), (0x00C, carr_phase),
+                (0x010, carr_rate), (0x014, aiding), (0x018, block & 0xFFFFFFFF),
+                (0x01C, block >> 32),
+                (0x020, code_id | (band << 8) | (spc_e << 16) | (spc_v << 24)),
+                (0x024, tl), (0x028, chan | (op << 8))]
+        for a, v in regs:
+            self.ev(cycle, "W", a, v)
+
+    def start(self, cycle, chan, band, block, code_id, code_rate, carr_rate, chip=None, frac=None,
+              carr_phase=None, spc_e=8, spc_v=16, mode=0, stop_at=None):
+        period = cm.Descriptor(self.descs[code_id]).period
+        chip = self.rng.randrange(period) if chip is None else chip
+        frac = self.rng.getrandbits(32) if frac is None else frac
+        carr_phase = self.rng.getrandbits(32) if carr_phase is None else carr_phase
+        self.host_cmd(cycle, chan, OP_START, band, block, code_id, frac, chip, code_rate,
+                      carr_phase, carr_rate, 0x1234, spc_e, spc_v)
+        self.set_mode(cycle, chan, mode, stop_at)
+        self.gen[chan] += 1
+        life = cm.Life(chan, band, self.gen[chan] & 0xFF, block, frac, chip, code_rate, carr_phase,
+                       carr_rate, code_id, spc_e, spc_v)
+        life.upd_mode = mode
+        life.stop_at = stop_at
+        life.aiding = 0x1234
+        life.timeline = self.timeline[band]
+        life.era = self.era
+        self.lives.append(life)
+        return life
+
+    def set_mode(self, cycle, chan, mode, stop_at=None):
+        self.ev(cycle, "MODE", chan, mode, 0xFFFFFFFF if stop_at is None else stop_at)
+
+    def stop(self, cycle, life, block):
+        self.host_cmd(cycle, life.chan, OP_STOP, life.band, block)
+        life.stop_block = block
+        self.gen[life.chan] += 1
+
+    def handoff(self, cycle, chan, band, block, code_id, code_rate, carr_rate, gen=0, check=0,
+                timeline=None, chip=None, frac=None, carr_phase=None, kind="HO", reg=(0, 0),
+                accept=True, spc=(8, 16), aiding=0):
+        period = cm.Descriptor(self.descs[code_id]).period
+        chip = self.rng.randrange(period) if chip is None else chip
+        frac = self.rng.getrandbits(32) if frac is None else frac
+        carr_phase = self.rng.getrandbits(32) if carr_phase is None else carr_phase
+        tl = self.timeline[band] if timeline is None else timeline
+        self.ev(cycle, kind, chan, gen, check, band, code_id, tl, block, (chip << 32) | frac,
+                code_rate, carr_phase, carr_rate, reg[0], reg[1])
+        if not accept:
+            return None
+        self.gen[chan] += 1
+        life = cm.Life(chan, band, self.gen[chan] & 0xFF, block, frac, chip, code_rate, carr_phase,
+                       carr_rate, code_id, spc[0], spc[1])
+        life.aiding = aiding
+        life.timeline = self.timeline[band]
+        life.era = self.era
+        self.lives.append(life)
+        return life
+
+    def band_reset(self, band, slot, length):
+        for k in range(slot, slot + length):
+            self.slots[band][k] = 1 << 14
+        self.reset_slot[band] = (slot, length)
+
+    def expect_read(self, cycle, addr, value, mask=0xFFFFFFFF):
+        self.ev(cycle, "R", addr)
+        self.expect.append(("RB", addr, value, mask))
+
+    def epoch(self, cycle, indices):
+        idx = list(indices) + [0] * (2 - len(indices))
+        self.ev(cycle, "EPOCH", idx[0], idx[1])
+        self.epochs.append((cycle, idx))
+
+    def write(self, d):
+        os.makedirs(d, exist_ok=True)
+        with open(os.path.join(d, "desc.hex"), "w") as f:
+            for w in self.descs:
+                f.write("%064x\n" % sum(v << (32 * k) for k, v in enumerate(w)))
+        with open(os.path.join(d, "codemem.hex"), "w") as f:
+            for w in self.code_mem:
+                f.write("%08x\n" % w)
+        for b in range(self.nb):
+            with open(os.path.join(d, "band%d.hex" % b), "w") as f:
+                f.write("\n".join("%04x" % s for s in self.slots[b]) + "\n")
+        with open(os.path.join(d, "events.txt"), "w") as f:
+            for cycle, _, kind, args in sorted(self.events):
+                f.write("%d %s %s\n" % (cycle, kind, " ".join("%x" % a for a in args)))
+        end = SLOT0 + SLOT * max(len(s) for s in self.slots) + 4 * BLOCK_CYCLES // 2
+        self.end = end
+        with open(os.path.join(d, "args.txt"), "w") as f:
+            f.write("+end=%d +ready=%d %s\n" % (end, self.ready, " ".join(
+                "+len%d=%d" % (b, len(self.slots[b])) for b in range(self.nb))))
+        scen = {
+            "name": self.name, "build": self.build, "end": end,
+            "descs": self.descs, "code_mem": self.code_mem, "slots": self.slots,
+            "lives": [life.__dict__ for life in self.lives], "resets": self.reset_slot,
+            "ho": getattr(self, "ho_expect", []), "rb_err": getattr(self, "rb_err_expect", None),
+            "same": getattr(self, "same", None), "switch": getattr(self, "switch", False),
+            "overload": getattr(self, "overload", False), "race": getattr(self, "race", None),
+            "epochs": self.epochs, "expect": self.expect,
+        }
+        with open(os.path.join(d, "case.json"), "w") as f:
+            json.dump(scen, f)
+
+
+# test cases
+
+def case_basic(c):
+    c.noise_band(0, 14, [(3, 1), (5, 0)])
+    if c.nb > 1:
+        c.noise_band(1, 14)
+    c.ca_desc(1)
+    c.lfsr_desc(2, 150, boc=1, short=True)
+    c.mem_desc(3, 300, overlay=5)
+    c.lfsr_desc(4, 100, overlay=3)
+    c.start(200, 0, 0, 1, 2, 107374182, 104960, spc_e=8, spc_v=20)
+    c.start(400, 1, 0, 2, 3, 2 * 107374182, -50000 & 0xFFFFFFFF)
+    c.start(600, 2, 0, 1, 1, 107374182, 300000, chip=1, spc_e=30)
+    c.start(800, 3, c.nb - 1, 2, 4, 52000000, 1000, chip=0, mode=1)
+    # the fastest code rate, a shift every pair; and a rate word with bit 31 set, which is ignored
+    c.lfsr_desc(5, 1100, boc=1)
+    c.start(1000, 4, 0, 2, 5, 0x7FFFFF00, 777, mode=2)
+    c.set_mode(1000, 4, 2)
+    c.mem_desc(6, 130, overlay=25)
+    c.start(1200, 5, 0, 2, 6, 0x80000000 | 107374182, 2000)
+    # band status registers, an undefined offset and a band beyond the build
+    c.expect_read(block_done_cycle(9) + 2000, 0x080, 10)
+    c.ev(block_done_cycle(9) + 2100, "R", 0x0FC)
+    c.rb_err_expect = [(0x0FC, 0)]
+    if c.nb == 1:
+        c.ev(block_done_cycle(9) + 2200, "R", 0x084)
+        c.rb_err_expect.append((0x084, 0))
+
+
+def random_code(c, index, rate):
+    """A random descriptor whose period spans at least 2,100 samples at the rate."""
+    min_period = max(4, -(-2100 * rate // (1 << 32)) + 1)
+    period = c.rng.randrange(min_period, min_period + 400)
+    kind = c.rng.randrange(4)
+    if kind == 0:
+        c.mem_desc(index, period, overlay=c.rng.choice([0, 0, 4, 10]))
+    else:
+        c.lfsr_desc(index, period, boc=c.rng.randrange(2), short=c.rng.randrange(2),
+                    overlay=c.rng.choice([0, 0, 3, 20]))
+
+
+def case_stress(c):
+    """Every channel of the build on both bands, with random starts, stops, restarts,
+    reconfigurations and tracking stop requests."""
+    blocks = 24
+    for b in range(c.nb):
+        c.noise_band(b, blocks, [(c.rng.randrange(blocks), c.rng.randrange(4)) for _ in range(6)])
+    rates = {}
+    for d in range(1, 40):
+        rates[d] = c.rng.choice([c.rng.randrange(60000000, 200000000), 1073741824,
+                                 c.rng.randrange(200000000, 900000000)])
+        random_code(c, d, rates[d])
+    for ch in range(c.nch):
+        band = c.rng.randrange(c.nb)
+        block = c.rng.randrange(1, 6)
+        code_id = c.rng.randrange(1, 40)
+        mode = c.rng.choice([0, 0, 0, 1, 2])
+        stop_at = c.rng.choice([None, None, None, None, 3]) if mode == 0 else None
+        life = c.start(block_done_cycle(block - 1) - 3000 + 40 * ch, ch, band, block, code_id,
+                       rates[code_id], c.rng.getrandbits(20) - (1 << 19) & 0xFFFFFFFF,
+                       spc_e=c.rng.randrange(0, 26), spc_v=c.rng.randrange(0, 26), mode=mode,
+                       stop_at=stop_at)
+        if mode == 2:
+            c.set_mode(0, ch, 2)
+        if stop_at is not None:
+            continue
+        what = c.rng.randrange(5)
+        b2 = c.rng.randrange(block + 3, blocks - 6)
+        t2 = block_done_cycle(b2 - 2) + 500 + 40 * ch
+        if what == 0:
+            c.stop(t2, life, b2)
+            if c.rng.randrange(2):
+                # the stop holds the slot until the lane applies it at block b2
+                b3 = b2 + 3
+                c.start(block_done_cycle(b2 + 1) + 2000 + 40 * ch, ch, band, b3, code_id,
+                        rates[code_id], c.rng.getrandbits(16), mode=0)
+        elif what == 1:
+            code = rates[code_id] + c.rng.randrange(-5000, 5000)
+            carr = c.rng.getrandbits(18)
+            e, v = c.rng.randrange(0, 26), c.rng.randrange(0, 26)
+            c.host_cmd(t2, ch, OP_RECONFIG, band, b2, code_id, code_rate=code, carr_rate=carr,
+                       spc_e=e, spc_v=v)
+            life.reconfigs.append((b2, code, carr, e, v))
+
+
+def case_epoch(c):
+    """Epochs at block boundaries, at pair boundaries, within the epoch hold after the
+    block completes, and too late; a channel stopped at the epoch block and one started a
+    block later."""
+    blocks = 18
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    for d in range(1, 9):
+        rate = c.rng.randrange(60000000, 300000000)
+        random_code(c, d, rate)
+        c.rates = getattr(c, "rates", {})
+        c.rates[d] = rate
+    lives = []
+    for ch in range(12):
+        band = ch % c.nb
+        d = 1 + ch % 8
+        lives.append(c.start(300 + 60 * ch, ch, band, 1 + ch % 3, d, c.rates[d],
+                             c.rng.getrandbits(20), mode=c.rng.choice([0, 1, 2])))
+    last = c.nb - 1
+    # boundaries, fired a block ahead
+    c.epoch(block_done_cycle(4) + 1000, [5 * BLOCK + 2047, 5 * BLOCK])
+    # pair boundaries
+    c.epoch(block_done_cycle(6) + 1000, [7 * BLOCK + 1, 7 * BLOCK + 2046])
+    # within the epoch hold after the block completed
+    c.epoch(block_done_cycle(9) + 6, [9 * BLOCK + 1000, 9 * BLOCK + 2047])
+    # a stop at the epoch block and a start one block later
+    c.stop(block_done_cycle(10) + 3000, lives[0], 12)
+    c.start(block_done_cycle(10) + 4000, 12, 0, 13, 1, c.rates[1], 5000)
+    c.start(block_done_cycle(10) + 5000, 13, last, 12, 2, c.rates[2], 7000, chip=3)
+    c.epoch(block_done_cycle(11) + 1000, [12 * BLOCK + 600, 12 * BLOCK + 11])
+    # too late: the block completed long before
+    c.epoch(block_done_cycle(14) + 400, [14 * BLOCK + 5, 14 * BLOCK + 5])
+
+
+def some_codes(c, count):
+    c.rates = {}
+    for d in range(1, count + 1):
+        c.rates[d] = c.rng.randrange(60000000, 300000000)
+        random_code(c, d, c.rates[d])
+
+
+def case_meet(c):
+    """Handoff, host command and tracking update on one channel in one block, and the
+    handoff refusals."""
+    for b in range(c.nb):
+        c.noise_band(b, 16)
+    some_codes(c, 6)
+    c.ho_expect = []
+    c.rb_err_expect = []
+    life5 = c.start(300, 5, 0, 1, 1, c.rates[1], 20000, mode=2)
+    c.set_mode(300, 5, 2)
+    c.start(400, 6, 0, 1, 2, c.rates[2], 30000)
+    c.start(500, 7, c.nb - 1, 1, 3, c.rates[3], 40000)
+    # block 5: the handoff and a host stop in the same cycle, the handoff is taken first
+    t = block_done_cycle(4) + 3000
+    for a, v in [(0x018, 7), (0x01C, 0), (0x020, 0), (0x024, 0)]:
+        c.ev(t - 100, "W", a, v)
+    c.handoff(t, 5, 0, 7, 4, c.rates[4], 12345, gen=1, check=1, kind="HOW",
+              reg=(0x028, 5 | (OP_STOP << 8)), spc=(8, 16))
+    c.ho_expect.append(1)
+    c.rb_err_expect.append((0x028, 5 | (OP_STOP << 8)))
+    # a restart replaces the channel's run without a stop notice
+    life5.stop_block = 7
+    life5.silent = True
+    # the same block: a tracking update of the old generation, due after the restart
+    c.ev(t + 200, "UPD", 5, 1, 1000, c.rates[1] + 77, 999, 0)
+    # block 9: the host first, then a handoff for the same channel, refused as busy
+    t = block_done_cycle(8) + 3000
+    c.host_cmd(t, 6, OP_RECONFIG, 0, 11, code_rate=c.rates[2] + 1000, carr_rate=31000, spc_e=4,
+               spc_v=12)
+    [life for life in c.lives if life.chan == 6][0].reconfigs.append((11, c.rates[2] + 1000, 31000,
+                                                                       4, 12))
+    c.handoff(t, 6, 0, 11, 2, c.rates[2], 1, gen=1, check=1, accept=False)
+    c.ho_expect.append(2)
+    # refusals of an idle channel: generation, then timeline
+    c.handoff(t + 200, 8, 0, 11, 2, c.rates[2], 1, gen=5, check=1, accept=False)
+    c.ho_expect.append(4)
+    c.handoff(t + 300, 8, 0, 11, 2, c.rates[2], 1, gen=0, check=1, timeline=3, accept=False)
+    c.ho_expect.append(3)
+    # accepted with the handoff defaults of the band
+    c.ev(t + 350, "W", 0x040, (6 << 16) | (20 << 24))
+    c.ev(t + 350, "W", 0x048, 0x5555)
+    c.handoff(t + 400, 8, 0, 11, 5, c.rates[5], 777, gen=0, check=1, spc=(6, 20), aiding=0x5555)
+    c.ho_expect.append(1)
+    # a stale-generation update for a running channel changes nothing
+    c.ev(t + 500, "UPD", 7, 9, 3, 5, 5, 1)
+    # a tracking stop while a handoff start for a later block waits in the slot: the channel
+    # stops, stays scheduled, and starts again at the handoff's block
+    c.start(360, 9, 0, 1, 6, c.rates[6], 6000, mode=0, stop_at=2)
+    c.gen[9] += 1
+    c.handoff(block_done_cycle(1) + 9000, 9, 0, 14, 6, c.rates[6], 9000, chip=5)
+    c.ho_expect.insert(0, 1)
+    c.expect_read(block_done_cycle(13), 0x100 + 8 * 5, (2 << 16) | 3, 0x00FF000F)
+    c.expect_read(block_done_cycle(13), 0x100 + 8 * 8, (1 << 16) | 3, 0x00FF000F)
+
+
+def case_missed(c):
+    """Commands for blocks already past, and a band reset with a start pending."""
+    for b in range(c.nb):
+        c.noise_band(b, 20)
+    some_codes(c, 6)
+    c.ho_expect = []
+    c.rb_err_expect = []
+    last = c.nb - 1
+    c.start(300, 1, 0, 1, 1, c.rates[1], 1000)
+    life2 = c.start(400, 2, last, 1, 2, c.rates[2], 2000)
+    # a start for a block already past, by the host and by a handoff
+    c.host_cmd(block_done_cycle(6) + 100, 3, OP_START, 0, 1, 3, code_rate=c.rates[3])
+    c.handoff(block_done_cycle(7) + 100, 3, 0, 2, 3, c.rates[3], 1, accept=False)
+    c.ho_expect.append(1)
+    # a stop for a block the channel has passed: it keeps running
+    c.host_cmd(block_done_cycle(8) + 100, 1, OP_STOP, 0, 3)
+    c.expect_read(block_done_cycle(8) + 2000, 0x068, 3)
+    c.expect_read(block_done_cycle(8) + 2000, 0x100 + 8 * 3, 1 << 10, 0x0000FF1F)
+    # a start pending on the band when it is reset
+    c.host_cmd(block_done_cycle(9) + 100, 4, OP_START, last, 14, 4, code_rate=c.rates[4])
+    reset_slot = (block_done_cycle(10) + 5000 - SLOT0) // SLOT
+    c.band_reset(last, reset_slot, 60)
+    life2.stop_block = 11
+    life2.forced = True
+    if last == 0:
+        life1 = [life for life in c.lives if life.chan == 1][0]
+        life1.stop_block = 11
+        life1.forced = True
+    c.timeline[last] = 1
+    t = SLOT0 + SLOT * (reset_slot + 60) + 3000
+    c.expect_read(t, 0x068, 4)
+    c.expect_read(t, 0x100 + 8 * 2, (1 << 11) | (1 << 12) | (2 << 16), 0x00FF1F03)
+    # after the reset: a start on the new timeline, a stale host start and a stale handoff
+    c.start(t + 100, 5, last, 2, 5, c.rates[5], 5000)
+    c.host_cmd(t + 200, 6, OP_START, last, 3, 5, code_rate=c.rates[5], timeline=0)
+    c.handoff(t + 300, 6, last, 3, 5, c.rates[5], 1, timeline=0, accept=False)
+    c.ho_expect.append(3)
+    # a start whose whole chips are not below the period: started, then stopped at once
+    period = cm.Descriptor(c.descs[6]).period
+    origin = SLOT0 + SLOT * (reset_slot + 60) if last == 0 else SLOT0
+    bad = c.start(t + 400, 7, 0, (t - origin) // BLOCK_CYCLES + 3, 6, c.rates[6], 1,
+                  chip=period + 5)
+    bad.stop_block = bad.block
+    bad.forced = True
+    c.expect_read(t + 100000, 0x068, 6)
+    # the sticky bits clear by a write of ones
+    c.ev(t + 101000, "W", 0x100 + 8 * 3, 0x1F00)
+    c.expect_read(t + 101100, 0x100 + 8 * 3, 0, 0x1F00)
+    c.expect_read(t + 100000, 0x100 + 8 * 7, (1 << 10) | (2 << 16), 0x00FF0403)
+
+
+def case_dead(c):
+    """A band that stops delivering samples during an epoch collection."""
+    c.noise_band(0, 14)
+    c.noise_band(1, 14)
+    c.slots[1] = c.slots[1][:7 * BLOCK]
+    some_codes(c, 8)
+    c.ev(150, "W", 0x050, 4000)
+    for ch in range(8):
+        c.start(300 + 60 * ch, ch, ch // 4, 1, 1 + ch, c.rates[1 + ch], 1000 * ch)
+    # band 1 dies while its block is awaited
+    c.epoch(block_done_cycle(6) - 500, [6 * BLOCK + 300, 7 * BLOCK + 300])
+    # and is already dead at the next epoch
+    c.epoch(block_done_cycle(8) + 1000, [9 * BLOCK + 5, 9 * BLOCK + 5])
+    c.expect_read(block_done_cycle(9) + 2000, 0x088, 0x8, 0xF)
+
+
+def case_reset(c):
+    """A core reset in mid-traffic, then new starts."""
+    for b in range(c.nb):
+        c.noise_band(b, 18)
+    some_codes(c, 6)
+    lives = [c.start(300 + 60 * ch, ch, ch % c.nb, 1, 1 + ch, c.rates[1 + ch], 100 * ch)
+             for ch in range(6)]
+    t = block_done_cycle(6) + 5000
+    c.ev(t, "RESET", 20)
+    for life in lives:
+        life.stop_block = 7
+        life.silent = True
+    c.era = 1
+    c.gen = [0] * 64
+    c.ev(t + 100, "R", 0x100)
+    c.expect.append(("RB", 0x100, 0, 0xFFFFFFFF))
+    for ch in range(4):
+        c.start(t + 300 + 60 * ch, ch + 2, ch % c.nb, 10, 1 + ch, c.rates[1 + ch], 300 * ch)
+
+
+def lanes_common(c, loaded):
+    blocks = 22
+    c.noise_band(0, blocks)
+    if c.nb > 1:
+        c.noise_band(1, blocks)
+    rate = 95000000
+    c.lfsr_desc(1, 120, boc=1, short=True, overlay=4)
+    c.start(300, 9, 0, 2, 1, rate, 54321, chip=77, frac=123456789, carr_phase=987654321)
+    if not loaded:
+        return
+    for d in range(2, 20):
+        random_code(c, d, rate)
+    for ch in range(c.nch):
+        if ch == 9:
+            continue
+        c.start(400 + 40 * ch, ch, c.rng.randrange(c.nb), c.rng.randrange(1, 4),
+                c.rng.randrange(2, 20), rate, c.rng.getrandbits(16))
+
+
+def case_solo(c):
+    """One channel alone in the engine, the same in both builds."""
+    lanes_common(c, False)
+    if c.build == "small":
+        c.same = ["solo-large", 9]
+
+
+def case_loaded(c):
+    """The same channel among every other channel of the build."""
+    lanes_common(c, True)
+    c.same = ["solo-" + c.build, 9]
+    c.switch = True
+
+
+def case_overload(c):
+    """Long code start-ups that push channels past their deadline: the late blocks are served
+    without samples and marked, and the channels catch up with exact phases."""
+    blocks = 22
+    c.noise_band(0, blocks)
+    if c.nb > 1:
+        c.noise_band(1, blocks)
+    rate = 1073741824
+    for d in range(1, 9):
+        c.lfsr_desc(d, 10000 + d)
+    lanes = c.nlane
+    for ch in range(8 * lanes):
+        d = 1 + ch % 8
+        c.start(300 + 60 * ch, ch, 0, 1, d, rate, 1000 * ch, chip=9000 + ch)
+    c.overload = True
+    c.epoch(block_done_cycle(1) + 1000, [2 * BLOCK + 1000, 2 * BLOCK + 1000])
+    c.expect_read(block_done_cycle(blocks - 2), 0x060, 0, 0)
+
+
+def case_race(c):
+    """Reconfigure commands that arrive around the cycle in which their channel is granted for
+    the named block: each is either applied at that block or cleared as missed."""
+    blocks = 22
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 6)
+    lives = [c.start(300 + 60 * ch, ch, 0, 1, 1 + ch, c.rates[1 + ch], 1000 * ch) for ch in range(6)]
+    c.race = []
+    for blk in range(4, blocks - 3):
+        ch = blk % 6
+        k = 12 + (blk * 5) % 32
+        code = c.rates[1 + ch] + 3000 + blk
+        carr = 50000 + blk
+        t = block_done_cycle(blk)
+        for a, v in [(0x008, code), (0x010, carr), (0x018, blk), (0x01C, 0),
+                     (0x020, (1 + ch) | (5 << 16) | (9 << 24)), (0x024, 0)]:
+            c.ev(t - 400, "W", a, v)
+        c.ev(t - 8 + k, "W", 0x028, ch | (OP_RECONFIG << 8))
+        c.race.append((ch, blk, code, carr, 5, 9))
+    c.ev(block_done_cycle(blocks - 1), "R", 0x068)
+
+
+CASES = {"race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
+         "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
+         "loaded": case_loaded}
+
+
+# checking
+
+def parse_log(path):
+    """Log records by kind; each record gets the era (core resets seen before it)."""
+    recs = {"DUMP": [], "DMA": [], "LATCH": [], "START": [], "STOP": [], "BANDDONE": [],
+            "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": []}
+    era = 0
+    with open(path) as f:
+        for line in f:
+            p = line.split()
+            if not p or p[0] not in recs:
+                continue
+            if p[0] == "RESET":
+                era += 1
+            recs[p[0]].append(p[1:] + [era])
+    return recs
+
+
+class Checker:
+    def __init__(self, name):
+        self.name = name
+        self.passed = 0
+        self.failed = 0
+
+    def ok(self, cond, what):
+        if cond:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if self.failed <= 20:
+                print("FAIL %s: %s" % (self.name, what))
+
+    def close(self):
+        print("corr_%s: %d passed, %d failed" % (self.name, self.passed, self.failed))
+        return self.failed == 0
+
+
+def load_case(d):
+    with open(os.path.join(d, "case.json")) as f:
+        return json.load(f)
+
+
+def bands_of(scen):
+    """Per band, its timelines: (Band, slot index of each sample)."""
+    out = []
+    for slots in scen["slots"]:
+        lines = []
+        cur = []
+        prev_reset = False
+        for k, v in enumerate(slots):
+            if (v >> 14) & 1:
+                if not prev_reset:
+                    lines.append(cur)
+                    cur = []
+                prev_reset = True
+                continue
+            prev_reset = False
+            if (v >> 15) & 1:
+                cur.append(k)
+        lines.append(cur)
+        tls = []
+        for idx in lines:
+            v = np.array([slots[k] for k in idx], dtype=np.int64)
+            if len(v) == 0:
+                v = np.zeros(0, dtype=np.int64)
+            tls.append((cm.Band(v & 15, (v >> 4) & 15, (v >> 8) & 15), idx))
+        out.append(tls)
+    return out
+
+
+def done_cycle(tl, block):
+    """Cycle at which the last sample of a block of a timeline reaches the ring."""
+    _, idx = tl
+    k = block * BLOCK + BLOCK - 1
+    if k >= len(idx):
+        return None
+    return SLOT0 + SLOT * idx[k] + 2
+
+
+def race_outcomes(scen, bands, log):
+    """Picks, for each channel of the race case, the outcome of each of its commands that
+    matches its dumps: applied at the named block, or not at all."""
+    descs = [cm.Descriptor(w) for w in scen["descs"]]
+    got = {}
+    for p in log["DUMP"]:
+        w = [int(x, 16) for x in p[1:17]]
+        got[((w[0] >> 8) & 63, w[1])] = w
+    chosen = {}
+    for ld in scen["lives"]:
+        life = cm.Life(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0)
+        life.__dict__.update(ld)
+        cmds = [r for r in scen["race"] if r[0] == life.chan]
+        band, idx = bands[life.band][life.timeline]
+        hz = len(band.i) // BLOCK * BLOCK
+        mine = {k: w for (ch, k), w in got.items() if ch == life.chan}
+        matches = []
+        for mask in range(1 << len(cmds)):
+            life.reconfigs = [(r[1], r[2], r[3], r[4], r[5]) for n, r in enumerate(cmds)
+                              if (mask >> n) & 1]
+            dumps, _, _ = cm.run_life(life, band, descs[life.code_id], scen["code_mem"], hz, [])
+            model = {d[1]: d for d in dumps}
+            if mine and all(model.get(k) == w for k, w in mine.items()):
+                matches.append(mask)
+        counts = [bin(m).count("1") for m in matches]
+        found = matches[-1] if matches else None
+        chosen[life.chan] = (found, len(cmds), [(r[1], r[2], r[3], r[4], r[5]) for n, r in
+                                               enumerate(cmds) if found is not None and
+                                               (found >> n) & 1],
+                             (min(counts), max(counts)) if counts else (0, 0))
+    return chosen
+
+
+def model_dumps(scen, bands):
+    """Dumps by (era, channel, generation, K), and latches by (band, sample, channel)."""
+    descs = [cm.Descriptor(w) for w in scen["descs"]]
+    out = {}
+    latches = {}
+    lives = []
+    for ld in scen["lives"]:
+        life = cm.Life(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0)
+        life.__dict__.update(ld)
+        band, idx = bands[life.band][life.timeline]
+        served = 0
+        while True:
+            dc = done_cycle((band, idx), served)
+            if dc is None or dc + 3 * BLOCK_CYCLES > scen["end"]:
+                break
+            served += 1
+        hz = served * BLOCK
+        samples = [e[1][life.band] for e in scen["epochs"]] if life.timeline == 0 else []
+        dumps, lat, stop_req = cm.run_life(life, band, descs[life.code_id], scen["code_mem"], hz,
+                                           samples)
+        life.stop_req = stop_req
+        life.horizon = served
+        lives.append(life)
+        for rec in dumps:
+            out[(life.era, life.chan, life.gen, rec[1])] = rec
+        for smp, val in lat.items():
+            latches[(life.band, smp, life.chan)] = val
+    return out, latches, lives
+
+
+def life_end(life):
+    end = life.stop_block
+    if life.stop_req is not None:
+        end = life.stop_req if end is None else min(end, life.stop_req)
+    return end
+
+
+def expected_latches(scen, bands, lives, latches, nb):
+    """Reports owed for each epoch: (band, channel) -> (status, values)."""
+    result = []
+    for cycle, idx in scen["epochs"]:
+        owed = {}
+        for b in range(nb):
+            blk = idx[b] // BLOCK
+            tl = bands[b][0]
+            done = done_cycle(tl, blk)
+            last_sample = SLOT0 + SLOT * tl[1][-1] if tl[1] else 0
+            dead = done is None and cycle > last_sample
+            late = done is not None and cycle > done + 16
+            for life in lives:
+                if life.band != b or life.timeline != 0 or life.era != 0:
+                    continue
+                end = life_end(life)
+                if dead or late:
+                    if life.block <= blk + 1 and (end is None or end > blk):
+                        owed[(b, life.chan)] = (4 if dead else 3, None)
+                    continue
+                if done is None:
+                    # the band died while the block was awaited
+                    if end is None or end > blk:
+                        owed[(b, life.chan)] = (4, None)
+                    continue
+                if life.block > blk or (end is not None and end < blk):
+                    continue
+                if end == blk:
+                    owed[(b, life.chan)] = (1, None)
+                else:
+                    owed[(b, life.chan)] = (0, latches.get((b, idx[b], life.chan)))
+        result.append(owed)
+    return result
+
+
+def check_latches(chk, scen, log, bands, lives, latches, nb):
+    owed_list = expected_latches(scen, bands, lives, latches, nb)
+    epochs = [int(p[0]) for p in log["EPOCH"]]
+    chk.ok(len(epochs) == len(owed_list), "every epoch raised")
+    bounds = epochs[1:] + [1 << 62]
+    for n, owed in enumerate(owed_list):
+        if n >= len(epochs):
+            break
+        lo, hi = epochs[n], bounds[n]
+        got = [p for p in log["LATCH"] if lo <= int(p[0]) < hi]
+        done = [p for p in log["BANDDONE"] if lo <= int(p[0]) < hi]
+        seen = set()
+        for p in got:
+            ch, st = int(p[1]), int(p[2])
+            keys = [k for k in owed if k[1] == ch]
+            chk.ok(len(keys) == 1 and keys[0] not in seen,
+                   "epoch %d: one report for channel %d" % (n, ch))
+            if len(keys) != 1:
+                continue
+            seen.add(keys[0])
+            exp_st, val = owed[keys[0]]
+            chk.ok(st == exp_st, "epoch %d channel %d status %d, expected %d" % (n, ch, st, exp_st))
+            if st == 0 and exp_st == 0:
+                if val is None:
+                    chk.ok(False, "epoch %d channel %d: model has no latch" % (n, ch))
+                    continue
+                phase, carr, code_w, carr_w = val
+                chk.ok(int(p[3], 16) == phase, "epoch %d channel %d code phase %s, expected %x" % (
+                    n, ch, p[3], phase))
+                chk.ok(int(p[4], 16) == carr, "epoch %d channel %d carrier phase %s, expected %x" % (
+                    n, ch, p[4], carr))
+                chk.ok(int(p[5], 16) == code_w and int(p[6], 16) == carr_w,
+                       "epoch %d channel %d rates" % (n, ch))
+            elif st != 0:
+                chk.ok(int(p[3], 16) == 0 and int(p[4], 16) == 0,
+                       "epoch %d channel %d not latched, zero values" % (n, ch))
+        for k in owed:
+            chk.ok(k in seen, "epoch %d: report for band %d channel %d" % (n, k[0], k[1]))
+        for b in range(nb):
+            mine = [int(p[0]) for p in done if int(p[1]) == b]
+            chk.ok(len(mine) == 1, "epoch %d: band %d done once" % (n, b))
+            last = [int(p[0]) for p in got if (b, int(p[1])) in owed]
+            if mine and last:
+                chk.ok(mine[0] > max(last), "epoch %d: band %d done after its reports" % (n, b))
+
+
+def check_notices(chk, log, lives):
+    starts = {}
+    for p in log["START"]:
+        starts.setdefault((p[-1], int(p[1]), int(p[2])), []).append(int(p[3], 16))
+    for life in lives:
+        if life.block >= life.horizon:
+            continue
+        cfg = (life.band | (life.code_id << 2) | (life.code_rate << 8) | (life.carr_rate << 40)
+               | (life.aiding << 72))
+        got = starts.get((life.era, life.chan, life.gen), [])
+        chk.ok(got == [cfg], "start notice of channel %d generation %d" % (life.chan, life.gen))
+    stops = {}
+    for p in log["STOP"]:
+        stops[int(p[1])] = stops.get(int(p[1]), 0) + 1
+    want = {}
+    for life in lives:
+        end = life_end(life)
+        counted = end is not None and (end < life.horizon or getattr(life, "forced", False))
+        if counted and not getattr(life, "silent", False):
+            want[life.chan] = want.get(life.chan, 0) + 1
+    chk.ok(stops == want, "stop notices %s, expected %s" % (stops, want))
+
+
+def check_dumps(chk, log, expect, lives, overload=False):
+    seen = {}
+    for p in log["DUMP"]:
+        words = [int(x, 16) for x in p[1:17]]
+        key = (p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1])
+        chk.ok(key not in seen, "dump %s delivered once" % (key,))
+        seen[key] = words
+    dma = {}
+    for p in log["DMA"]:
+        words = [int(x, 16) for x in p[1:17]]
+        dma[(p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1])] = words
+    for key, rec in sorted(expect.items()):
+        got = seen.get(key)
+        if got is None:
+            chk.ok(False, "dump %s missing" % (key,))
+            continue
+        words = range(16)
+        if overload and (got[0] >> 28) & 1:
+            # served without samples: the taps differ, every other field is exact
+            words = [1, 2, 3, 14, 15]
+            chk.ok(got[0] & ~(1 << 28) == rec[0], "dump %s word 0 with the deadline bit" % (key,))
+        diff = [i for i in words if got[i] != rec[i]]
+        chk.ok(not diff, "dump %s words %s: got %s expected %s" % (
+            key, diff, [hex(got[i]) for i in diff], [hex(rec[i]) for i in diff]))
+        chk.ok(dma.get(key) == got, "dump %s on the host path" % (key,))
+    horizon = {(life.era, life.chan, life.gen): life.horizon for life in lives}
+    for key in seen:
+        if key not in expect:
+            hz = horizon.get(key[:3], 0)
+            chk.ok(seen[key][2] >= hz, "unexpected dump %s in block %d" % (key, seen[key][2]))
+    late = sum(1 for w in seen.values() if (w[0] >> 29) & 1)
+    evt_late = sum(1 for p in log["EVT"] if (int(p[1]) >> 1) & 1)
+    chk.ok(late == evt_late, "late-update events %d for %d late dumps" % (evt_late, late))
+    missed = sum(1 for w in seen.values() if (w[0] >> 28) & 1)
+    evt_miss = sum(1 for p in log["EVT"] if int(p[1]) & 1)
+    if overload:
+        chk.ok(missed > 0 and evt_miss > 0, "deadline misses marked (%d dumps, %d events)" % (
+            missed, evt_miss))
+        exact = sum(1 for k, w in seen.items() if not (w[0] >> 28) & 1 and k in expect)
+        chk.ok(exact > 0, "exact dumps after the misses (%d)" % exact)
+    else:
+        chk.ok(missed == 0 and evt_miss == 0, "no deadline miss")
+
+
+def check_rb(chk, scen, log):
+    reads = {}
+    for p in log["RB"]:
+        if p[1] == "0":
+            reads.setdefault(int(p[2], 16), []).append(int(p[5], 16))
+    used = {}
+    for kind, addr, value, mask in scen["expect"]:
+        n = used.get(addr, 0)
+        used[addr] = n + 1
+        got = reads.get(addr, [])
+        chk.ok(n < len(got) and (got[n] & mask) == (value & mask),
+               "read %d of %03x: got %s, expected %x under %x" % (
+                   n, addr, hex(got[n]) if n < len(got) else None, value, mask))
+    errs = [(int(p[2], 16), int(p[3], 16)) for p in log["RB"] if p[4] == "1"]
+    want = [tuple(e) for e in (scen["rb_err"] or [])]
+    chk.ok(errs == want, "register errors %s, expected %s" % (errs, want))
+    ho = [int(p[1]) for p in log["HORESP"]]
+    chk.ok(ho == scen["ho"], "handoff answers %s, expected %s" % (ho, scen["ho"]))
+
+
+def check(test, d):
+    scen = load_case(d)
+    chk = Checker(os.path.basename(os.path.normpath(d)))
+    log = parse_log(os.path.join(d, "log.txt"))
+    chk.ok(len(log["END"]) == 1, "testbench reached its end")
+    bands = bands_of(scen)
+    nb = BUILDS[scen["build"]][0]
+    if scen.get("race"):
+        chosen = race_outcomes(scen, bands, log)
+        low = high = total = 0
+        for ld in scen["lives"]:
+            found, n, recs, (lo, hi) = chosen[ld["chan"]]
+            chk.ok(found is not None, "channel %d dumps match an outcome of its %d commands" % (
+                ld["chan"], n))
+            ld["reconfigs"] = recs
+            ld["race_open"] = lo != hi
+            low += lo
+            high += hi
+            total += n
+        missed = [int(p[5], 16) for p in log["RB"] if p[1] == "0" and int(p[2], 16) == 0x068]
+        chk.ok(missed and total - high <= missed[-1] <= total - low,
+               "missed-command count %s for %d to %d of %d commands not applied" % (
+                   missed[-1:] if missed else None, total - high, total - low, total))
+        chk.ok(total - high > 0 and low > 0, "both outcomes seen")
+        
+        print("corr_%s: %d to %d of %d commands applied" % (chk.name, low, high, total))
+    expect, latches, lives = model_dumps(scen, bands)
+    check_dumps(chk, log, expect, lives, scen.get("overload", False))
+    check_latches(chk, scen, log, bands, lives, latches, nb)
+    check_notices(chk, log, lives)
+    check_rb(chk, scen, log)
+    gaps = sorted(int(p[2]) for p in log["GAP"])
+    if scen.get("switch"):
+        chk.ok(gaps and gaps[0] <= 16, "lane switch of %s cycles at least, at most 16 allowed" % (
+            gaps[0] if gaps else None))
+        print("corr_%s: lane switch %d cycles at least over %d switches" % (
+            chk.name, gaps[0] if gaps else -1, len(gaps)))
+    if scen["same"]:
+        other, chan = scen["same"]
+        path = os.path.join(os.path.dirname(os.path.normpath(d)), other, "log.txt")
+        if not os.path.exists(path):
+            chk.ok(False, "no log of %s to compare with" % other)
+        else:
+            mine = [p[1:17] for p in log["DUMP"] if (int(p[1], 16) >> 8) & 63 == chan]
+            theirs = [p[1:17] for p in parse_log(path)["DUMP"] if (int(p[1], 16) >> 8) & 63 == chan]
+            chk.ok(len(mine) > 3 and mine == theirs,
+                   "channel %d dumps identical to %s (%d and %d)" % (chan, other, len(mine),
+                                                                   len(theirs)))
+    return chk.close()
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("action", choices=["gen", "check"])
+    ap.add_argument("test")
+    ap.add_argument("dir")
+    ap.add_argument("--build", default="large")
+    ap.add_argument("--seed", type=int, default=1)
+    a = ap.parse_args()
+    if a.action == "gen":
+        c = Case(a.test, a.build, a.seed)
+        CASES[a.test](c)
+        c.write(a.dir)
+        return 0
+    return 0 if check(a.test, a.dir) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

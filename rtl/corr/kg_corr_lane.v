@@ -1,0 +1,786 @@
+module kg_corr_lane (
+    clk,
+    rst_n,
+    svc_valid,
+    svc_chan,
+    svc_band,
+    svc_block,
+    svc_dry,
+    svc_gen,
+    svc_flags,
+    svc_ctx,
+    svc_into_code,
+    svc_into_carr,
+    svc_upd_valid,
+    svc_upd_seq,
+    svc_upd_tag,
+    svc_upd_code,
+    svc_upd_carr,
+    svc_latch,
+    svc_latch_offset,
+    band_count,
+    late_dry,
+    cancel,
+    save_valid,
+    save_chan,
+    save_stop,
+    save_ctx,
+    save_upd_used,
+    save_upd_seq,
+    save_ack,
+    dump_valid,
+    dump_rec,
+    dump_ack,
+    lat_valid,
+    lat_chan,
+    lat_band,
+    lat_status,
+    lat_code_phase,
+    lat_carr_phase,
+    lat_code_rate,
+    lat_carr_rate,
+    lat_ack,
+    ring_band,
+    ring_req,
+    ring_addr,
+    ring_gnt,
+    ring_ack,
+    ring_data,
+    desc_rd_en,
+    desc_rd_id,
+    desc_rd_data,
+    mem_rd_en,
+    mem_rd_addr,
+    mem_rd_ack,
+    mem_rd_data
+);
+
+  `include "kg_defs.vh"
+  `include "kg_corr_ctx.vh"
+
+  parameter integer SEQ_W = 4;
+
+  localparam integer PAIRS = KG_BLK_SAMPLES / 2;
+  localparam integer PAIR_W = KG_BLK_LOG2 - 1;
+  localparam integer OFS_W = KG_BLK_LOG2;
+  localparam integer WORDS = KG_RING_BLK_WORDS;
+  localparam integer WORD_IDX_W = 7;
+  localparam integer RATE_W = KG_NCO_W;
+  localparam integer WIDE_W = KG_NCO_W + 2;
+  localparam integer PERIOD_MIN = 4;
+
+  localparam integer ST_IDLE = 0;
+  localparam integer ST_DESC = 1;
+  localparam integer ST_PREP = 2;
+  localparam integer ST_SYNC = 3;
+  localparam integer ST_RUN = 4;
+  localparam integer ST_DRAIN = 5;
+  localparam integer ST_SAVE = 6;
+  localparam integer ST_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire svc_valid;
+  input wire [KG_CH_W-1:0] svc_chan;
+  input wire [1:0] svc_band;
+  input wire [31:0] svc_block;
+  input wire svc_dry;
+  input wire [KG_CHGEN_W-1:0] svc_gen;
+  input wire [KG_FLAG_W-1:0] svc_flags;
+  input wire [CTX_W-1:0] svc_ctx;
+  input wire [KG_NCO_W-1:0] svc_into_code;
+  input wire [KG_NCO_W-1:0] svc_into_carr;
+  input wire svc_upd_valid;
+  input wire [SEQ_W-1:0] svc_upd_seq;
+  input wire [KG_EPOCH_TAG_W-1:0] svc_upd_tag;
+  input wire [KG_NCO_W-1:0] svc_upd_code;
+  input wire [KG_NCO_W-1:0] svc_upd_carr;
+  input wire svc_latch;
+  input wire [OFS_W-1:0] svc_latch_offset;
+  input wire [31:0] band_count;
+  output reg late_dry;
+  input wire cancel;
+  output wire save_valid;
+  output wire [KG_CH_W-1:0] save_chan;
+  output wire save_stop;
+  output wire [CTX_W-1:0] save_ctx;
+  output wire save_upd_used;
+  output wire [SEQ_W-1:0] save_upd_seq;
+  input wire save_ack;
+  output wire dump_valid;
+  output wire [KG_REC_W-1:0] dump_rec;
+  input wire dump_ack;
+  output reg lat_valid;
+  output wire [KG_CH_W-1:0] lat_chan;
+  output wire [1:0] lat_band;
+  output reg [KG_LATCH_ST_W-1:0] lat_status;
+  output reg [KG_CPH_W-1:0] lat_code_phase;
+  output reg [2*KG_NCO_W-1:0] lat_carr_phase;
+  output reg [KG_NCO_W-1:0] lat_code_rate;
+  output reg [KG_NCO_W-1:0] lat_carr_rate;
+  input wire lat_ack;
+  output wire [1:0] ring_band;
+  output wire ring_req;
+  output wire [KG_RING_AW-1:0] ring_addr;
+  input wire ring_gnt;
+  input wire ring_ack;
+  input wire [KG_RING_WORD_W-1:0] ring_data;
+  output reg desc_rd_en;
+  output wire [KG_CODE_ID_W-1:0] desc_rd_id;
+  input wire [KG_DESC_W-1:0] desc_rd_data;
+  output wire mem_rd_en;
+  output wire [KG_CODEMEM_AW-1:0] mem_rd_addr;
+  input wire mem_rd_ack;
+  input wire [KG_CODEMEM_WORD_W-1:0] mem_rd_data;
+
+  reg [ST_W-1:0] state_q;
+  reg lat_stage_q;
+  reg lat_stage2_q;
+  wire st_idle = (state_q == ST_IDLE[ST_W-1:0]);
+  wire st_desc = (state_q == ST_DESC[ST_W-1:0]);
+  wire st_prep = (state_q == ST_PREP[ST_W-1:0]);
+  wire st_sync = (state_q == ST_SYNC[ST_W-1:0]);
+  wire st_run = (state_q == ST_RUN[ST_W-1:0]);
+  wire st_save = (state_q == ST_SAVE[ST_W-1:0]);
+
+  // service registers
+  reg [KG_CH_W-1:0] chan_q;
+  reg [1:0] band_q;
+  reg [31:0] block_q;
+  reg dry_q;
+  reg [KG_CHGEN_W-1:0] gen_q;
+  reg [KG_FLAG_W-1:0] flags_q;
+  reg [CTX_W-1:0] ctx_q;
+  reg latch_q;
+  reg [OFS_W-1:0] latch_offset_q;
+  reg stop_q;
+
+  // descriptor read
+  reg [1:0] desc_wait_q;
+  wire desc_here = st_desc & (desc_wait_q == KG_DESC_RD_LAT[1:0]);
+  reg [CTX_CHIP_W-1:0] period_q;
+  reg [CTX_CHIP_W-1:0] last_chip_q;
+  reg boc_q;
+  reg [CTX_OVL_W-1:0] ovl_len_q;
+
+  // code nco
+  reg [KG_CPH_FRAC_W-1:0] frac_q;
+  reg [CTX_CHIP_W-1:0] chip_q;
+  reg epoch0_q;
+  reg [31:0] periods_q;
+  reg [RATE_W-1:0] code_rate_q;
+  reg [RATE_W-1:0] code_new_q;
+  reg [RATE_W-1:0] code_twice_q;
+  reg [RATE_W-1:0] code_twice_new_q;
+  reg [RATE_W-1:0] code_mixed_q;
+
+  // carrier nco
+  reg [KG_NCO_W-1:0] carr_lo_q;
+  reg [KG_NCO_W-1:0] carr_hi_q;
+  reg [RATE_W-1:0] carr_rate_q;
+  reg [RATE_W-1:0] carr_new_q;
+  reg [RATE_W:0] carr_twice_q;
+  reg [RATE_W:0] carr_twice_new_q;
+  reg [RATE_W:0] carr_mixed_q;
+  reg [RATE_W-1:0] into_code_q;
+  reg [RATE_W-1:0] into_carr_q;
+
+  // update copy
+  reg upd_pend_q;
+  reg upd_used_q;
+  reg [SEQ_W-1:0] upd_seq_q;
+  reg [KG_EPOCH_TAG_W-1:0] upd_tag_q;
+  reg due_q;
+  reg late_q;
+
+  // update due when (K - tag) mod 2^16 is below 2^15
+  wire [KG_EPOCH_TAG_W-1:0] upd_dist = periods_q[KG_EPOCH_TAG_W-1:0] - upd_tag_q;
+
+  // pair counter and sample words
+  reg [PAIR_W-1:0] pair_q;
+  reg [WORD_IDX_W:0] word_req_q;
+  reg ring_pend_q;
+  reg [KG_RING_WORD_W-1:0] fifo_q[0:1];
+  reg [1:0] fifo_cnt_q;
+
+  wire gen_can_shift;
+  wire gen_sync_busy;
+  wire [CTX_WIN_W-1:0] gen_window;
+  wire [CTX_GEN_W-1:0] gen_state;
+  wire acc_busy;
+
+  // one sample pair per cycle
+  wire pair_last = (pair_q == PAIRS[PAIR_W-1:0] - 1'b1);
+  wire have_samples = dry_q | (fifo_cnt_q != 2'd0);
+  wire step = st_run & have_samples & gen_can_shift;
+
+  wire chip_end = (chip_q == last_chip_q);
+  wire [CTX_CHIP_W-1:0] chip_inc = chip_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
+  wire apply0 = epoch0_q & due_q;
+
+  wire [KG_CPH_FRAC_W:0] f1_cur;
+  wire [KG_CPH_FRAC_W:0] f1_new;
+  wire [KG_CPH_FRAC_W:0] f2_cc;
+  wire [KG_CPH_FRAC_W:0] f2_cn;
+  wire [KG_CPH_FRAC_W:0] f2_nn;
+
+  kg_corr_add32 u_add_cur (
+      .a  (frac_q),
+      .b  ({1'b0, code_rate_q[RATE_W-2:0]}),
+      .sum(f1_cur)
+  );
+
+  kg_corr_add32 u_add_new (
+      .a  (frac_q),
+      .b  ({1'b0, code_new_q[RATE_W-2:0]}),
+      .sum(f1_new)
+  );
+
+  kg_corr_add32 u_add_cc (
+      .a  (frac_q),
+      .b  (code_twice_q),
+      .sum(f2_cc)
+  );
+
+  kg_corr_add32 u_add_cn (
+      .a  (frac_q),
+      .b  (code_mixed_q),
+      .sum(f2_cn)
+  );
+
+  kg_corr_add32 u_add_nn (
+      .a  (frac_q),
+      .b  (code_twice_new_q),
+      .sum(f2_nn)
+  );
+  wire [KG_CPH_FRAC_W:0] f1 = apply0 ? f1_new : f1_cur;
+  wire carry1 = f1[KG_CPH_FRAC_W];
+  wire epoch1 = carry1 & chip_end;
+  wire apply1 = epoch1 & due_q;
+  wire [KG_CPH_FRAC_W:0] f2 = apply0 ? f2_nn : (apply1 ? f2_cn : f2_cc);
+  wire carry2 = f2[KG_CPH_FRAC_W];
+  wire [CTX_CHIP_W-1:0] chip1 = carry1 ? chip_inc : chip_q;
+  wire [CTX_CHIP_W-1:0] chip2 = carry2 ? chip_inc : chip_q;
+  wire epoch2 = carry2 & ~carry1 & chip_end;
+  wire applied = apply0 | apply1;
+
+  wire [RATE_W-1:0] carr_a = apply0 ? carr_new_q : carr_rate_q;
+  // the table index of the second sample needs only the top bits of its carrier phase
+  wire carr_low_carry = (carr_a[24:0] > ~carr_lo_q[24:0]);
+  wire [6:0] carr_top1 = carr_lo_q[31:25] + carr_a[31:25] + {6'd0, carr_low_carry};
+  // the three pair steps are added in parallel, then chosen once the epoch is known
+  wire [WIDE_W-1:0] carr_wide_cc = {2'b00, carr_lo_q} + {carr_twice_q[RATE_W], carr_twice_q};
+  wire [WIDE_W-1:0] carr_wide_cn = {2'b00, carr_lo_q} + {carr_mixed_q[RATE_W], carr_mixed_q};
+  wire [WIDE_W-1:0] carr_wide_nn = {2'b00, carr_lo_q} +
+      {carr_twice_new_q[RATE_W], carr_twice_new_q};
+  wire [WIDE_W-1:0] carr_wide = apply0 ? carr_wide_nn : (apply1 ? carr_wide_cn : carr_wide_cc);
+  wire [KG_NCO_W-1:0] carr_hi_up = carr_hi_q + 1'b1;
+  wire [KG_NCO_W-1:0] carr_hi_down = carr_hi_q - 1'b1;
+  wire [KG_NCO_W-1:0] carr_hi2 = (carr_wide[WIDE_W-1:WIDE_W-2] == 2'b01) ? carr_hi_up :
+      ((carr_wide[WIDE_W-1:WIDE_W-2] == 2'b11) ? carr_hi_down : carr_hi_q);
+  wire [RATE_W-1:0] code_a = apply0 ? code_new_q : code_rate_q;
+  wire [RATE_W-1:0] code_b = applied ? code_new_q : code_rate_q;
+  wire [RATE_W-1:0] carr_b = applied ? carr_new_q : carr_rate_q;
+
+  wire [KG_RING_WORD_W-1:0] head_word = fifo_q[0];
+  wire [2*KG_SMP_W-1:0] pair_samples = dry_q ? {(2 * KG_SMP_W) {1'b0}} :
+      head_word[pair_q[2:0]*2*KG_SMP_W+:2*KG_SMP_W];
+  wire pop = step & (pair_q[2:0] == 3'd7) & ~dry_q;
+
+  // start-up chip and overlay period
+  wire [CTX_CHIP_W-1:0] start_n = ctx_q[CTX_CHIP+:CTX_CHIP_W];
+  wire start_wraps = (start_n < 16'd2);
+  wire [CTX_CHIP_W-1:0] start_chip = start_wraps ? start_n + period_q - 16'd2 : start_n - 16'd2;
+  wire [CTX_OVL_W-1:0] start_ovl = (start_wraps & (ovl_len_q != {CTX_OVL_W{1'b0}})) ?
+      ovl_len_q - 1'b1 : {CTX_OVL_W{1'b0}};
+  wire desc_bad = (period_q < PERIOD_MIN[CTX_CHIP_W-1:0]) |
+      (period_q > KG_CODE_LEN_MAX[CTX_CHIP_W-1:0]) | (start_n >= period_q);
+  wire ctx_sync = ctx_q[CTX_SYNC];
+
+  // a long start-up can take the block past its deadline, so it is checked again when the
+  // first pair is due, and the block is then served without samples
+  wire run_enter = (st_prep & ~desc_bad & ~ctx_sync) | (st_sync & ~gen_sync_busy);
+  reg [31:0] block_age_q;
+  wire too_old = ~block_age_q[31] & (block_age_q > 32'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_age_q <= 32'd0;
+    end else begin
+      block_age_q <= band_count - block_q;
+    end
+  end
+
+  // control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE[ST_W-1:0];
+      desc_rd_en <= 1'b0;
+      desc_wait_q <= 2'd0;
+      stop_q <= 1'b0;
+    end else if (cancel) begin
+      state_q <= ST_IDLE[ST_W-1:0];
+      desc_rd_en <= 1'b0;
+      stop_q <= 1'b0;
+    end else begin
+      desc_rd_en <= 1'b0;
+      case (state_q)
+        ST_IDLE[ST_W-1:0]: begin
+          if (svc_valid) begin
+            state_q <= ST_DESC[ST_W-1:0];
+            desc_rd_en <= 1'b1;
+            desc_wait_q <= 2'd0;
+            stop_q <= 1'b0;
+          end
+        end
+        ST_DESC[ST_W-1:0]: begin
+          desc_wait_q <= desc_wait_q + 1'b1;
+          if (desc_here) begin
+            state_q <= ST_PREP[ST_W-1:0];
+          end
+        end
+        ST_PREP[ST_W-1:0]: begin
+          if (desc_bad) begin
+            stop_q  <= 1'b1;
+            state_q <= ST_SAVE[ST_W-1:0];
+          end else if (ctx_sync) begin
+            state_q <= ST_SYNC[ST_W-1:0];
+          end else begin
+            state_q <= ST_RUN[ST_W-1:0];
+          end
+        end
+        ST_SYNC[ST_W-1:0]: begin
+          if (~gen_sync_busy) begin
+            state_q <= ST_RUN[ST_W-1:0];
+          end
+        end
+        ST_RUN[ST_W-1:0]: begin
+          if (step & pair_last) begin
+            state_q <= ST_DRAIN[ST_W-1:0];
+          end
+        end
+        ST_DRAIN[ST_W-1:0]: begin
+          if (~acc_busy & ~lat_stage_q & ~lat_stage2_q) begin
+            state_q <= ST_SAVE[ST_W-1:0];
+          end
+        end
+        ST_SAVE[ST_W-1:0]: begin
+          if (save_ack) begin
+            state_q <= ST_IDLE[ST_W-1:0];
+          end
+        end
+        default: state_q <= ST_IDLE[ST_W-1:0];
+      endcase
+    end
+  end
+
+  // service and descriptor registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_q <= {KG_CH_W{1'b0}};
+      late_dry <= 1'b0;
+      band_q <= 2'd0;
+      block_q <= 32'd0;
+      dry_q <= 1'b0;
+      gen_q <= {KG_CHGEN_W{1'b0}};
+      flags_q <= {KG_FLAG_W{1'b0}};
+      ctx_q <= {CTX_W{1'b0}};
+      latch_q <= 1'b0;
+      latch_offset_q <= {OFS_W{1'b0}};
+      period_q <= {CTX_CHIP_W{1'b0}};
+      last_chip_q <= {CTX_CHIP_W{1'b0}};
+      boc_q <= 1'b0;
+      ovl_len_q <= {CTX_OVL_W{1'b0}};
+    end else begin
+      late_dry <= 1'b0;
+      if (run_enter & ~dry_q & too_old & ~cancel) begin
+        dry_q <= 1'b1;
+        flags_q <= {KG_FLAG_W{1'b0}};
+        late_dry <= 1'b1;
+      end
+      if (st_idle & svc_valid) begin
+        chan_q <= svc_chan;
+        band_q <= svc_band;
+        block_q <= svc_block;
+        dry_q <= svc_dry;
+        gen_q <= svc_gen;
+        flags_q <= svc_dry ? {KG_FLAG_W{1'b0}} : svc_flags;
+        ctx_q <= svc_ctx;
+        latch_q <= svc_latch;
+        latch_offset_q <= svc_latch_offset;
+      end
+      if (desc_here) begin
+        period_q <= desc_rd_data[31:16];
+        last_chip_q <= desc_rd_data[31:16] - 1'b1;
+        boc_q <= desc_rd_data[1];
+        ovl_len_q <= desc_rd_data[6*32+20+:CTX_OVL_W];
+      end
+    end
+  end
+
+  assign desc_rd_id = ctx_q[CTX_CODE_ID+:KG_CODE_ID_W];
+
+  // nco state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_q <= {KG_CPH_FRAC_W{1'b0}};
+      chip_q <= {CTX_CHIP_W{1'b0}};
+      epoch0_q <= 1'b0;
+      periods_q <= 32'd0;
+      code_rate_q <= {RATE_W{1'b0}};
+      code_new_q <= {RATE_W{1'b0}};
+      code_twice_q <= {RATE_W{1'b0}};
+      code_twice_new_q <= {RATE_W{1'b0}};
+      code_mixed_q <= {RATE_W{1'b0}};
+      carr_lo_q <= {KG_NCO_W{1'b0}};
+      carr_hi_q <= {KG_NCO_W{1'b0}};
+      carr_rate_q <= {RATE_W{1'b0}};
+      carr_new_q <= {RATE_W{1'b0}};
+      carr_twice_q <= {(RATE_W + 1) {1'b0}};
+      carr_twice_new_q <= {(RATE_W + 1) {1'b0}};
+      carr_mixed_q <= {(RATE_W + 1) {1'b0}};
+      into_code_q <= {RATE_W{1'b0}};
+      into_carr_q <= {RATE_W{1'b0}};
+      upd_pend_q <= 1'b0;
+      upd_used_q <= 1'b0;
+      upd_seq_q <= {SEQ_W{1'b0}};
+      upd_tag_q <= {KG_EPOCH_TAG_W{1'b0}};
+      due_q <= 1'b0;
+      late_q <= 1'b0;
+      pair_q <= {PAIR_W{1'b0}};
+    end else begin
+      due_q  <= upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
+      late_q <= (upd_dist != {KG_EPOCH_TAG_W{1'b0}});
+      if (st_idle & svc_valid) begin
+        frac_q <= svc_ctx[CTX_FRAC+:KG_CPH_FRAC_W];
+        chip_q <= svc_ctx[CTX_CHIP+:CTX_CHIP_W];
+        epoch0_q <= svc_ctx[CTX_EPOCH0];
+        periods_q <= svc_ctx[CTX_PERIODS+:32];
+        code_rate_q <= svc_ctx[CTX_CODE_RATE+:RATE_W];
+        code_new_q <= svc_upd_code;
+        carr_lo_q <= svc_ctx[CTX_CARR_LO+:KG_NCO_W];
+        carr_hi_q <= svc_ctx[CTX_CARR_HI+:KG_NCO_W];
+        carr_rate_q <= svc_ctx[CTX_CARR_RATE+:RATE_W];
+        carr_new_q <= svc_upd_carr;
+        into_code_q <= svc_into_code;
+        into_carr_q <= svc_into_carr;
+        upd_pend_q <= svc_upd_valid;
+        upd_used_q <= 1'b0;
+        upd_seq_q <= svc_upd_seq;
+        upd_tag_q <= svc_upd_tag;
+        pair_q <= {PAIR_W{1'b0}};
+      end else if (st_desc) begin
+        // rate sums for the pair step, one add per cycle
+        code_twice_q <= {code_rate_q[RATE_W-2:0], 1'b0};
+        code_twice_new_q <= {code_new_q[RATE_W-2:0], 1'b0};
+        code_mixed_q <= {1'b0, code_rate_q[RATE_W-2:0]} + {1'b0, code_new_q[RATE_W-2:0]};
+        carr_twice_q <= {carr_rate_q, 1'b0};
+        carr_twice_new_q <= {carr_new_q, 1'b0};
+        carr_mixed_q <= {carr_rate_q[RATE_W-1], carr_rate_q} + {carr_new_q[RATE_W-1], carr_new_q};
+      end else if (step) begin
+        frac_q <= f2[KG_CPH_FRAC_W-1:0];
+        chip_q <= chip2;
+        epoch0_q <= epoch2;
+        carr_lo_q <= carr_wide[KG_NCO_W-1:0];
+        carr_hi_q <= carr_hi2;
+        into_code_q <= code_b;
+        into_carr_q <= carr_b;
+        pair_q <= pair_q + 1'b1;
+        if (epoch0_q | epoch1) begin
+          periods_q <= periods_q + 1'b1;
+        end
+        if (applied) begin
+          code_rate_q  <= code_new_q;
+          code_twice_q <= code_twice_new_q;
+          carr_rate_q  <= carr_new_q;
+          carr_twice_q <= carr_twice_new_q;
+          upd_pend_q   <= 1'b0;
+          upd_used_q   <= 1'b1;
+        end
+      end
+    end
+  end
+
+
+  // dump metadata, captured at the epoch
+  reg [31:0] meta_periods_q;
+  reg [OFS_W-1:0] meta_offset_q;
+  reg meta_late_q;
+  reg [KG_NCO_W-1:0] meta_code_q;
+  reg [KG_NCO_W-1:0] meta_carr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_periods_q <= 32'd0;
+      meta_offset_q <= {OFS_W{1'b0}};
+      meta_late_q <= 1'b0;
+      meta_code_q <= {KG_NCO_W{1'b0}};
+      meta_carr_q <= {KG_NCO_W{1'b0}};
+    end else if (step & (epoch0_q | epoch1)) begin
+      meta_periods_q <= periods_q + 1'b1;
+      meta_offset_q <= {pair_q, epoch1};
+      meta_late_q <= applied & late_q;
+      meta_code_q <= epoch1 ? code_rate_q : into_code_q;
+      meta_carr_q <= epoch1 ? carr_rate_q : into_carr_q;
+    end
+  end
+
+  // pair to the correlator stages
+  reg pair_valid_q;
+  reg [2*KG_SMP_W-1:0] pair_samples_q;
+  reg [CTX_WIN_W-1:0] pair_window_q;
+  reg [3:0] pair_frac0_q;
+  reg [3:0] pair_frac1_q;
+  reg pair_chip1_q;
+  reg [6:0] pair_phase0_q;
+  reg [6:0] pair_phase1_q;
+  reg pair_epoch0_q;
+  reg pair_epoch1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q   <= 1'b0;
+      pair_samples_q <= {(2 * KG_SMP_W) {1'b0}};
+      pair_window_q  <= {CTX_WIN_W{1'b0}};
+      pair_frac0_q   <= 4'd0;
+      pair_frac1_q   <= 4'd0;
+      pair_chip1_q   <= 1'b0;
+      pair_phase0_q  <= 7'd0;
+      pair_phase1_q  <= 7'd0;
+      pair_epoch0_q  <= 1'b0;
+      pair_epoch1_q  <= 1'b0;
+    end else begin
+      pair_valid_q   <= step & ~cancel;
+      pair_samples_q <= pair_samples;
+      pair_window_q  <= gen_window;
+      pair_frac0_q   <= frac_q[KG_CPH_FRAC_W-1-:4];
+      pair_frac1_q   <= f1[KG_CPH_FRAC_W-1-:4];
+      pair_chip1_q   <= carry1;
+      pair_phase0_q  <= carr_lo_q[KG_NCO_W-1-:7];
+      pair_phase1_q  <= carr_top1;
+      pair_epoch0_q  <= epoch0_q;
+      pair_epoch1_q  <= epoch1;
+    end
+  end
+
+  // sample words from the ring
+  wire [WORD_IDX_W:0] words_total = WORDS[WORD_IDX_W:0];
+  assign ring_band = band_q;
+  assign ring_req = (st_prep | st_sync | st_run) & ~dry_q & ~ring_pend_q &
+      (word_req_q != words_total) & (fifo_cnt_q != 2'd2);
+  assign ring_addr = {block_q[1:0], word_req_q[WORD_IDX_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_req_q  <= {(WORD_IDX_W + 1) {1'b0}};
+      ring_pend_q <= 1'b0;
+      fifo_cnt_q  <= 2'd0;
+      fifo_q[0]   <= {KG_RING_WORD_W{1'b0}};
+      fifo_q[1]   <= {KG_RING_WORD_W{1'b0}};
+    end else if (cancel | (st_idle & svc_valid)) begin
+      word_req_q  <= {(WORD_IDX_W + 1) {1'b0}};
+      ring_pend_q <= 1'b0;
+      fifo_cnt_q  <= 2'd0;
+    end else begin
+      if (ring_req & ring_gnt) begin
+        ring_pend_q <= 1'b1;
+        word_req_q  <= word_req_q + 1'b1;
+      end else if (ring_ack) begin
+        ring_pend_q <= 1'b0;
+      end
+      case ({
+        ring_ack & ring_pend_q, pop
+      })
+        2'b10: begin
+          fifo_q[fifo_cnt_q[0]] <= ring_data;
+          fifo_cnt_q <= fifo_cnt_q + 1'b1;
+        end
+        2'b01: begin
+          fifo_q[0]  <= fifo_q[1];
+          fifo_cnt_q <= fifo_cnt_q - 1'b1;
+        end
+        2'b11: begin
+          if (fifo_cnt_q == 2'd1) begin
+            fifo_q[0] <= ring_data;
+          end else begin
+            fifo_q[0] <= fifo_q[1];
+            fifo_q[1] <= ring_data;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // code generator
+  kg_corr_lane_gen u_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_load(desc_here),
+      .desc_data(desc_rd_data),
+      .restore(st_prep & ~desc_bad & ~ctx_sync),
+      .restore_state(ctx_q[CTX_GEN+:CTX_GEN_W]),
+      .start_sync(st_prep & ~desc_bad & ctx_sync),
+      .start_chip(start_chip),
+      .start_ovl(start_ovl),
+      .shift(step & carry2),
+      .flush(cancel),
+      .window(gen_window),
+      .can_shift(gen_can_shift),
+      .sync_busy(gen_sync_busy),
+      .save_state(gen_state),
+      .mem_rd_en(mem_rd_en),
+      .mem_rd_addr(mem_rd_addr),
+      .mem_rd_ack(mem_rd_ack),
+      .mem_rd_data(mem_rd_data)
+  );
+
+  // correlator stages
+  wire [CTX_ACC_W-1:0] acc_state;
+  wire [KG_FLAG_W-1:0] acc_dflags;
+  wire acc_dmiss;
+
+  kg_corr_lane_acc u_acc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(cancel),
+      .load(st_prep),
+      .load_acc(ctx_sync ? {CTX_ACC_W{1'b0}} : ctx_q[CTX_ACC+:CTX_ACC_W]),
+      .load_dflags(ctx_sync ? {KG_FLAG_W{1'b0}} : ctx_q[CTX_DFLAGS+:KG_FLAG_W]),
+      .load_dmiss(ctx_sync ? 1'b0 : ctx_q[CTX_DMISS]),
+      .spc_e(ctx_q[CTX_SPC_E+:CTX_SPC_W]),
+      .spc_v(ctx_q[CTX_SPC_V+:CTX_SPC_W]),
+      .boc(boc_q),
+      .dry(dry_q),
+      .block_flags(flags_q),
+      .chan(chan_q),
+      .band(band_q),
+      .chan_gen(gen_q),
+      .block(block_q),
+      .in_valid(pair_valid_q),
+      .in_samples(pair_samples_q),
+      .in_window(pair_window_q),
+      .in_frac0(pair_frac0_q),
+      .in_frac1(pair_frac1_q),
+      .in_chip1(pair_chip1_q),
+      .in_phase0(pair_phase0_q),
+      .in_phase1(pair_phase1_q),
+      .in_epoch0(pair_epoch0_q),
+      .in_epoch1(pair_epoch1_q),
+      .meta_periods(meta_periods_q),
+      .meta_offset(meta_offset_q),
+      .meta_late(meta_late_q),
+      .meta_code_rate(meta_code_q),
+      .meta_carr_rate(meta_carr_q),
+      .busy(acc_busy),
+      .save_acc(acc_state),
+      .save_dflags(acc_dflags),
+      .save_dmiss(acc_dmiss),
+      .dump_valid(dump_valid),
+      .dump_rec(dump_rec),
+      .dump_ack(dump_ack)
+  );
+
+  // epoch latch capture
+  reg lat_which_q;
+  reg [KG_CPH_W-1:0] lat_phase_q;
+
+  reg [KG_NCO_W-1:0] lat_hi_q;
+  reg [KG_NCO_W-1:0] lat_base_q;
+  reg [RATE_W-1:0] lat_step_q;
+  reg [RATE_W-1:0] lat_code_q;
+  reg [RATE_W-1:0] lat_carr_q;
+  wire lat_here = step & latch_q & (pair_q == latch_offset_q[OFS_W-1:1]);
+  wire [WIDE_W-1:0] lat_wide = {2'b00, lat_base_q} + {{2{lat_step_q[RATE_W-1]}}, lat_step_q};
+  reg [WIDE_W-1:0] lat_wide_q;
+  wire [KG_NCO_W-1:0] lat_hi_up = lat_hi_q + 1'b1;
+  wire [KG_NCO_W-1:0] lat_hi_down = lat_hi_q - 1'b1;
+  wire [KG_NCO_W-1:0] lat_hi1 = (lat_wide_q[WIDE_W-1:WIDE_W-2] == 2'b01) ? lat_hi_up :
+      ((lat_wide_q[WIDE_W-1:WIDE_W-2] == 2'b11) ? lat_hi_down : lat_hi_q);
+  wire [KG_NCO_W-1:0] lat_lo1 = lat_wide_q[KG_NCO_W-1:0];
+
+  assign lat_chan = chan_q;
+  assign lat_band = band_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_stage_q <= 1'b0;
+      lat_stage2_q <= 1'b0;
+      lat_wide_q <= {WIDE_W{1'b0}};
+      lat_which_q <= 1'b0;
+      lat_phase_q <= {KG_CPH_W{1'b0}};
+
+      lat_hi_q <= {KG_NCO_W{1'b0}};
+      lat_base_q <= {KG_NCO_W{1'b0}};
+      lat_step_q <= {RATE_W{1'b0}};
+      lat_code_q <= {RATE_W{1'b0}};
+      lat_carr_q <= {RATE_W{1'b0}};
+      lat_valid <= 1'b0;
+      lat_status <= {KG_LATCH_ST_W{1'b0}};
+      lat_code_phase <= {KG_CPH_W{1'b0}};
+      lat_carr_phase <= {(2 * KG_NCO_W) {1'b0}};
+      lat_code_rate <= {KG_NCO_W{1'b0}};
+      lat_carr_rate <= {KG_NCO_W{1'b0}};
+    end else if (cancel) begin
+      lat_stage_q <= 1'b0;
+      lat_stage2_q <= 1'b0;
+      lat_valid <= 1'b0;
+    end else begin
+      lat_stage_q  <= lat_here;
+      lat_stage2_q <= lat_stage_q;
+      if (lat_stage_q) begin
+        lat_wide_q <= lat_wide;
+      end
+      if (lat_here) begin
+        lat_which_q <= latch_offset_q[0];
+        lat_phase_q <= latch_offset_q[0] ? {chip1, f1[KG_CPH_FRAC_W-1:0]} : {chip_q, frac_q};
+
+        lat_hi_q <= carr_hi_q;
+        lat_base_q <= carr_lo_q;
+        lat_step_q <= carr_a;
+        lat_code_q <= latch_offset_q[0] ? code_b : code_a;
+        lat_carr_q <= latch_offset_q[0] ? carr_b : carr_a;
+      end
+      if (lat_ack) begin
+        lat_valid <= 1'b0;
+      end
+      if (lat_stage2_q) begin
+        lat_valid <= 1'b1;
+        lat_status <= dry_q ? KG_LATCH_DEADLINE[KG_LATCH_ST_W-1:0] : KG_LATCH_OK[KG_LATCH_ST_W-1:0];
+        lat_code_phase <= dry_q ? {KG_CPH_W{1'b0}} : lat_phase_q;
+        lat_carr_phase <= dry_q ? {(2 * KG_NCO_W) {1'b0}} : (lat_which_q ? {lat_hi1, lat_lo1} : {lat_hi_q, lat_base_q});
+        lat_code_rate <= dry_q ? {KG_NCO_W{1'b0}} : lat_code_q;
+        lat_carr_rate <= dry_q ? {KG_NCO_W{1'b0}} : lat_carr_q;
+      end
+    end
+  end
+
+  // context save
+  reg [CTX_W-1:0] save_ctx_c;
+
+  always @(*) begin
+    save_ctx_c = ctx_q;
+    save_ctx_c[CTX_FRAC+:KG_CPH_FRAC_W] = frac_q;
+    save_ctx_c[CTX_CHIP+:CTX_CHIP_W] = chip_q;
+    save_ctx_c[CTX_CODE_RATE+:RATE_W] = code_rate_q;
+    save_ctx_c[CTX_CARR_LO+:KG_NCO_W] = carr_lo_q;
+    save_ctx_c[CTX_CARR_HI+:KG_NCO_W] = carr_hi_q;
+    save_ctx_c[CTX_CARR_RATE+:RATE_W] = carr_rate_q;
+    save_ctx_c[CTX_PERIODS+:32] = periods_q;
+    save_ctx_c[CTX_EPOCH0] = epoch0_q;
+    save_ctx_c[CTX_SYNC] = 1'b0;
+    save_ctx_c[CTX_DFLAGS+:KG_FLAG_W] = acc_dflags;
+    save_ctx_c[CTX_DMISS] = acc_dmiss;
+    save_ctx_c[CTX_GEN+:CTX_GEN_W] = gen_state;
+    save_ctx_c[CTX_ACC+:CTX_ACC_W] = acc_state;
+  end
+
+  assign save_valid = st_save;
+  assign save_chan = chan_q;
+  assign save_stop = stop_q;
+  assign save_ctx = save_ctx_c;
+  assign save_upd_used = upd_used_q;
+  assign save_upd_seq = upd_seq_q;
+
+endmodule

@@ -1,0 +1,310 @@
+module kg_corr_lane_gen (
+    clk,
+    rst_n,
+    desc_load,
+    desc_data,
+    restore,
+    restore_state,
+    start_sync,
+    start_chip,
+    start_ovl,
+    shift,
+    flush,
+    window,
+    can_shift,
+    sync_busy,
+    save_state,
+    mem_rd_en,
+    mem_rd_addr,
+    mem_rd_ack,
+    mem_rd_data
+);
+
+  `include "kg_defs.vh"
+  `include "kg_corr_ctx.vh"
+
+  localparam integer LFSR_W = 16;
+  localparam integer CHIP_AW = 14;
+  localparam integer OVL_BITS = 20;
+  localparam integer CACHE_WAYS = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire desc_load;
+  input wire [KG_DESC_W-1:0] desc_data;
+  input wire restore;
+  input wire [CTX_GEN_W-1:0] restore_state;
+  input wire start_sync;
+  input wire [CTX_CHIP_W-1:0] start_chip;
+  input wire [CTX_OVL_W-1:0] start_ovl;
+  input wire shift;
+  input wire flush;
+  output wire [CTX_WIN_W-1:0] window;
+  output wire can_shift;
+  output wire sync_busy;
+  output wire [CTX_GEN_W-1:0] save_state;
+  output reg mem_rd_en;
+  output reg [KG_CODEMEM_AW-1:0] mem_rd_addr;
+  input wire mem_rd_ack;
+  input wire [KG_CODEMEM_WORD_W-1:0] mem_rd_data;
+
+  // descriptor fields
+  reg kind_q;
+  reg [CTX_CHIP_W-1:0] last_chip_q;
+  reg [LFSR_W-1:0] g1_taps_q;
+  reg [LFSR_W-1:0] g2_taps_q;
+  reg [LFSR_W-1:0] g1_mask_q;
+  reg [LFSR_W-1:0] g2_mask_q;
+  reg [LFSR_W-1:0] g1_init_q;
+  reg [LFSR_W-1:0] g2_init_q;
+  reg [LFSR_W-1:0] g1_short_q;
+  reg [LFSR_W-1:0] g2_short_q;
+  reg [CHIP_AW-1:0] first_q;
+  reg [OVL_BITS-1:0] ovl_bits_q;
+  reg [CTX_OVL_W-1:0] ovl_last_q;
+  reg ovl_en_q;
+
+  // descriptor words 5 to 7 hold more than the lane uses
+  wire unused_desc = &{desc_data[255:217], desc_data[191:174], desc_data[15:12], desc_data[3:1]};
+  wire [3:0] g1_len = desc_data[7:4];
+  wire [3:0] g2_len = desc_data[11:8];
+  wire [LFSR_W-1:0] g1_len_mask = {LFSR_W{1'b1}} >> (4'd15 - g1_len);
+  wire [LFSR_W-1:0] g2_len_mask = {LFSR_W{1'b1}} >> (4'd15 - g2_len);
+  wire [CTX_OVL_W-1:0] ovl_len = desc_data[6*32+20+:CTX_OVL_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q <= 1'b0;
+      last_chip_q <= {CTX_CHIP_W{1'b0}};
+      g1_taps_q <= {LFSR_W{1'b0}};
+      g2_taps_q <= {LFSR_W{1'b0}};
+      g1_mask_q <= {LFSR_W{1'b0}};
+      g2_mask_q <= {LFSR_W{1'b0}};
+      g1_init_q <= {LFSR_W{1'b0}};
+      g2_init_q <= {LFSR_W{1'b0}};
+      g1_short_q <= {LFSR_W{1'b0}};
+      g2_short_q <= {LFSR_W{1'b0}};
+      first_q <= {CHIP_AW{1'b0}};
+      ovl_bits_q <= {OVL_BITS{1'b0}};
+      ovl_last_q <= {CTX_OVL_W{1'b0}};
+      ovl_en_q <= 1'b0;
+    end else if (desc_load) begin
+      kind_q <= desc_data[0];
+      last_chip_q <= desc_data[31:16] - 1'b1;
+      g1_taps_q <= desc_data[32+:LFSR_W] & g1_len_mask;
+      g1_short_q <= desc_data[48+:LFSR_W];
+      g2_taps_q <= desc_data[64+:LFSR_W] & g2_len_mask;
+      g2_short_q <= desc_data[80+:LFSR_W];
+      g1_init_q <= desc_data[96+:LFSR_W];
+      g2_init_q <= desc_data[112+:LFSR_W];
+      g1_mask_q <= desc_data[128+:LFSR_W] & g1_len_mask;
+      g2_mask_q <= desc_data[144+:LFSR_W] & g2_len_mask;
+      first_q <= desc_data[160+:CHIP_AW];
+      ovl_bits_q <= desc_data[192+:OVL_BITS];
+      ovl_last_q <= ovl_len - 1'b1;
+      ovl_en_q <= (ovl_len != {CTX_OVL_W{1'b0}});
+    end
+  end
+
+  // generator state, for the next chip to enter the window
+  reg [CTX_CHIP_W-1:0] chip_q;
+  reg [LFSR_W-1:0] g1_q;
+  reg [LFSR_W-1:0] g2_q;
+  reg [LFSR_W-1:0] g1_cnt_q;
+  reg [LFSR_W-1:0] g2_cnt_q;
+  reg [CTX_OVL_W-1:0] ovl_q;
+  reg [CTX_WIN_W-1:0] win_q;
+
+  wire [LFSR_W-1:0] g1_step;
+  wire [LFSR_W-1:0] g2_step;
+  wire g1_out;
+  wire g2_out;
+
+  kg_cg_lfsr #(
+      .W(LFSR_W)
+  ) u_g1 (
+      .state(g1_q),
+      .taps(g1_taps_q),
+      .out_mask(g1_mask_q),
+      .next_state(g1_step),
+      .out_bit(g1_out)
+  );
+
+  kg_cg_lfsr #(
+      .W(LFSR_W)
+  ) u_g2 (
+      .state(g2_q),
+      .taps(g2_taps_q),
+      .out_mask(g2_mask_q),
+      .next_state(g2_step),
+      .out_bit(g2_out)
+  );
+
+  // advance by one chip
+  wire period_end = (chip_q == last_chip_q);
+  wire [LFSR_W-1:0] g1_cnt_inc = g1_cnt_q + 1'b1;
+  wire [LFSR_W-1:0] g2_cnt_inc = g2_cnt_q + 1'b1;
+  wire g1_reload = period_end | ((g1_short_q != {LFSR_W{1'b0}}) & (g1_cnt_inc == g1_short_q));
+  wire g2_reload = period_end | ((g2_short_q != {LFSR_W{1'b0}}) & (g2_cnt_inc == g2_short_q));
+  wire [CTX_CHIP_W-1:0] chip_adv = period_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
+  wire [CTX_OVL_W-1:0] ovl_adv = (period_end & ovl_en_q) ?
+      ((ovl_q == ovl_last_q) ? {CTX_OVL_W{1'b0}} : ovl_q + 1'b1) : ovl_q;
+
+  // chip value of the next chip
+  wire [CHIP_AW-1:0] mem_chip_addr = first_q + chip_q[CHIP_AW-1:0];
+  wire [KG_CODEMEM_AW-1:0] mem_word = mem_chip_addr[CHIP_AW-1:5];
+  reg [KG_CODEMEM_AW-1:0] tag_q[0:CACHE_WAYS-1];
+  reg [KG_CODEMEM_WORD_W-1:0] data_q[0:CACHE_WAYS-1];
+  reg [CACHE_WAYS-1:0] way_valid_q;
+  wire hit0 = way_valid_q[0] & (tag_q[0] == mem_word);
+  wire hit1 = way_valid_q[1] & (tag_q[1] == mem_word);
+  wire [KG_CODEMEM_WORD_W-1:0] hit_word = hit0 ? data_q[0] : data_q[1];
+  wire mem_chip = hit_word[mem_chip_addr[4:0]];
+  // overlay bits past the 20 stored read as zero
+  wire [31:0] ovl_word = {12'd0, ovl_bits_q};
+  wire ovl_bit = ovl_en_q & ovl_word[ovl_q];
+  wire next_chip = (kind_q ? mem_chip : (g1_out ^ g2_out)) ^ ovl_bit;
+  wire chip_ready = ~kind_q | hit0 | hit1;
+
+  // start-up: step to the first window chip, then fill the window
+  localparam integer ST_RUN = 0;
+  localparam integer ST_STEP = 1;
+  localparam integer ST_FILL = 2;
+  localparam integer ST_W = 2;
+  reg [ST_W-1:0] state_q;
+  reg [CTX_CHIP_W-1:0] target_q;
+  reg [2:0] fill_q;
+
+  // the generator runs up to two chips ahead of the window, so the window shift that follows
+  // the code nco in the same cycle only takes a chip that is already there
+  reg [1:0] ahead_q;
+  reg [1:0] ahead_cnt_q;
+
+  wire stepping = (state_q == ST_STEP[ST_W-1:0]);
+  wire filling = (state_q == ST_FILL[ST_W-1:0]);
+  wire step_now = stepping & (chip_q != target_q);
+  wire push = ~stepping & chip_ready & (ahead_cnt_q != 2'd2);
+  wire have = (ahead_cnt_q != 2'd0);
+  wire take = have & (filling | ((state_q == ST_RUN[ST_W-1:0]) & shift));
+  wire advance = step_now | push;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_RUN[ST_W-1:0];
+      target_q <= {CTX_CHIP_W{1'b0}};
+      fill_q <= 3'd0;
+      chip_q <= {CTX_CHIP_W{1'b0}};
+      g1_q <= {LFSR_W{1'b0}};
+      g2_q <= {LFSR_W{1'b0}};
+      g1_cnt_q <= {LFSR_W{1'b0}};
+      g2_cnt_q <= {LFSR_W{1'b0}};
+      ovl_q <= {CTX_OVL_W{1'b0}};
+      win_q <= {CTX_WIN_W{1'b0}};
+      ahead_q <= 2'd0;
+      ahead_cnt_q <= 2'd0;
+    end else if (flush) begin
+      state_q <= ST_RUN[ST_W-1:0];
+    end else if (restore) begin
+      state_q <= ST_RUN[ST_W-1:0];
+      {ahead_cnt_q, ahead_q, win_q, ovl_q, g2_cnt_q, g1_cnt_q, g2_q, g1_q, chip_q} <= restore_state;
+    end else if (start_sync) begin
+      // memory codes jump straight to the first window chip
+      state_q <= kind_q ? ST_FILL[ST_W-1:0] : ST_STEP[ST_W-1:0];
+      target_q <= start_chip;
+      fill_q <= 3'd0;
+      chip_q <= kind_q ? start_chip : {CTX_CHIP_W{1'b0}};
+      g1_q <= g1_init_q;
+      g2_q <= g2_init_q;
+      g1_cnt_q <= {LFSR_W{1'b0}};
+      g2_cnt_q <= {LFSR_W{1'b0}};
+      ovl_q <= start_ovl;
+      ahead_cnt_q <= 2'd0;
+    end else begin
+      if (advance) begin
+        chip_q <= chip_adv;
+        g1_q <= g1_reload ? g1_init_q : g1_step;
+        g2_q <= g2_reload ? g2_init_q : g2_step;
+        g1_cnt_q <= g1_reload ? {LFSR_W{1'b0}} : g1_cnt_inc;
+        g2_cnt_q <= g2_reload ? {LFSR_W{1'b0}} : g2_cnt_inc;
+        ovl_q <= ovl_adv;
+      end
+      if (take) begin
+        win_q <= {ahead_q[0], win_q[CTX_WIN_W-1:1]};
+      end
+      case ({
+        push, take
+      })
+        2'b10: begin
+          ahead_q[ahead_cnt_q[0]] <= next_chip;
+          ahead_cnt_q <= ahead_cnt_q + 1'b1;
+        end
+        2'b01: begin
+          ahead_q[0]  <= ahead_q[1];
+          ahead_cnt_q <= ahead_cnt_q - 1'b1;
+        end
+        2'b11: begin
+          if (ahead_cnt_q == 2'd1) begin
+            ahead_q[0] <= next_chip;
+          end else begin
+            ahead_q[0] <= ahead_q[1];
+            ahead_q[1] <= next_chip;
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (stepping & (chip_q == target_q)) begin
+        state_q <= ST_FILL[ST_W-1:0];
+      end
+      if (filling & take) begin
+        fill_q <= fill_q + 1'b1;
+        if (fill_q == CTX_WIN_W[2:0] - 1'b1) begin
+          state_q <= ST_RUN[ST_W-1:0];
+        end
+      end
+    end
+  end
+
+  assign window = win_q;
+  assign can_shift = have;
+  assign sync_busy = (state_q != ST_RUN[ST_W-1:0]);
+  assign save_state = {ahead_cnt_q, ahead_q, win_q, ovl_q, g2_cnt_q, g1_cnt_q, g2_q, g1_q, chip_q};
+
+  // code memory words, two ways with a prefetch of the following word
+  wire [KG_CODEMEM_AW-1:0] next_word = mem_word + 1'b1;
+  wire next_present = (way_valid_q[0] & (tag_q[0] == next_word)) |
+      (way_valid_q[1] & (tag_q[1] == next_word));
+  reg victim_q;
+  wire fetch_miss = kind_q & ~(hit0 | hit1);
+  wire fetch_ahead = kind_q & (hit0 | hit1) & ~next_present;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_rd_en <= 1'b0;
+      mem_rd_addr <= {KG_CODEMEM_AW{1'b0}};
+      way_valid_q <= {CACHE_WAYS{1'b0}};
+      victim_q <= 1'b0;
+      tag_q[0] <= {KG_CODEMEM_AW{1'b0}};
+      tag_q[1] <= {KG_CODEMEM_AW{1'b0}};
+      data_q[0] <= {KG_CODEMEM_WORD_W{1'b0}};
+      data_q[1] <= {KG_CODEMEM_WORD_W{1'b0}};
+    end else if (mem_rd_en) begin
+      if (mem_rd_ack) begin
+        mem_rd_en <= 1'b0;
+        tag_q[victim_q] <= mem_rd_addr;
+        data_q[victim_q] <= mem_rd_data;
+        way_valid_q[victim_q] <= 1'b1;
+      end
+    end else if (desc_load) begin
+      way_valid_q <= {CACHE_WAYS{1'b0}};
+    end else if (fetch_miss) begin
+      mem_rd_en   <= 1'b1;
+      mem_rd_addr <= mem_word;
+    end else if (fetch_ahead) begin
+      mem_rd_en <= 1'b1;
+      mem_rd_addr <= next_word;
+      victim_q <= hit0;
+    end
+  end
+
+endmodule

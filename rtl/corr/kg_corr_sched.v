@@ -1,0 +1,834 @@
+module kg_corr_sched (
+    clk,
+    rst_n,
+    band_count,
+    band_hold_ok,
+    band_in_reset,
+    band_broken,
+    band_flags,
+    sched_req,
+    sched_chan,
+    sched_band,
+    sched_block,
+    cmd_pend,
+    cmd_op,
+    cmd_block,
+    rd_en,
+    rd_chan,
+    cmd_rd_data,
+    upd_rd_data,
+    upd_pend,
+    upd_seq,
+    cmd_clear,
+    cmd_clear_chan,
+    cmd_drop,
+    cmd_drop_chan,
+    upd_clear_a,
+    upd_clear_a_chan,
+    upd_clear_a_seq,
+    upd_clear_a_force,
+    upd_clear_b,
+    upd_clear_b_chan,
+    upd_clear_b_seq,
+    lat_query_chan,
+    lat_query_band,
+    lat_query_block,
+    lat_query_hit,
+    lat_query_offset,
+    stop_ev_a,
+    stop_ev_a_chan,
+    stop_ev_a_band,
+    stop_ev_a_block,
+    stop_ev_b,
+    stop_ev_b_chan,
+    stop_ev_b_band,
+    stop_ev_b_block,
+    svc_valid,
+    svc_chan,
+    svc_band,
+    svc_block,
+    svc_dry,
+    svc_gen,
+    svc_flags,
+    svc_ctx,
+    svc_into_code,
+    svc_into_carr,
+    svc_upd_valid,
+    svc_upd_seq,
+    svc_upd_tag,
+    svc_upd_code,
+    svc_upd_carr,
+    svc_latch,
+    svc_latch_offset,
+    lane_abort,
+    save_valid,
+    save_chan,
+    save_stop,
+    save_ctx,
+    save_upd_used,
+    save_upd_seq,
+    save_ack,
+    late_dry,
+    start_valid,
+    start_chan,
+    start_gen,
+    start_cfg,
+    chan_stop_valid,
+    chan_stop_chan,
+    late_ev,
+    late_chan,
+    missed_ev,
+    missed_chan,
+    clr_valid,
+    clr_chan,
+    clr_bits,
+
+    deadline_count,
+    desc_stop_ev,
+    ch_sched,
+    ch_run,
+    ch_band,
+    ch_next,
+    ch_in_lane,
+    ch_gen,
+    ch_sticky
+);
+
+  `include "kg_defs.vh"
+  `include "kg_corr_ctx.vh"
+  `include "kg_corr_cmd.vh"
+
+  parameter integer NB = 2;
+  parameter integer NCH = 64;
+  parameter integer NLANE = 4;
+
+  localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
+
+  localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
+  localparam integer LANE_CNT_W = $clog2(NLANE + 2);
+  localparam integer OFS_W = KG_BLK_LOG2;
+  localparam integer STICKY_W = 5;
+  localparam [4:0] BAND_RESET_BITS = 5'b11000;
+  localparam integer ST_DEADLINE = 0;
+  localparam integer ST_LATE = 1;
+  localparam integer ST_MISSED = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NB*KG_BLK_W-1:0] band_count;
+  input wire [NB-1:0] band_hold_ok;
+  input wire [NB-1:0] band_in_reset;
+  input wire [NB-1:0] band_broken;
+  input wire [NB*KG_RING_BLOCKS*KG_FLAG_W-1:0] band_flags;
+  input wire sched_req;
+  input wire [KG_CH_W-1:0] sched_chan;
+  input wire sched_band;
+  input wire [KG_BLK_W-1:0] sched_block;
+  input wire [NCH-1:0] cmd_pend;
+  input wire [NCH*2-1:0] cmd_op;
+  input wire [NCH*KG_BLK_W-1:0] cmd_block;
+  output wire rd_en;
+  output wire [KG_CH_W-1:0] rd_chan;
+  input wire [CMD_W-1:0] cmd_rd_data;
+  input wire [UPD_W-1:0] upd_rd_data;
+  input wire [NCH-1:0] upd_pend;
+  input wire [NCH*SEQ_W-1:0] upd_seq;
+  output reg cmd_clear;
+  output reg [KG_CH_W-1:0] cmd_clear_chan;
+  output reg cmd_drop;
+  output reg [KG_CH_W-1:0] cmd_drop_chan;
+  output reg upd_clear_a;
+  output reg [KG_CH_W-1:0] upd_clear_a_chan;
+  output reg [SEQ_W-1:0] upd_clear_a_seq;
+  output reg upd_clear_a_force;
+  output reg upd_clear_b;
+  output reg [KG_CH_W-1:0] upd_clear_b_chan;
+  output reg [SEQ_W-1:0] upd_clear_b_seq;
+  output wire [KG_CH_W-1:0] lat_query_chan;
+  output wire lat_query_band;
+  output wire [KG_BLK_W-1:0] lat_query_block;
+  input wire lat_query_hit;
+  input wire [OFS_W-1:0] lat_query_offset;
+  output reg stop_ev_a;
+  output reg [KG_CH_W-1:0] stop_ev_a_chan;
+  output reg stop_ev_a_band;
+  output reg [KG_BLK_W-1:0] stop_ev_a_block;
+  output reg stop_ev_b;
+  output reg [KG_CH_W-1:0] stop_ev_b_chan;
+  output reg stop_ev_b_band;
+  output reg [KG_BLK_W-1:0] stop_ev_b_block;
+  output reg [NLANE-1:0] svc_valid;
+  output reg [KG_CH_W-1:0] svc_chan;
+  output reg [1:0] svc_band;
+  output reg [31:0] svc_block;
+  output reg svc_dry;
+  output reg [KG_CHGEN_W-1:0] svc_gen;
+  output reg [KG_FLAG_W-1:0] svc_flags;
+  output reg [CTX_W-1:0] svc_ctx;
+  output reg [KG_NCO_W-1:0] svc_into_code;
+  output reg [KG_NCO_W-1:0] svc_into_carr;
+  output reg svc_upd_valid;
+  output reg [SEQ_W-1:0] svc_upd_seq;
+  output reg [KG_EPOCH_TAG_W-1:0] svc_upd_tag;
+  output reg [KG_NCO_W-1:0] svc_upd_code;
+  output reg [KG_NCO_W-1:0] svc_upd_carr;
+  output reg svc_latch;
+  output reg [OFS_W-1:0] svc_latch_offset;
+  output wire [NLANE-1:0] lane_abort;
+  input wire [NLANE-1:0] save_valid;
+  input wire [NLANE*KG_CH_W-1:0] save_chan;
+  input wire [NLANE-1:0] save_stop;
+  input wire [NLANE*CTX_W-1:0] save_ctx;
+  input wire [NLANE-1:0] save_upd_used;
+  input wire [NLANE*SEQ_W-1:0] save_upd_seq;
+  output reg [NLANE-1:0] save_ack;
+  input wire [NLANE-1:0] late_dry;
+  output reg start_valid;
+  output reg [KG_CH_W-1:0] start_chan;
+  output reg [KG_CHGEN_W-1:0] start_gen;
+  output reg [KG_CFG_W-1:0] start_cfg;
+  output reg chan_stop_valid;
+  output reg [KG_CH_W-1:0] chan_stop_chan;
+  input wire late_ev;
+  input wire [KG_CH_W-1:0] late_chan;
+  input wire missed_ev;
+  input wire [KG_CH_W-1:0] missed_chan;
+  input wire clr_valid;
+  input wire [KG_CH_W-1:0] clr_chan;
+  input wire [STICKY_W-1:0] clr_bits;
+
+  output reg [LANE_CNT_W-1:0] deadline_count;
+  output reg desc_stop_ev;
+  output wire [NCH-1:0] ch_sched;
+  output wire [NCH-1:0] ch_run;
+  output wire [NCH-1:0] ch_band;
+  output wire [NCH*KG_BLK_W-1:0] ch_next;
+  output wire [NCH-1:0] ch_in_lane;
+  output wire [NCH*KG_CHGEN_W-1:0] ch_gen;
+  output wire [NCH*STICKY_W-1:0] ch_sticky;
+
+  integer c;
+  integer l;
+
+  // channel state
+  reg [NCH-1:0] sched_q;
+  reg [NCH-1:0] run_q;
+  reg [NCH-1:0] band_q;
+  reg [NCH-1:0] in_lane_q;
+  reg [NCH-1:0] changed_q;
+  reg [NCH-1:0] stop_pend_q;
+  reg [KG_BLK_W-1:0] next_q[0:NCH-1];
+  reg [KG_BLK_W-1:0] diff_q[0:NCH-1];  // assigned from the two halves below
+  reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
+  reg [STICKY_W-1:0] sticky_q[0:NCH-1];
+
+  // lane state
+  reg [NLANE-1:0] lane_busy_q;
+  reg [NLANE-1:0] lane_band_q;
+  reg [KG_BLK_W-1:0] lane_block_q[0:NLANE-1];
+  reg [KG_CH_W-1:0] lane_chan_q[0:NLANE-1];
+  reg [KG_BLK_W-1:0] lane_next_q[0:NLANE-1];
+
+  // the block after the one in service, ready long before the lane releases the channel
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < NLANE; l = l + 1) begin
+        lane_next_q[l] <= {KG_BLK_W{1'b0}};
+      end
+    end else begin
+      for (l = 0; l < NLANE; l = l + 1) begin
+        lane_next_q[l] <= lane_block_q[l] + 1'b1;
+      end
+    end
+  end
+  reg [LANE_CNT_W-1:0] late_count;
+
+  always @(*) begin
+    late_count = {LANE_CNT_W{1'b0}};
+    for (l = 0; l < NLANE; l = l + 1) begin
+      late_count = late_count + {{(LANE_CNT_W - 1) {1'b0}}, late_dry[l]};
+    end
+  end
+
+  wire [KG_BLK_W-1:0] count_of[0:1];
+  assign count_of[0] = band_count[0+:KG_BLK_W];
+  assign count_of[1] = band_count[(NB-1)*KG_BLK_W+:KG_BLK_W];
+  wire [1:0] hold_of = {band_hold_ok[NB-1], band_hold_ok[0]};
+  wire [1:0] reset_of = {band_in_reset[NB-1], band_in_reset[0]};
+  wire [1:0] broken_of = (NB > 1) ? {band_broken[NB-1], band_broken[0]} : {1'b0, band_broken[0]};
+
+  genvar g;
+  generate
+    for (g = 0; g < NLANE; g = g + 1) begin : g_abort
+      assign lane_abort[g] = lane_busy_q[g] & broken_of[lane_band_q[g]];
+    end
+  endgenerate
+
+  // distance to the complete count, carry-select in two halves for the clock
+  localparam integer LO_W = KG_BLK_W / 2;
+  localparam integer HI_W = KG_BLK_W - LO_W;
+  reg [LO_W:0] diff_lo_q[0:NCH-1];
+  reg [HI_W-1:0] diff_hi0_q[0:NCH-1];
+  reg [HI_W-1:0] diff_hi1_q[0:NCH-1];
+  reg [KG_BLK_W-1:0] count_sel;
+  reg [LO_W:0] diff_lo_c[0:NCH-1];
+  reg [HI_W-1:0] diff_hi0_c[0:NCH-1];
+  reg [HI_W-1:0] diff_hi1_c[0:NCH-1];
+
+  always @(*) begin
+    for (c = 0; c < NCH; c = c + 1) begin
+      count_sel = count_of[band_q[c]];
+      diff_lo_c[c] = {1'b0, count_sel[LO_W-1:0]} - {1'b0, next_q[c][LO_W-1:0]};
+      diff_hi0_c[c] = count_sel[KG_BLK_W-1:LO_W] - next_q[c][KG_BLK_W-1:LO_W];
+      diff_hi1_c[c] = count_sel[KG_BLK_W-1:LO_W] + ~next_q[c][KG_BLK_W-1:LO_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        diff_lo_q[c]  <= {(LO_W + 1) {1'b0}};
+        diff_hi0_q[c] <= {HI_W{1'b0}};
+        diff_hi1_q[c] <= {HI_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < NCH; c = c + 1) begin
+        diff_lo_q[c]  <= diff_lo_c[c];
+        diff_hi0_q[c] <= diff_hi0_c[c];
+        diff_hi1_q[c] <= diff_hi1_c[c];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < NCH; c = c + 1) begin
+      diff_q[c] = {diff_lo_q[c][LO_W] ? diff_hi1_q[c] : diff_hi0_q[c], diff_lo_q[c][LO_W-1:0]};
+    end
+  end
+
+  // eligibility, from the registered distance to the band's complete count, registered once
+  // more and then masked by the channel bits that can change in between
+  reg [NCH-1:0] elig_c;
+  reg [NCH-1:0] dry_c;
+  reg [NCH-1:0] elig_q;
+  reg [NCH-1:0] dry_of;
+  reg [NCH-1:0] elig;
+  reg [KG_BLK_W-1:0] distance;
+
+  always @(*) begin
+    for (c = 0; c < NCH; c = c + 1) begin
+      distance = diff_q[c];
+      dry_c[c] = ~distance[KG_BLK_W-1] & (distance[KG_BLK_W-1:2] != {(KG_BLK_W - 2) {1'b0}});
+      elig_c[c] = sched_q[c] & ~in_lane_q[c] & ~changed_q[c] & ~reset_of[band_q[c]] &
+          ~distance[KG_BLK_W-1] & ((distance[KG_BLK_W-1:1] != {(KG_BLK_W - 1) {1'b0}}) |
+          ((distance == {{(KG_BLK_W - 1) {1'b0}}, 1'b1}) & hold_of[band_q[c]]));
+      elig[c] = elig_q[c] & sched_q[c] & ~in_lane_q[c] & ~changed_q[c];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_q <= {NCH{1'b0}};
+      dry_of <= {NCH{1'b0}};
+    end else begin
+      elig_q <= elig_c;
+      dry_of <= dry_c;
+    end
+  end
+
+  // lowest free lane
+  reg lane_free;
+  reg [LANE_W-1:0] free_lane;
+
+  always @(*) begin
+    lane_free = 1'b0;
+    free_lane = {LANE_W{1'b0}};
+    for (l = NLANE - 1; l >= 0; l = l - 1) begin
+      if (~lane_busy_q[l]) begin
+        lane_free = 1'b1;
+        free_lane = l[LANE_W-1:0];
+      end
+    end
+  end
+
+  // round-robin pick, starting after the last channel granted
+  reg [NCH-1:0] upper_q;
+  reg [NCH-1:0] upper;
+  reg pick_valid;
+  reg [KG_CH_W-1:0] pick;
+
+  always @(*) begin
+    for (c = 0; c < NCH; c = c + 1) begin
+      upper[c] = elig[c] & upper_q[c];
+    end
+    pick_valid = 1'b0;
+    pick = {KG_CH_W{1'b0}};
+    for (c = NCH - 1; c >= 0; c = c - 1) begin
+      if (elig[c]) begin
+        pick_valid = 1'b1;
+        pick = c[KG_CH_W-1:0];
+      end
+    end
+    for (c = NCH - 1; c >= 0; c = c - 1) begin
+      if (upper[c]) begin
+        pick = c[KG_CH_W-1:0];
+      end
+    end
+  end
+
+  wire grant = lane_free & pick_valid;
+
+  reg g_valid_q;
+  reg [LANE_W-1:0] g_lane_q;
+  reg [KG_CH_W-1:0] g_chan_q;
+  wire g_live = g_valid_q & ~broken_of[band_q[g_chan_q]];
+
+  assign rd_en   = g_valid_q;
+  assign rd_chan = g_chan_q;
+
+  // context ram, written only by lane saves
+  reg save_pick_valid;
+  reg [LANE_W-1:0] save_lane;
+  wire [KG_CH_W-1:0] save_chan_of = save_chan[save_lane*KG_CH_W+:KG_CH_W];
+  wire save_band_dead = broken_of[lane_band_q[save_lane]];
+  wire save_take = save_pick_valid & ~save_band_dead;
+  wire save_write = save_take & ~save_stop[save_lane];
+  wire [CTX_W-1:0] ctx_rd;
+
+  kg_lib_ram_1r1w #(
+      .WIDTH(CTX_W),
+      .DEPTH(NCH),
+      .AW(CH_AW)
+  ) u_ctx (
+      .clk(clk),
+      .wr_en(save_write),
+      .wr_addr(save_chan_of[CH_AW-1:0]),
+      .wr_data(save_ctx[save_lane*CTX_W+:CTX_W]),
+      .rd_en(rd_en),
+      .rd_addr(rd_chan[CH_AW-1:0]),
+      .rd_data(ctx_rd)
+  );
+
+  always @(*) begin
+    save_pick_valid = 1'b0;
+    save_lane = {LANE_W{1'b0}};
+    for (l = NLANE - 1; l >= 0; l = l - 1) begin
+      if (save_valid[l]) begin
+        save_pick_valid = 1'b1;
+        save_lane = l[LANE_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    save_ack = {NLANE{1'b0}};
+    save_ack[save_lane] = save_take;
+  end
+
+  // restore, first stage: the rams answer
+  reg r1_valid;
+  reg [LANE_W-1:0] r1_lane;
+  reg [KG_CH_W-1:0] r1_chan;
+  reg r1_band;
+  reg [KG_BLK_W-1:0] r1_block;
+  reg r1_dry;
+
+  // channel fields for the restore, looked up while the rams are read; a command taken in
+  // that cycle is for a later block, because the channel is already in its lane
+  reg r1_cmd_match;
+  reg [KG_CHGEN_W-1:0] r1_gen_q;
+  reg [KG_CHGEN_W-1:0] r1_gen_inc_q;
+
+
+  wire r1_live = r1_valid & ~broken_of[r1_band];
+  wire [1:0] r1_op = cmd_op[r1_chan*2+:2];
+  // a command taken while the rams are read finds the channel in its lane and is refused as
+  // passed, so the read data always hold the pending command
+  wire r1_cmd_hit = cmd_pend[r1_chan] & r1_cmd_match;
+  wire r1_start = r1_cmd_hit & (r1_op == OP_START[1:0]);
+  wire r1_cmd_stop = r1_cmd_hit & (r1_op == OP_STOP[1:0]);
+  wire r1_recfg = r1_cmd_hit & (r1_op == OP_RECONFIG[1:0]);
+  wire [KG_CHGEN_W-1:0] r1_gen = r1_gen_q;
+  wire [KG_CHGEN_W-1:0] r1_gen_inc = r1_gen_inc_q;
+  wire r1_upd_ok = upd_pend[r1_chan] & (upd_seq[r1_chan*SEQ_W+:SEQ_W] == upd_rd_data[UPD_SEQ+:SEQ_W]) &
+      (upd_rd_data[UPD_GEN+:KG_CHGEN_W] == r1_gen) & ~r1_start;
+  wire r1_upd_stop = r1_upd_ok & upd_rd_data[UPD_STOP];
+  wire r1_stop = r1_cmd_stop | r1_upd_stop;
+  wire [KG_BLK_W-1:0] r1_cmd_block = cmd_block[r1_chan*KG_BLK_W+:KG_BLK_W];
+  wire r1_later = cmd_pend[r1_chan] & ~r1_cmd_hit;
+  wire r1_keep_start = r1_upd_stop & r1_later & (r1_op == OP_START[1:0]);
+  wire r1_drop_cmd = r1_upd_stop & r1_later & (r1_op != OP_START[1:0]);
+  wire [2:0] r1_slot = {r1_band, r1_block[1:0]};
+  wire [KG_FLAG_W-1:0] r1_flags = band_flags[r1_slot*KG_FLAG_W+:KG_FLAG_W];
+
+  reg [CTX_W-1:0] r1_ctx;
+
+  always @(*) begin
+    r1_ctx = ctx_rd;
+    if (r1_start) begin
+      r1_ctx = {CTX_W{1'b0}};
+      r1_ctx[CTX_FRAC+:KG_CPH_FRAC_W] = cmd_rd_data[CMD_FRAC+:KG_CPH_FRAC_W];
+      r1_ctx[CTX_CHIP+:CTX_CHIP_W] = cmd_rd_data[CMD_CHIP+:CTX_CHIP_W];
+      r1_ctx[CTX_CODE_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
+      r1_ctx[CTX_CARR_LO+:KG_NCO_W] = cmd_rd_data[CMD_CARR_PHASE+:KG_NCO_W];
+      r1_ctx[CTX_CARR_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
+      r1_ctx[CTX_SYNC] = 1'b1;
+      r1_ctx[CTX_SPC_E+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_E+:CTX_SPC_W];
+      r1_ctx[CTX_SPC_V+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_V+:CTX_SPC_W];
+      r1_ctx[CTX_CODE_ID+:KG_CODE_ID_W] = cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W];
+    end else if (r1_recfg) begin
+      r1_ctx[CTX_CODE_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
+      r1_ctx[CTX_CARR_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
+      r1_ctx[CTX_SPC_E+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_E+:CTX_SPC_W];
+      r1_ctx[CTX_SPC_V+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_V+:CTX_SPC_W];
+    end
+  end
+
+  assign lat_query_chan  = r1_chan;
+  assign lat_query_band  = r1_band;
+  assign lat_query_block = r1_block;
+
+  // lane release
+  // the release takes effect one cycle after the save, for the clock; the channel stays in
+  // its lane until then
+  reg rel_v_q;
+  reg rel_stop_q;
+  reg [LANE_W-1:0] rel_lane_q;
+  reg [KG_CH_W-1:0] rel_chan_q;
+  reg rel_used_q;
+  reg [SEQ_W-1:0] rel_seq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_v_q <= 1'b0;
+      rel_stop_q <= 1'b0;
+      rel_lane_q <= {LANE_W{1'b0}};
+      rel_chan_q <= {KG_CH_W{1'b0}};
+      rel_used_q <= 1'b0;
+      rel_seq_q <= {SEQ_W{1'b0}};
+    end else begin
+      rel_v_q <= save_take;
+      rel_stop_q <= save_stop[save_lane];
+      rel_lane_q <= save_lane;
+      rel_chan_q <= save_chan_of;
+      rel_used_q <= save_upd_used[save_lane];
+      rel_seq_q <= save_upd_seq[save_lane*SEQ_W+:SEQ_W];
+    end
+  end
+
+  wire rel_live = rel_v_q & ~broken_of[lane_band_q[rel_lane_q]];
+  wire rel_stop = rel_live & rel_stop_q;
+  wire rel_done = rel_live & ~rel_stop_q;
+  wire [1:0] rel_op = cmd_op[rel_chan_q*2+:2];
+  wire [KG_BLK_W-1:0] rel_cmd_block = cmd_block[rel_chan_q*KG_BLK_W+:KG_BLK_W];
+  wire rel_keep_start = cmd_pend[rel_chan_q] & (rel_op == OP_START[1:0]);
+  wire rel_drop_cmd = rel_stop & cmd_pend[rel_chan_q] & (rel_op != OP_START[1:0]);
+
+  // stop notices, lowest channel first
+  reg stop_any;
+  reg [KG_CH_W-1:0] stop_first;
+
+  always @(*) begin
+    stop_any   = 1'b0;
+    stop_first = {KG_CH_W{1'b0}};
+    for (c = NCH - 1; c >= 0; c = c - 1) begin
+      if (stop_pend_q[c]) begin
+        stop_any   = 1'b1;
+        stop_first = c[KG_CH_W-1:0];
+      end
+    end
+  end
+
+  // channel state updates
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_q <= {NCH{1'b0}};
+      run_q <= {NCH{1'b0}};
+      band_q <= {NCH{1'b0}};
+      in_lane_q <= {NCH{1'b0}};
+      changed_q <= {NCH{1'b0}};
+      stop_pend_q <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        next_q[c] <= {KG_BLK_W{1'b0}};
+        gen_q[c] <= {KG_CHGEN_W{1'b0}};
+        sticky_q[c] <= {STICKY_W{1'b0}};
+      end
+      lane_busy_q <= {NLANE{1'b0}};
+      lane_band_q <= {NLANE{1'b0}};
+      for (l = 0; l < NLANE; l = l + 1) begin
+        lane_block_q[l] <= {KG_BLK_W{1'b0}};
+        lane_chan_q[l]  <= {KG_CH_W{1'b0}};
+      end
+      upper_q <= {NCH{1'b1}};
+      r1_valid <= 1'b0;
+      g_valid_q <= 1'b0;
+      r1_cmd_match <= 1'b0;
+      r1_gen_q <= {KG_CHGEN_W{1'b0}};
+      r1_gen_inc_q <= {KG_CHGEN_W{1'b0}};
+      g_lane_q <= {LANE_W{1'b0}};
+      g_chan_q <= {KG_CH_W{1'b0}};
+      r1_lane <= {LANE_W{1'b0}};
+      r1_chan <= {KG_CH_W{1'b0}};
+      r1_band <= 1'b0;
+      r1_block <= {KG_BLK_W{1'b0}};
+      r1_dry <= 1'b0;
+      deadline_count <= {LANE_CNT_W{1'b0}};
+      desc_stop_ev <= 1'b0;
+      chan_stop_valid <= 1'b0;
+      chan_stop_chan <= {KG_CH_W{1'b0}};
+    end else begin
+      changed_q <= {NCH{1'b0}};
+      deadline_count <= late_count + {{(LANE_CNT_W - 1) {1'b0}}, r1_valid & r1_dry};
+      desc_stop_ev <= 1'b0;
+
+      // grant
+      // grant, then the rams are read for the granted channel
+      g_valid_q <= grant;
+      if (grant) begin
+        g_lane_q <= free_lane;
+        g_chan_q <= pick;
+        in_lane_q[pick] <= 1'b1;
+        lane_busy_q[free_lane] <= 1'b1;
+        for (c = 0; c < NCH; c = c + 1) begin
+          upper_q[c] <= (c > pick);
+        end
+      end
+      r1_valid <= g_live;
+      if (g_valid_q) begin
+        r1_cmd_match <= cmd_pend[g_chan_q] &
+            (cmd_block[g_chan_q*KG_BLK_W+:KG_BLK_W] == next_q[g_chan_q]);
+        r1_gen_q <= gen_q[g_chan_q];
+        r1_gen_inc_q <= gen_q[g_chan_q] + 1'b1;
+        r1_lane <= g_lane_q;
+        r1_chan <= g_chan_q;
+        r1_band <= band_q[g_chan_q];
+        r1_block <= next_q[g_chan_q];
+        r1_dry <= dry_of[g_chan_q];
+        lane_band_q[g_lane_q] <= band_q[g_chan_q];
+        lane_block_q[g_lane_q] <= next_q[g_chan_q];
+        lane_chan_q[g_lane_q] <= g_chan_q;
+      end
+      if (g_valid_q & ~g_live) begin
+        lane_busy_q[g_lane_q] <= 1'b0;
+      end
+
+      // newly scheduled start
+      if (sched_req) begin
+        sched_q[sched_chan] <= 1'b1;
+        band_q[sched_chan] <= sched_band;
+        next_q[sched_chan] <= sched_block;
+        changed_q[sched_chan] <= 1'b1;
+      end
+
+      // restore outcome
+      if (r1_live) begin
+        if (r1_stop) begin
+          // a start pending for a later block keeps the channel scheduled for it
+          sched_q[r1_chan] <= r1_keep_start;
+          if (r1_keep_start) begin
+            next_q[r1_chan] <= r1_cmd_block;
+          end
+          changed_q[r1_chan] <= 1'b1;
+          run_q[r1_chan] <= 1'b0;
+          in_lane_q[r1_chan] <= 1'b0;
+          lane_busy_q[r1_lane] <= 1'b0;
+          if (run_q[r1_chan]) begin
+            gen_q[r1_chan] <= r1_gen_inc;
+            stop_pend_q[r1_chan] <= 1'b1;
+          end
+        end else if (r1_start) begin
+          run_q[r1_chan] <= 1'b1;
+          gen_q[r1_chan] <= r1_gen_inc;
+          sticky_q[r1_chan] <= {STICKY_W{1'b0}};
+        end
+      end
+
+      // lane release
+      // the lane is free from the save, the channel from the release a cycle later
+      if (save_take) begin
+        lane_busy_q[save_lane] <= 1'b0;
+      end
+      if (rel_done) begin
+        in_lane_q[rel_chan_q] <= 1'b0;
+        next_q[rel_chan_q] <= lane_next_q[rel_lane_q];
+        changed_q[rel_chan_q] <= 1'b1;
+      end
+      if (rel_stop) begin
+        in_lane_q[rel_chan_q] <= 1'b0;
+        sched_q[rel_chan_q]   <= rel_keep_start;
+        if (rel_keep_start) begin
+          next_q[rel_chan_q] <= rel_cmd_block;
+        end
+        changed_q[rel_chan_q] <= 1'b1;
+        run_q[rel_chan_q] <= 1'b0;
+        gen_q[rel_chan_q] <= gen_q[rel_chan_q] + 1'b1;
+        stop_pend_q[rel_chan_q] <= 1'b1;
+        sticky_q[rel_chan_q][ST_MISSED] <= 1'b1;
+        desc_stop_ev <= 1'b1;
+      end
+
+      // sticky status
+      if (r1_valid & r1_dry) begin
+        sticky_q[r1_chan][ST_DEADLINE] <= 1'b1;
+      end
+      for (l = 0; l < NLANE; l = l + 1) begin
+        if (late_dry[l]) begin
+          sticky_q[lane_chan_q[l]][ST_DEADLINE] <= 1'b1;
+        end
+      end
+      if (late_ev) begin
+        sticky_q[late_chan][ST_LATE] <= 1'b1;
+      end
+      if (missed_ev) begin
+        sticky_q[missed_chan][ST_MISSED] <= 1'b1;
+      end
+      if (clr_valid) begin
+        sticky_q[clr_chan] <= sticky_q[clr_chan] & ~clr_bits;
+      end
+
+      // stop notices
+      chan_stop_valid <= stop_any;
+      chan_stop_chan  <= stop_first;
+      if (stop_any) begin
+        stop_pend_q[stop_first] <= 1'b0;
+      end
+
+      // band reset stops every channel of the band
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (broken_of[band_q[c]] & sched_q[c]) begin
+          sched_q[c]   <= 1'b0;
+          in_lane_q[c] <= 1'b0;
+          if (run_q[c]) begin
+            run_q[c] <= 1'b0;
+            gen_q[c] <= gen_q[c] + 1'b1;
+            stop_pend_q[c] <= 1'b1;
+            sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS;
+          end
+        end
+      end
+      for (l = 0; l < NLANE; l = l + 1) begin
+        if (lane_abort[l]) begin
+          lane_busy_q[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // restore, second stage: the service reaches its lane
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_valid <= {NLANE{1'b0}};
+      svc_chan <= {KG_CH_W{1'b0}};
+      svc_band <= 2'd0;
+      svc_block <= 32'd0;
+      svc_dry <= 1'b0;
+      svc_gen <= {KG_CHGEN_W{1'b0}};
+      svc_flags <= {KG_FLAG_W{1'b0}};
+      svc_ctx <= {CTX_W{1'b0}};
+      svc_into_code <= {KG_NCO_W{1'b0}};
+      svc_into_carr <= {KG_NCO_W{1'b0}};
+      svc_upd_valid <= 1'b0;
+      svc_upd_seq <= {SEQ_W{1'b0}};
+      svc_upd_tag <= {KG_EPOCH_TAG_W{1'b0}};
+      svc_upd_code <= {KG_NCO_W{1'b0}};
+      svc_upd_carr <= {KG_NCO_W{1'b0}};
+      svc_latch <= 1'b0;
+      svc_latch_offset <= {OFS_W{1'b0}};
+      start_valid <= 1'b0;
+      start_chan <= {KG_CH_W{1'b0}};
+      start_gen <= {KG_CHGEN_W{1'b0}};
+      start_cfg <= {KG_CFG_W{1'b0}};
+      cmd_clear <= 1'b0;
+      cmd_clear_chan <= {KG_CH_W{1'b0}};
+      cmd_drop <= 1'b0;
+      cmd_drop_chan <= {KG_CH_W{1'b0}};
+      upd_clear_a <= 1'b0;
+      upd_clear_a_chan <= {KG_CH_W{1'b0}};
+      upd_clear_a_seq <= {SEQ_W{1'b0}};
+      upd_clear_a_force <= 1'b0;
+      upd_clear_b <= 1'b0;
+      upd_clear_b_chan <= {KG_CH_W{1'b0}};
+      upd_clear_b_seq <= {SEQ_W{1'b0}};
+      stop_ev_a <= 1'b0;
+      stop_ev_a_chan <= {KG_CH_W{1'b0}};
+      stop_ev_a_band <= 1'b0;
+      stop_ev_a_block <= {KG_BLK_W{1'b0}};
+      stop_ev_b_block <= {KG_BLK_W{1'b0}};
+      stop_ev_b <= 1'b0;
+      stop_ev_b_chan <= {KG_CH_W{1'b0}};
+      stop_ev_b_band <= 1'b0;
+    end else begin
+      svc_valid <= {NLANE{1'b0}};
+      if (r1_live & ~r1_stop) begin
+        svc_valid[r1_lane] <= 1'b1;
+      end
+      svc_chan <= r1_chan;
+      svc_band <= {1'b0, r1_band};
+      svc_block <= r1_block[31:0];
+      svc_dry <= r1_dry;
+      svc_gen <= r1_start ? r1_gen_inc : r1_gen;
+      svc_flags <= r1_flags;
+      svc_ctx <= r1_ctx;
+      svc_into_code <= ctx_rd[CTX_CODE_RATE+:KG_NCO_W];
+      svc_into_carr <= ctx_rd[CTX_CARR_RATE+:KG_NCO_W];
+      svc_upd_valid <= r1_upd_ok & ~r1_upd_stop;
+      svc_upd_seq <= upd_rd_data[UPD_SEQ+:SEQ_W];
+      svc_upd_tag <= upd_rd_data[UPD_TAG+:KG_EPOCH_TAG_W];
+      svc_upd_code <= upd_rd_data[UPD_CODE+:KG_NCO_W];
+      svc_upd_carr <= upd_rd_data[UPD_CARR+:KG_NCO_W];
+      svc_latch <= lat_query_hit;
+      svc_latch_offset <= lat_query_offset;
+
+      start_valid <= r1_live & r1_start & ~r1_stop;
+      start_chan <= r1_chan;
+      start_gen <= r1_gen_inc;
+      start_cfg <= {
+        24'd0,
+        cmd_rd_data[CMD_AIDING+:KG_NCO_W],
+        cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W],
+        cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W],
+        cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W],
+        1'b0,
+        r1_band
+      };
+
+      cmd_clear <= r1_live & (r1_cmd_hit | r1_drop_cmd);
+      cmd_clear_chan <= r1_chan;
+      cmd_drop <= rel_drop_cmd | (r1_live & r1_drop_cmd);
+      cmd_drop_chan <= (r1_live & r1_drop_cmd) ? r1_chan : rel_chan_q;
+
+      // a start drops the slot's stale update, a release clears what its lane applied
+      upd_clear_a <= r1_live & (r1_upd_stop | r1_start);
+      upd_clear_a_chan <= r1_chan;
+      upd_clear_a_seq <= upd_rd_data[UPD_SEQ+:SEQ_W];
+      upd_clear_a_force <= r1_start;
+      upd_clear_b <= rel_done & rel_used_q;
+      upd_clear_b_chan <= rel_chan_q;
+      upd_clear_b_seq <= rel_seq_q;
+
+      stop_ev_a <= r1_live & r1_stop;
+      stop_ev_a_chan <= r1_chan;
+      stop_ev_a_band <= r1_band;
+      stop_ev_a_block <= r1_block;
+      stop_ev_b <= rel_stop;
+      stop_ev_b_chan <= rel_chan_q;
+      stop_ev_b_band <= lane_band_q[rel_lane_q];
+      stop_ev_b_block <= lane_block_q[rel_lane_q];
+    end
+  end
+
+  // status
+  generate
+    for (g = 0; g < NCH; g = g + 1) begin : g_status
+      assign ch_next[g*KG_BLK_W+:KG_BLK_W] = next_q[g];
+      assign ch_gen[g*KG_CHGEN_W+:KG_CHGEN_W] = gen_q[g];
+      assign ch_sticky[g*STICKY_W+:STICKY_W] = sticky_q[g];
+    end
+  endgenerate
+
+  assign ch_sched = sched_q;
+  assign ch_run = run_q;
+  assign ch_band = band_q;
+  assign ch_in_lane = in_lane_q;
+
+endmodule
