@@ -1,5 +1,5 @@
 # one-line RTL mutants; a unit joins MUTANT_UNITS in the landing where its own tests pass
-MUTANT_UNITS ?= host fft rs cg trk fe ic acq
+MUTANT_UNITS ?= host fft rs cg trk fe ic acq meas corr
 MUTANT_TIMEOUT ?= 900
 
 mutants:
