@@ -269,3 +269,40 @@ where d is the sign of z (rotation, d = +1 for z >= 0) or the opposite sign of y
 output stage registers x, y and z. Vectoring returns x = G \|v\| with the gain
 G = 1.64676 and z = atan2(y, x). Rotation returns G times the rotated vector. Inputs must
 satisfy \|x\|, \|y\| <= 2^(DW-3) so that no stage overflows.
+
+After the last iteration the remaining angle is at most atan(2^-(ITER-1)) (1,304 units
+for 20 iterations), and every table entry is rounded by at most half a unit. The shifts
+truncate less than one unit of x and y per iteration, and the later iterations grow that
+error by at most G, so x and y lie within E = sqrt(2) ITER G + 1 units (47.6 for the
+defaults) of G times the exact vector, plus G \|v\| atan(2^-(ITER-1)) for the remaining
+angle. A rotation returns z within atan(2^-(ITER-1)) plus ITER/2 units of 0. A vectoring
+returns z within atan(2^-(ITER-1)) + asin(E / (G \|v\| - E)) plus ITER/2 units of
+atan2(y, x) when G \|v\| > 4E. ``make test-cordic`` checks every result against these
+bounds and bit for bit against a fixed-point model of the steps above. The largest errors
+it reported were 0.39 of the x and y bound and 0.99 of the angle bound.
+
+Carrier phase jitter
+~~~~~~~~~~~~~~~~~~~~
+
+Target 3 is measured with model dumps at 35, 40 and 45 dB-Hz, one channel each, with a
+15 Hz PLL, a 10 Hz FLL for the first 100 dumps and 1 ms dumps. Each channel starts 15 Hz
+off its Doppler, and its jitter is the RMS phase error of dumps 1,001 to 3,000 (2 s)
+against the thermal-noise formula. ``make test-trk-jitter`` runs 20 seeds in parallel and
+requires every seed to be within 25% of the formula at every level.
+``make test-trk-jitter-all`` runs the 100 seeds of the coverage stage. The figures of
+``make test-trk-jitter`` are below (ratio of the measured jitter to the formula).
+
+========  ====================  ======  =====================
+C/N0      ratio over the seeds  pooled  seeds within 25%
+========  ====================  ======  =====================
+35 dB-Hz  0.97 to 12.5          4.39    12 of 20
+40 dB-Hz  0.82 to 1.29          1.06    19 of 20
+45 dB-Hz  0.81 to 1.21          1.04    20 of 20
+========  ====================  ======  =====================
+
+``make test-trk-jitter-all`` found 55, 96 and 98 of the 100 seeds within 25% at 35, 40
+and 45 dB-Hz, with pooled ratios of 4.09, 1.06 and 1.06. The target is not met at
+35 dB-Hz and on one seed at 40 dB-Hz. In the failing runs the
+phase error is far above thermal noise (up to 12.5 times the formula), which points to
+cycle slips or a pull-in that is not finished after the first second. The cause has not
+been analysed. The design and the fixed-point model agree bit for bit on these runs.

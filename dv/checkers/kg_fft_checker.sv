@@ -8,6 +8,10 @@ module kg_fft_checker #(
     input logic                  open,
     input logic                  fill,
     input logic                  start,
+    input logic                  occupied,
+    input logic                  drain,
+    input logic                  ce,
+    input logic                  combine_ce,
     input logic                  out_valid,
     input logic                  out_first,
     input logic                  out_last,
@@ -55,6 +59,29 @@ module kg_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) in_flight < RING_N)
   else $error("fft: %0d transforms in flight", in_flight);
 
+  // every copy of the tick enable equals the tick of this cycle
+  a_tick_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) ce == (occupied || drain))
+  else $error("fft: engine tick enable differs from occupied or drain");
+
+  a_tick_combine :
+  assert property (@(posedge clk) disable iff (!rst_n) combine_ce == (occupied || drain))
+  else $error("fft: combine tick enable differs from occupied or drain");
+
+  for (genvar stage = 0; stage < LOG2_MAX - 2; stage++) begin : g_stage_tick
+    a_tick_sdf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kg_fft_engine.g_stage[stage].sdf_ce == (occupied || drain))
+    else $error("fft: tick enable of lane stage %0d differs", stage);
+
+    if ((stage % 2 == 1) && ((4 << (LOG2_MAX - 3 - stage)) >= 16)) begin : g_twiddle_tick
+      a_tick_twiddle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          kg_fft_engine.g_stage[stage].g_twiddle.twiddle_ce == (occupied || drain))
+      else $error("fft: tick enable of twiddle %0d differs", stage);
+    end
+  end
+
   // output beats
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
@@ -99,6 +126,10 @@ bind kg_fft_engine kg_fft_checker #(
     .open(open),
     .fill(fill),
     .start(start),
+    .occupied(occupied),
+    .drain(drain),
+    .ce(ce),
+    .combine_ce(combine_ce),
     .out_valid(out_valid),
     .out_first(out_first),
     .out_last(out_last),

@@ -12,7 +12,9 @@ module kg_trk_checker (
     input wire rb_ack,
     input wire vec_issue,
     input wire rot_valid,
-    input wire cordic_out_valid
+    input wire cordic_out_valid,
+    input wire [15:0] disc_at,
+    input wire [15:0] loop_at
 );
 
   // dumps are taken only in the last cycle of a frame
@@ -37,6 +39,10 @@ module kg_trk_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       (vec_issue || rot_valid) |-> ##21 cordic_out_valid);
 
+  // the phase flags of the discriminator and loop stages decode the frame counter
+  assert property (@(posedge clk) disable iff (!rst_n) disc_at == (16'd1 << ph));
+  assert property (@(posedge clk) disable iff (!rst_n) loop_at == (16'd1 << ph));
+
 endmodule
 
 bind kg_trk_top kg_trk_checker u_trk_checker (
@@ -53,5 +59,7 @@ bind kg_trk_top kg_trk_checker u_trk_checker (
     .rb_ack(rb_ack),
     .vec_issue(vec_issue),
     .rot_valid(rot_valid),
-    .cordic_out_valid(cordic_out_valid)
+    .cordic_out_valid(cordic_out_valid),
+    .disc_at(u_disc.at),
+    .loop_at(u_loop.at)
 );

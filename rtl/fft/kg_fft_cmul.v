@@ -16,11 +16,10 @@ module kg_fft_cmul (
   localparam integer TW = 18;
   localparam integer SPLIT = 9;
   localparam integer PART_W = DW + SPLIT + 1;
-  localparam integer PROD_W = DW + TW + 1;
-  localparam integer SUM_W = PROD_W + 1;
+  localparam integer HALF_W = PART_W + 1;
   localparam integer FRAC = 17;
-  localparam integer OUT_W = SUM_W - FRAC;
-  localparam [SUM_W-1:0] HALF = 1 << (FRAC - 1);
+  localparam integer OUT_W = DW + TW + 2 - FRAC;
+  localparam [HALF_W-1:0] HALF = 1 << (FRAC - 1);
   localparam [DW-1:0] MAX = {1'b0, {(DW - 1) {1'b1}}};
   localparam [DW-1:0] MIN = {1'b1, {(DW - 1) {1'b0}}};
 
@@ -67,77 +66,61 @@ module kg_fft_cmul (
     end
   end
 
-  // products
-  reg signed [PROD_W-1:0] re_c;
-  reg signed [PROD_W-1:0] im_s;
-  reg signed [PROD_W-1:0] im_c;
-  reg signed [PROD_W-1:0] re_s;
-  reg prod_neg_c;
-  reg prod_neg_s;
+  // high and low halves of both sums, a negation is an inversion here and its one is added
+  // at the low half
+  wire signed [HALF_W-1:0] re_c_high_wide = $signed({re_c_high[PART_W-1], re_c_high});
+  wire signed [HALF_W-1:0] re_c_low_wide = $signed({re_c_low[PART_W-1], re_c_low});
+  wire signed [HALF_W-1:0] im_s_high_wide = $signed({im_s_high[PART_W-1], im_s_high});
+  wire signed [HALF_W-1:0] im_s_low_wide = $signed({im_s_low[PART_W-1], im_s_low});
+  wire signed [HALF_W-1:0] im_c_high_wide = $signed({im_c_high[PART_W-1], im_c_high});
+  wire signed [HALF_W-1:0] im_c_low_wide = $signed({im_c_low[PART_W-1], im_c_low});
+  wire signed [HALF_W-1:0] re_s_high_wide = $signed({re_s_high[PART_W-1], re_s_high});
+  wire signed [HALF_W-1:0] re_s_low_wide = $signed({re_s_low[PART_W-1], re_s_low});
+  wire flip_re_a = part_neg_c;
+  wire flip_re_b = part_neg_s;
+  wire flip_im_a = part_neg_c;
+  wire flip_im_b = !part_neg_s;
+  wire [HALF_W-1:0] fill_re_a = {HALF_W{flip_re_a}};
+  wire [HALF_W-1:0] fill_re_b = {HALF_W{flip_re_b}};
+  wire [HALF_W-1:0] fill_im_a = {HALF_W{flip_im_a}};
+  wire [HALF_W-1:0] fill_im_b = {HALF_W{flip_im_b}};
+  wire [1:0] ones_re = {1'b0, flip_re_a} + {1'b0, flip_re_b};
+  wire [1:0] ones_im = {1'b0, flip_im_a} + {1'b0, flip_im_b};
+  wire [HALF_W-1:0] low_const_re = HALF | ({{(HALF_W - 2) {1'b0}}, ones_re} << SPLIT) |
+      {{(HALF_W - 2) {1'b0}}, ones_re};
+  wire [HALF_W-1:0] low_const_im = HALF | ({{(HALF_W - 2) {1'b0}}, ones_im} << SPLIT) |
+      {{(HALF_W - 2) {1'b0}}, ones_im};
 
-  wire signed [PROD_W-1:0] re_c_high_wide = $signed(
-      {{(PROD_W - PART_W) {re_c_high[PART_W-1]}}, re_c_high}
-  );
-  wire signed [PROD_W-1:0] im_s_high_wide = $signed(
-      {{(PROD_W - PART_W) {im_s_high[PART_W-1]}}, im_s_high}
-  );
-  wire signed [PROD_W-1:0] im_c_high_wide = $signed(
-      {{(PROD_W - PART_W) {im_c_high[PART_W-1]}}, im_c_high}
-  );
-  wire signed [PROD_W-1:0] re_s_high_wide = $signed(
-      {{(PROD_W - PART_W) {re_s_high[PART_W-1]}}, re_s_high}
-  );
-  wire signed [PROD_W-1:0] re_c_low_wide = $signed(
-      {{(PROD_W - PART_W) {re_c_low[PART_W-1]}}, re_c_low}
-  );
-  wire signed [PROD_W-1:0] im_s_low_wide = $signed(
-      {{(PROD_W - PART_W) {im_s_low[PART_W-1]}}, im_s_low}
-  );
-  wire signed [PROD_W-1:0] im_c_low_wide = $signed(
-      {{(PROD_W - PART_W) {im_c_low[PART_W-1]}}, im_c_low}
-  );
-  wire signed [PROD_W-1:0] re_s_low_wide = $signed(
-      {{(PROD_W - PART_W) {re_s_low[PART_W-1]}}, re_s_low}
-  );
+  reg signed [HALF_W-1:0] high_re;
+  reg signed [HALF_W-1:0] low_re;
+  reg signed [HALF_W-1:0] high_im;
+  reg signed [HALF_W-1:0] low_im;
 
   always @(posedge clk) begin
     if (ce) begin
-      re_c <= (re_c_high_wide <<< SPLIT) + re_c_low_wide;
-      im_s <= (im_s_high_wide <<< SPLIT) + im_s_low_wide;
-      im_c <= (im_c_high_wide <<< SPLIT) + im_c_low_wide;
-      re_s <= (re_s_high_wide <<< SPLIT) + re_s_low_wide;
-      prod_neg_c <= part_neg_c;
-      prod_neg_s <= part_neg_s;
+      high_re <= (re_c_high_wide ^ fill_re_a) + (im_s_high_wide ^ fill_re_b);
+      low_re  <= (re_c_low_wide ^ fill_re_a) + (im_s_low_wide ^ fill_re_b) + low_const_re;
+      high_im <= (im_c_high_wide ^ fill_im_a) + (re_s_high_wide ^ fill_im_b);
+      low_im  <= (im_c_low_wide ^ fill_im_a) + (re_s_low_wide ^ fill_im_b) + low_const_im;
     end
   end
 
-  // signed sums with the rounding half, a negation is an inversion plus one
-  wire [SUM_W-1:0] re_c_wide = {re_c[PROD_W-1], re_c};
-  wire [SUM_W-1:0] im_s_wide = {im_s[PROD_W-1], im_s};
-  wire [SUM_W-1:0] im_c_wide = {im_c[PROD_W-1], im_c};
-  wire [SUM_W-1:0] re_s_wide = {re_s[PROD_W-1], re_s};
-  wire [SUM_W-1:0] flip_c = {SUM_W{prod_neg_c}};
-  wire [SUM_W-1:0] flip_s = {SUM_W{prod_neg_s}};
-  wire [SUM_W-1:0] carry_re = {
-    {(SUM_W - 2) {1'b0}}, prod_neg_c & prod_neg_s, prod_neg_c ^ prod_neg_s
-  };
-  wire [SUM_W-1:0] carry_im = {
-    {(SUM_W - 2) {1'b0}}, prod_neg_c & !prod_neg_s, prod_neg_c ^ !prod_neg_s
-  };
-  reg [SUM_W-1:0] sum_re;
-  reg [SUM_W-1:0] sum_im;
+  // join the halves and drop the fraction: the sum is 2^SPLIT high + low, so its bits from
+  // FRAC up are those of high + (low >>> SPLIT) from FRAC - SPLIT up
+  wire signed [HALF_W-1:0] join_re = high_re + (low_re >>> SPLIT);
+  wire signed [HALF_W-1:0] join_im = high_im + (low_im >>> SPLIT);
+  wire [2*(FRAC-SPLIT)-1:0] unused_join = {join_im[FRAC-SPLIT-1:0], join_re[FRAC-SPLIT-1:0]};
+  reg [OUT_W-1:0] out_re;
+  reg [OUT_W-1:0] out_im;
 
   always @(posedge clk) begin
     if (ce) begin
-      sum_re <= (re_c_wide ^ flip_c) + (im_s_wide ^ flip_s) + carry_re + HALF;
-      sum_im <= (im_c_wide ^ flip_c) + (re_s_wide ^ ~flip_s) + carry_im + HALF;
+      out_re <= join_re[FRAC-SPLIT+:OUT_W];
+      out_im <= join_im[FRAC-SPLIT+:OUT_W];
     end
   end
 
-  // drop the fraction and saturate
-  wire [OUT_W-1:0] out_re = sum_re[SUM_W-1:FRAC];
-  wire [OUT_W-1:0] out_im = sum_im[SUM_W-1:FRAC];
-  wire [2*FRAC-1:0] unused_fraction = {sum_im[FRAC-1:0], sum_re[FRAC-1:0]};
+  // saturate
   wire over_re = out_re[OUT_W-1:DW-1] != {(OUT_W - DW + 1) {out_re[OUT_W-1]}};
   wire over_im = out_im[OUT_W-1:DW-1] != {(OUT_W - DW + 1) {out_im[OUT_W-1]}};
   wire [DW-1:0] sat_re = over_re ? (out_re[OUT_W-1] ? MIN : MAX) : out_re[DW-1:0];

@@ -32,18 +32,31 @@ module kg_fft_delay #(
       localparam integer AW = $clog2(DELAY - 1);
       localparam integer DEPTH = 1 << AW;
       localparam integer READ_BACK = DELAY - 2;
+      localparam integer RD_START = DEPTH - READ_BACK;
 
-      reg [AW-1:0] wr_addr;
-      wire [AW-1:0] rd_addr = wr_addr - READ_BACK[AW-1:0];
+      // The pointers that address the memory are copies of the counters, kept apart from them
+      // and from the pointers of the other stages, which count alike. The counters then do not
+      // read back through the wide address nets, and each pointer drives its own memory.
+      (* keep *) reg [AW-1:0] wr_count;
+      (* keep *) reg [AW-1:0] rd_count;
+      (* keep *) reg [AW-1:0] wr_addr;
+      (* keep *) reg [AW-1:0] rd_addr;
+      wire [AW-1:0] wr_count_next = wr_count + 1'b1;
+      wire [AW-1:0] rd_count_next = rd_count + 1'b1;
       wire [WIDTH-1:0] ram_data;
       reg [WIDTH-1:0] out_q;
 
-      // write pointer
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_addr <= {AW{1'b0}};
+          wr_count <= {AW{1'b0}};
+          rd_count <= RD_START[AW-1:0];
+          wr_addr  <= {AW{1'b0}};
+          rd_addr  <= RD_START[AW-1:0];
         end else if (ce) begin
-          wr_addr <= wr_addr + 1'b1;
+          wr_count <= wr_count_next;
+          rd_count <= rd_count_next;
+          wr_addr  <= wr_count_next;
+          rd_addr  <= rd_count_next;
         end
       end
 

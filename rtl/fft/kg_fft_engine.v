@@ -136,11 +136,19 @@ module kg_fft_engine (
   wire take = in_valid_q && !fill && (open || in_first_q);
   wire occupied = take || fill;
   wire drain = !open && (drain_left != {DRAIN_W{1'b0}});
-  wire ce = occupied || drain;
   wire [POS_W-1:0] beat_pos = start ? {POS_W{1'b0}} : in_pos;
   wire [DESC_W-1:0] beat_desc = start ? new_desc : in_desc;
   wire [POS_W-1:0] beat_last = beat_desc[0] ? LAST_LARGE[POS_W-1:0] : LAST_SMALL[POS_W-1:0];
   wire last_beat = beat_pos == beat_last;
+
+  // state of the next cycle
+  wire open_next = occupied ? !last_beat : open;
+  wire fill_next = (occupied && last_beat) ? 1'b0 : (fill || (flush_q && (open || start)));
+  wire drain_left_next_zero = occupied ? 1'b0 : (drain_left == {{(DRAIN_W - 1) {1'b0}}, drain});
+
+  // the tick of the next cycle, from the port inputs and the next state
+  wire take_next = in_valid && !fill_next && (open_next || in_first);
+  wire ce_next = take_next || fill_next || (!open_next && !drain_left_next_zero);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,20 +158,31 @@ module kg_fft_engine (
       in_desc <= {DESC_W{1'b0}};
       drain_left <= {DRAIN_W{1'b0}};
     end else begin
+      open <= open_next;
+      fill <= fill_next;
       if (occupied) begin
-        open <= !last_beat;
         in_pos <= last_beat ? {POS_W{1'b0}} : beat_pos + 1'b1;
         in_desc <= beat_desc;
         drain_left <= LATENCY[DRAIN_W-1:0];
       end else if (drain) begin
         drain_left <= drain_left - 1'b1;
       end
+    end
+  end
 
-      if (occupied && last_beat) begin
-        fill <= 1'b0;
-      end else if (flush_q && (open || start)) begin
-        fill <= 1'b1;
-      end
+  // Every stage gets its own copy of the tick enable, loaded a cycle ahead from the next state
+  // so that it equals occupied || drain in every cycle. The copies are kept apart because
+  // synthesis would otherwise join them into one register that drives every stage.
+  (* keep *)reg ce;
+  (* keep *)reg combine_ce;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce <= 1'b0;
+      combine_ce <= 1'b0;
+    end else begin
+      ce <= ce_next;
+      combine_ce <= ce_next;
     end
   end
 
@@ -213,6 +232,15 @@ module kg_fft_engine (
       localparam integer SPAN = 1 << (LANE_STAGES - 1 - stage);
       wire [LANES*CW-1:0] sdf_data;
       wire [TAG_W-1:0] sdf_tag;
+      (* keep *) reg sdf_ce;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sdf_ce <= 1'b0;
+        end else begin
+          sdf_ce <= ce_next;
+        end
+      end
 
       kg_fft_sdf #(
           .LOG2_MAX(LOG2_MAX),
@@ -221,7 +249,7 @@ module kg_fft_engine (
       ) u_sdf (
           .clk(clk),
           .rst_n(rst_n),
-          .ce(ce),
+          .ce(sdf_ce),
           .ring(ring),
           .ring_wr_ptr(ring_wr_ptr),
           .x_data(stage_data[stage]),
@@ -231,6 +259,16 @@ module kg_fft_engine (
       );
 
       if ((stage % 2 == 1) && (4 * SPAN >= 16)) begin : g_twiddle
+        (* keep *) reg twiddle_ce;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            twiddle_ce <= 1'b0;
+          end else begin
+            twiddle_ce <= ce_next;
+          end
+        end
+
         kg_fft_twiddle #(
             .LOG2_MAX(LOG2_MAX),
             .OFFSET(stage_offset(stage) + SPAN + 2),
@@ -238,7 +276,7 @@ module kg_fft_engine (
         ) u_twiddle (
             .clk(clk),
             .rst_n(rst_n),
-            .ce(ce),
+            .ce(twiddle_ce),
             .ring(ring),
             .ring_wr_ptr(ring_wr_ptr),
             .x_data(sdf_data),
@@ -260,7 +298,7 @@ module kg_fft_engine (
   ) u_combine (
       .clk(clk),
       .rst_n(rst_n),
-      .ce(ce),
+      .ce(combine_ce),
       .ring(ring),
       .ring_wr_ptr(ring_wr_ptr),
       .x_data(stage_data[LANE_STAGES]),

@@ -1,12 +1,13 @@
 module kg_fft_lookup #(
-    parameter integer TABLE = 16
+    parameter integer TABLE  = 16,
+    parameter integer COPIES = 1
 ) (
     input  wire                     clk,
     input  wire                     ce,
     input  wire [$clog2(TABLE)-1:0] exponent,
     input  wire                     inverse,
-    output reg  [             17:0] mul_c,
-    output reg  [             17:0] mul_s,
+    output wire [    COPIES*18-1:0] mul_c,
+    output wire [    COPIES*18-1:0] mul_s,
     output reg                      neg_c,
     output reg                      neg_s
 );
@@ -45,13 +46,34 @@ module kg_fft_lookup #(
       .sin_value(sin_value)
   );
 
+  wire [17:0] mul_c_next = swap_q ? sin_value : cos_value;
+  wire [17:0] mul_s_next = swap_q ? cos_value : sin_value;
+
   always @(posedge clk) begin
     if (ce) begin
-      mul_c <= swap_q ? sin_value : cos_value;
-      mul_s <= swap_q ? cos_value : sin_value;
       neg_c <= neg_c_q;
       neg_s <= neg_s_q;
     end
   end
+
+  // one twiddle register per multiplier lane, kept apart so that synthesis does not join
+  // them back into one register with the fanout of every lane
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *)reg [17:0] mul_c_q;
+      (* keep *)reg [17:0] mul_s_q;
+
+      always @(posedge clk) begin
+        if (ce) begin
+          mul_c_q <= mul_c_next;
+          mul_s_q <= mul_s_next;
+        end
+      end
+
+      assign mul_c[copy*18+:18] = mul_c_q;
+      assign mul_s[copy*18+:18] = mul_s_q;
+    end
+  endgenerate
 
 endmodule

@@ -41,8 +41,8 @@ module kg_fft_twiddle (
   output wire [TAG_W-1:0] y_tag;
 
   wire [TAG_W-1:0] lead_tag;
-  wire [17:0] mul_c;
-  wire [17:0] mul_s;
+  wire [LANES*18-1:0] mul_c;
+  wire [LANES*18-1:0] mul_s;
   wire neg_c;
   wire neg_s;
 
@@ -76,7 +76,8 @@ module kg_fft_twiddle (
   end
 
   kg_fft_lookup #(
-      .TABLE(BLOCK)
+      .TABLE (BLOCK),
+      .COPIES(LANES)
   ) u_lookup (
       .clk(clk),
       .ce(ce),
@@ -95,8 +96,8 @@ module kg_fft_twiddle (
           .clk(clk),
           .ce(ce),
           .x_data(x_data[lane*CW+:CW]),
-          .mul_c(mul_c),
-          .mul_s(mul_s),
+          .mul_c(mul_c[lane*18+:18]),
+          .mul_s(mul_s[lane*18+:18]),
           .neg_c(neg_c),
           .neg_s(neg_s),
           .y_data(y_data[lane*CW+:CW])

@@ -240,21 +240,34 @@ module kg_trk_disc (
   wire pll_on = !lock_c[2];
   wire fll_on = lock_c[2] || fll_assist;
 
+  // phase flags a cycle ahead of the frame counter, which free-runs from 0 after reset; the
+  // operand choices in front of the multipliers read these instead of decoding the counter
+  (* keep *) reg [15:0] at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at <= 16'd1;
+    end else begin
+      at <= {at[14:0], at[15]};
+    end
+  end
+
   // reciprocal chain, one multiply per cycle
   reg signed [16:0] newton_a;
   reg signed [16:0] newton_b;
   always @(*) begin
     newton_a = $signed({1'b0, den_c});
     newton_b = $signed({1'b0, recip_c});
-    case (ph)
-      4'd0: newton_b = $signed({1'b0, SEED_SLOPE});
-      4'd4, 4'd8: begin
-        newton_a = $signed({1'b0, recip_c});
-        newton_b = $signed(corr_c);
-      end
-      4'd10: newton_a = num_c;
-      default: ;
-    endcase
+    if (at[0]) begin
+      newton_b = $signed({1'b0, SEED_SLOPE});
+    end
+    if (at[4] || at[8]) begin
+      newton_a = $signed({1'b0, recip_c});
+      newton_b = $signed(corr_c);
+    end
+    if (at[10]) begin
+      newton_a = num_c;
+    end
   end
 
   wire signed [33:0] newton_mul = newton_a * newton_b;
@@ -266,35 +279,36 @@ module kg_trk_disc (
   always @(*) begin
     term_a = {err_p16[15], err_p16};
     term_b = {1'b0, coef_k1[15:0]};
-    case (ph)
-      4'd1: term_b = {1'b0, coef_k2[15:0]};
-      4'd2: term_b = {1'b0, coef_k3[15:0]};
-      4'd3: begin
-        term_a = {err_f16[15], err_f16};
-        term_b = {1'b0, coef_kf1[15:0]};
-      end
-      4'd4: begin
-        term_a = {err_f16[15], err_f16};
-        term_b = {1'b0, coef_kf2[15:0]};
-      end
-      4'd5: begin
-        term_a = {1'b0, amp_c};
-        term_b = {1'b0, amp_c};
-      end
-      4'd7: begin
-        term_a = {1'b0, power_c[31:16]};
-        term_b = {1'b0, power_c[31:16]};
-      end
-      4'd12: begin
-        term_a = {dll_c[15], dll_c};
-        term_b = {1'b0, coef_kd1[15:0]};
-      end
-      4'd13: begin
-        term_a = {dll_c[15], dll_c};
-        term_b = {1'b0, coef_kd2[15:0]};
-      end
-      default: ;
-    endcase
+    if (at[1]) begin
+      term_b = {1'b0, coef_k2[15:0]};
+    end
+    if (at[2]) begin
+      term_b = {1'b0, coef_k3[15:0]};
+    end
+    if (at[3]) begin
+      term_a = {err_f16[15], err_f16};
+      term_b = {1'b0, coef_kf1[15:0]};
+    end
+    if (at[4]) begin
+      term_a = {err_f16[15], err_f16};
+      term_b = {1'b0, coef_kf2[15:0]};
+    end
+    if (at[5]) begin
+      term_a = {1'b0, amp_c};
+      term_b = {1'b0, amp_c};
+    end
+    if (at[7]) begin
+      term_a = {1'b0, power_c[31:16]};
+      term_b = {1'b0, power_c[31:16]};
+    end
+    if (at[12]) begin
+      term_a = {dll_c[15], dll_c};
+      term_b = {1'b0, coef_kd1[15:0]};
+    end
+    if (at[13]) begin
+      term_a = {dll_c[15], dll_c};
+      term_b = {1'b0, coef_kd2[15:0]};
+    end
   end
 
   wire signed [33:0] term_mul = term_a * term_b;
@@ -302,15 +316,13 @@ module kg_trk_disc (
   // sra(product 2^16, h) on 64 bits
   reg [4:0] term_shift;
   always @(*) begin
-    case (ph)
-      4'd1: term_shift = coef_k1[20:16];
-      4'd2: term_shift = coef_k2[20:16];
-      4'd3: term_shift = coef_k3[20:16];
-      4'd4: term_shift = coef_kf1[20:16];
-      4'd5: term_shift = coef_kf2[20:16];
-      4'd13: term_shift = coef_kd1[20:16];
-      default: term_shift = coef_kd2[20:16];
-    endcase
+    term_shift = coef_kd2[20:16];
+    if (at[1]) term_shift = coef_k1[20:16];
+    if (at[2]) term_shift = coef_k2[20:16];
+    if (at[3]) term_shift = coef_k3[20:16];
+    if (at[4]) term_shift = coef_kf1[20:16];
+    if (at[5]) term_shift = coef_kf2[20:16];
+    if (at[13]) term_shift = coef_kd1[20:16];
   end
 
   wire signed [63:0] term_wide = {{14{term_prod[33]}}, term_prod, 16'd0};

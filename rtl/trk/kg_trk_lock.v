@@ -85,6 +85,7 @@ module kg_trk_lock (
   reg [15:0] mean_power_f;
   reg [15:0] carrier_power_f;
   reg [16:0] noise_power_f;
+  reg [20:0] log_f;
   reg [20:0] log_carrier_f;
   reg signed [21:0] log_ratio_f;
   reg signed [33:0] db_prod_f;
@@ -93,8 +94,14 @@ module kg_trk_lock (
   reg bin_hit_f;
 
   // c/n0 from the moment powers
-  wire [16:0] log_in = (ph == 4'd1) ? {1'b0, carrier_power_f} : noise_power_f;
+  // the logarithm has a cycle of its own between its input and output registers
+  reg [16:0] log_in;
   wire [20:0] log_out;
+
+  always @(posedge clk) begin
+    log_in <= (ph == 4'd0) ? {1'b0, carrier_power_f} : noise_power_f;
+    log_f  <= log_out;
+  end
 
   kg_trk_log2 u_log2 (
       .x  (log_in),
@@ -156,26 +163,17 @@ module kg_trk_lock (
         noise_power_f <= (mean_power_f > carrier_power_f) ?
             {1'b0, mean_power_f - carrier_power_f} : 17'd1;
       end
-      4'd1: log_carrier_f <= log_out;
-      4'd2: log_ratio_f <= $signed({1'b0, log_carrier_f}) - $signed({1'b0, log_out});
-      4'd3: db_prod_f <= db_mul;
-      4'd4: db_raw_f <= db_prod_f[33:16] + {{3{cn0_offset[15]}}, cn0_offset};
-      4'd5: begin
+      4'd2: log_carrier_f <= log_f;
+      4'd3: log_ratio_f <= $signed({1'b0, log_carrier_f}) - $signed({1'b0, log_f});
+      4'd4: db_prod_f <= db_mul;
+      4'd5: db_raw_f <= db_prod_f[33:16] + {{3{cn0_offset[15]}}, cn0_offset};
+      4'd6: begin
         if (carrier_power_f == 16'd0 || db_raw_f < 19'sd0) begin
           cn0_f <= 16'd0;
         end else if (db_raw_f > 19'sd65535) begin
           cn0_f <= 16'hFFFF;
         end else begin
           cn0_f <= db_raw_f[15:0];
-        end
-      end
-      4'd6: begin
-        if (win_end_f) begin
-          state_f[TRK_ST_CN0+:16] <= cn0_f;
-          state_f[TRK_ST_LOSS+:8] <= cn0_low ? loss_count_inc : 8'd0;
-          lock_f[0] <= (cn0_f >= cn0_lock);
-          lock_f[4] <= 1'b1;
-          loss_f <= cn0_low && (loss_count_inc >= loss_windows);
         end
         if (lock_f[2]) begin
           lock_f[1] <= 1'b0;
@@ -205,6 +203,13 @@ module kg_trk_lock (
         end
       end
       4'd7: begin
+        if (win_end_f) begin
+          state_f[TRK_ST_CN0+:16] <= cn0_f;
+          state_f[TRK_ST_LOSS+:8] <= cn0_low ? loss_count_inc : 8'd0;
+          lock_f[0] <= (cn0_f >= cn0_lock);
+          lock_f[4] <= 1'b1;
+          loss_f <= cn0_low && (loss_count_inc >= loss_windows);
+        end
         bin_hit_f <= 1'b0;
         if (trans_f && !lock_f[3]) begin
           state_f[TRK_ST_HIST+TRK_BIN_W*bin_f+:TRK_BIN_W] <= (bin_value == 6'd63) ? bin_value :

@@ -120,43 +120,49 @@ module kg_trk_loop (
   wire [63:0] carr_sum;
   wire [63:0] code_sum;
 
+  // phase flags a cycle ahead of the frame counter, which free-runs from 0 after reset; the
+  // operand choices in front of the multipliers read these instead of decoding the counter
+  (* keep *) reg [15:0] at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at <= 16'd1;
+    end else begin
+      at <= {at[14:0], at[15]};
+    end
+  end
+
   always @(*) begin
     carr_a = carr_sum;
     carr_b = term_kf2_d;
-    case (ph)
-      4'd0: begin
-        carr_a = state_d[TRK_ST_C2+:64];
-        carr_b = term_k3_d;
-      end
-      4'd4: begin
-        carr_a = state_d[TRK_ST_C1+:64];
-        carr_b = carr_sum;
-      end
-      4'd6: carr_b = term_k2_d;
-      4'd8: carr_b = term_kf1_d;
-      4'd10: carr_b = term_k1_d;
-      default: ;
-    endcase
+    if (at[0]) begin
+      carr_a = state_d[TRK_ST_C2+:64];
+      carr_b = term_k3_d;
+    end
+    if (at[4]) begin
+      carr_a = state_d[TRK_ST_C1+:64];
+      carr_b = carr_sum;
+    end
+    if (at[6]) carr_b = term_k2_d;
+    if (at[8]) carr_b = term_kf1_d;
+    if (at[10]) carr_b = term_k1_d;
   end
 
   always @(*) begin
     code_a = code_sum;
     code_b = term_kd1_d;
-    case (ph)
-      4'd0: begin
-        code_a = state_d[TRK_ST_CD+:64];
-        code_b = term_kd2_d;
-      end
-      4'd4: begin
-        code_a = m2_base;
-        code_b = {32'd0, power_d};
-      end
-      4'd6: begin
-        code_a = m4_base;
-        code_b = {32'd0, power_sq_d};
-      end
-      default: ;
-    endcase
+    if (at[0]) begin
+      code_a = state_d[TRK_ST_CD+:64];
+      code_b = term_kd2_d;
+    end
+    if (at[4]) begin
+      code_a = m2_base;
+      code_b = {32'd0, power_d};
+    end
+    if (at[6]) begin
+      code_a = m4_base;
+      code_b = {32'd0, power_sq_d};
+    end
   end
 
   kg_trk_add64 u_carr_add (
@@ -262,15 +268,12 @@ module kg_trk_loop (
   always @(*) begin
     aid_a = {1'b0, carr_diff_e[15:0]};
     aid_b = {1'b0, ratio_e[15:0]};
-    case (ph)
-      4'd1: aid_b = {1'b0, ratio_e[31:16]};
-      4'd2: aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
-      4'd3: begin
-        aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
-        aid_b = {1'b0, ratio_e[31:16]};
-      end
-      default: ;
-    endcase
+    if (at[1]) aid_b = {1'b0, ratio_e[31:16]};
+    if (at[2]) aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
+    if (at[3]) begin
+      aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
+      aid_b = {1'b0, ratio_e[31:16]};
+    end
   end
 
   wire signed [33:0] aid_mul = aid_a * aid_b;
@@ -281,14 +284,11 @@ module kg_trk_loop (
   always @(*) begin
     aid_add_a = aid_sum;
     aid_add_b = {{30{part_hh[33]}}, part_hh} << 32;
-    case (ph)
-      4'd3: begin
-        aid_add_a = {32'd0, part_ll};
-        aid_add_b = {16'd0, part_lh, 16'd0};
-      end
-      4'd5: aid_add_b = {{14{part_hl[33]}}, part_hl, 16'd0};
-      default: ;
-    endcase
+    if (at[3]) begin
+      aid_add_a = {32'd0, part_ll};
+      aid_add_b = {16'd0, part_lh, 16'd0};
+    end
+    if (at[5]) aid_add_b = {{14{part_hl[33]}}, part_hl, 16'd0};
   end
 
   kg_trk_add64 u_aid_add (

@@ -394,26 +394,41 @@ module kg_trk_top (
   wire cordic_out_valid;
   wire [1:0] cordic_out_tag;
 
+  // operands normalized a cycle ahead of their vectoring, so that the shift and the negation
+  // at the cordic input fall in different cycles
   reg vec_issue;
   reg [1:0] vec_op;
   reg signed [31:0] vec_x;
   reg signed [31:0] vec_y;
+  reg signed [31:0] vec_x_next;
+  reg signed [31:0] vec_y_next;
+  always @(*) begin
+    vec_x_next = $signed(tap_a[2]) >>> shift_a;
+    vec_y_next = $signed(tap_a[3]) >>> shift_a;
+    case (ph)
+      TRK_PH_VEC_P: begin
+        vec_x_next = $signed(tap_a[0]) >>> shift_a;
+        vec_y_next = $signed(tap_a[1]) >>> shift_a;
+      end
+      TRK_PH_VEC_E: begin
+        vec_x_next = $signed(tap_a[4]) >>> shift_a;
+        vec_y_next = $signed(tap_a[5]) >>> shift_a;
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    vec_x <= vec_x_next;
+    vec_y <= vec_y_next;
+  end
+
   always @(*) begin
     vec_issue = valid_a;
     vec_op = TRK_OP_VEC_P;
-    vec_x = $signed(tap_a[2]) >>> shift_a;
-    vec_y = $signed(tap_a[3]) >>> shift_a;
     case (ph)
-      TRK_PH_VEC_E: begin
-        vec_op = TRK_OP_VEC_E;
-        vec_x  = $signed(tap_a[0]) >>> shift_a;
-        vec_y  = $signed(tap_a[1]) >>> shift_a;
-      end
-      TRK_PH_VEC_L: begin
-        vec_op = TRK_OP_VEC_L;
-        vec_x  = $signed(tap_a[4]) >>> shift_a;
-        vec_y  = $signed(tap_a[5]) >>> shift_a;
-      end
+      TRK_PH_VEC_E: vec_op = TRK_OP_VEC_E;
+      TRK_PH_VEC_L: vec_op = TRK_OP_VEC_L;
       TRK_PH_VEC_P: ;
       default: vec_issue = 1'b0;
     endcase

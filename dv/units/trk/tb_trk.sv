@@ -4,6 +4,7 @@ module tb_trk;
 
   localparam integer NCH = 64;
   localparam real BN = 15.0;
+  localparam integer EDGE_COUNT = 32'h1FFF_FFB8;
 
   import "DPI-C" function void model_reg(
     input int which,
@@ -43,6 +44,15 @@ module tb_trk;
     input int carr_rate,
     input int stop
   );
+  import "DPI-C" function void model_set_count(
+    input int ch,
+    input int count
+  );
+  import "DPI-C" function int model_expect_hist(
+    input int ch,
+    input int bin
+  );
+  import "DPI-C" function int model_expect_bin_edge(input int ch);
   import "DPI-C" function int model_expect_lock(input int ch);
   import "DPI-C" function int model_expect_cn0(input int ch);
   import "DPI-C" function real model_phase_err(input int ch);
@@ -135,6 +145,7 @@ module tb_trk;
   integer failed = 0;
   integer exact_checks = 0;
   integer exact_fails = 0;
+  integer lock_fails = 0;
   integer stops_seen[0:NCH-1];
   integer loss_events = 0;
   integer reacq_events = 0;
@@ -143,6 +154,7 @@ module tb_trk;
   real dump_count_limit;
   string test_name;
   integer duration_ms;
+  integer trial;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -253,6 +265,35 @@ module tb_trk;
     end
   endtask
 
+  // one dump of channel ch, then the lock flags of the channel against the reference;
+  // fll returns the design's FLL mode flag after the update
+  task automatic dump_lock_checked(input integer ch, input string what, output bit fll);
+    int w[16];
+    integer prior, wait_cycles, reference;
+    prior = updates_seen[ch];
+    model_dump(ch, w);
+    send_dump(w);
+    wait_cycles = 0;
+    while (updates_seen[ch] == prior && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    stat_rd_chan <= ch[5:0];
+    @(posedge clk);
+    @(posedge clk);
+    reference = model_expect_lock(ch);
+    fll = stat_lock[2];
+    if (updates_seen[ch] == prior || stat_lock[0] !== reference[0] || stat_lock[1] !== reference[1] ||
+        stat_lock[2] !== reference[2] || stat_lock[4] !== reference[3] || stat_lock[7] !== reference[4])
+        begin
+      lock_fails = lock_fails + 1;
+      if (lock_fails < 5) begin
+        $display("ERROR: %s: lock flags 0x%02x, reference code %0d phase %0d fll %0d sync %0d",
+                 what, stat_lock, reference[0], reference[1], reference[2], reference[3]);
+      end
+    end
+  endtask
+
   task automatic reset_counts();
     integer c;
     for (c = 0; c < NCH; c = c + 1) begin
@@ -286,8 +327,16 @@ module tb_trk;
     bit err;
     int w[16];
     integer prior;
+    integer n;
+    integer pll_run;
+    integer pll_runs;
+    integer hist_before;
+    bit pull_ok;
+    bit fll_now;
+    bit sync_seen;
 
     if (!$value$plusargs("duration_ms=%d", duration_ms)) duration_ms = 3000;
+    if (!$value$plusargs("trial=%d", trial)) trial = 0;
     for (c = 0; c < NCH; c = c + 1) gen_of[c] = 8'd0;
     reset_counts();
     repeat (5) @(posedge clk);
@@ -313,7 +362,7 @@ module tb_trk;
     levels[1] = 40.0;
     levels[2] = 45.0;
     for (c = 0; c < 3; c = c + 1) begin
-      start_channel(c, 11 + c, levels[c], 1500.0 - 700.0 * c, 15.0, 1);
+      start_channel(c, 11 + c + 1000 * trial, levels[c], 1500.0 - 700.0 * c, 15.0, 1);
       sum_sq.push_back(0.0);
       counted.push_back(0);
       chans.push_back(c);
@@ -324,6 +373,7 @@ module tb_trk;
       formula   = model_sigma_formula(BN, levels[c]);
       $display("jitter %0.0f dB-Hz: %0.3f deg over %0d dumps, formula %0.3f deg, ratio %0.3f",
                levels[c], sigma_deg, counted[c], formula, sigma_deg / formula);
+      $display("jitter sums %0.0f %0.12e %0d %0.6f", levels[c], sum_sq[c], counted[c], formula);
       check(sigma_deg <= 1.25 * formula && sigma_deg >= 0.75 * formula, $sformatf(
             "jitter at %0.0f dB-Hz within 25%% of the formula", levels[c]));
       stat_rd_chan <= c[5:0];
@@ -337,6 +387,15 @@ module tb_trk;
             "C/N0 estimate within 2 dB at %0.0f dB-Hz", levels[c]));
       check(stat_lock[4], $sformatf("bit sync at %0.0f dB-Hz", levels[c]));
       check(stat_lock[3], "slip flag set after FLL mode");
+    end
+
+    if ($test$plusargs("jitter_only")) begin
+      check(exact_checks > 0 && exact_fails == 0, $sformatf(
+            "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails
+            ));
+      $display("tb_trk: %0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("tb_trk failed");
+      $finish;
     end
 
     // slip flag: clear, then a stop sets it
@@ -444,6 +503,69 @@ module tb_trk;
     chans.push_back(7);
     run_loop(chans, 300, 300, sum_sq, counted);
     check(updates_seen[7] == 300, "updates after reset");
+
+    // pull-in limit: with phase lock out of reach the channel goes back to FLL mode after
+    // exactly MODE.PULLIN_DUMPS dumps in PLL mode, so with F = 5 and P = 12 the FLL flag
+    // after dump n is (n mod 17) < 5
+    reg_write(12'h00C, 32'h007F_FFFF);
+    reg_write(12'h004, {16'd12, 16'd5});
+    reset_counts();
+    lock_fails = 0;
+    start_channel(10, 123, 45.0, 700.0, 2.0, 1);
+    pull_ok  = 1'b1;
+    pll_runs = 0;
+    pll_run  = 0;
+    for (n = 1; n <= 40; n = n + 1) begin
+      dump_lock_checked(10, $sformatf("pull-in limit, dump %0d", n), fll_now);
+      if (fll_now !== (((n % 17) < 5) ? 1'b1 : 1'b0)) pull_ok = 1'b0;
+      if (!fll_now) begin
+        pll_run = pll_run + 1;
+      end else if (pll_run != 0) begin
+        if (pll_run != 12) pull_ok = 1'b0;
+        pll_runs = pll_runs + 1;
+        pll_run  = 0;
+      end
+    end
+    check(pull_ok && pll_runs == 2, $sformatf(
+          "PLL mode lasts exactly PULLIN_DUMPS dumps without phase lock (%0d runs)", pll_runs));
+    check(lock_fails == 0, $sformatf(
+          "lock flags equal the reference in the pull-in limit (%0d differ)", lock_fails));
+
+    // bit-edge histogram at a code period count whose nibble sum folds to exactly 20
+    // (0x1FFFFFB8, k mod 20 = 0, a data bit edge): its transition must count in bin 0, so
+    // that the next edge in bin 0 reaches BITSYNC.HIGH
+    reg_write(12'h00C, 32'h0008_0000);
+    reg_write(12'h004, {16'd500, 16'd100});
+    reg_write(12'h020, 32'h0000_3F3F);
+    reset_counts();
+    lock_fails = 0;
+    start_channel(11, 321, 45.0, -900.0, 3.0, 1);
+    model_set_count(11, EDGE_COUNT - 401);
+    for (n = 0; n < 400; n = n + 1) begin
+      dump_lock_checked(11, $sformatf("histogram run-in, dump %0d", n), fll_now);
+    end
+    stat_rd_chan <= 6'd11;
+    @(posedge clk);
+    @(posedge clk);
+    check(stat_lock[1], "phase lock before the histogram count at a fold of 20");
+    hist_before = model_expect_hist(11, 0);
+    reg_write(12'h020, {18'd0, 6'd63, 2'd0, hist_before[5:0] + 6'd2});
+    dump_lock_checked(11, "histogram at the fold of 20", fll_now);
+    check(model_expect_hist(11, 0) == hist_before + 1,
+          "the dump at the fold of 20 has a transition counted in bin 0 by the reference");
+    sync_seen = 1'b0;
+    for (n = 0; n < 200 && !sync_seen; n = n + 1) begin
+      dump_lock_checked(11, $sformatf("histogram after the fold, dump %0d", n), fll_now);
+      stat_rd_chan <= 6'd11;
+      @(posedge clk);
+      @(posedge clk);
+      sync_seen = stat_lock[4];
+    end
+    check(sync_seen && model_expect_bin_edge(11) == 0, $sformatf(
+          "bit sync in bin 0 after the second edge (bin %0d)", model_expect_bin_edge(11)));
+    check(lock_fails == 0, $sformatf(
+          "lock flags equal the reference around the fold of 20 (%0d differ)", lock_fails));
+    reg_write(12'h020, 32'h0000_030A);
 
     check(exact_checks > 0 && exact_fails == 0, $sformatf(
           "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails));

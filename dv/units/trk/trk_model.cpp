@@ -411,6 +411,9 @@ void model_set_signal(int ch, int on, double cn0_dbhz) {
 
 void model_set_gen(int ch, int gen) { g_sig[ch].gen = static_cast<uint32_t>(gen); }
 
+// code period count of the last dump of channel ch, so that the next dump carries count + 1
+void model_set_count(int ch, int count) { g_sig[ch].k = static_cast<uint32_t>(count); }
+
 // next dump of channel ch into w[0..15]; also forms the reference expectation
 void model_dump(int ch, int* w) {
   SigChan& s = g_sig[ch];
@@ -520,6 +523,7 @@ int model_check_update(int ch, int tag, int code_rate, int carr_rate, int stop) 
 int model_expect_lock(int ch) { return static_cast<int>(g_expect[ch].lock5); }
 int model_expect_cn0(int ch) { return static_cast<int>(g_ref[ch].cn0); }
 int model_expect_bin_edge(int ch) { return static_cast<int>(g_ref[ch].edge); }
+int model_expect_hist(int ch, int bin) { return static_cast<int>(g_ref[ch].hist[bin % 20]); }
 
 // phase error of the last dump, cycles folded to the half cycle, and code error in chips
 double model_phase_err(int ch) {

@@ -22,3 +22,23 @@ test-trk:
 	$(call trk_check,$(BUILD)/trk/tb_trk_random.log)
 	grep -q '^exit 0$$' $(BUILD)/trk/tb_trk_random.log
 	@grep '^tb_trk:' $(BUILD)/trk/tb_trk.log $(BUILD)/trk/tb_trk_random.log
+
+# target 3 on many seeds in parallel, the jitter part alone, one log per seed
+# $(call trk_jitter,name,seeds)
+define trk_jitter
+	rm -rf $(BUILD)/trk/$(1) && mkdir -p $(BUILD)/trk/$(1)
+	seq 1 $(2) | xargs -P $(JOBS) -I{} sh -c 'mkdir -p $(BUILD)/trk/$(1)/seed{} && \
+	  cd $(BUILD)/trk/$(1)/seed{} && { $(call sim_run,tb_trk,{},$(TRK_SOURCES) +trial={} \
+	  +jitter_only) > tb_trk.log 2>&1; echo "exit $$?" >> tb_trk.log; }'
+	$(PYTHON) dv/units/trk/jitter_summary.py trk_$(1) $(2) $(BUILD)/trk/$(1)/seed*/tb_trk.log
+endef
+
+.PHONY: test-trk-jitter test-trk-jitter-all
+UNIT_TESTS += test-trk-jitter
+
+test-trk-jitter:
+	$(call trk_jitter,jitter,20)
+
+# the hundred seeds of the coverage stage, about five times as long
+test-trk-jitter-all:
+	$(call trk_jitter,jitter_all,100)
