@@ -284,25 +284,49 @@ it reported were 0.39 of the x and y bound and 0.99 of the angle bound.
 Carrier phase jitter
 ~~~~~~~~~~~~~~~~~~~~
 
-Target 3 is measured with model dumps at 35, 40 and 45 dB-Hz, one channel each, with a
-15 Hz PLL, a 10 Hz FLL for the first 100 dumps and 1 ms dumps. Each channel starts 15 Hz
-off its Doppler, and its jitter is the RMS phase error of dumps 1,001 to 3,000 (2 s)
-against the thermal-noise formula. ``make test-trk-jitter`` runs 20 seeds in parallel and
-requires every seed to be within 25% of the formula at every level.
-``make test-trk-jitter-all`` runs the 100 seeds of the coverage stage. The figures of
-``make test-trk-jitter`` are below (ratio of the measured jitter to the formula).
+Target 3 is measured with model dumps at 35, 40 and 45 dB-Hz, one channel each, with
+1 ms dumps carrying data bits. Each channel starts 15 Hz off its Doppler, runs a 1.5 Hz
+first-order FLL for the first 400 dumps (MODE.FLL_DUMPS) and then the 15 Hz PLL. Its
+jitter is the RMS phase error of dumps 1,001 to 3,000 (2 s) against the truth, compared
+with the thermal-noise formula. The half-cycle ambiguity of the Costas loop is resolved
+once, at dump 1,001, and the error is not folded after that, so a cycle slip in the
+window stays in the figure and fails the seed.
 
-========  ====================  ======  =====================
-C/N0      ratio over the seeds  pooled  seeds within 25%
-========  ====================  ======  =====================
-35 dB-Hz  0.97 to 12.5          4.39    12 of 20
-40 dB-Hz  0.82 to 1.29          1.06    19 of 20
-45 dB-Hz  0.81 to 1.21          1.04    20 of 20
-========  ====================  ======  =====================
+The testbench sets the PLL coefficients for a loop with all three poles at -w0, so that
+K1 = 3 w0, K2 = 3 w0^2 T and K3 = w0^3 T^2 (in Hz per cycle of ep16, scaled by the rate
+word's 2^32 / 40.92 MHz). w0 is chosen so that the sampled loop, with its update applied
+two dumps later and each dump seeing the mean phase of its millisecond, has a noise
+bandwidth of exactly 15 Hz. That gives w0 = 13.45 rad/s, where the continuous-time
+formula would give 14.55 rad/s and a sampled bandwidth of 16.3 Hz.
 
-``make test-trk-jitter-all`` found 55, 96 and 98 of the 100 seeds within 25% at 35, 40
-and 45 dB-Hz, with pooled ratios of 4.09, 1.06 and 1.06. The target is not met at
-35 dB-Hz and on one seed at 40 dB-Hz. In the failing runs the
-phase error is far above thermal noise (up to 12.5 times the formula), which points to
-cycle slips or a pull-in that is not finished after the first second. The cause has not
-been analysed. The design and the fixed-point model agree bit for bit on these runs.
+The coefficients that were used before (the common a3 = 1.1, b3 = 2.4 set) leave a
+complex pole pair near 2.1 Hz with a damping of 0.22. At 35 dB-Hz a 10 Hz FLL on 1 ms
+dumps hands over with frequency errors of 20 to 45 Hz, the PLL then pulls in slowly while
+C2 winds up to tens of Hz/s, the ringing of that pole pair drops the phase-lock
+indicator below PLI_OFF, and the channel goes back to FLL mode, where C2 still drives C1.
+Those seeds were not locked at all in the measurement window. The narrow FLL and the
+well damped PLL remove that sequence. The remaining misses at 35 dB-Hz are seeds whose
+FLL handover error is still large enough that the PLL locks only near the end of the
+first second.
+
+``make test-trk-jitter`` runs 20 seeds in parallel and requires every seed to be within
+25% of the formula at every level. ``make test-trk-jitter-all`` runs the 100 seeds of
+the coverage stage. A single 2 s estimate spreads by about 10% (one sigma) from seed to
+seed, so an occasional seed outside 25% is expected even at 40 and 45 dB-Hz. The figures
+are below (ratio of the measured jitter to the formula).
+
+============================  ========  ====================  ======  ================
+target                        C/N0      ratio over the seeds  pooled  seeds within 25%
+============================  ========  ====================  ======  ================
+``make test-trk-jitter``      35 dB-Hz  0.96 to 1.35          1.09    19 of 20
+``make test-trk-jitter``      40 dB-Hz  0.77 to 1.19          0.99    20 of 20
+``make test-trk-jitter``      45 dB-Hz  0.79 to 1.21          1.00    20 of 20
+``make test-trk-jitter-all``  35 dB-Hz  0.89 to 1.47          1.07    97 of 100
+``make test-trk-jitter-all``  40 dB-Hz  0.77 to 1.19          1.00    100 of 100
+``make test-trk-jitter-all``  45 dB-Hz  0.79 to 1.24          1.01    100 of 100
+============================  ========  ====================  ======  ================
+
+The target is not met on every seed at 35 dB-Hz. The C/N0 check of the same runs (the
+last 128-dump window within 2 dB of the level) missed on 2 of the 100 seeds at 35 dB-Hz.
+The design and the fixed-point model
+agree bit for bit on these runs.

@@ -4,6 +4,7 @@ module tb_trk;
 
   localparam integer NCH = 64;
   localparam real BN = 15.0;
+  localparam real FLL_BN = 1.5;
   localparam integer EDGE_COUNT = 32'h1FFF_FFB8;
 
   import "DPI-C" function void model_reg(
@@ -55,6 +56,7 @@ module tb_trk;
   import "DPI-C" function int model_expect_bin_edge(input int ch);
   import "DPI-C" function int model_expect_lock(input int ch);
   import "DPI-C" function int model_expect_cn0(input int ch);
+  import "DPI-C" function void model_phase_anchor(input int ch);
   import "DPI-C" function real model_phase_err(input int ch);
   import "DPI-C" function real model_freq_err(input int ch);
   import "DPI-C" function real model_code_err(input int ch);
@@ -247,6 +249,7 @@ module tb_trk;
         prior = updates_seen[ch];
         model_dump(ch, w);
         send_dump(w);
+        if (n == skip) model_phase_anchor(ch);
         if (n >= skip) begin
           e = model_phase_err(ch);
           sum_sq[i] = sum_sq[i] + e * e;
@@ -302,12 +305,12 @@ module tb_trk;
     end
   endtask
 
-  task automatic setup_loops(input integer fll_dumps);
+  task automatic setup_loops(input integer fll_dumps, input real fll_bn);
     reg [31:0] v;
     reg_write(12'h040, model_coef(0, BN));
     reg_write(12'h044, model_coef(1, BN));
     reg_write(12'h048, model_coef(2, BN));
-    reg_write(12'h04C, model_coef(3, 10.0));
+    reg_write(12'h04C, model_coef(3, fll_bn));
     reg_write(12'h050, 32'd0);
     reg_write(12'h054, model_coef(5, 1.0));
     reg_write(12'h058, 32'd0);
@@ -355,7 +358,9 @@ module tb_trk;
     rb_access(1'b1, 12'h084, 32'd0, v, err);
     check(err, "write of CHAN_STATUS answers an error");
 
-    setup_loops(100);
+    // a narrow FLL for 400 dumps: at 35 dB-Hz a 10 Hz FLL on 1 ms dumps hands over with
+    // errors of 20 Hz and more, which the PLL cannot pull in
+    setup_loops(400, FLL_BN);
 
     // target 3: jitter at 35, 40 and 45 dB-Hz, one channel each, pooled over the run
     levels[0] = 35.0;
@@ -408,6 +413,7 @@ module tb_trk;
     // pull-in from a 250 Hz handoff error with a four-quadrant fll on a pilot signal
     reg_write(12'h000, 32'h0000_0004);
     reg_write(12'h004, {16'd500, 16'd300});
+    reg_write(12'h04C, model_coef(3, 10.0));
     sum_sq.delete();
     counted.delete();
     chans.delete();
@@ -496,7 +502,7 @@ module tb_trk;
     model_reg(12'h014, 32'h0000_0307);
     model_reg(12'h024, 32'h0);
     for (c = 0; c < 7; c = c + 1) model_reg(12'h040 + 4 * c, 0);
-    setup_loops(100);
+    setup_loops(100, 10.0);
     reset_counts();
     start_channel(7, 99, 40.0, 300.0, 10.0, 1);
     chans.delete();

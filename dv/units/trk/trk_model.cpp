@@ -328,6 +328,7 @@ struct SigChan {
   bool signal_on = true;
   double sigma = 65536.0;
   double last_err = 0;
+  double anchor = 0;
   uint32_t gen = 0;
   unsigned chan = 0;
   unsigned band = 0;
@@ -525,25 +526,47 @@ int model_expect_cn0(int ch) { return static_cast<int>(g_ref[ch].cn0); }
 int model_expect_bin_edge(int ch) { return static_cast<int>(g_ref[ch].edge); }
 int model_expect_hist(int ch, int bin) { return static_cast<int>(g_ref[ch].hist[bin % 20]); }
 
-// phase error of the last dump, cycles folded to the half cycle, and code error in chips
-double model_phase_err(int ch) {
-  double e = g_sig[ch].last_err;
-  e -= std::floor(e + 0.5);
-  if (e > 0.25) e -= 0.5;
-  if (e < -0.25) e += 0.5;
-  return e;
-}
+// the half-cycle ambiguity of the Costas loop is resolved once, at the first measured dump;
+// the error is not folded afterwards, so a slip stays in the measurement
+void model_phase_anchor(int ch) { g_sig[ch].anchor = 0.5 * std::round(2 * g_sig[ch].last_err); }
+
+// phase error of the last dump against the anchor, cycles, and code error in chips
+double model_phase_err(int ch) { return g_sig[ch].last_err - g_sig[ch].anchor; }
 double model_code_err(int ch) { return g_sig[ch].code_err; }
 double model_freq_err(int ch) { return g_sig[ch].doppler - g_sig[ch].nco_carr_hz; }
 
-// loop coefficient words for a noise bandwidth, T = 1 ms
+// noise bandwidth of the sampled third-order loop with gains b w0, a w0^2 T and w0^3 T^2:
+// the update made from dump k sets the rate of dump k + 2, and a dump sees the mean phase
+static double loop_bn(double w0, double a, double b) {
+  const double T = 1e-3;
+  const int n = 20000;
+  std::vector<double> rate(n + 3, 0.0);
+  double phase = 0, c1 = 0, c2 = 0, sum = 0;
+  for (int k = 0; k < n; ++k) {
+    double replica = phase + 0.5 * T * rate[k];
+    phase += T * rate[k];
+    double e = (k == 0 ? 1.0 : 0.0) - replica;
+    c2 += w0 * w0 * w0 * T * T * e;
+    c1 += c2 + a * w0 * w0 * T * e;
+    rate[k + 2] = c1 + b * w0 * e;
+    sum += replica * replica;
+  }
+  return sum / (2 * T);
+}
+
+// loop coefficient words for a noise bandwidth, T = 1 ms; the PLL has its three poles at
+// -w0, with w0 set so that the sampled loop, delay included, has the noise bandwidth bn
 int model_coef(int which, double bn) {
   const double T = 1e-3;
+  const double a = 3.0, b = 3.0;
   double k = 0;
-  double w0 = bn / 0.7845;
+  double w0 = bn * 32.0 / 33.0;
+  if (which <= 2) {
+    for (int i = 0; i < 4; ++i) w0 *= bn / loop_bn(w0, a, b);
+  }
   switch (which) {
-    case 0: k = 2.4 * w0 * kRatePerHz; break;
-    case 1: k = 1.1 * w0 * w0 * T * kRatePerHz; break;
+    case 0: k = b * w0 * kRatePerHz; break;
+    case 1: k = a * w0 * w0 * T * kRatePerHz; break;
     case 2: k = w0 * w0 * w0 * T * T * kRatePerHz; break;
     case 3: k = 4 * bn * kRatePerHz; break;             // first-order fll, per cycle of ef per dump
     case 5: k = 4 * bn * kRatePerHz; break;  // first-order dll, D16 carries 2^15 per unit of D
