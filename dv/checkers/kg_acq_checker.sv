@@ -194,3 +194,38 @@ bind kg_acq_bank kg_acq_bank_checker #(
     .rd_valid(rd_valid),
     .rd_index(rd_index)
 );
+
+// the first dwell beat after reset opens a millisecond, so the energy accumulators never add to
+// their reset values (the energy reset proof assumes this)
+module kg_acq_dwell_checker #(
+    parameter int SIDE_W = 12
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input logic [SIDE_W-1:0] in_side
+);
+
+  logic started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (in_valid && in_side[SIDE_W-2]) begin
+      started <= 1'b1;
+    end
+  end
+
+  a_first_beat_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !started |-> in_side[SIDE_W-2])
+  else $error("dwell beat before the first beat of a millisecond");
+
+endmodule
+
+bind kg_acq_dwell kg_acq_dwell_checker #(
+    .SIDE_W(SIDE_W)
+) u_dwell_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .in_side(in_side)
+);

@@ -280,6 +280,7 @@ module kg_acq_ctrl (
   end
 
   // validity, judged as the job leaves the queue
+  reg [4:0] state;
   wire job_invalid;
 
   kg_acq_check #(
@@ -295,7 +296,6 @@ module kg_acq_ctrl (
       .invalid(job_invalid)
   );
 
-  reg [4:0] state;
   reg [31:0] cycles;
   reg [2:0] status;
   reg cfar_pass;

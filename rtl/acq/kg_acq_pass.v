@@ -20,6 +20,7 @@ module kg_acq_pass #(
   localparam integer SUM_W = 32;
   localparam integer FLOOR_W = SUM_W + 14;
   localparam integer BEAT_W = 12;
+  localparam integer LOW_W = 16;
 
   integer l;
   reg [BEAT_W-1:0] pass_beat;
@@ -75,8 +76,10 @@ module kg_acq_pass #(
   wire floor_v;
   wire [SUM_W+1:0] floor_beat;
   wire [4*SUM_W-1:0] floor_in4;
-  reg [31:0] floor_lo;
-  reg floor_carry;
+  reg [LOW_W-1:0] floor_lo;
+  reg floor_carry_lo;
+  reg [SUM_W-LOW_W-1:0] floor_mid;
+  reg floor_carry_mid;
   reg [FLOOR_W-33:0] floor_hi;
   wire [BEAT_W-1:0] pass_last_beat;
 
@@ -185,15 +188,19 @@ module kg_acq_pass #(
       second_seen <= 1'b0;
       second_value <= {SUM_W{1'b0}};
       second_phase <= {LOG2_MAX{1'b0}};
-      floor_lo <= 32'd0;
-      floor_carry <= 1'b0;
+      floor_lo <= {LOW_W{1'b0}};
+      floor_carry_lo <= 1'b0;
+      floor_mid <= {(SUM_W - LOW_W) {1'b0}};
+      floor_carry_mid <= 1'b0;
       floor_hi <= {(FLOOR_W - 32) {1'b0}};
     end else if (start) begin
       second_seen <= 1'b0;
       second_value <= {SUM_W{1'b0}};
       second_phase <= {LOG2_MAX{1'b0}};
-      floor_lo <= 32'd0;
-      floor_carry <= 1'b0;
+      floor_lo <= {LOW_W{1'b0}};
+      floor_carry_lo <= 1'b0;
+      floor_mid <= {(SUM_W - LOW_W) {1'b0}};
+      floor_carry_mid <= 1'b0;
       floor_hi <= {(FLOOR_W - 32) {1'b0}};
     end else begin
       if (pass_v[7] && better_out(
@@ -204,16 +211,19 @@ module kg_acq_pass #(
         second_phase <= sidx7;
       end
       if (floor_v) begin
-        {floor_carry, floor_lo} <= {1'b0, floor_lo} + {1'b0, floor_beat[31:0]};
+        {floor_carry_lo, floor_lo} <= {1'b0, floor_lo} + {1'b0, floor_beat[LOW_W-1:0]};
       end else begin
-        floor_carry <= 1'b0;
+        floor_carry_lo <= 1'b0;
       end
+      {floor_carry_mid, floor_mid} <= {1'b0, floor_mid} +
+          {1'b0, (floor_v ? floor_beat[SUM_W-1:LOW_W] : {(SUM_W - LOW_W) {1'b0}})} +
+          {{(SUM_W - LOW_W) {1'b0}}, floor_carry_lo};
       floor_hi <= floor_hi + {{(FLOOR_W - 34) {1'b0}}, (floor_v ? floor_beat[SUM_W+1:SUM_W] : 2'd0)} +
-          {{(FLOOR_W - 33) {1'b0}}, floor_carry};
+          {{(FLOOR_W - 33) {1'b0}}, floor_carry_mid};
     end
   end
 
-  wire [FLOOR_W-1:0] floor_total = {floor_hi, floor_lo};
+  wire [FLOOR_W-1:0] floor_total = {floor_hi, floor_mid, floor_lo};
 
   assign floor_value = size ? floor_total[14+:SUM_W] : floor_total[12+:SUM_W];
 

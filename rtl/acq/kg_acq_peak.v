@@ -22,11 +22,16 @@ module kg_acq_peak #(
 
   integer l;
 
-  // cell sum over every final non-coherent sum
+  // cell sum over every final non-coherent sum. The add is split at bits 16 and 32, and each
+  // carry enters the next part a cycle later, so the sum settles three cycles after the last beat.
+  localparam integer LOW_W = 16;
+
   wire cell_valid;
   wire [SUM_W+1:0] cell_beat;
-  reg [31:0] cell_lo;
-  reg cell_carry;
+  reg [LOW_W-1:0] cell_lo;
+  reg cell_carry_lo;
+  reg [SUM_W-LOW_W-1:0] cell_mid;
+  reg cell_carry_mid;
   reg [CELL_W-33:0] cell_hi;
 
   kg_acq_sum4 #(
@@ -42,25 +47,32 @@ module kg_acq_peak #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cell_lo <= 32'd0;
-      cell_carry <= 1'b0;
+      cell_lo <= {LOW_W{1'b0}};
+      cell_carry_lo <= 1'b0;
+      cell_mid <= {(SUM_W - LOW_W) {1'b0}};
+      cell_carry_mid <= 1'b0;
       cell_hi <= {(CELL_W - 32) {1'b0}};
     end else if (search_start) begin
-      cell_lo <= 32'd0;
-      cell_carry <= 1'b0;
+      cell_lo <= {LOW_W{1'b0}};
+      cell_carry_lo <= 1'b0;
+      cell_mid <= {(SUM_W - LOW_W) {1'b0}};
+      cell_carry_mid <= 1'b0;
       cell_hi <= {(CELL_W - 32) {1'b0}};
     end else begin
       if (cell_valid) begin
-        {cell_carry, cell_lo} <= {1'b0, cell_lo} + {1'b0, cell_beat[31:0]};
+        {cell_carry_lo, cell_lo} <= {1'b0, cell_lo} + {1'b0, cell_beat[LOW_W-1:0]};
       end else begin
-        cell_carry <= 1'b0;
+        cell_carry_lo <= 1'b0;
       end
+      {cell_carry_mid, cell_mid} <= {1'b0, cell_mid} +
+          {1'b0, (cell_valid ? cell_beat[SUM_W-1:LOW_W] : {(SUM_W - LOW_W) {1'b0}})} +
+          {{(SUM_W - LOW_W) {1'b0}}, cell_carry_lo};
       cell_hi <= cell_hi + {{(CELL_W - 34) {1'b0}}, (cell_valid ? cell_beat[SUM_W+1:SUM_W] : 2'd0)} +
-          {{(CELL_W - 33) {1'b0}}, cell_carry};
+          {{(CELL_W - 33) {1'b0}}, cell_carry_mid};
     end
   end
 
-  assign cell_sum = {cell_hi, cell_lo};
+  assign cell_sum = {cell_hi, cell_mid, cell_lo};
 
   // peak of the final profile, ties to the lowest code phase
   function better;

@@ -14,26 +14,40 @@ BINS = 5
 SPACING = 500
 MS = 2
 CFAR = 0x40
+DWELL = 0x30
 LEAD = 3
 PERIOD = 1023
 CODE_RATE = 107374182
 CODE_AID = 4467
 CARR_SCALE = 6878665
 
-# label: code descriptor (the satellite is descriptor plus one), dwell enabled
+# label: code descriptor (the satellite is descriptor plus one), dwell enabled, CFAR factor,
+# DWELL_FACTOR and the window the model must place the peak in (None when not asked for)
 SEARCHES = {
-    "queue": (0, True),
-    "search_edge": (0, True),
-    "search_wrap": (1, True),
-    "search_flip": (2, False),
-    "search_16k": (3, True),
-    "handoff_accept": (0, True),
-    "handoff_timeline": (0, True),
-    "handoff_busy": (0, True),
-    "handoff_generation": (0, True),
-    "reacq_generation": (0, True),
-    "reacq_generation_match": (0, True),
+    "queue": (0, True, CFAR, DWELL, None),
+    "search_edge": (0, True, CFAR, DWELL, None),
+    "search_wrap": (1, True, CFAR, DWELL, None),
+    "search_flip": (2, False, CFAR, DWELL, None),
+    "search_16k": (3, True, CFAR, DWELL, None),
+    "handoff_accept": (0, True, CFAR, DWELL, None),
+    "handoff_timeline": (0, True, CFAR, DWELL, None),
+    "handoff_busy": (0, True, CFAR, DWELL, None),
+    "handoff_generation": (0, True, CFAR, DWELL, None),
+    "reacq_generation": (0, True, CFAR, DWELL, None),
+    "reacq_generation_match": (0, True, CFAR, DWELL, None),
+    "second_chance_reject": (3, True, 0x80, DWELL, "second"),
+    "second_chance_confirm": (3, True, 0x80, 0x1C, "second"),
+    "second_chance_below": (3, True, 0xA0, DWELL, "below"),
+    "second_chance_off": (3, False, 0x80, DWELL, "second"),
+    "search_wide": (0, True, CFAR, DWELL, None),
 }
+
+# bin counts other than BINS
+BIN_COUNTS = {"search_wide": 16}
+
+# labels whose dwell power must fall between the dwell factor and twice the factor, so that
+# only the doubled factor of the second chance refuses them
+BETWEEN_FACTORS = ("second_chance_reject",)
 
 
 class Tally:
@@ -71,22 +85,25 @@ def main():
         for line in handle:
             parts = line.split()
             if parts[0] == "result":
-                records.append((parts[1], [int(w, 16) for w in parts[2:18]]))
+                records.append([parts[1], [int(w, 16) for w in parts[2:18]], None])
+            elif parts[0] == "cells" and records:
+                records[-1][2] = int(parts[2], 16)
             elif parts[0] == "handoff":
                 handoffs[parts[1]] = parts[2:]
     cache = {}
     searched = 0
-    for label, words in records:
+    for label, words, cell_sum in records:
         if label not in SEARCHES or (words[0] >> 16) & 7 != 0:
             continue
-        code, dwell_enabled = SEARCHES[label]
+        code, dwell_enabled, cfar, dwell_factor, window = SEARCHES[label]
         rate = (words[1] >> 8) & 1
         n = 4096 << (2 * rate)
-        bins = 3 if rate else BINS
+        bins = 3 if rate else BIN_COUNTS.get(label, BINS)
         levels = snapshots[rate]
-        if (code, rate) not in cache:
-            cache[(code, rate)] = model.search(levels, code + 1, bins, SPACING, MS, rate=rate)
-        expect = cache[(code, rate)]
+        if (code, rate, bins) not in cache:
+            cache[(code, rate, bins)] = model.search(levels, code + 1, bins, SPACING, MS,
+                                                     rate=rate)
+        expect = cache[(code, rate, bins)]
         searched += 1
         peak_phase = words[2] & 0xFFFF
         second_phase = words[2] >> 16
@@ -102,14 +119,26 @@ def main():
         doppler = (2 * peak_bin - bins + 1) * SPACING * 128
         tally.check(signed32(words[3]) == doppler, "%s: coarse Doppler word" % label)
         peak, second, floor = words[5], words[6], words[7]
-        tally.check(abs(second / peak - expect["second_over_peak"]) < 0.02,
-                    "%s: second/peak %.4f, model %.4f" % (label, second / peak,
+        tally.check(abs(second / peak / expect["second_over_peak"] - 1) < 0.02,
+                    "%s: second/peak %.5f, model %.5f" % (label, second / peak,
                                                          expect["second_over_peak"]))
-        tally.check(abs(floor / peak - expect["floor_over_peak"]) < 0.02,
-                    "%s: floor/peak %.4f, model %.4f" % (label, floor / peak,
+        tally.check(abs(floor / peak / expect["floor_over_peak"] - 1) < 0.01,
+                    "%s: floor/peak %.5f, model %.5f" % (label, floor / peak,
                                                         expect["floor_over_peak"]))
-        cfar_model = expect["cfar_ratio"] >= CFAR / 16
-        second_chance = not cfar_model and expect["cfar_ratio"] >= 0.75 * CFAR / 16
+        cells_over_peak = bins * n / expect["cfar_ratio"]
+        tally.check(cell_sum is not None and abs(cell_sum / peak / cells_over_peak - 1) < 0.01,
+                    "%s: cell sum/peak %s, model %.2f" % (
+                        label, "missing" if cell_sum is None else "%.2f" % (cell_sum / peak),
+                        cells_over_peak))
+        if label == "search_wide":
+            tally.check(cell_sum is not None and cell_sum >= 1 << 32,
+                        "%s: cell sum below 2^32" % label)
+        cfar_model = expect["cfar_ratio"] >= cfar / 16
+        second_chance = not cfar_model and expect["cfar_ratio"] >= 0.75 * cfar / 16
+        if window is not None:
+            inside = "second" if second_chance else ("below" if not cfar_model else "above")
+            tally.check(inside == window, "%s: model peak ratio %.3f is %s the second-chance "
+                        "window, wanted %s" % (label, expect["cfar_ratio"], inside, window))
         tally.check(((words[14] >> 16) & 1) == int(cfar_model), "%s: CFAR decision" % label)
         exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + 0 + 1) + 62
         tally.check(words[8] & 0xFF == exponent, "%s: exponent" % label)
@@ -128,9 +157,17 @@ def main():
                         "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
             tally.check(words[14] & 0xFFFF == dwell["lag"],
                         "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
-            factor = 2 * 0x30 if second_chance else 0x30
+            factor = 2 * dwell_factor if second_chance else dwell_factor
             confirm = 16 * dwell["power"] >= factor * dwell["energy"]
             tally.check(((words[0] >> 20) & 1) == int(confirm), "%s: dwell decision" % label)
+            if label in BETWEEN_FACTORS:
+                tally.check(dwell_factor * dwell["energy"] <= 16 * dwell["power"] < factor *
+                            dwell["energy"], "%s: dwell power not between the factors" % label)
+        if dwell_enabled and (cfar_model or second_chance):
+            detected = confirm
+        else:
+            detected = cfar_model and not dwell_enabled
+        tally.check(((words[0] >> 19) & 1) == int(detected), "%s: detected bit" % label)
         if label in handoffs:
             fields = handoffs[label]
             block = int(fields[4], 16)

@@ -217,6 +217,7 @@ module tb_acq;
       $fwrite(result_file, "result %s", label);
       for (int w = 0; w < 16; w++) $fwrite(result_file, " %08x", res_rec[w*32+:32]);
       $fwrite(result_file, "\n");
+      $fwrite(result_file, "cells %s %014x\n", label, dut.cell_sum);
     end
   end
 
@@ -938,6 +939,74 @@ module tb_acq;
     push(j, 1'b0);
     wait_results(1, 100000);
     expect_result(51, KG_RES_BAD_JOB, "job after reset");
+
+    // band reset in mid-capture without a new generation, a new generation alone, and a reset
+    // seen only in the cycle that starts the capture
+    for (int k = 0; k < 3; k++) begin
+      label = (k == 0) ? "band_reset_pulse" : (k == 1) ? "band_generation" : "band_reset_start";
+      cap_mode = 1;
+      cap_release_abort = 1;
+      j = default_job(52 + k);
+      j.source = 0;
+      if (k == 2) begin
+        band_rst[0] <= 1'b1;
+        fork
+          push(j, 1'b0);
+          begin
+            @(posedge clk iff dut.u_ctrl.state == 5'd5);
+            band_rst[0] <= 1'b0;
+          end
+        join
+      end else begin
+        push(j, 1'b0);
+      end
+      wait (dut.u_ctrl.state == 5'd6);
+      repeat (20) @(posedge clk);
+      if (k == 0) begin
+        band_rst[0] <= 1'b1;
+        repeat (5) @(posedge clk);
+        band_rst[0] <= 1'b0;
+      end else if (k == 1) begin
+        timeline_gen[7:0] <= timeline_gen[7:0] + 1;
+      end
+      repeat (5) @(posedge clk);
+      cap_release = 1;
+      wait_results(1, 100000);
+      expect_result(52 + k, KG_RES_ABORT_BAND, {label, ": aborted by band reset"});
+    end
+    cap_mode = 0;
+
+    // second-chance dwell on a noise peak between three quarters of the CFAR factor and the
+    // factor, refused and confirmed by the doubled dwell factor, then left without the dwell
+    // by a higher CFAR factor or a job without the dwell; checked against the model afterwards
+    program_ca(3, 5, 9);
+    for (int k = 0; k < 4; k++) begin
+      label = (k == 0) ? "second_chance_reject" : (k == 1) ? "second_chance_confirm" :
+          (k == 2) ? "second_chance_below" : "second_chance_off";
+      acq_write(12'h040, (k == 1) ? 32'h1C : 32'h30, 1'b0);
+      j = default_job(56 + k);
+      j.code = 3;
+      j.cfar = (k == 2) ? 8'hA0 : 8'h80;
+      j.dwell = (k != 3);
+      push(j, 1'b0);
+      wait_results(1, 200000);
+      if (results.size() > 0) begin
+        check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+        void'(results.pop_front());
+      end
+    end
+    acq_write(12'h040, 32'h30, 1'b0);
+
+    // sixteen bins, so that the cell sum passes 2^32
+    label = "search_wide";
+    j = default_job(60);
+    j.bin_count = 16;
+    push(j, 1'b0);
+    wait_results(1, 400000);
+    if (results.size() > 0) begin
+      check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+      void'(results.pop_front());
+    end
 
     $fclose(result_file);
     $display("acq_directed_tb: %0d passed, %0d failed", passed, failed);

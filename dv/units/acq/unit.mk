@@ -1,6 +1,6 @@
 # acquisition controller: directed cases with the FFT engine and the code generator in both
 # builds and from a random initial state, checked by the testbench and against the model,
-# and the target 1 trials
+# the target 1 trials and the proof that the dwell energy reset value is never observed
 ACQ_DIR := dv/units/acq
 ACQ_BUILD = $(BUILD)/acq
 ACQ_RTL = -F rtl/lib/lib.f -F rtl/fft/fft.f -F rtl/cg/cg.f -F rtl/acq/acq.f \
@@ -28,7 +28,7 @@ define acq_directed
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
-.PHONY: test-acq test-acq-target1 test-acq-target1-100
+.PHONY: test-acq test-acq-target1 test-acq-target1-100 test-acq-energy-proof
 
 test-acq:
 	@mkdir -p $(ACQ_BUILD)
@@ -65,4 +65,20 @@ test-acq-target1:
 test-acq-target1-100:
 	$(call acq_target1,100)
 
-UNIT_TESTS += test-acq test-acq-target1
+# the reset value of the dwell's upper energy accumulator is never observed; the same proof
+# without the input protocol must find a counterexample
+test-acq-energy-proof:
+	@mkdir -p $(ACQ_BUILD)/proof
+	@passed=0; failed=0; \
+	for task in prove no_protocol; do \
+	  want=PASS; test $$task = prove || want=FAIL; \
+	  $(SBY) -f -d $(ACQ_BUILD)/proof/$$task $(ACQ_DIR)/acq_energy_reset.sby $$task \
+	    > $(ACQ_BUILD)/proof/$$task.log 2>&1; status=$$?; \
+	  got=$$(grep -o "DONE ([A-Z]*" $(ACQ_BUILD)/proof/$$task.log | tail -1 | cut -c7-); \
+	  if [ $$status -eq 0 ] && [ "$$got" = "$$want" ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); \
+	    echo "FAIL energy reset proof $$task: $${got:-no result}, wanted $$want"; fi; \
+	done; \
+	echo "acq_energy_reset: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+UNIT_TESTS += test-acq test-acq-target1 test-acq-energy-proof
