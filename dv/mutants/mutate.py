@@ -115,10 +115,14 @@ def write_table(path, rows):
 
 def draw(args):
     rows = read_table(args.table)
-    if any(row["unit"] == args.unit for row in rows):
+    if any(row["unit"] == args.unit for row in rows) and not args.more:
         sys.exit("mutants for %s are already drawn" % args.unit)
     control, data = candidates(args.root, args.unit)
-    want_control = (args.count + 1) // 2
+    # a row that left the table is replaced by a new line, never by one already drawn
+    drawn = {"%s:%s" % (row["file"], row["line"]) for row in rows}
+    control = [entry for entry in control if entry not in drawn]
+    data = [entry for entry in data if entry not in drawn]
+    want_control = (args.count + 1) // 2 if args.kind == "any" else (args.count if args.kind == "control" else 0)
     picked = [("control", entry) for entry in shuf(control, want_control)]
     picked += [("data", entry) for entry in shuf(data, args.count - len(picked))]
     if len(picked) < args.count:
@@ -244,6 +248,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("unit")
     draw_parser.add_argument("--count", type=int, default=3)
+    draw_parser.add_argument("--more", action="store_true", help="add rows for a unit whose row left the table")
+    draw_parser.add_argument("--kind", choices=["any", "control", "data"], default="any")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--build", default="build/mutants")
