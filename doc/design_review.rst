@@ -23,14 +23,14 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - The core reset is the ARESETn of both AXI interfaces. A soft reset drains the DMA
        engine (accepted bursts finish, every response is awaited) before the engines reset.
-     - not yet written
+     - test-host (reset: core reset in mid-burst and mid-read with the memory model reset, access in the first cycle after release; softrst: soft reset in mid-burst); top-level resets test
    * - R2
      - Host reconfigure, tracking update and tracking stop land in one mailbox entry, so a
        stop is overwritten and a later handoff starts a channel that still runs.
      - high
      - Two mailbox slots with one writer each. The command slot has a pending bit and
        refuses a command while busy. A lane clears only the sequence it consumed.
-     - not yet written
+     - test-corr (meet-large: host command, handoff and tracking update on one channel in one block; race: commands around the grant cycle)
    * - R3
      - An epoch collection waits for a channel that stopped at the epoch's block or started
        one block later, and never closes. A time mark during a collection overwrites latches.
@@ -38,28 +38,28 @@ that covers it. A row whose test does not exist yet says so.
      - The owed set is fixed when the epoch's block completes, and every owed service
        reports a latch or a not-latched status. One epoch is collected at a time, later ones
        are refused and counted, and the period is at least four blocks.
-     - not yet written
+     - test-meas (refused, timemark, band_reset) and test-corr (epoch-large, epoch-small)
    * - R4
      - A result record gets SLVERR, the ring stops and the record is lost, so a job has no
        result.
      - high
      - The result record is kept, the index does not move, the acquisition controller
        stalls, and the record is written again at the same index after a restart.
-     - not yet written
+     - test-host (errors: SLVERR and DECERR on each ring, restart, exactly one result per job)
    * - R5
      - A blanking burst makes a settled notch see zeros, so it decays and the tone reaches
        the ring afterwards in blocks with clear flags.
      - medium-high
      - On flagged samples the notches hold coefficients, estimators and counts and pass the
        zero. Samples after an engage carry a settle flag.
-     - not yet written (notches not built)
+     - not yet written, the notches are not built
    * - R6
      - Both notches freeze on noise at start-up and a tone that appears later is never
        measured, so it never engages.
      - high
      - A shadow LMS per notch adapts while it is bypassed and its coefficient is loaded on
        engage.
-     - not yet written (notches not built)
+     - not yet written, the notches are not built
    * - R7
      - A reacquisition capture of L5 between a capture job and its reuse jobs makes the
        reuse jobs search L5 data as L1 without an error.
@@ -67,93 +67,93 @@ that covers it. A row whose test does not exist yet says so.
      - The snapshot keeps the filling job's tag, band, rate, timeline generation and a valid
        bit. A reuse job names its expected tag and is rejected on any mismatch.
        Reacquisition jobs always capture.
-     - not yet written
+     - test-acq (reuse rejected on tag and on band) and test-rs (metadata and valid bit)
    * - R8
      - A channel that lost one satellite is handed another while the tracking unit still
        holds the old loop state, and the NCO is pulled far off.
      - medium
      - Every start increments the channel's generation, writes its configuration record and
        resets its tracking state. Stale dumps and updates are dropped.
-     - not yet written
+     - test-trk (start resets the channel state, stale dumps discarded) and test-corr (generations on start and stop)
    * - R9
      - Mapping snapshot samples to band samples without the prefilter delay puts a handoff's
        code phase 0.11 chip off.
      - low
      - The mapping subtracts the resampler's fixed group delay for each rate.
-     - not yet written
+     - test-rs (rs_delay: a tone keeps its phase at the mapped band sample at both rates)
    * - R10
      - Blanking every saturated code and leaving them out of the histogram makes the AGC
        raise the gain without limit, and every block is flagged.
      - high
      - The histogram counts raw codes, the AGC regulates an inner level, pulse blanking has
        its own threshold and saturation its own flag.
-     - not yet written
+     - test-fe (agc_low, agc_mid, agc_high from three starting gains; saturation rate from the gain history)
    * - R11
      - A CW tone 40 dB above the noise stops the noise dithering the 4-bit quantizer, a loss
        of 9 to 12 dB that no digital stage recovers.
      - high
      - No digital fix exists. The AGC holds a dominant tone just below full scale, target 4
        runs as specified and a miss is listed with its figure.
-     - not yet written
+     - not yet written, target 4 needs the notches
    * - R12
      - Twenty seeds of every statistical target plus 200 ms of end-to-end tracking is
        billions of cycles, and one channel's jitter estimate spreads by about 20%.
      - high
      - Seeds run in parallel, the end-to-end jitter run pools channels at each level, the
        simulator's rate is measured, and what does not fit has its own target.
-     - not yet written
+     - make simrate; target runs in parallel (test-acq-target1, test-trk-jitter); the pooled 200 ms run is not yet written
    * - R13
      - Three engine passes at 60 dB each leave the chirp path near 55 dB, and zero-padded
        inputs lose more under a fixed scaling.
      - medium
      - 65 dB per pass and a per-transform stage-scaling schedule. The whole chirp path is
        checked against a chirp z-transform.
-     - not yet written (chirp stage not built)
+     - test-fft (65 dB per transform, zero-padded inputs); the chirp path check is not yet written, the chirp stage is not built
    * - R14
      - A band reset after a job's capture still lets the job hand off with phases carried
        across the break.
      - medium
      - The handoff is refused when the band's timeline generation changed since the
        capture, and the result says so.
-     - not yet written
+     - test-acq (handoff refused on a timeline change)
    * - R15
      - A data-bit flip inside the 10 ms chirp window moves the fine Doppler about 70 Hz with
        no flag.
      - medium
      - The chirp stage detects the flip and flags the result.
-     - not yet written (chirp stage not built)
+     - not yet written, the chirp stage is not built
    * - R16
      - With L5 held in reset or its clock stopped, the L5 block holding an epoch never
        completes, the collection never closes and every later L1 epoch is refused.
      - high
      - A band in reset, or silent for a programmed time, closes its part of the collection
        at once and reports its channels as not latched with a band-dead status.
-     - not yet written
+     - test-corr (dead-large: a dead L5 band while L1 keeps latching) and test-meas (dead_band, timeout)
    * - R17
      - A reacquisition job queued for a channel that the host has since restarted on
        another satellite takes the channel over when it finally runs.
      - high
      - Stops increment the generation too. Reacquisition jobs carry the channel's
        generation and the handoff is refused when it no longer matches.
-     - not yet written
+     - test-trk (reacquisition job keeps the old generation across a host restart) and test-acq (reacquisition jobs with a matching and a stale generation)
    * - R18
      - A saturated sample that is not blanked leaves its block's flag word clear, so the
        dump is used as clean.
      - high
      - Saturation is its own bit in the block flag word, the dump flags and the snapshot's
        per-millisecond flags.
-     - not yet written
+     - test-fe (pipeline: saturation flag on every saturated code) and test-corr (basic: a saturation flag on one sample of a block reaches the dump flags, checked against the model)
    * - R19
      - A pending start command survives a band reset, or names a block already past, and
        either starts with a stale phase or keeps the slot busy for a long time.
      - medium
      - Each command keeps the band's timeline generation. A stale or past command is
        cleared without starting the channel and reported as missed.
-     - not yet written
+     - test-corr (missed-large, missed-small: a command for a past block and a band reset with a start pending)
    * - R20
      - A capture started while its band is held in reset, or silent, waits for ever and
        blocks every later job.
      - high
      - A capture aborts with its one result whenever its band is in reset, including at the
        job's start, or delivers no sample within a programmed time.
-     - not yet written
+     - test-rs (abort with the band in reset at the start, reset during a capture, silent band time-out) and test-acq (abort without samples)
