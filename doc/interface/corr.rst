@@ -17,9 +17,11 @@ the Q code in bits [7:4]. The block index is ``n >> 11`` and its slot is ``n[12:
 
 Each slot has a flag word, the OR of the flags (gap, saturation, blank, settle) of every
 sample written into the block. A block whose first sample seen since the last band reset is
-not at offset 0 also gets its gap flag. A block is complete when its sample at offset 2,047
-is written. The band's complete count is then the block index plus one. Block N may be
-served while the complete count is at most N + 3, because block N + 4 reuses its slot.
+not at offset 0 also gets its gap flag, and so does a block in which a sample index does not
+follow the one before it. Samples that were never written keep the ring's old contents. A
+block is complete when its sample at offset 2,047 is written. The band's complete count is
+then the block index plus one. Block N may be served while the complete count is at most
+N + 3, because block N + 4 reuses its slot.
 
 A band reset (``band_rst`` asserted, or a change of ``timeline_gen``) breaks the ring. The
 complete count and the flag words are cleared, a lane serving a channel of the band is
@@ -99,9 +101,11 @@ fills the window. An LFSR start therefore adds up to one cycle per chip of the s
 phase (10,236 cycles at most) to the first service.
 
 The lane reads the descriptor at every service. When its period is below 4 or above 10,230,
-or the channel's whole chips are not below it, the lane processes no sample of the block and
-stops the channel: the generation is incremented, ``chan_stop_valid`` is sent, the
-missed-command status bit and counter are set and event 2 is raised.
+or the channel's whole chips are not below it, or the code period is shorter than a block
+(see Dumps) at the code rate of the block or at the code rate of the update copied for it,
+the lane processes no sample of the block and stops the channel: the generation is
+incremented, ``chan_stop_valid`` is sent, the missed-command status bit and counter are set
+and event 2 is raised.
 
 Correlation
 ~~~~~~~~~~~
@@ -152,7 +156,13 @@ dump-overrun counter is incremented. Dumps leave the queue in the order they wer
 through ``dump_valid`` and ``dump_ready``.
 
 A code period must span at least 2,048 samples, so that a block holds at most one epoch of
-a channel.
+a channel and a lane never forms a second dump before its first has left. With period L
+chips and code rate r (bit 31 ignored) this is r <= L 2^21, which allows exactly 2,048
+samples. A host start or reconfigure that breaks the rule is refused with ``rb_err`` (see
+Command slot). A handoff has no status for it and is taken as any other start, so the lane
+stops the channel at the first service of the start. The lane also stops a channel whose
+descriptor was rewritten to a shorter period, or whose copied tracking update carries a rate
+that breaks the rule, at the first service that finds it (see Code generator).
 
 Channel mailbox
 ---------------
@@ -177,18 +187,26 @@ or invalid operation
 slot pending                                           rb_err        refused busy
 start for a channel scheduled on the other band        rb_err        refused busy
 reconfigure for a channel that is not scheduled        rb_err        --
+start or reconfigure whose code period is shorter      rb_err        --
+than a block
 ``ho_gen_check`` and generation not ``ho_gen``         --            refused generation
 timeline generation not the band's, or band in reset   missed        refused timeline
 block passed                                           missed        missed
 otherwise                                              pending       accepted
 =====================================================  ============  ====================
 
-For a host command the timeline generation is CMD_TIMELINE. A missed command is acknowledged
-(no ``rb_err``, or an accepted handoff), its slot is cleared at once, the channel is not
-changed, the missed-command status bit and counter are set and event 2 is raised. The block
-has passed when it is below the channel's next block for a scheduled channel, or equal to it
-while a lane serves the channel, or more than three blocks below the band's complete count for
-a channel that is not scheduled. A channel is in a lane from the cycle after its grant, and
+For a host command the timeline generation is CMD_TIMELINE. The code period of a host start
+is that of the command's descriptor, and that of a reconfigure is that of the descriptor of
+the channel's last accepted start, with the command's code rate in both cases. The mailbox
+reads the descriptor through lane 0's descriptor port before it takes the host command, in a
+cycle in which lane 0 does not read. A host command counts as arriving when its descriptor
+has been read.
+
+A missed command is acknowledged (no ``rb_err``, or an accepted handoff), its slot is
+cleared at once, the channel is not changed, the missed-command status bit and counter are
+set and event 2 is raised. The block has passed when it is below the channel's next block
+for a scheduled channel, or equal to it while a lane serves the channel, or more than three
+blocks below the band's complete count for a channel that is not scheduled. A channel is in a lane from the cycle after its grant, and
 the lane reads the command slot one cycle later, so a command is either seen by the service
 of its block or refused as passed. A stop for a channel that is not scheduled is
 acknowledged and changes nothing.
@@ -261,7 +279,7 @@ Epoch latch
 
 ``epoch_valid`` opens a collection in every band whose previous collection is closed, one
 cycle after it is raised. An epoch for a band whose collection is still open is ignored for
-that band and counted in CNT_EPOCH_IGNORED. The epoch's block in band b is
+that band and counted in CNT_EPOCH_IGN. The epoch's block in band b is
 ``epoch_index >> 11`` and its offset is the low 11 bits.
 
 The owed set of the band is the set of channels scheduled on the band whose next block is
@@ -314,8 +332,9 @@ Registers
 ---------
 
 The correlator answers one cycle after the request. A write of CMD is answered when the
-mailbox has checked the command, five cycles after the request, or six when a handoff was
-taken first. A handoff is answered three or four cycles after ``ho_valid``. Unlisted offsets, the registers of a band at or above NB and
+mailbox has checked the command, eight cycles after the request, or nine when a handoff was
+taken first, and one cycle later when lane 0 reads a descriptor in the cycle the mailbox
+would. A handoff is answered three or four cycles after ``ho_valid``. Unlisted offsets, the registers of a band at or above NB and
 the channel registers of a channel at or above NCH answer ``rb_err``. The command staging
 registers keep their values after a command.
 

@@ -144,7 +144,8 @@ module kg_corr_lane_checker (
     input logic lat_ack,
     input logic acc_dump_new,
     input logic dump_valid,
-    input logic dump_ack
+    input logic dump_ack,
+    input logic service_start
 );
 
   // an update is applied only at an epoch at which it is due
@@ -180,6 +181,19 @@ module kg_corr_lane_checker (
   assert property (@(posedge clk) disable iff (!rst_n) acc_dump_new |-> !dump_valid || dump_ack);
   latch_register_free :
   assert property (@(posedge clk) disable iff (!rst_n) lat_stage_q |-> !lat_valid || lat_ack);
+
+  // a code period spans a block or more, so a block holds one epoch at most
+  logic epoch_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) epoch_seen <= 1'b0;
+    else if (service_start) epoch_seen <= 1'b0;
+    else if (step && (epoch0_q || epoch1)) epoch_seen <= 1'b1;
+  end
+
+  one_epoch_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && (epoch0_q || epoch1) |-> !epoch_seen);
 
 endmodule
 
@@ -246,5 +260,6 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .lat_ack(lat_ack),
     .acc_dump_new(u_acc.valid_s3 & u_acc.epoch_s3),
     .dump_valid(dump_valid),
-    .dump_ack(dump_ack)
+    .dump_ack(dump_ack),
+    .service_start(st_idle & svc_valid)
 );

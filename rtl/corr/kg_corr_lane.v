@@ -68,6 +68,8 @@ module kg_corr_lane (
   localparam integer RATE_W = KG_NCO_W;
   localparam integer WIDE_W = KG_NCO_W + 2;
   localparam integer PERIOD_MIN = 4;
+  localparam integer RATE_LO_W = KG_NCO_W - KG_BLK_LOG2;
+  localparam integer RATE_HI_W = RATE_W - 1 - RATE_LO_W;
 
   localparam integer ST_IDLE = 0;
   localparam integer ST_DESC = 1;
@@ -159,6 +161,7 @@ module kg_corr_lane (
   reg [1:0] desc_wait_q;
   wire desc_here = st_desc & (desc_wait_q == KG_DESC_RD_LAT[1:0]);
   reg [CTX_CHIP_W-1:0] period_q;
+  reg rate_bad_q;
   reg [CTX_CHIP_W-1:0] last_chip_q;
   reg boc_q;
   reg [CTX_OVL_W-1:0] ovl_len_q;
@@ -192,6 +195,15 @@ module kg_corr_lane (
   reg [KG_EPOCH_TAG_W-1:0] upd_tag_q;
   reg due_q;
   reg late_q;
+
+  // a code period shorter than a block: the rate needs more than the period in units of 2^21
+  wire [CTX_CHIP_W-1:0] desc_period = desc_rd_data[31:16];
+  wire [RATE_HI_W:0] need_cur = {1'b0, code_rate_q[RATE_W-2:RATE_LO_W]} +
+      {{RATE_HI_W{1'b0}}, |code_rate_q[RATE_LO_W-1:0]};
+  wire [RATE_HI_W:0] need_new = {1'b0, code_new_q[RATE_W-2:RATE_LO_W]} +
+      {{RATE_HI_W{1'b0}}, |code_new_q[RATE_LO_W-1:0]};
+  wire rate_bad = ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_cur} > desc_period) |
+      (upd_pend_q & ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_new} > desc_period));
 
   // update due when (K - tag) mod 2^16 is below 2^15
   wire [KG_EPOCH_TAG_W-1:0] upd_dist = periods_q[KG_EPOCH_TAG_W-1:0] - upd_tag_q;
@@ -294,7 +306,7 @@ module kg_corr_lane (
   wire [CTX_OVL_W-1:0] start_ovl = (start_wraps & (ovl_len_q != {CTX_OVL_W{1'b0}})) ?
       ovl_len_q - 1'b1 : {CTX_OVL_W{1'b0}};
   wire desc_bad = (period_q < PERIOD_MIN[CTX_CHIP_W-1:0]) |
-      (period_q > KG_CODE_LEN_MAX[CTX_CHIP_W-1:0]) | (start_n >= period_q);
+      (period_q > KG_CODE_LEN_MAX[CTX_CHIP_W-1:0]) | (start_n >= period_q) | rate_bad_q;
   wire ctx_sync = ctx_q[CTX_SYNC];
 
   // a long start-up can take the block past its deadline, so it is checked again when the
@@ -388,6 +400,7 @@ module kg_corr_lane (
       latch_q <= 1'b0;
       latch_offset_q <= {OFS_W{1'b0}};
       period_q <= {CTX_CHIP_W{1'b0}};
+      rate_bad_q <= 1'b0;
       last_chip_q <= {CTX_CHIP_W{1'b0}};
       boc_q <= 1'b0;
       ovl_len_q <= {CTX_OVL_W{1'b0}};
@@ -410,8 +423,9 @@ module kg_corr_lane (
         latch_offset_q <= svc_latch_offset;
       end
       if (desc_here) begin
-        period_q <= desc_rd_data[31:16];
-        last_chip_q <= desc_rd_data[31:16] - 1'b1;
+        period_q <= desc_period;
+        rate_bad_q <= rate_bad;
+        last_chip_q <= desc_period - 1'b1;
         boc_q <= desc_rd_data[1];
         ovl_len_q <= desc_rd_data[6*32+20+:CTX_OVL_W];
       end

@@ -235,8 +235,10 @@ module kg_corr_lane_acc (
   always @(*) begin
     for (t = 0; t < KG_TAPS; t = t + 1) begin
       for (s = 0; s < 2; s = s + 1) begin
-        xi[t][s] = chips_s2[s][t] ? -{wi_s2[s][MIX_W-1], wi_s2[s]} : {wi_s2[s][MIX_W-1], wi_s2[s]};
-        xq[t][s] = chips_s2[s][t] ? -{wq_s2[s][MIX_W-1], wq_s2[s]} : {wq_s2[s][MIX_W-1], wq_s2[s]};
+        xi[t][s] = chips_s2[s][t] ? -$signed({wi_s2[s][MIX_W-1], wi_s2[s]}) :
+            $signed({wi_s2[s][MIX_W-1], wi_s2[s]});
+        xq[t][s] = chips_s2[s][t] ? -$signed({wq_s2[s][MIX_W-1], wq_s2[s]}) :
+            $signed({wq_s2[s][MIX_W-1], wq_s2[s]});
       end
     end
   end

@@ -69,7 +69,11 @@ module kg_corr_mbox (
     upd_stop,
     missed_ev,
     missed_chan,
-    missed_count
+    missed_count,
+    desc_free,
+    desc_rd_en,
+    desc_rd_id,
+    desc_period
 );
 
   `include "kg_defs.vh"
@@ -81,6 +85,9 @@ module kg_corr_mbox (
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
 
   localparam integer CNT_W = KG_CH_W + 1;
+  localparam integer PERIOD_W = 16;
+  localparam integer RATE_LO_W = KG_NCO_W - KG_BLK_LOG2;
+  localparam integer RATE_HI_W = KG_NCO_W - 1 - RATE_LO_W;
 
   input wire clk;
   input wire rst_n;
@@ -153,6 +160,10 @@ module kg_corr_mbox (
   output reg missed_ev;
   output reg [KG_CH_W-1:0] missed_chan;
   output reg [CNT_W-1:0] missed_count;
+  input wire desc_free;
+  output wire desc_rd_en;
+  output reg [KG_CODE_ID_W-1:0] desc_rd_id;
+  input wire [PERIOD_W-1:0] desc_period;
 
   integer c;
 
@@ -168,7 +179,21 @@ module kg_corr_mbox (
   reg [KG_BLK_W-1:0] ho_block_q;
   reg [CMD_W-1:0] ho_payload_q;
 
-  wire take_host = host_hold_q & (host_wait_q | ~ho_hold_q);
+  // a host command waits for the code period of its descriptor, read through lane 0's port
+  reg host_ready_q;
+  reg host_short_q;
+  reg chk_pend_q;
+  reg [1:0] chk_pipe_q;
+  reg [KG_CODE_ID_W-1:0] code_of_q[0:NCH-1];
+  // bit 31 of the rate word is ignored
+  wire [KG_NCO_W-2:0] host_rate = host_payload[CMD_CODE_RATE+:KG_NCO_W-1];
+  wire [RATE_HI_W:0] host_need = {1'b0, host_rate[KG_NCO_W-2:RATE_LO_W]} +
+      {{RATE_HI_W{1'b0}}, |host_rate[RATE_LO_W-1:0]};
+  wire host_short = {{(PERIOD_W - RATE_HI_W - 1) {1'b0}}, host_need} > desc_period;
+
+  assign desc_rd_en = chk_pend_q & desc_free;
+
+  wire take_host = host_hold_q & host_ready_q & (host_wait_q | ~ho_hold_q);
   wire take_ho = ho_hold_q & ~take_host;
 
   wire [4:0] ho_spc_e = ho_config[ho_band[0]*32+16+:5];
@@ -214,12 +239,39 @@ module kg_corr_mbox (
         ho_block_q <= ho_block;
         ho_payload_q <= ho_payload_c;
       end
-      host_wait_q <= host_hold_q & ~take_host;
+      host_wait_q <= host_hold_q & host_ready_q & ~take_host;
       if (take_host) begin
         host_hold_q <= 1'b0;
       end
       if (host_req) begin
         host_hold_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ready_q <= 1'b0;
+      host_short_q <= 1'b0;
+      chk_pend_q   <= 1'b0;
+      chk_pipe_q   <= 2'd0;
+      desc_rd_id   <= {KG_CODE_ID_W{1'b0}};
+    end else begin
+      chk_pipe_q <= {chk_pipe_q[0], desc_rd_en};
+      if (desc_rd_en) begin
+        chk_pend_q <= 1'b0;
+      end
+      if (chk_pipe_q[1]) begin
+        host_ready_q <= 1'b1;
+        host_short_q <= host_short;
+      end
+      if (take_host) begin
+        host_ready_q <= 1'b0;
+      end
+      if (host_req) begin
+        chk_pend_q <= 1'b1;
+        desc_rd_id <= (host_op == OP_RECONFIG[1:0]) ? code_of_q[host_chan[CH_AW-1:0]] :
+            host_payload[CMD_CODE_ID+:KG_CODE_ID_W];
       end
     end
   end
@@ -236,6 +288,7 @@ module kg_corr_mbox (
   reg [CMD_W-1:0] t_payload;
   reg t_gen_check;
   reg [KG_CHGEN_W-1:0] t_gen;
+  reg t_short;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +302,7 @@ module kg_corr_mbox (
       t_payload <= {CMD_W{1'b0}};
       t_gen_check <= 1'b0;
       t_gen <= {KG_CHGEN_W{1'b0}};
+      t_short <= 1'b0;
     end else begin
       t_valid <= take_host | take_ho;
       t_host <= take_host;
@@ -260,6 +314,7 @@ module kg_corr_mbox (
       t_payload <= take_host ? host_payload : ho_payload_q;
       t_gen_check <= ~take_host & ho_gen_check_q;
       t_gen <= ho_gen_q;
+      t_short <= take_host & host_short_q & (host_op != OP_STOP[1:0]);
     end
   end
 
@@ -273,7 +328,7 @@ module kg_corr_mbox (
   wire [KG_BLK_W-1:0] t_count = band_count[t_band_b*KG_BLK_W+:KG_BLK_W];
   wire t_busy = t_bad | cmd_pend[t_chan] |
       ((t_op == OP_START[1:0]) & t_sched & (ch_band[t_chan] != t_band_b)) |
-      ((t_op == OP_RECONFIG[1:0]) & ~t_sched);
+      ((t_op == OP_RECONFIG[1:0]) & ~t_sched) | t_short;
   wire t_gen_fail = t_is_ho & t_gen_check & (ch_gen[t_chan*KG_CHGEN_W+:KG_CHGEN_W] != t_gen);
   wire t_stale = (t_timeline != timeline_gen[t_band_b*KG_GEN_W+:KG_GEN_W]) |
       band_in_reset[t_band_b] | band_broken[t_band_b];
@@ -305,6 +360,7 @@ module kg_corr_mbox (
       for (c = 0; c < NCH; c = c + 1) begin
         op_q[c] <= 2'd0;
         block_q[c] <= {KG_BLK_W{1'b0}};
+        code_of_q[c] <= {KG_CODE_ID_W{1'b0}};
       end
       sched_req <= 1'b0;
 
@@ -325,6 +381,9 @@ module kg_corr_mbox (
         op_q[t_chan] <= t_op;
         block_q[t_chan] <= t_block;
         band_q[t_chan] <= t_band_b;
+      end
+      if (t_accept & (t_op == OP_START[1:0])) begin
+        code_of_q[t_chan] <= t_payload[CMD_CODE_ID+:KG_CODE_ID_W];
       end
 
 

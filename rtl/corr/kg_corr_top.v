@@ -189,6 +189,8 @@ module kg_corr_top (
   wire [NLANE-1:0] lane_lat_ack;
   wire [NLANE-1:0] lane_abort;
   wire [NLANE-1:0] lane_late_dry;
+  wire [NLANE-1:0] lane_desc_en;
+  wire [NLANE*KG_CODE_ID_W-1:0] lane_desc_id;
 
   // service bus
   wire [NLANE-1:0] svc_valid;
@@ -258,6 +260,8 @@ module kg_corr_top (
   wire missed_ev;
   wire [KG_CH_W-1:0] missed_chan;
   wire [KG_CH_W:0] missed_count;
+  wire chk_desc_en;
+  wire [KG_CODE_ID_W-1:0] chk_desc_id;
 
   // latch and events
   wire [KG_CH_W-1:0] lat_query_chan;
@@ -385,8 +389,8 @@ module kg_corr_top (
           .ring_gnt(gnt_of),
           .ring_ack(ack_of),
           .ring_data(ring_rd_data[band_of*KG_RING_WORD_W+:KG_RING_WORD_W]),
-          .desc_rd_en(lane_desc_rd_en[l]),
-          .desc_rd_id(lane_desc_rd_id[l*KG_CODE_ID_W+:KG_CODE_ID_W]),
+          .desc_rd_en(lane_desc_en[l]),
+          .desc_rd_id(lane_desc_id[l*KG_CODE_ID_W+:KG_CODE_ID_W]),
           .desc_rd_data(lane_desc_rd_data[l*KG_DESC_W+:KG_DESC_W]),
           .mem_rd_en(lane_mem_rd_en[l]),
           .mem_rd_addr(lane_mem_rd_addr[l*KG_CODEMEM_AW+:KG_CODEMEM_AW]),
@@ -570,8 +574,26 @@ module kg_corr_top (
       .upd_stop(upd_stop),
       .missed_ev(missed_ev),
       .missed_chan(missed_chan),
-      .missed_count(missed_count)
+      .missed_count(missed_count),
+      .desc_free(~lane_desc_en[0]),
+      .desc_rd_en(chk_desc_en),
+      .desc_rd_id(chk_desc_id),
+      .desc_period(lane_desc_rd_data[31:16])
   );
+
+  // the mailbox reads descriptors through lane 0's port in cycles that lane 0 leaves free;
+  // each read returns two cycles later, so the lane still takes its own answer
+  generate
+    if (NLANE > 1) begin : g_desc_share
+      assign lane_desc_rd_id[NLANE*KG_CODE_ID_W-1:KG_CODE_ID_W] =
+          lane_desc_id[NLANE*KG_CODE_ID_W-1:KG_CODE_ID_W];
+      assign lane_desc_rd_en[NLANE-1:1] = lane_desc_en[NLANE-1:1];
+    end
+  endgenerate
+
+  assign lane_desc_rd_en[0] = lane_desc_en[0] | chk_desc_en;
+  assign lane_desc_rd_id[KG_CODE_ID_W-1:0] = chk_desc_en ? chk_desc_id :
+      lane_desc_id[KG_CODE_ID_W-1:0];
 
   kg_corr_latch #(
       .NB(NB),

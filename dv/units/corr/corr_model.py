@@ -73,6 +73,10 @@ class Descriptor:
     def valid_start(self, chip):
         return 4 <= self.period <= 10230 and chip < self.period
 
+    def rate_ok(self, rate):
+        """A code period of at least one block of samples at this code rate word."""
+        return (self.period << 32) >= BLOCK * (rate & 0x7FFFFFFF)
+
 
 class Band:
     """Samples of one band by band sample index, with the block flag words."""
@@ -84,6 +88,8 @@ class Band:
         nblk = len(self.i) // BLOCK
         self.block_flags = [int(np.bitwise_or.reduce(self.flags[b * BLOCK:(b + 1) * BLOCK]))
                             for b in range(nblk)]
+        # blocks with samples that never reached the ring: their values are unknown
+        self.vague = set()
 
     def values(self, start, stop):
         ci = self.i[start:stop]
@@ -128,7 +134,9 @@ class Life:
 def run_life(life, band, desc, code_mem, horizon, latch_samples):
     """Dumps and latches of one life up to sample horizon (exclusive).
 
-    Returns (dumps, latches, stop_block_by_request). Each dump is a list of 16 words."""
+    Returns (dumps, latches, stop_block_by_request). Each dump is a list of 16 words. The
+    counts K of the dumps that hold a sample of a vague block of the band are left in
+    life.vague_k."""
     period = desc.period
     seq = desc.chips(code_mem)
     ovl = [(desc.ovl_bits >> k) & 1 for k in range(max(desc.ovl_len, 1))]
@@ -168,6 +176,8 @@ def run_life(life, band, desc, code_mem, horizon, latch_samples):
     rec_idx = 0
     in_force_code = code_word
     in_force_carr = carr_word
+    life.vague_k = set()
+    vague = False
 
     while s < end:
         r = code_word & 0x7FFFFFFF
@@ -196,6 +206,7 @@ def run_life(life, band, desc, code_mem, horizon, latch_samples):
             accs[2 * t] += int(np.sum(sign * wi))
             accs[2 * t + 1] += int(np.sum(sign * wq))
         dflags |= band.block_flags[s // BLOCK]
+        vague = vague or (s // BLOCK) in band.vague
         for ls in latch_samples:
             if s <= ls < seg_end:
                 ph = int(phis[ls - s]) - periods * length
@@ -224,6 +235,9 @@ def run_life(life, band, desc, code_mem, horizon, latch_samples):
             rec[14] = in_force_code
             rec[15] = in_force_carr
             dumps.append(rec)
+            if vague:
+                life.vague_k.add(periods)
+            vague = False
             accs[:] = 0
             dflags = 0
             if life.stop_at is not None and periods == life.stop_at:

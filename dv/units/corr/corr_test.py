@@ -188,8 +188,9 @@ class Case:
         end = SLOT0 + SLOT * max(len(s) for s in self.slots) + 4 * BLOCK_CYCLES // 2
         self.end = end
         with open(os.path.join(d, "args.txt"), "w") as f:
-            f.write("+end=%d +ready=%d %s\n" % (end, self.ready, " ".join(
-                "+len%d=%d" % (b, len(self.slots[b])) for b in range(self.nb))))
+            f.write("+end=%d +ready=%d %s%s\n" % (end, self.ready, " ".join(
+                "+len%d=%d" % (b, len(self.slots[b])) for b in range(self.nb)),
+                " +real_cg" if getattr(self, "real_cg", False) else ""))
         scen = {
             "name": self.name, "build": self.build, "end": end,
             "descs": self.descs, "code_mem": self.code_mem, "slots": self.slots,
@@ -198,6 +199,9 @@ class Case:
             "same": getattr(self, "same", None), "switch": getattr(self, "switch", False),
             "overload": getattr(self, "overload", False), "race": getattr(self, "race", None),
             "epochs": self.epochs, "expect": self.expect,
+            "ignored": getattr(self, "ignored", None), "stall": getattr(self, "stall", None),
+            "real_cg": getattr(self, "real_cg", False),
+            "vague_count": getattr(self, "vague_count", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -546,7 +550,162 @@ def case_race(c):
     c.ev(block_done_cycle(blocks - 1), "R", 0x068)
 
 
-CASES = {"race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
+def case_overrun(c):
+    """The tracking unit takes no dump until block 9: every later dump of a channel whose
+    first dump still waits is an overrun, counted and offered to the host only."""
+    blocks = 16
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 8)
+    c.ready = 0
+    for ch in range(8):
+        c.start(300 + 60 * ch, ch, ch % c.nb, 1 + ch % 3, 1 + ch, c.rates[1 + ch], 1000 * ch,
+                mode=2)
+        c.set_mode(0, ch, 2)
+    c.stall = block_done_cycle(9) + 5000
+    c.ev(block_done_cycle(6) + 7000, "R", 0x06C)
+    c.ev(c.stall, "READY", 100)
+    c.ev(block_done_cycle(13), "R", 0x06C)
+
+
+def case_epochign(c):
+    """Epochs that find their band's collection still open are ignored for that band and
+    counted, while the other band takes them."""
+    blocks = 16
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 8)
+    for ch in range(8):
+        c.start(300 + 60 * ch, ch, ch % c.nb, 1, 1 + ch, c.rates[1 + ch], 3000 * ch,
+                mode=c.rng.choice([0, 2]))
+    c.ignored = []
+    # band 0 awaits block 7, band 1 is too late for block 3 and closes at once
+    c.epoch(block_done_cycle(4) + 1000, [7 * BLOCK + 100, 3 * BLOCK + 100])
+    c.ignored.append([])
+    # band 0 still open, band 1 takes block 8
+    c.epoch(block_done_cycle(4) + 4000, [8 * BLOCK + 5, 8 * BLOCK + 900])
+    c.ignored.append([0])
+    # both open
+    c.epoch(block_done_cycle(5) + 1000, [9 * BLOCK, 9 * BLOCK])
+    c.ignored.append(list(range(c.nb)))
+    # both closed again
+    c.epoch(block_done_cycle(9) + 1000, [11 * BLOCK + 77, 11 * BLOCK + 2046])
+    c.ignored.append([])
+    c.expect_read(block_done_cycle(12), 0x070, sum(len(i) for i in c.ignored))
+
+
+def case_gap(c):
+    """A band restarts in the middle of block 3 after a reset and later loses samples in the
+    middle of block 6: both blocks carry the gap flag into the dumps that hold them."""
+    old = 6
+    c.noise_band(0, old)
+    slots = list(c.slots[0])
+    reset_slot = len(slots)
+    slots += [1 << 14] * 60
+    first = 3 * BLOCK + 1008
+    slots += [(1 << 13) | 4000, (1 << 13) | (first - 4000)]
+    lost_at, lost = 6 * BLOCK + 496, 304
+    new_blocks = 13
+    n = new_blocks * BLOCK - first - lost
+    i = c.nrng.integers(0, 16, n)
+    q = c.nrng.integers(0, 16, n)
+    fresh = [(1 << 15) | (int(q[k]) << 4) | int(i[k]) for k in range(n)]
+    cut = lost_at - first
+    slots += fresh[:cut] + [(1 << 13) | lost] + fresh[cut:]
+    c.slots[0] = slots
+    c.reset_slot[0] = (reset_slot, 60)
+    if c.nb > 1:
+        c.noise_band(1, len(slots) // BLOCK + 1)
+    c.blocks = len(slots) // BLOCK + 1
+    some_codes(c, 4)
+    c.timeline[0] = 1
+    t = SLOT0 + SLOT * (reset_slot + 60) + 300
+    for ch, blk in enumerate([3, 4, 7]):
+        c.start(t + 60 * ch, ch, 0, blk, 1 + ch, c.rates[1 + ch], 500 * ch, mode=2)
+        c.set_mode(0, ch, 2)
+    if c.nb > 1:
+        c.start(t + 400, 5, 1, 8, 4, c.rates[4], 777, mode=2)
+        c.set_mode(0, 5, 2)
+    c.vague_count = 2
+
+
+def case_period(c):
+    """Code periods shorter than a block: refused for host commands, and stopped by the lane
+    for a handoff start, a rewritten descriptor and a tracking update."""
+    blocks = 14
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    c.ho_expect = []
+    c.rb_err_expect = []
+    c.lfsr_desc(1, 300)
+    fast = 300 << 21
+    # exactly one block per period is allowed, one more step is refused
+    c.start(300, 0, 0, 1, 1, fast, 1000, mode=2)
+    c.set_mode(0, 0, 2)
+    c.host_cmd(500, 1, OP_START, 0, 2, 1, code_rate=fast + 1)
+    c.rb_err_expect.append((0x028, 1 | (OP_START << 8)))
+    # reconfigure: the channel's own descriptor counts, not the one in the staging registers
+    random_code(c, 2, 150000000)
+    c.lfsr_desc(6, 10000)
+    period2 = cm.Descriptor(c.descs[2]).period
+    life2 = c.start(700, 2, 0, 1, 2, 150000000, 2000, mode=2)
+    c.set_mode(0, 2, 2)
+    c.host_cmd(block_done_cycle(3) + 3000, 2, OP_RECONFIG, 0, 5, 6,
+               code_rate=(period2 << 21) + 5, carr_rate=3333)
+    c.rb_err_expect.append((0x028, 2 | (OP_RECONFIG << 8)))
+    c.host_cmd(block_done_cycle(4) + 3000, 2, OP_RECONFIG, 0, 7, 0, code_rate=150001000,
+               carr_rate=4444, spc_e=6, spc_v=12)
+    life2.reconfigs.append((7, 150001000, 4444, 6, 12))
+    # a handoff cannot be refused for it: the lane stops the channel at its block
+    c.lfsr_desc(3, 200)
+    life3 = c.handoff(900, 3, 0, 2, 3, (200 << 21) + 1000, 5000)
+    c.ho_expect.append(1)
+    life3.stop_block = life3.block
+    life3.forced = True
+    # a descriptor shortened under a running channel, still above the channel's chip
+    c.lfsr_desc(4, 400)
+    life4 = c.start(1100, 4, 0, 1, 4, 100 << 21, 3000, chip=10, frac=0, mode=2)
+    c.set_mode(0, 4, 2)
+    c.ev(block_done_cycle(4) + 8000, "DESC", 4, 0, (60 << 16) | (c.descs[4][0] & 0xFFFF))
+    life4.stop_block = 5
+    life4.forced = True
+    # a tracking update with a rate that is too fast, due far ahead
+    random_code(c, 5, 120000000)
+    period5 = cm.Descriptor(c.descs[5]).period
+    life5 = c.start(1300, 5, 0, 1, 5, 120000000, 4000, mode=2)
+    c.set_mode(0, 5, 2)
+    c.ev(block_done_cycle(6) + 8000, "UPD", 5, 1, 1000, (period5 << 21) + 1, 77, 0)
+    life5.stop_block = 7
+    life5.forced = True
+    for life in c.lives:
+        desc = cm.Descriptor(c.descs[life.code_id])
+        assert desc.rate_ok(life.code_rate) == (life.chan not in (3,))
+    c.expect_read(block_done_cycle(11), 0x068, 3)
+    c.expect_read(block_done_cycle(11), 0x100 + 8 * 1, 0, 0x00FF0007)
+    c.expect_read(block_done_cycle(11), 0x100 + 8 * 2, (1 << 16) | 3, 0x00FF0407)
+
+
+def case_stresscg(c):
+    """The stress case with the code generator on the lane ports."""
+    case_stress(c)
+    c.real_cg = True
+
+
+def case_periodcg(c):
+    """The period case with the code generator on the lane ports."""
+    case_period(c)
+    c.real_cg = True
+
+
+def case_basiccg(c):
+    """The basic case with the code generator on the lane ports."""
+    case_basic(c)
+    c.real_cg = True
+
+
+CASES = {"period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+         "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
+         "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
          "loaded": case_loaded}
 
@@ -610,13 +769,18 @@ def bands_of(scen):
             prev_reset = False
             if (v >> 15) & 1:
                 cur.append(k)
+            elif (v >> 13) & 1:
+                # lost samples: counted, never written, so unknown values in the ring
+                cur.extend([-k - 1] * (v & 0xFFF))
         lines.append(cur)
         tls = []
         for idx in lines:
-            v = np.array([slots[k] for k in idx], dtype=np.int64)
+            v = np.array([slots[k] if k >= 0 else 1 << 8 for k in idx], dtype=np.int64)
             if len(v) == 0:
                 v = np.zeros(0, dtype=np.int64)
-            tls.append((cm.Band(v & 15, (v >> 4) & 15, (v >> 8) & 15), idx))
+            band = cm.Band(v & 15, (v >> 4) & 15, (v >> 8) & 15)
+            band.vague = {n // BLOCK for n, k in enumerate(idx) if k < 0}
+            tls.append((band, [k if k >= 0 else -k - 1 for k in idx]))
         out.append(tls)
     return out
 
@@ -688,6 +852,7 @@ def model_dumps(scen, bands):
         lives.append(life)
         for rec in dumps:
             out[(life.era, life.chan, life.gen, rec[1])] = rec
+        life.vague_keys = [(life.era, life.chan, life.gen, k) for k in life.vague_k]
         for smp, val in lat.items():
             latches[(life.band, smp, life.chan)] = val
     return out, latches, lives
@@ -739,23 +904,34 @@ def check_latches(chk, scen, log, bands, lives, latches, nb):
     owed_list = expected_latches(scen, bands, lives, latches, nb)
     epochs = [int(p[0]) for p in log["EPOCH"]]
     chk.ok(len(epochs) == len(owed_list), "every epoch raised")
-    bounds = epochs[1:] + [1 << 62]
-    for n, owed in enumerate(owed_list):
-        if n >= len(epochs):
-            break
-        lo, hi = epochs[n], bounds[n]
-        got = [p for p in log["LATCH"] if lo <= int(p[0]) < hi]
-        done = [p for p in log["BANDDONE"] if lo <= int(p[0]) < hi]
-        seen = set()
-        for p in got:
-            ch, st = int(p[1]), int(p[2])
-            keys = [k for k in owed if k[1] == ch]
-            chk.ok(len(keys) == 1 and keys[0] not in seen,
-                   "epoch %d: one report for channel %d" % (n, ch))
-            if len(keys) != 1:
+    ignored = scen.get("ignored") or [[] for _ in owed_list]
+    # each band's collections: the epochs not ignored for it, each until the next one
+    windows = []
+    for b in range(nb):
+        taken = [n for n in range(min(len(epochs), len(owed_list))) if b not in ignored[n]]
+        for j, n in enumerate(taken):
+            hi = epochs[taken[j + 1]] if j + 1 < len(taken) else 1 << 62
+            windows.append((b, n, epochs[n], hi))
+    claimed = {}
+    for p in log["LATCH"]:
+        t, ch = int(p[0]), int(p[1])
+        homes = [(b, n) for b, n, lo, hi in windows if lo <= t < hi and (b, ch) in owed_list[n]]
+        chk.ok(len(homes) == 1, "report at %d for channel %d belongs to one collection (%s)" % (
+            t, ch, homes))
+        if homes:
+            claimed.setdefault((homes[0], ch), []).append(p)
+    for b, n, lo, hi in windows:
+        owed = {k: v for k, v in owed_list[n].items() if k[0] == b}
+        last = []
+        for key, (exp_st, val) in owed.items():
+            got = claimed.get(((b, n), key[1]), [])
+            chk.ok(len(got) == 1, "epoch %d: one report for band %d channel %d, got %d" % (
+                n, b, key[1], len(got)))
+            if not got:
                 continue
-            seen.add(keys[0])
-            exp_st, val = owed[keys[0]]
+            p = got[0]
+            ch, st = int(p[1]), int(p[2])
+            last.append(int(p[0]))
             chk.ok(st == exp_st, "epoch %d channel %d status %d, expected %d" % (n, ch, st, exp_st))
             if st == 0 and exp_st == 0:
                 if val is None:
@@ -771,14 +947,48 @@ def check_latches(chk, scen, log, bands, lives, latches, nb):
             elif st != 0:
                 chk.ok(int(p[3], 16) == 0 and int(p[4], 16) == 0,
                        "epoch %d channel %d not latched, zero values" % (n, ch))
-        for k in owed:
-            chk.ok(k in seen, "epoch %d: report for band %d channel %d" % (n, k[0], k[1]))
-        for b in range(nb):
-            mine = [int(p[0]) for p in done if int(p[1]) == b]
-            chk.ok(len(mine) == 1, "epoch %d: band %d done once" % (n, b))
-            last = [int(p[0]) for p in got if (b, int(p[1])) in owed]
-            if mine and last:
-                chk.ok(mine[0] > max(last), "epoch %d: band %d done after its reports" % (n, b))
+        done = [int(p[0]) for p in log["BANDDONE"] if int(p[1]) == b and lo <= int(p[0]) < hi]
+        chk.ok(len(done) == 1, "epoch %d: band %d done once, got %d" % (n, b, len(done)))
+        if done and last:
+            chk.ok(done[0] > max(last), "epoch %d: band %d done after its reports" % (n, b))
+
+
+def check_overrun(chk, scen, log):
+    """The tracking queue held back from the start until the stall ends: a channel's first
+    dump is queued and each later one is an overrun, counted and offered to the host only."""
+    stall_end = scen["stall"]
+    dma = sorted((int(p[0]), dump_key(p)[0]) for p in log["DMA"])
+    delivered = [dump_key(p)[0] for p in log["DUMP"]]
+    on_track = set(delivered)
+    first = set()
+    verdict = {}
+    for t, key in dma:
+        if t < stall_end:
+            verdict[key] = key[1] in first
+            first.add(key[1])
+        elif t > stall_end + 400:
+            verdict[key] = False
+    for t, key in dma:
+        if key in verdict:
+            chk.ok((key in on_track) != verdict[key], "dump %s at %d %s" % (
+                key, t, "overrun" if verdict[key] else "queued"))
+    order = [key for _, key in dma if key in on_track]
+    chk.ok(order == delivered, "tracking dumps in the order formed")
+    overruns = sum(1 for v in verdict.values() if v)
+    chk.ok(overruns > 0, "overruns during the stall (%d)" % overruns)
+    reads = [(int(p[0]), int(p[5], 16)) for p in log["RB"]
+             if p[1] == "0" and int(p[2], 16) == 0x06C]
+    chk.ok(len(reads) == 2, "two overrun counter reads")
+    for rc, value in reads:
+        low = sum(1 for t, key in dma if t < rc - 10 and verdict.get(key) is True)
+        high = sum(1 for t, key in dma if t <= rc and verdict.get(key) is not False)
+        chk.ok(low <= value <= high, "overrun count %d at %d, expected %d to %d" % (
+            value, rc, low, high))
+    if reads:
+        rc, value = reads[-1]
+        chk.ok(rc > stall_end + 2000, "last read after the queue drained")
+        missing = sum(1 for t, key in dma if t < rc - 10 and key not in on_track)
+        chk.ok(value == missing, "overrun count %d for %d dumps not queued" % (value, missing))
 
 
 def check_notices(chk, log, lives):
@@ -804,17 +1014,27 @@ def check_notices(chk, log, lives):
     chk.ok(stops == want, "stop notices %s, expected %s" % (stops, want))
 
 
-def check_dumps(chk, log, expect, lives, overload=False):
+def dump_key(p):
+    words = [int(x, 16) for x in p[1:17]]
+    return (p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1]), words
+
+
+def check_dumps(chk, log, expect, lives, overload=False, stall=None, vague=()):
     seen = {}
     for p in log["DUMP"]:
-        words = [int(x, 16) for x in p[1:17]]
-        key = (p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1])
+        key, words = dump_key(p)
         chk.ok(key not in seen, "dump %s delivered once" % (key,))
         seen[key] = words
     dma = {}
     for p in log["DMA"]:
-        words = [int(x, 16) for x in p[1:17]]
-        dma[(p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1])] = words
+        key, words = dump_key(p)
+        chk.ok(key not in dma, "dump %s offered once on the host path" % (key,))
+        dma[key] = words
+    if stall is not None:
+        # dumps left out of the tracking queue are still offered to the host
+        for key, words in seen.items():
+            chk.ok(dma.get(key) == words, "tracking dump %s also on the host path" % (key,))
+        seen = dma
     for key, rec in sorted(expect.items()):
         got = seen.get(key)
         if got is None:
@@ -825,10 +1045,14 @@ def check_dumps(chk, log, expect, lives, overload=False):
             # served without samples: the taps differ, every other field is exact
             words = [1, 2, 3, 14, 15]
             chk.ok(got[0] & ~(1 << 28) == rec[0], "dump %s word 0 with the deadline bit" % (key,))
+        elif key in vague:
+            # samples that never reached the ring: the taps are unknown, the rest is exact
+            words = [0, 1, 2, 3, 14, 15]
         diff = [i for i in words if got[i] != rec[i]]
         chk.ok(not diff, "dump %s words %s: got %s expected %s" % (
             key, diff, [hex(got[i]) for i in diff], [hex(rec[i]) for i in diff]))
-        chk.ok(dma.get(key) == got, "dump %s on the host path" % (key,))
+        if stall is None:
+            chk.ok(dma.get(key) == got, "dump %s on the host path" % (key,))
     horizon = {(life.era, life.chan, life.gen): life.horizon for life in lives}
     for key in seen:
         if key not in expect:
@@ -895,7 +1119,13 @@ def check(test, d):
         
         print("corr_%s: %d to %d of %d commands applied" % (chk.name, low, high, total))
     expect, latches, lives = model_dumps(scen, bands)
-    check_dumps(chk, log, expect, lives, scen.get("overload", False))
+    vague = {k for life in lives for k in life.vague_keys}
+    if scen.get("vague_count") is not None:
+        chk.ok(len(vague) >= scen["vague_count"], "%d dumps hold lost samples, %d at least" % (
+            len(vague), scen["vague_count"]))
+    check_dumps(chk, log, expect, lives, scen.get("overload", False), scen.get("stall"), vague)
+    if scen.get("stall"):
+        check_overrun(chk, scen, log)
     check_latches(chk, scen, log, bands, lives, latches, nb)
     check_notices(chk, log, lives)
     check_rb(chk, scen, log)

@@ -67,11 +67,11 @@ module tb_corr;
   wire [511:0] dma_dump_rec;
   wire [NLANE-1:0] lane_desc_rd_en;
   wire [NLANE*6-1:0] lane_desc_rd_id;
-  reg [NLANE*256-1:0] lane_desc_rd_data = '0;
+  wire [NLANE*256-1:0] lane_desc_rd_data;
   wire [NLANE-1:0] lane_mem_rd_en;
   wire [NLANE*9-1:0] lane_mem_rd_addr;
-  reg [NLANE-1:0] lane_mem_rd_ack = '0;
-  reg [NLANE*32-1:0] lane_mem_rd_data = '0;
+  wire [NLANE-1:0] lane_mem_rd_ack;
+  wire [NLANE*32-1:0] lane_mem_rd_data;
   reg epoch_valid = 1'b0;
   reg [NB*48-1:0] epoch_index = '0;
   wire latch_valid;
@@ -174,7 +174,79 @@ module tb_corr;
   reg [255:0] desc_table[0:63];
   reg [31:0] code_mem[0:511];
 
-  // code generator lane ports: descriptors after two cycles, code memory in turn
+  // code generator lane ports, from the stand-in or, with +real_cg, from the code generator
+  reg real_cg = 1'b0;
+  reg [NLANE*256-1:0] stub_desc_data = '0;
+  reg [NLANE-1:0] stub_mem_ack = '0;
+  reg [NLANE*32-1:0] stub_mem_data = '0;
+  wire [NLANE*256-1:0] cg_desc_data;
+  wire [NLANE-1:0] cg_mem_ack;
+  wire [NLANE*32-1:0] cg_mem_data;
+
+  assign lane_desc_rd_data = real_cg ? cg_desc_data : stub_desc_data;
+  assign lane_mem_rd_ack   = real_cg ? cg_mem_ack : stub_mem_ack;
+  assign lane_mem_rd_data  = real_cg ? cg_mem_data : stub_mem_data;
+
+  reg cg_rb_req = 1'b0;
+  reg [KG_RB_AW-1:0] cg_rb_addr = '0;
+  reg [31:0] cg_rb_wdata = '0;
+  wire cg_rb_ack;
+  wire cg_rb_err;
+  wire [31:0] cg_rb_rdata;
+  wire cg_gen_valid;
+  wire [3:0] cg_gen_chips;
+  wire cg_gen_last;
+
+  kg_cg_top #(
+      .NLANE(NLANE)
+  ) u_cg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rb_req(cg_rb_req),
+      .rb_write(1'b1),
+      .rb_addr(cg_rb_addr),
+      .rb_wdata(cg_rb_wdata),
+      .rb_wstrb(4'hF),
+      .rb_ack(cg_rb_ack),
+      .rb_err(cg_rb_err),
+      .rb_rdata(cg_rb_rdata),
+      .acq_gen_start(1'b0),
+      .acq_gen_code_id(6'd0),
+      .acq_gen_rate(1'b0),
+      .acq_gen_phase(48'd0),
+      .acq_gen_valid(cg_gen_valid),
+      .acq_gen_ready(1'b0),
+      .acq_gen_chips(cg_gen_chips),
+      .acq_gen_last(cg_gen_last),
+      .lane_desc_rd_en(real_cg ? lane_desc_rd_en : {NLANE{1'b0}}),
+      .lane_desc_rd_id(lane_desc_rd_id),
+      .lane_desc_rd_data(cg_desc_data),
+      .lane_mem_rd_en(real_cg ? lane_mem_rd_en : {NLANE{1'b0}}),
+      .lane_mem_rd_addr(lane_mem_rd_addr),
+      .lane_mem_rd_ack(cg_mem_ack),
+      .lane_mem_rd_data(cg_mem_data)
+  );
+
+  // writes into the code generator window, one at a time
+  semaphore cg_bus = new(1);
+
+  task automatic cg_write(input [KG_RB_AW-1:0] addr, input [31:0] data);
+    cg_bus.get(1);
+    @(posedge clk);
+    cg_rb_req   <= 1'b1;
+    cg_rb_addr  <= addr;
+    cg_rb_wdata <= data;
+    @(posedge clk);
+    cg_rb_req <= 1'b0;
+    while (!cg_rb_ack) @(posedge clk);
+    if (cg_rb_err) begin
+      $error("code generator refused a write of %h", addr);
+      errors++;
+    end
+    cg_bus.put(1);
+  endtask
+
+  // stand-in: descriptors after two cycles, code memory in turn
   reg [NLANE-1:0] desc_pipe1 = '0;
   reg [NLANE*6-1:0] desc_id1 = '0;
   integer mem_busy = 0;
@@ -185,19 +257,19 @@ module tb_corr;
     desc_pipe1 <= lane_desc_rd_en;
     desc_id1   <= lane_desc_rd_id;
     for (int l = 0; l < NLANE; l++) begin
-      if (desc_pipe1[l]) lane_desc_rd_data[l*256+:256] <= desc_table[desc_id1[l*6+:6]];
+      if (desc_pipe1[l]) stub_desc_data[l*256+:256] <= desc_table[desc_id1[l*6+:6]];
     end
-    lane_mem_rd_ack <= '0;
+    stub_mem_ack <= '0;
     if (mem_busy > 0) begin
       mem_busy <= mem_busy - 1;
       if (mem_busy == 1) begin
-        lane_mem_rd_ack[mem_lane] <= lane_mem_rd_en[mem_lane];
-        lane_mem_rd_data[mem_lane*32+:32] <= code_mem[lane_mem_rd_addr[mem_lane*9+:9]];
+        stub_mem_ack[mem_lane] <= lane_mem_rd_en[mem_lane];
+        stub_mem_data[mem_lane*32+:32] <= code_mem[lane_mem_rd_addr[mem_lane*9+:9]];
       end
     end else begin
       for (int k = 0; k < NLANE; k++) begin
         automatic int l = (mem_ptr + k) % NLANE;
-        if (mem_busy == 0 && lane_mem_rd_en[l] && !lane_mem_rd_ack[l]) begin
+        if (mem_busy == 0 && lane_mem_rd_en[l] && !stub_mem_ack[l]) begin
           mem_busy = MEM_LATENCY;
           mem_lane <= l;
           mem_ptr  <= (l + 1) % NLANE;
@@ -220,6 +292,10 @@ module tb_corr;
           if (!band_rst[b]) timeline_gen[b*8+:8] <= timeline_gen[b*8+:8] + 8'd1;
           band_rst[b] <= 1'b1;
           count_q[b] = 48'd0;
+        end else if (s[13]) begin
+          // samples lost: the count jumps without a sample
+          band_rst[b] <= 1'b0;
+          count_q[b] = count_q[b] + s[11:0];
         end else begin
           band_rst[b] <= 1'b0;
           if (s[15]) begin
@@ -459,6 +535,11 @@ module tb_corr;
         upd_mode[a[0]] = a[1];
         stop_at[a[0]]  = (a[2] == 64'hFFFF_FFFF) ? -1 : a[2];
       end
+      "READY": ready_pct = a[0];
+      "DESC": begin
+        desc_table[a[0][5:0]][a[1][2:0]*32+:32] = a[2][31:0];
+        if (real_cg) cg_write({a[0][5:0], a[1][2:0], 2'b00}, a[2][31:0]);
+      end
       "RESET": begin
         @(posedge clk);
         rst_n <= 1'b0;
@@ -499,8 +580,19 @@ module tb_corr;
     if (band_len[0] > 0) $readmemh({dir, "/band0.hex"}, slots0, 0, band_len[0] - 1);
     if (NB > 1 && band_len[1] > 0) $readmemh({dir, "/band1.hex"}, slots1, 0, band_len[1] - 1);
     load_events({dir, "/events.txt"});
+    real_cg = $test$plusargs("real_cg");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    // the host fills the code generator before the first service
+    if (real_cg)
+      fork
+        begin
+          for (int d = 0; d < 64; d++)
+          for (int w = 0; w < 8; w++) cg_write(12'(d * 32 + w * 4), desc_table[d][w*32+:32]);
+          for (int w = 0; w < 512; w++) cg_write(12'h800 + 12'(w * 4), code_mem[w]);
+          $fdisplay(log_fd, "CGLOADED %0d", cycle);
+        end
+      join_none
     for (int e = 0; e < ev_count; e++) begin
       while (cycle < ev_cycle[e]) @(posedge clk);
       run_event(e);
