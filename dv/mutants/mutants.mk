@@ -5,4 +5,4 @@ MUTANT_TIMEOUT ?= 900
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
 	$(PYTHON) dv/mutants/mutate.py run $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv

@@ -226,11 +226,14 @@ def run(args):
             outcomes.append(future.result())
     outcomes.sort(key=lambda item: int(item[0]["id"]))
     waived = {row["id"] for row in read_table(args.waivers)} if args.waivers else set()
+    proved = {row["id"]: row["proof"] for row in read_table(args.equivalent)} if args.equivalent else {}
     bad = 0
     for row, verdict, log_path in outcomes:
         note = ""
         if verdict != "killed":
-            if row["id"] in waived and verdict == "survived":
+            if row["id"] in proved and verdict == "survived":
+                note = " (proved equivalent by %s)" % proved[row["id"]]
+            elif row["id"] in waived and verdict == "survived":
                 note = " (waived)"
             else:
                 bad += 1
@@ -256,6 +259,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--waivers", default="")
+    run_parser.add_argument("--equivalent", default="", help="survivors proved equivalent, with the proof's make target")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
