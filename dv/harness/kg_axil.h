@@ -24,6 +24,8 @@ struct LiteOp {
   uint64_t aw_cycle = 0;
   uint64_t w_cycle = 0;
   uint64_t accept_cycle = 0;
+  // the cycle its response was first offered, which gives the order the slave served it in
+  uint64_t response_cycle = 0;
   uint64_t done_cycle = 0;
 };
 
@@ -115,6 +117,10 @@ class LiteDriver {
       if (!rvalid || top->s_axil_rresp != prev_rresp_ || top->s_axil_rdata != prev_rdata_)
         checks_.fail("axi4-lite R changed before rready");
     }
+    if (bvalid && !b_wait_.empty() && ops[b_wait_.front()].response_cycle == 0)
+      ops[b_wait_.front()].response_cycle = checks_.cycle + 1;
+    if (rvalid && !r_wait_.empty() && ops[r_wait_.front()].response_cycle == 0)
+      ops[r_wait_.front()].response_cycle = checks_.cycle + 1;
     prev_bvalid_ = bvalid;
     prev_bready_ = bready_;
     prev_bresp_ = top->s_axil_bresp;

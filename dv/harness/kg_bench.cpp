@@ -38,14 +38,14 @@ Bench::Bench(int argc, char** argv, uint64_t seed_value)
   }
   core_next_fs_ = core_half_fs_;
 
-  // resets start released and then fall, so that the asynchronous resets see an edge
+  // power-on: every reset input is high at time zero and falls before the first clock edge,
+  // as a power-on reset circuit drives it, so every flop reset from these inputs sees an
+  // edge. A flop behind a reset synchronizer that powers up asserted sees none and keeps its
+  // random value until the first edge of its clock.
   top->clk = 0;
   top->rst_n = 1;
   top->fe_clk = 0;
   top->fe_rst_n = (1u << kBands) - 1;
-  top->eval();
-  top->rst_n = 0;
-  top->fe_rst_n = 0;
   top->fe_valid = 0;
   top->fe_i = 0;
   top->fe_q = 0;
@@ -55,37 +55,37 @@ Bench::Bench(int argc, char** argv, uint64_t seed_value)
   lite.drive(top.get());
   mem.post_edge(top.get());
   top->eval();
+  top->rst_n = 0;
+  top->fe_rst_n = 0;
+  for (FeDriver& port : fe) {
+    port.in_reset = true;
+    port.core_hold = true;
+  }
+  top->eval();
 }
 
 Bench::~Bench() {
   top->final();
 }
 
-// From a random two-state start, a flop behind a reset synchronizer that powers up at 0 sees no
-// reset edge and is reset only at the first clock edge, where a checker still samples its random
-// value. Such failures at the first two core edges are waived, counted and printed, except in the
-// test that checks the random start itself.
+// Every failed assertion counts as a failure and the run goes on, so that one test reports
+// every fault it meets. A failed assertion stops through $stop, which raises both the error
+// and the finish flag; $finish alone ends the run.
 bool Bench::simulation_error() {
-  bool stopped = context->gotError() || context->gotFinish();
-  if (stopped && !error_reported_ && waive_power_on && checks.cycle <= 2) {
-    std::printf("waived: assertion failure at power-on edge %llu of a random start\n",
+  if (context->gotError()) {
+    checks.fail("an assertion failed or the design called $stop at core edge %llu",
                 static_cast<unsigned long long>(checks.cycle));
-    power_on_waivers++;
     context->gotError(false);
     context->gotFinish(false);
-    return false;
   }
-  if (stopped && !error_reported_) {
+  if (context->gotFinish() && !error_reported_) {
     error_reported_ = true;
-    checks.fail("simulation stopped: an assertion failed or the design called $stop or $finish");
+    checks.fail("the design called $finish");
   }
   return error_reported_;
 }
 
-// from a random power-on state the reset reaches flops behind a synchronizer only at the first
-// clock edges, so the reset checks of the ports start after two edges
 void Bench::core_rise_before() {
-  if (checks.cycle < 2) return;
   lite.pre_edge(top.get());
   mem.pre_edge(top.get());
 }
@@ -195,10 +195,13 @@ void Bench::fe_reset(int band, bool asserted) {
   top->eval();
 }
 
+// the reset inputs stay low for reset_cycles core cycles and at least eight edges of every
+// front-end clock, then the front-end resets are released and the core reset with them
 void Bench::power_on(uint64_t reset_cycles) {
   core_reset(true);
   for (int b = 0; b < kBands; b++) fe_reset(b, true);
   run(reset_cycles);
+  for (int b = 0; b < kBands; b++) run_fe(b, 8);
   for (int b = 0; b < kBands; b++) fe_reset(b, false);
   core_reset(false);
 }

@@ -36,8 +36,6 @@ class Bench {
   std::vector<uint64_t> epoch_cycles;
   uint64_t irq_cycles = 0;
   std::vector<std::function<void()>> core_monitors;
-  bool waive_power_on = true;
-  unsigned power_on_waivers = 0;
 
   Bench(int argc, char** argv, uint64_t seed);
   ~Bench();

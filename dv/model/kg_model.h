@@ -186,3 +186,49 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
 uint16_t search_result_mask();
 
 }  // namespace kgm
+
+namespace kgm {
+
+// sample flags as the ring keeps them: gap, saturation, blank, settle from bit 0
+constexpr unsigned FLAG_GAP = 1, FLAG_SAT = 2, FLAG_BLANK = 4, FLAG_SETTLE = 8;
+
+// flags of one ring sample from its codes; the front end flags codes -8 and +7 as saturated
+unsigned sample_flags(uint8_t sample);
+
+// a host start command as the correlator applies it
+struct ChannelStart {
+  unsigned channel = 0;
+  unsigned band = 0;
+  unsigned generation = 1;
+  uint64_t block = 0;
+  uint64_t code_phase = 0;  // whole chips [47:32], fraction [31:0]
+  uint32_t code_rate = 0;
+  uint32_t carr_phase = 0;
+  uint32_t carr_rate = 0;
+  unsigned early = 8;
+  unsigned very_early = 16;
+  unsigned period = 1023;
+};
+
+// one correlator channel with constant rates, started at the first sample of its block
+class ChannelModel {
+ public:
+  ChannelModel(const ChannelStart& start, const std::vector<uint8_t>& chips);
+
+  uint64_t start_sample() const { return start_.block << 11; }
+  uint64_t code_phase_at(uint64_t sample) const;
+  int64_t carrier_phase_at(uint64_t sample) const;
+
+  // dump records closed by the code epochs before sample end; ring holds the ring codes by
+  // band sample index
+  std::vector<Record> dumps(const std::vector<uint8_t>& ring, uint64_t end) const;
+
+  // the measurement record of a latched report at an epoch
+  Record latch(uint64_t epoch_sample, uint32_t epoch_count, bool time_mark, unsigned cn0, unsigned lock) const;
+
+ private:
+  ChannelStart start_;
+  std::vector<uint8_t> chips_;
+};
+
+}  // namespace kgm

@@ -33,9 +33,9 @@ std::vector<RegisterReset> reset_values(const Build& build) {
       {KG_ACQ_BASE + KG_ACQ_STATUS, 0, "ACQ STATUS"},
       {KG_ACQ_BASE + KG_ACQ_JOBS_IN, 0, "ACQ JOBS_IN"},
       {KG_ACQ_BASE + KG_ACQ_JOBS_DONE, 0, "ACQ JOBS_DONE"},
-      {KG_ACQ_BASE + KG_ACQ_SCHED_CODE, 0, "ACQ SCHED_CODE"},
+      {KG_ACQ_BASE + KG_ACQ_SCHED_CODE, 0x007F, "ACQ SCHED_CODE"},
       {KG_ACQ_BASE + KG_ACQ_SCHED_FWD, 0, "ACQ SCHED_FWD"},
-      {KG_ACQ_BASE + KG_ACQ_SCHED_INV, 0, "ACQ SCHED_INV"},
+      {KG_ACQ_BASE + KG_ACQ_SCHED_INV, 0x0001, "ACQ SCHED_INV"},
       {KG_ACQ_BASE + KG_ACQ_DWELL_FACTOR, 0x30, "ACQ DWELL_FACTOR"},
       {KG_ACQ_BASE + KG_ACQ_HO_LEAD, 2, "ACQ HO_LEAD"},
       {KG_ACQ_BASE + KG_ACQ_CODE_PERIOD(0), 1023, "ACQ CODE_PERIOD(0)"},
@@ -48,6 +48,16 @@ std::vector<RegisterReset> reset_values(const Build& build) {
       {KG_CORR_BASE + KG_CORR_CNT_MISSED, 0, "CORR CNT_MISSED"},
       {KG_CORR_BASE + KG_CORR_CNT_OVERRUN, 0, "CORR CNT_OVERRUN"},
       {KG_CORR_BASE + KG_CORR_CNT_EPOCH_IGN, 0, "CORR CNT_EPOCH_IGN"},
+      {KG_CORR_BASE + KG_CORR_CMD_CODE_FRAC, 0, "CORR CMD_CODE_FRAC"},
+      {KG_CORR_BASE + KG_CORR_CMD_CODE_CHIP, 0, "CORR CMD_CODE_CHIP"},
+      {KG_CORR_BASE + KG_CORR_CMD_CODE_RATE, 0, "CORR CMD_CODE_RATE"},
+      {KG_CORR_BASE + KG_CORR_CMD_CARR_PHASE, 0, "CORR CMD_CARR_PHASE"},
+      {KG_CORR_BASE + KG_CORR_CMD_CARR_RATE, 0, "CORR CMD_CARR_RATE"},
+      {KG_CORR_BASE + KG_CORR_CMD_AIDING, 0, "CORR CMD_AIDING"},
+      {KG_CORR_BASE + KG_CORR_CMD_BLOCK_LO, 0, "CORR CMD_BLOCK_LO"},
+      {KG_CORR_BASE + KG_CORR_CMD_BLOCK_HI, 0, "CORR CMD_BLOCK_HI"},
+      {KG_CORR_BASE + KG_CORR_CMD_CONFIG, 0, "CORR CMD_CONFIG"},
+      {KG_CORR_BASE + KG_CORR_CMD_TIMELINE, 0, "CORR CMD_TIMELINE"},
 
       {KG_TRK_BASE + KG_TRK_CTRL, 0x00000008, "TRK CTRL"},
       {KG_TRK_BASE + KG_TRK_MODE, 0x01F40064, "TRK MODE"},
@@ -71,6 +81,8 @@ std::vector<RegisterReset> reset_values(const Build& build) {
       {KG_MEAS_BASE + KG_MEAS_STATUS, 0, "MEAS STATUS"},
       {KG_MEAS_BASE + KG_MEAS_TM_COUNT, 0, "MEAS TM_COUNT"},
       {KG_MEAS_BASE + KG_MEAS_LATE, 0, "MEAS LATE"},
+      {KG_MEAS_BASE + KG_MEAS_TIMEOUT, 0x02000000, "MEAS TIMEOUT"},
+      {KG_MEAS_BASE + KG_MEAS_TIMEOUTS, 0, "MEAS TIMEOUTS"},
   };
   for (unsigned r = 0; r < 3; r++) {
     regs.push_back({KG_RING_BASE(r) + KG_RING_ADDR, 0, "ring BASE"});
@@ -82,6 +94,17 @@ std::vector<RegisterReset> reset_values(const Build& build) {
     regs.push_back({KG_RING_BASE(r) + KG_RING_DROPS, 0, "ring DROPS"});
   }
   for (unsigned w = 0; w < 8; w++) regs.push_back({KG_ACQ_BASE + KG_ACQ_JOB(w), 0, "ACQ JOB"});
+  for (unsigned c = 0; c < build.channels; c++) {
+    regs.push_back({KG_CORR_BASE + KG_CORR_CHAN_STATUS(c), 0, "CORR CHAN_STATUS"});
+    regs.push_back({KG_CORR_BASE + KG_CORR_CHAN_BLOCK(c), 0, "CORR CHAN_BLOCK"});
+  }
+  for (unsigned b = 0; b < build.bands; b++) {
+    regs.push_back({KG_CORR_BASE + KG_CORR_HO_CONFIG(b), 0x10080000, "CORR HO_CONFIG"});
+    regs.push_back({KG_CORR_BASE + KG_CORR_HO_AIDING(b), 0, "CORR HO_AIDING"});
+    regs.push_back({KG_CORR_BASE + KG_CORR_BAND_BLOCK(b), 0, "CORR BAND_BLOCK"});
+    regs.push_back({KG_MEAS_BASE + KG_MEAS_TM_LO(b), 0, "MEAS TM_LO"});
+    regs.push_back({KG_MEAS_BASE + KG_MEAS_EPOCH_LO(b), 0, "MEAS EPOCH_LO"});
+  }
   for (unsigned b = 0; b < build.bands; b++) {
     uint32_t fe = KG_FE_BASE(b);
     regs.push_back({fe + KG_FE_AGC_CTRL, 0x00001000, "FE AGC_CTRL"});

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 
 #include "kg_model.h"
@@ -60,7 +61,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   // code spectrum, stored conjugated
   std::vector<uint8_t> code = acq_code_samples(desc, code_memory, size, 0, size);
   std::vector<Complex> code_in(size);
-  for (unsigned k = 0; k < size; k++) code_in[k] = {code[k] ? -8192 : 8192, 0};
+  for (unsigned k = 0; k < size; k++) code_in[k] = {code[k] ? -524288 : 524288, 0};
   unsigned e_c = 0;
   std::vector<Complex> code_spectrum = fft_engine(code_in, false, settings.sched_code, e_c);
   for (Complex& v : code_spectrum) v = {round16(v.re), clamp(-round16(v.im), -32768, 32767)};
@@ -146,9 +147,11 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   unsigned __int128 left = static_cast<unsigned __int128>(profile[peak]) * bins << (n + 4);
   unsigned __int128 right = static_cast<unsigned __int128>(job.cfar()) * cell_sum;
   bool cfar = any && left >= right;
+  // a peak that passes at three quarters of the factor gets a dwell at twice its factor
+  bool second_chance = any && !cfar && 4 * left >= 3 * right;
 
   // verification dwell at the peak's bin and three lags
-  bool dwell_ran = cfar && job.dwell();
+  bool dwell_ran = (cfar || second_chance) && job.dwell();
   bool confirmed = false;
   bool reused = false;
   if (dwell_ran) {
@@ -157,35 +160,39 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
     uint32_t d = d0 + peak_bin * dstep;
     int64_t best_power = -1;
     unsigned best_lag = peak;
-    uint64_t energy = 0;
-    for (int offset = -1; offset <= 1; offset++) {
+    uint64_t energy_word = 0;
+    // ties go to p, then p-1, then p+1
+    const int offsets[3] = {0, -1, 1};
+    for (int offset : offsets) {
       unsigned lag = (peak + size + offset) % size;
       int64_t power = 0;
       for (unsigned m = first_ms; m < first_ms + 2; m++) {
         int64_t c_re = 0, c_im = 0;
+        uint64_t energy = 0;
         for (unsigned k = 0; k < size; k++) {
           Complex x = wipe(snapshot, static_cast<size_t>(m) * size + k, static_cast<uint32_t>(k * d));
           int sign = code[(k + size - lag) % size] ? -1 : 1;
           c_re += sign * x.re;
           c_im += sign * x.im;
-          if (offset == -1) energy += static_cast<uint64_t>(x.re * x.re + x.im * x.im);
+          energy += static_cast<uint64_t>(x.re * x.re + x.im * x.im);
         }
+        if (offset == 0) energy_word += energy >> 20;
         int64_t q_re = clamp(floor_div(c_re + 512, 1024), -32768, 32767);
         int64_t q_im = clamp(floor_div(c_im + 512, 1024), -32768, 32767);
-        power += q_re * q_re + q_im * q_im;
+        power = std::min<int64_t>(power + q_re * q_re + q_im * q_im, 0xFFFFFFFFll);
       }
       if (power > best_power) {
         best_power = power;
         best_lag = lag;
       }
     }
-    uint64_t energy_word = energy >> 20;
-    confirmed = static_cast<uint64_t>(16 * best_power) >= settings.dwell_factor * energy_word;
+    uint64_t scale = second_chance ? 8 : 16;
+    confirmed = static_cast<uint64_t>(scale * best_power) >= settings.dwell_factor * energy_word;
     record[12] = static_cast<uint32_t>(best_power);
     record[13] = static_cast<uint32_t>(energy_word);
     record[14] = best_lag;
   }
-  bool detected = cfar && (!job.dwell() || confirmed);
+  bool detected = (cfar && (!job.dwell() || confirmed)) || (second_chance && dwell_ran && confirmed);
   record[0] |= (detected ? 1u << 19 : 0) | (confirmed ? 1u << 20 : 0) | (reused ? 1u << 23 : 0);
   if (job.handoff()) record[0] |= (job.source() == KG_JOB_SRC_LOAD || !detected ? (detected ? 3u : 5u) : 0u) << 24;
   record[14] |= (cfar ? 1u << 16 : 0) | (dwell_ran ? 1u << 17 : 0) | ((e_c & 0x3F) << 24);

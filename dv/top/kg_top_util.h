@@ -30,11 +30,12 @@ inline void write_ok(kg::Bench& bench, uint32_t addr, uint32_t data, const char*
   bench.checks.expect(resp == kg::RESP_OKAY, "%s write at 0x%04x answered %u", what, addr, resp);
 }
 
-// every register with a reset value in the specification; the requantizer scale tracks the
-// samples, so it is skipped while they flow
+// every register with a reset value in the specification; the requantizer scale and the
+// correlator's block counts follow the samples, so they are skipped while samples flow
 inline void check_reset_values(kg::Bench& bench, const char* when, bool samples_flowing = false) {
   for (const kgm::RegisterReset& reg : kgm::reset_values(build())) {
     if (samples_flowing && (reg.addr & 0xF3FF) == KG_IC_BASE(0) + KG_IC_REQ_SCALE) continue;
+    if (samples_flowing && (reg.addr & ~0x4u) == KG_CORR_BASE + KG_CORR_BAND_BLOCK(0)) continue;
     uint8_t resp = 0;
     uint32_t seen = bench.read(reg.addr, &resp);
     bench.checks.expect(resp == kg::RESP_OKAY && seen == reg.value, "%s: %s at 0x%04x expected 0x%08x, seen 0x%08x resp %u",

@@ -20,7 +20,8 @@ DV_NB_small := 1
 DV_FRONT_verilator = $(VERILATOR)
 DV_FRONT_sim = $(SIM_VERILATE)
 
-# warnings stay fatal; the simulator's front end takes the same options
+# warnings stay fatal except those the lint waivers list with their reasons; the simulator's
+# front end takes the same options
 DV_VFLAGS = --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
   --top-module kg_top -O2 \
   -CFLAGS "-O2 -std=c++17 -DKG_NB=$(DV_NB_$(1)) -I$(abspath $(DV_HARNESS)) -I$(abspath dv/model) \
@@ -49,7 +50,7 @@ define DV_BUILD_RULES
 $(call DV_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $$(dir $$@)
 	$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
-	  -F rtl/kg_$(2).f $(CHECKERS) $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP))
+	  -F rtl/kg_$(2).f $(RTL_DIR)/lint_waivers.vlt $(CHECKERS) $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP))
 
 $(call DV_SELFTEST_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_SELFTEST)/selftest.cpp $(DV_SELFTEST)/kg_top.v $(DV_HEADERS)
 	@mkdir -p $$(dir $$@)
@@ -99,7 +100,7 @@ dv-model: $(DV_MODEL_TEST) $(DV_CA_CHIPS) $(DV_JOB_SNAPSHOT)
 TOP_TESTS += dv-model
 
 # top-level tests; every run starts from the random state of its seed, with assertions on
-DV_TOP_NAMES := regs resets rings random_init job
+DV_TOP_NAMES := regs resets rings job records corners power_order
 DV_RANDOM_SEEDS ?= 1 2 3
 
 $(DV_JOB_SNAPSHOT): dv/gen/kg_gen.py
@@ -108,6 +109,30 @@ $(DV_JOB_SNAPSHOT): dv/gen/kg_gen.py
 
 DV_ARGS_job = --snapshot $(DV_JOB_SNAPSHOT)
 DV_DEPS_job = $(DV_JOB_SNAPSHOT)
+DV_ARGS_corners = --snapshot $(DV_JOB_SNAPSHOT)
+DV_DEPS_corners = $(DV_JOB_SNAPSHOT)
+
+# live L1 samples: satellite 5 at 45 dB-Hz whose code epoch falls in block 4, and a pulse
+# that saturates 40 samples in block 29
+DV_RECORDS_BAND := $(DV_OUT)/cases/records_band.bin
+$(DV_RECORDS_BAND): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples 97000 --seed 5 --sat prn=5,cn0=45,doppler=1500,delay=9112,phase=0.7 \
+	  --pulse period=1000000,width=40,start=60000,amplitude=40
+
+DV_ARGS_records = --band $(DV_RECORDS_BAND)
+DV_DEPS_records = $(DV_RECORDS_BAND)
+DV_ARGS_records_l5 = $(DV_ARGS_records)
+DV_DEPS_records_l5 = $(DV_DEPS_records)
+
+# the main path: 24 ms of live L1 samples, satellite 9 at 45 dB-Hz and 1,400 Hz
+DV_MAINPATH_BAND := $(DV_OUT)/cases/mainpath_band.bin
+$(DV_MAINPATH_BAND): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples 1000000 --seed 9 --sat prn=9,cn0=45,doppler=1400,delay=12345,phase=0.3
+
+DV_ARGS_mainpath = --band $(DV_MAINPATH_BAND)
+DV_DEPS_mainpath = $(DV_MAINPATH_BAND)
 
 # $(call DV_TOP_RULE,test,sim,build,seed)
 define DV_TOP_RULE
@@ -118,31 +143,86 @@ top-$(1)-$(2)-$(3)-$(4): $(call DV_BIN,$(2),$(3)) $(DV_DEPS_$(1))
 DV_TOP_TARGETS += top-$(1)-$(2)-$(3)-$(4)
 endef
 
-$(foreach t,$(filter-out random_init,$(DV_TOP_NAMES)),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+$(foreach t,$(DV_TOP_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
+$(foreach s,$(DV_SIMS),$(eval $(call DV_TOP_RULE,records_l5,$(s),large,$(DV_SEED))))
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach n,$(DV_RANDOM_SEEDS),\
   $(eval $(call DV_TOP_RULE,random_init,$(s),$(b),$(n))))))
 
-# target 1 trials: one seed runs in make test
-DV_TARGET1_SEEDS ?= 1
-$(DV_OUT)/cases/target1-%.bin: dv/gen/kg_gen.py
-	@mkdir -p $(dir $@)
-	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $* --sat prn=3,cn0=40,doppler=3200,delay=1000
+# the main path runs about eleven million core cycles, so it has its own target
+DV_MAINPATH_SIM ?= verilator
+DV_MAINPATH_BUILD ?= large
+DV_TOP_LONG := $(DV_TOP_TARGETS)
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,mainpath,$(s),$(b),$(DV_SEED)))))
+DV_TOP_TARGETS := $(DV_TOP_LONG)
 
-define DV_TARGET1_RULE
-top-target1-sim-$(1)-$(2): $(call DV_BIN,sim,$(1)) $(DV_OUT)/cases/target1-$(2).bin
-	$$(call DV_CHECK_RUN,$(call DV_BIN,sim,$(1)) --test target1 --seed $(2) \
-	  --snapshot $(DV_OUT)/cases/target1-$(2).bin $(call DV_RANDOM_STATE,$(2)),$(DV_OUT)/logs/top-target1-$(1)-$(2).log,target1)
-.PHONY: top-target1-sim-$(1)-$(2)
-DV_TOP_TARGETS += top-target1-sim-$(1)-$(2)
+.PHONY: mainpath
+mainpath: top-mainpath-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
+
+
+# target 1: a signal trial loads a snapshot made with generator seed n and a noise-only trial
+# one made with seed 100000 + n; each trial's log ends with its exit status, and the summary
+# judges the trials. make -j runs the trials in parallel.
+DV_T1_SUMMARY := $(PYTHON) dv/top/target1_summary.py
+# the 20 and 20 trials of make test run in Verilator, where a trial takes half the time it
+# takes in the simulator; the 100 and 100 run in the simulator
+DV_T1_SIM ?= verilator
+DV_T1_BUILD ?= large
+DV_T1_FULL_SIM ?= sim
+DV_T1_FULL_BUILD ?= large
+
+$(DV_OUT)/cases/t1-signal-%.bin: dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $* --sat prn=1,cn0=40,doppler=3200,delay=1000
+
+$(DV_OUT)/cases/t1-noise-%.bin: dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $$((100000 + $*))
+
+DV_T1_ARGS_signal :=
+DV_T1_ARGS_noise := --noise-only 1
+
+# $(call DV_T1_TRIAL_RULES,sim,build): one log per trial in target1-<sim>-<build>, named
+# after its snapshot (signal-<n> or noise-<n>)
+define DV_T1_TRIAL_RULES
+$(DV_OUT)/target1-$(1)-$(2)/%.log: $(DV_OUT)/cases/t1-%.bin $(call DV_BIN,$(1),$(2))
+	@mkdir -p $$(dir $$@)
+	@trial=$$*; seed=$$$${trial#*-}; args=; [ $$$${trial%-*} = noise ] && args="--noise-only 1"; \
+	  $(call DV_BIN,$(1),$(2)) --test target1 --seed $$$$seed --snapshot $$< $$$$args \
+	    $(call DV_RANDOM_STATE,$$$$seed) > $$@.run 2>&1; \
+	  echo "exit $$$$?" >> $$@.run; mv $$@.run $$@; \
+	  grep -E '^target1: (signal|noise)' $$@ || echo "target1 $$*: no result line"
 endef
 
-$(foreach b,$(BUILDS),$(foreach n,$(DV_TARGET1_SEEDS),$(eval $(call DV_TARGET1_RULE,$(b),$(n)))))
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_T1_TRIAL_RULES,$(s),$(b)))))
+
+.PRECIOUS: $(DV_OUT)/cases/t1-signal-%.bin $(DV_OUT)/cases/t1-noise-%.bin
+
+# $(call DV_T1_LOGS,sim,build,seeds)
+DV_T1_LOGS = $(foreach n,$(3),$(DV_OUT)/target1-$(1)-$(2)/signal-$(n).log $(DV_OUT)/target1-$(1)-$(2)/noise-$(n).log)
+
+.PHONY: target1 target1-full
+target1: $(call DV_T1_LOGS,$(DV_T1_SIM),$(DV_T1_BUILD),$(shell seq 1 20))
+	$(DV_T1_SUMMARY) --name target1 $^
+
+target1-full: $(call DV_T1_LOGS,$(DV_T1_FULL_SIM),$(DV_T1_FULL_BUILD),$(shell seq 1 100))
+	$(DV_T1_SUMMARY) --name target1-full $^
+
+# one trial of each kind on every simulator and build
+define DV_T1_SMOKE_RULE
+top-target1-$(1)-$(2)-$(3): $(call DV_BIN,$(1),$(2)) $(DV_OUT)/cases/t1-$(3)-1.bin
+	$$(call DV_CHECK_RUN,$(call DV_BIN,$(1),$(2)) --test target1 --seed 1 --snapshot $(DV_OUT)/cases/t1-$(3)-1.bin \
+	  $(DV_T1_ARGS_$(3)) $(call DV_RANDOM_STATE,1),$(DV_OUT)/logs/top-target1-$(1)-$(2)-$(3).log,target1)
+.PHONY: top-target1-$(1)-$(2)-$(3)
+DV_TOP_TARGETS += top-target1-$(1)-$(2)-$(3)
+endef
+
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach k,signal noise,$(eval $(call DV_T1_SMOKE_RULE,$(s),$(b),$(k))))))
 
 .PHONY: dv-top
 dv-top: $(DV_TOP_TARGETS)
 
-TOP_TESTS += $(DV_TOP_TARGETS)
+TOP_TESTS += $(DV_TOP_TARGETS) target1
 
 # the simulator's core cycle rate on each build's top level, for sizing the test plan
 DV_SIMRATE_CYCLES ?= 200000

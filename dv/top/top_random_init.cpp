@@ -2,7 +2,6 @@
 
 // the bench starts every run from the random state its seed gives; this test checks what reset must set
 KG_TEST(random_init) {
-  bench.waive_power_on = false;
   bench.power_on();
   kgt::check_reset_values(bench, "random start");
   kgt::expect_read(bench, KG_ACQ_BASE + KG_ACQ_JOBS_IN, 0, "JOBS_IN");

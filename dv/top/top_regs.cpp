@@ -2,16 +2,16 @@
 
 namespace {
 
-// replays accepted requests in the order the host interface serves them and compares reads
+// Replays the requests in the order the host interface served them and compares reads. The
+// slave serves one request at a time and answers each two cycles after it starts, so the
+// order in which the responses were first offered is the service order. It can differ from
+// the acceptance order, because a write waits while the previous B response waits for
+// BREADY and a read may pass it.
 void replay_against_model(kg::Bench& bench, kgm::HostModel& model, size_t first_op) {
   std::vector<size_t> order;
   for (size_t i = first_op; i < bench.lite.ops.size(); i++) order.push_back(i);
-  // served in acceptance order, a write ahead of a read that became complete in the same cycle
   std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) {
-    const kg::LiteOp& x = bench.lite.ops[a];
-    const kg::LiteOp& y = bench.lite.ops[b];
-    if (x.accept_cycle != y.accept_cycle) return x.accept_cycle < y.accept_cycle;
-    return x.write && !y.write;
+    return bench.lite.ops[a].response_cycle < bench.lite.ops[b].response_cycle;
   });
   for (size_t index : order) {
     const kg::LiteOp& op = bench.lite.ops[index];

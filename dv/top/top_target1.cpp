@@ -5,6 +5,9 @@
 
 namespace {
 
+constexpr uint32_t kRingBase = 0x00400000;
+constexpr uint32_t kSnapshotBase = 0x01000000;
+
 double truth_number(const std::string& json_path, const char* key) {
   std::vector<uint8_t> bytes = kgt::read_file(json_path);
   std::string text(bytes.begin(), bytes.end());
@@ -15,44 +18,62 @@ double truth_number(const std::string& json_path, const char* key) {
 
 }  // namespace
 
-// one trial of the worked case: 77 bins over 20 kHz, four non-coherent milliseconds, with the dwell
+// One trial of the worked case: 77 bins of 263 Hz (20 kHz), four non-coherent milliseconds,
+// CFAR factor 6.0 and the dwell at its reset factor, on a snapshot loaded by DMA. A noise-only
+// trial searches for satellite 1 in noise alone. The result is checked against the model word
+// by word and against the truth; the summary of make target1 counts the trials.
 KG_TEST(target1) {
   std::string path = kgt::option("--snapshot");
   std::vector<uint8_t> snapshot = kgt::read_file(path);
-  double delay = truth_number(path + ".json", "delay_samples");
-  double prn = truth_number(path + ".json", "prn");
   bool noise_only = kgt::option("--noise-only") == "1";
+  double delay = truth_number(path + ".json", "delay_samples");
+  double prn = noise_only ? 1.0 : truth_number(path + ".json", "prn");
   if (!bench.checks.expect(snapshot.size() >= 6 * 4096 && (noise_only || (!std::isnan(delay) && !std::isnan(prn))),
                            "snapshot '%s' with its truth", path.c_str()))
     return;
 
   bench.power_on();
   bench.mem.set_latency(2, 30);
-  bench.mem.load(0x01000000, snapshot);
-  kgt::setup_ring(bench, KG_RING_RESULT, 0x00400000, 3, true);
-  kgt::write_descriptor(bench, 3, kgm::CodeDescriptor::ca(noise_only ? 3 : static_cast<unsigned>(prn)));
-  kgt::write_ok(bench, KG_ACQ_BASE + KG_ACQ_SCHED_CODE, 0x3, "SCHED_CODE");
-  kgt::write_ok(bench, KG_ACQ_BASE + KG_ACQ_SCHED_FWD, 0x3, "SCHED_FWD");
-  kgt::write_ok(bench, KG_ACQ_BASE + KG_ACQ_SCHED_INV, 0x3, "SCHED_INV");
+  bench.mem.set_backpressure(0.8);
+  bench.mem.load(kSnapshotBase, snapshot);
+  kgt::setup_ring(bench, KG_RING_RESULT, kRingBase, 3, true);
+  kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(static_cast<unsigned>(prn));
+  kgt::write_descriptor(bench, 3, desc);
 
-  kgm::Job job = kgm::Job::make(0x51, 0, 0, KG_JOB_SRC_LOAD, 3, 4, 77, 260, 0);
+  const unsigned bins = 77, spacing = 263, ms = 4;
+  kgm::Job job = kgm::Job::make(0x51, 0, 0, KG_JOB_SRC_LOAD, 3, ms, bins, spacing, 0);
   job.word[0] |= 1u << 22;
-  job.word[4] = 0x01000000;
+  job.word[1] = (job.word[1] & 0x00FFFFFFu) | (0x60u << 24);
+  job.word[4] = kSnapshotBase;
   job.word[5] = 6 * 4096 / 16;
   bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "job push");
   bench.run_until([&] { return bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX) >= 1; }, 1200000, "the result");
-  kgm::Record record = kgt::read_record(bench, 0x00400000);
+  bench.run(5000);
+  kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, 1, "exactly one result");
+  kgm::Record record = kgt::read_record(bench, kRingBase);
+
+  // the schedules and the dwell factor stay at their reset values
+  kgm::AcqSettings settings;
+  settings.sched_code = 0x7F;
+  settings.sched_fwd = 0;
+  settings.sched_inv = 0x1;
+  kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings);
+  kgt::expect_record(bench, record, expected, kgm::search_result_mask(), "result against the model");
+
   bool detected = record[0] & (1u << 19);
   unsigned phase = record[2] & 0xFFFF;
-  std::printf("target1: detected %d, code phase %u, truth %.1f, coarse Doppler %.1f Hz, %u cycles\n", detected ? 1 : 0,
-              phase, delay, static_cast<int32_t>(record[3]) / 256.0, record[9]);
-  bench.checks.expect(record[9] < 800000, "job done in %u cycles, target under 800,000", record[9]);
+  double error = noise_only ? 0.0 : std::fabs(phase - delay);
+  error = std::fmin(error, 4096.0 - error);
+  std::printf("target1: %s, detected %d, code phase %u, truth %.1f, error %.1f, coarse Doppler %.1f Hz, "
+              "CFAR %d, dwell %d, %u cycles, other failures %d\n",
+              noise_only ? "noise" : "signal", detected ? 1 : 0, phase, noise_only ? -1.0 : delay, error,
+              static_cast<int32_t>(record[3]) / 256.0, (record[14] >> 16) & 1, (record[0] >> 20) & 1, record[9],
+              bench.checks.failed);
+  bench.checks.expect(record[9] > 0 && record[9] < 800000, "job done in %u cycles, target under 800,000", record[9]);
   if (noise_only) {
     bench.checks.expect(!detected, "no detection on noise");
     return;
   }
-  double error = std::fabs(phase - delay);
-  error = std::fmin(error, 4096.0 - error);
   bench.checks.expect(detected, "detected");
   bench.checks.expect(error <= 1.0, "code phase within one sample: %u against %.1f", phase, delay);
 }

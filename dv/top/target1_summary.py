@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Counts the trials of target 1 and prints one closing line per target.
+
+Each log holds the result line of one trial run by the top-level test target1 and the exit
+status of the run. A log without its result line, closing line or exit status counts as a
+failed trial. The pass rules scale the requirement to the trial count, rounded down: at
+most 2 misses and 1 false alarm per 100 trials.
+"""
+
+import argparse
+import re
+import sys
+
+RESULT = re.compile(r"^target1: (signal|noise), detected (\d), code phase (\d+), truth (\S+), error (\S+), "
+                    r"coarse Doppler (\S+) Hz, CFAR (\d), dwell (\d), (\d+) cycles, other failures (\d+)$",
+                    re.MULTILINE)
+CLOSING = re.compile(r"^target1: (\d+) passed, (\d+) failed$", re.MULTILINE)
+EXIT = re.compile(r"^exit (\d+)$", re.MULTILINE)
+CYCLE_LIMIT = 800000
+
+
+def read_trial(path):
+    try:
+        text = open(path, errors="replace").read()
+    except OSError:
+        return None, "no log"
+    result = RESULT.findall(text)
+    closing = CLOSING.findall(text)
+    status = EXIT.findall(text)
+    if len(result) != 1 or not closing or not status:
+        return None, "no result line, closing line or exit status"
+    kind, detected, phase, _truth, error, _doppler, _cfar, _dwell, cycles, other = result[0]
+    return {"kind": kind, "detected": detected == "1", "phase": int(phase), "error": float(error),
+            "cycles": int(cycles), "other": int(other), "exit": int(status[-1])}, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--name", default="target1")
+    parser.add_argument("logs", nargs="+")
+    args = parser.parse_args()
+
+    signal, noise, broken = [], [], []
+    for path in args.logs:
+        trial, reason = read_trial(path)
+        if trial is None:
+            broken.append((path, reason))
+        elif trial["kind"] == "signal":
+            signal.append(trial)
+        else:
+            noise.append(trial)
+    for path, reason in broken:
+        print("%s: %s: %s" % (args.name, path, reason))
+
+    ok = not broken and signal and noise
+    detected = [t for t in signal if t["detected"]]
+    misses_allowed = 2 * len(signal) // 100
+    worst_error = max((t["error"] for t in detected), default=float("nan"))
+    within = sum(1 for t in detected if t["error"] <= 1.0)
+    worst_signal = max((t["cycles"] for t in signal), default=0)
+    signal_ok = (len(signal) - len(detected) <= misses_allowed and within == len(detected)
+                 and worst_signal < CYCLE_LIMIT)
+    print("%s detection: %d trials, %d detected, %d within one sample (worst error %.1f samples), worst %d cycles; "
+          "target at least 98 in 100 (%d misses allowed), within one sample, under 800,000 cycles: %s"
+          % (args.name, len(signal), len(detected), within, worst_error, worst_signal, misses_allowed,
+             "pass" if signal_ok else "FAIL"))
+
+    alarms = sum(1 for t in noise if t["detected"])
+    alarms_allowed = len(noise) // 100
+    worst_noise = max((t["cycles"] for t in noise), default=0)
+    noise_ok = alarms <= alarms_allowed and worst_noise < CYCLE_LIMIT
+    print("%s false alarms: %d noise-only trials, %d false alarms, worst %d cycles; target at most 1 in 100 "
+          "(%d allowed), under 800,000 cycles: %s"
+          % (args.name, len(noise), alarms, worst_noise, alarms_allowed, "pass" if noise_ok else "FAIL"))
+
+    other = [t for t in signal + noise if t["other"] or (t["exit"] and not _statistic_only(t))]
+    other_ok = not other
+    print("%s other checks: %d of %d trials failed a check other than the statistic (model, assertions, bench): %s"
+          % (args.name, len(other), len(signal) + len(noise), "pass" if other_ok else "FAIL"))
+
+    ok = ok and signal_ok and noise_ok and other_ok
+    return 0 if ok else 1
+
+
+def _statistic_only(trial):
+    """A trial whose only failures are the statistic's own checks exits 1 as well."""
+    if trial["kind"] == "signal":
+        return not trial["detected"] or trial["error"] > 1.0 or trial["cycles"] >= CYCLE_LIMIT
+    return trial["detected"] or trial["cycles"] >= CYCLE_LIMIT
+
+
+if __name__ == "__main__":
+    sys.exit(main())
