@@ -40,6 +40,16 @@
 #define KG_RING_STATUS_FULL (1u << 1)
 #define KG_RING_DROPS 0x18u
 
+/* host status and counters */
+#define KG_STATUS_LOAD_BUSY (1u << 1)
+#define KG_STATUS_LOAD_ERROR (1u << 2)
+#define KG_STATUS_LOAD_RESP(s) (((s) >> 4) & 3u)
+#define KG_CYCLES_LO 0x018u
+#define KG_CYCLES_HI 0x01Cu
+#define KG_RB_TIMEOUTS 0x020u
+#define KG_RING_STATUS_RESP(s) (((s) >> 2) & 3u)
+#define KG_RING_SIZE_MAX 16u
+
 /* interrupt status bits */
 #define KG_IRQ_RESULT (1u << 0)
 #define KG_IRQ_RES_RING_ERR (1u << 1)
@@ -96,19 +106,216 @@
 #define KG_CG_CODEMEM(w) (0x800u + 4u * (w))
 
 /* front-end registers */
+#define KG_FE_AGC_CTRL 0x000u
+#define KG_FE_AGC_CTRL_ENABLE (1u << 0)
+#define KG_FE_AGC_CTRL_WINDOW(n) (((n) & 0x1Fu) << 8)
+#define KG_FE_AGC_SETPOINT 0x004u
+#define KG_FE_AGC_LOOP 0x008u
+#define KG_FE_AGC_LOOP_GAIN(k) ((k) & 0xFFu)
+#define KG_FE_AGC_LOOP_LEVEL(l) (((l) & 0xFu) << 16)
+#define KG_FE_AGC_MANUAL 0x00Cu
+#define KG_FE_AGC_GAIN 0x010u
+#define KG_FE_AGC_COUNT 0x014u
+#define KG_FE_BLANK_CTRL 0x020u
+#define KG_FE_BLANK_CTRL_ENABLE (1u << 0)
+#define KG_FE_BLANK_CTRL_THRESHOLD(t) (((t) & 0x1Fu) << 8)
+#define KG_FE_BLANK_HOLDOFF 0x024u
+#define KG_FE_DC_CTRL 0x030u
+#define KG_FE_DC_CTRL_ENABLE (1u << 0)
+#define KG_FE_DC_CTRL_SHIFT(k) (((k) & 0x1Fu) << 8)
+#define KG_FE_DC_I 0x034u
+#define KG_FE_DC_Q 0x038u
+#define KG_FE_HIST_CTRL 0x040u
+#define KG_FE_HIST_CTRL_WINDOW(n) ((n) & 0x1Fu)
+#define KG_FE_HIST_CTRL_START (1u << 8)
+#define KG_FE_HIST_STATUS 0x044u
+#define KG_FE_HIST_STATUS_BUSY (1u << 0)
+#define KG_FE_HIST_STATUS_DONE (1u << 1)
+#define KG_FE_DROPS 0x050u
+#define KG_FE_GAPS 0x054u
+#define KG_FE_SATS 0x058u
+#define KG_FE_BLANKS 0x05Cu
+#define KG_FE_TIMELINE 0x060u
+#define KG_FE_COUNT_LO 0x068u
+#define KG_FE_COUNT_HI 0x06Cu
+#define KG_FE_HIST_I(k) (0x100u + 4u * (k))
+#define KG_FE_HIST_Q(k) (0x140u + 4u * (k))
+#define KG_FE_EVT_BREAK 0u
+#define KG_FE_EVT_GAP 1u
+#define KG_FE_EVT_SAT 2u
+#define KG_FE_EVT_BLANK 3u
 
 /* canceller registers */
+#define KG_IC_REQ_CTRL 0x000u
+#define KG_IC_REQ_CTRL_SHIFT(k) ((k) & 0xFu)
+#define KG_IC_REQ_CTRL_FREEZE (1u << 8)
+#define KG_IC_REQ_TARGET 0x004u
+#define KG_IC_REQ_SCALE 0x008u
+#define KG_IC_NOTCH_BASE(n) (0x040u + 0x10u * (n))
+#define KG_IC_NOTCH_CTRL 0x0u
+#define KG_IC_NOTCH_FREQ 0x4u
+#define KG_IC_NOTCH_DEPTH 0x8u
+#define KG_IC_NOTCH_STATUS 0xCu
+#define KG_IC_EVT_ENGAGE 0u
+#define KG_IC_EVT_RELEASE 1u
 
 /* resampler registers */
+#define KG_RS_STATUS 0x000u
+#define KG_RS_STATUS_STATE(v) ((v) & 0x3u)
+#define KG_RS_STATUS_SNAP_VALID (1u << 4)
+#define KG_RS_STATUS_ABORT_CAUSE(v) (((v) >> 8) & 0x7u)
+#define KG_RS_PROGRESS 0x004u
+#define KG_RS_SNAP_INFO 0x008u
+#define KG_RS_SNAP_FLAGS_LO 0x00Cu
+#define KG_RS_SNAP_FLAGS_HI 0x010u
+#define KG_RS_ORIGIN_LO 0x014u
+#define KG_RS_ORIGIN_HI 0x018u
+#define KG_RS_SCALE0 0x020u
+#define KG_RS_SCALE1 0x024u
+#define KG_RS_TIMEOUT 0x028u
+#define KG_RS_CAP_DONE_COUNT 0x030u
+#define KG_RS_CAP_ABORT_COUNT 0x034u
+#define KG_RS_LOAD_DONE_COUNT 0x038u
+#define KG_RS_LOAD_ERR_COUNT 0x03Cu
+#define KG_RS_CLIP_COUNT 0x040u
 
 /* code generator registers */
+#define KG_CG_DESC_WORD(n, w) (0x000u + 0x20u * (n) + 4u * (w))
+#define KG_CG_KIND_MEMORY (1u << 0)
+#define KG_CG_BOC (1u << 1)
+#define KG_CG_CODEMEM_WORDS 512u
 
 /* acquisition registers */
+#define KG_ACQ_JOB(w) (0x000u + 4u * (w))
+#define KG_ACQ_JOB_PUSH 0x020u
+#define KG_ACQ_FLUSH 0x024u
+#define KG_ACQ_STATUS 0x028u
+#define KG_ACQ_STATUS_DEPTH(v) ((v) & 0x3Fu)
+#define KG_ACQ_STATUS_BUSY (1u << 8)
+#define KG_ACQ_STATUS_FULL (1u << 9)
+#define KG_ACQ_STATUS_FLUSHING (1u << 10)
+#define KG_ACQ_JOBS_IN 0x02Cu
+#define KG_ACQ_JOBS_DONE 0x030u
+#define KG_ACQ_SCHED_CODE 0x034u
+#define KG_ACQ_SCHED_FWD 0x038u
+#define KG_ACQ_SCHED_INV 0x03Cu
+#define KG_ACQ_SCHED_CODE_RESET 0x007Fu
+#define KG_ACQ_SCHED_FWD_RESET 0x0000u
+#define KG_ACQ_SCHED_INV_RESET 0x0001u
+#define KG_ACQ_DWELL_FACTOR_RESET 0x30u
+#define KG_ACQ_DWELL_FACTOR 0x040u
+#define KG_ACQ_HO_LEAD 0x044u
+#define KG_ACQ_CODE_PERIOD(b) (0x100u + 0x10u * (b))
+#define KG_ACQ_CODE_RATE(b) (0x104u + 0x10u * (b))
+#define KG_ACQ_CODE_AID(b) (0x108u + 0x10u * (b))
+#define KG_ACQ_EVT_JOB_DONE 0u
+#define KG_ACQ_EVT_QUEUE_FULL 1u
+#define KG_ACQ_EVT_HANDOFF_REFUSED 2u
+#define KG_ACQ_EVT_FLUSH_DONE 3u
 
 /* correlator registers */
+#define KG_CORR_CMD_CODE_FRAC 0x000u
+#define KG_CORR_CMD_CODE_CHIP 0x004u
+#define KG_CORR_CMD_CODE_RATE 0x008u
+#define KG_CORR_CMD_CARR_PHASE 0x00Cu
+#define KG_CORR_CMD_CARR_RATE 0x010u
+#define KG_CORR_CMD_AIDING 0x014u
+#define KG_CORR_CMD_BLOCK_LO 0x018u
+#define KG_CORR_CMD_BLOCK_HI 0x01Cu
+#define KG_CORR_CMD_CONFIG 0x020u
+#define KG_CORR_CMD_TIMELINE 0x024u
+#define KG_CORR_CMD 0x028u
+#define KG_CORR_OP_START 1u
+#define KG_CORR_OP_STOP 2u
+#define KG_CORR_OP_RECONFIG 3u
+#define KG_CORR_HO_CONFIG(b) (0x040u + 4u * (b))
+#define KG_CORR_HO_AIDING(b) (0x048u + 4u * (b))
+#define KG_CORR_DEAD_TIMEOUT 0x050u
+#define KG_CORR_CNT_DEADLINE 0x060u
+#define KG_CORR_CNT_LATE 0x064u
+#define KG_CORR_CNT_MISSED 0x068u
+#define KG_CORR_CNT_OVERRUN 0x06Cu
+#define KG_CORR_CNT_EPOCH_IGN 0x070u
+#define KG_CORR_BAND_BLOCK(b) (0x080u + 4u * (b))
+#define KG_CORR_BAND_STATUS 0x088u
+#define KG_CORR_CHAN_STATUS(c) (0x100u + 8u * (c))
+#define KG_CORR_CHAN_BLOCK(c) (0x104u + 8u * (c))
+#define KG_CORR_ST_SCHEDULED (1u << 0)
+#define KG_CORR_ST_RUNNING (1u << 1)
+#define KG_CORR_ST_CMD_PENDING (1u << 2)
+#define KG_CORR_ST_UPD_PENDING (1u << 3)
+#define KG_CORR_ST_IN_LANE (1u << 4)
+#define KG_CORR_ST_DEADLINE (1u << 8)
+#define KG_CORR_ST_LATE (1u << 9)
+#define KG_CORR_ST_MISSED (1u << 10)
+#define KG_CORR_ST_BAND_RESET (1u << 11)
+#define KG_CORR_ST_SLIP (1u << 12)
+#define KG_CORR_EVT_DEADLINE 0u
+#define KG_CORR_EVT_LATE_UPDATE 1u
+#define KG_CORR_EVT_MISSED_CMD 2u
+#define KG_CORR_EVT_BAND_BROKEN 3u
 
 /* tracking registers */
+#define KG_TRK_CTRL 0x000u
+#define KG_TRK_CTRL_PLL_4Q(b) (1u << (b))
+#define KG_TRK_CTRL_FLL_4Q (1u << 2)
+#define KG_TRK_CTRL_FLL_ASSIST (1u << 3)
+#define KG_TRK_CTRL_REACQ_EN (1u << 4)
+#define KG_TRK_MODE 0x004u
+#define KG_TRK_PLI_CTRL 0x008u
+#define KG_TRK_PLI_ON 0x00Cu
+#define KG_TRK_PLI_OFF 0x010u
+#define KG_TRK_CN0_CTRL 0x014u
+#define KG_TRK_CN0_OFFSET 0x018u
+#define KG_TRK_CN0_THRESH 0x01Cu
+#define KG_TRK_BITSYNC 0x020u
+#define KG_TRK_REACQ_JOB0 0x024u
+#define KG_TRK_REACQ_JOB1 0x028u
+#define KG_TRK_REACQ_JOB2 0x02Cu
+#define KG_TRK_K1 0x040u
+#define KG_TRK_K2 0x044u
+#define KG_TRK_K3 0x048u
+#define KG_TRK_KF1 0x04Cu
+#define KG_TRK_KF2 0x050u
+#define KG_TRK_KD1 0x054u
+#define KG_TRK_KD2 0x058u
+#define KG_TRK_COEF(m, h) (((m) & 0xFFFFu) | (((h) & 0x1Fu) << 16))
+#define KG_TRK_CHAN_SEL 0x080u
+#define KG_TRK_CHAN_STATUS 0x084u
+#define KG_TRK_SLIP_CLEAR 0x088u
+#define KG_TRK_STALE 0x08Cu
+#define KG_TRK_LOSSES 0x090u
+#define KG_LOCK_CODE (1u << 0)
+#define KG_LOCK_PHASE (1u << 1)
+#define KG_LOCK_FLL (1u << 2)
+#define KG_LOCK_SLIP (1u << 3)
+#define KG_LOCK_BIT_SYNC (1u << 4)
+#define KG_LOCK_TRACKING (1u << 5)
+#define KG_LOCK_LOST (1u << 6)
+#define KG_LOCK_CN0_VALID (1u << 7)
 
 /* measurement registers */
+#define KG_MEAS_CTRL 0x000u
+#define KG_MEAS_CTRL_PERIODIC (1u << 0)
+#define KG_MEAS_CTRL_TM_EPOCH (1u << 1)
+#define KG_MEAS_CTRL_REF_BAND (1u << 2)
+#define KG_MEAS_PERIOD 0x004u
+#define KG_MEAS_PERIOD_MIN 8192u
+#define KG_MEAS_EPOCH_COUNT 0x008u
+#define KG_MEAS_REFUSED 0x00Cu
+#define KG_MEAS_STATUS 0x010u
+#define KG_MEAS_TM_COUNT 0x014u
+#define KG_MEAS_LATE 0x018u
+#define KG_MEAS_TIMEOUT 0x01Cu
+#define KG_MEAS_TIMEOUT_MIN 0x00020000u
+#define KG_MEAS_STATUS_OPEN (1u << 0)
+#define KG_MEAS_STATUS_HELD (1u << 1)
+#define KG_MEAS_STATUS_DONE(s, b) (((s) >> (8u + (b))) & 1u)
+#define KG_MEAS_STATUS_HELD_BAND(s, b) (((s) >> (12u + (b))) & 1u)
+#define KG_MEAS_TIMEOUTS 0x060u
+#define KG_MEAS_TM_LO(b) (0x020u + 8u * (b))
+#define KG_MEAS_TM_HI(b) (0x024u + 8u * (b))
+#define KG_MEAS_EPOCH_LO(b) (0x040u + 8u * (b))
+#define KG_MEAS_EPOCH_HI(b) (0x044u + 8u * (b))
 
 #endif
