@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Prove that two versions of one line of RTL cannot be told apart at the ports of a top module.
+
+The line is found by its text in either version, as the first such line after an anchor
+line, and a copy of the source takes the other version, so the proof runs the same way on a
+tree that holds either one. The two copies are compared in a miter. Both start with every
+named reset asserted in the first step, as at power-on, and every input, clocks and resets
+included, is free from then on. Without --one-clock each clock edge is a sampled input
+event, so the proof holds for any phase and rate of the clocks; with it, every clock is one
+clock. Registers without a reset start at zero in both copies. The miter flags any cycle in
+which an output differs, and the sequential prover must show that the flag can never rise.
+With --expect-seen the proof must instead find a difference (a control for the set-up).
+
+usage: reset_equiv.py --name NAME --top MODULE --flist F.f [--flist ...] --incdir DIR ...
+         --file PATH --a TEXT --b TEXT [--after TEXT] --reset PORT [--reset ...] OUT
+"""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+
+
+def sources(flists, replaced, replacement):
+    files = []
+    for flist in flists:
+        folder = os.path.dirname(flist)
+        with open(flist) as handle:
+            for line in handle:
+                name = line.split("//")[0].strip()
+                if name:
+                    files.append(os.path.join(folder, name))
+    if replaced not in [os.path.normpath(f) for f in files]:
+        sys.exit("%s is not in the file lists" % replaced)
+    return [replacement if os.path.normpath(f) == replaced else f for f in files]
+
+
+def swap(path, first, second, anchor, out):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    start = 0
+    if anchor:
+        anchors = [n for n, text in enumerate(lines) if text.strip() == anchor]
+        if len(anchors) != 1:
+            sys.exit("anchor '%s' found %d times in %s" % (anchor, len(anchors), path))
+        start = anchors[0] + 1
+    hits = [n for n in range(start, len(lines)) if lines[n].strip() in (first, second)]
+    if not hits:
+        sys.exit("neither version of the line is in %s" % path)
+    number = hits[0]
+    other = second if lines[number].strip() == first else first
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + other
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines))
+    return number + 1, other
+
+
+def yosys(binary, script, log):
+    result = subprocess.run([binary, "-q", "-l", log, "-s", script], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.stdout.write(result.stdout[-2000:] + result.stderr[-2000:])
+        return False
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--flist", action="append", required=True)
+    parser.add_argument("--incdir", action="append", default=[])
+    parser.add_argument("--file", required=True)
+    parser.add_argument("--a", required=True)
+    parser.add_argument("--b", required=True)
+    parser.add_argument("--after", default="")
+    parser.add_argument("--expect-seen", action="store_true")
+    parser.add_argument("--reset", action="append", required=True)
+    parser.add_argument("--one-clock", action="store_true")
+    parser.add_argument("--yosys", default="yosys")
+    parser.add_argument("--abc", default="yosys-abc")
+    parser.add_argument("out")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    name = args.name
+
+    def verdict(seen, note):
+        ok = seen == args.expect_seen
+        print("%s: %s" % (name, note))
+        print("%s: %d passed, %d failed" % (name, int(ok), int(not ok)))
+        return 0 if ok else 1
+
+    changed = os.path.join(args.out, "changed_" + os.path.basename(args.file))
+    line, other = swap(args.file, args.a, args.b, args.after, changed)
+    gold_files = sources(args.flist, os.path.normpath(args.file), args.file)
+    mut_files = sources(args.flist, os.path.normpath(args.file), changed)
+    includes = " ".join("-I %s" % d for d in args.incdir)
+
+    # both copies, flattened under their own names, and the port list
+    ports_json = os.path.join(args.out, "ports.json")
+    script = os.path.join(args.out, "read.ys")
+    design = os.path.join(args.out, "pair.il")
+    with open(script, "w") as handle:
+        for label, files in (("gold", gold_files), ("mut", mut_files)):
+            handle.write("read_slang %s --top %s %s\n" % (includes, args.top, " ".join(files)))
+            handle.write("hierarchy -top %s\nproc\nflatten\nhierarchy -top %s\n" % (args.top, args.top))
+            handle.write("rename %s %s\n" % (args.top, label))
+            if label == "gold":
+                handle.write("write_json %s\ndesign -stash gold\n" % ports_json)
+        handle.write("design -copy-from gold -as gold gold\nwrite_rtlil %s\n" % design)
+    if not yosys(args.yosys, script, os.path.join(args.out, "read.log")):
+        sys.exit("%s: the sources were not read" % name)
+
+    with open(ports_json) as handle:
+        module = json.load(handle)["modules"]["gold"]
+    inputs, outputs = [], []
+    for port, info in module["ports"].items():
+        (inputs if info["direction"] == "input" else outputs).append((port, len(info["bits"])))
+    missing = [r for r in args.reset if r not in dict(inputs)]
+    if missing or not outputs:
+        sys.exit("%s: reset %s or outputs missing" % (name, " ".join(missing)))
+
+    # the miter: power-on reset in the first step, then free inputs
+    wrapper = os.path.join(args.out, "miter.sv")
+    with open(wrapper, "w") as handle:
+        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in inputs] + ["output wire trigger"]
+        handle.write("module miter (\n    %s\n);\n" % ",\n    ".join(decl))
+        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
+        for label in ("gold", "mut"):
+            for port, width in outputs:
+                handle.write("  wire [%d:0] %s_%s;\n" % (width - 1, label, port))
+            conns = []
+            for port, _ in inputs:
+                value = "%s & started" % port if port in args.reset else port
+                conns.append(".%s(%s)" % (port, value))
+            conns += [".%s(%s_%s)" % (p, label, p) for p, _ in outputs]
+            handle.write("  %s u_%s (\n      %s\n  );\n" % (label, label, ",\n      ".join(conns)))
+        diff = " | ".join("(gold_%s != mut_%s)" % (p, p) for p, _ in outputs)
+        handle.write("  assign trigger = %s;\nendmodule\n" % diff)
+
+    aiger = os.path.join(args.out, "miter.aig")
+    script = os.path.join(args.out, "miter.ys")
+    with open(script, "w") as handle:
+        handle.write("read_rtlil %s\nread_verilog -formal %s\n" % (design, wrapper))
+        handle.write("hierarchy -top miter\nproc\nflatten\nmemory -nomap\nmemory_map\nopt -fast\n")
+        # every clock is one clock, or each clock edge is an input event
+        handle.write("async2sync\n" if args.one_clock else "clk2fflogic\n")
+        handle.write("opt -fast\ntechmap\nopt -fast\ndffunmap\n")
+        handle.write("setundef -undriven -expose\nsetundef -init -zero\naigmap\n")
+        handle.write("write_aiger -zinit %s\nstat\n" % aiger)
+    if not yosys(args.yosys, script, os.path.join(args.out, "miter.log")):
+        sys.exit("%s: the miter was not built" % name)
+
+    # sequential proof of the miter output
+    log = os.path.join(args.out, "prove.log")
+    result = subprocess.run([args.abc, "-c", "read_aiger %s; strash; dprove -v" % aiger],
+                            capture_output=True, text=True)
+    with open(log, "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    text = result.stdout
+    where = "%s:%d" % (args.file, line)
+    if re.search(r"Networks are equivalent", text):
+        return verdict(False, "%s as '%s' is not seen at the ports of %s" % (where, other, args.top))
+    if re.search(r"Networks are not equivalent", text, re.IGNORECASE):
+        return verdict(True, "%s as '%s' is seen at the ports of %s" % (where, other, args.top))
+    sys.exit("%s: the prover gave no answer for %s (see %s)" % (name, where, log))
+
+if __name__ == "__main__":
+    sys.exit(main())
