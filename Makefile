@@ -22,7 +22,9 @@ all: lint elab test
 
 -include $(sort $(wildcard dv/units/*/unit.mk))
 -include dv/top/top.mk
+-include dv/coverage/coverage.mk
 -include syn/syn.mk
+-include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
 # lint: Verilator with every warning, and slang, on each shipped build

@@ -1,0 +1,510 @@
+=========
+Test plan
+=========
+
+Every feature of the interface specification and of its unit sections is checked by a unit
+testbench in ``dv/units/<unit>`` or by a top-level test of ``dv/top``, and every case that a
+test must reach has a cover point that shows it happened. A feature is closed when its test
+passes, its cover point is hit in that test, and the lines and branches of its RTL are
+covered. The requirements set the coverage target at 90% of the RTL's lines and of its
+branches, measured by ``make coverage`` (``dv/coverage/README.rst``), with every exclusion
+given a reason in ``dv/coverage/exclusions.tsv``.
+
+Tests are named by their make targets. A unit target such as ``test-fe-overflow`` runs one
+case of the unit's testbench. Top-level targets are ``top-<test>-<simulator>-<build>-<seed>``
+and are written below as ``top-<test>``. A test given as "none yet" does not exist.
+
+Cover points come in two kinds. A name in capitals is a register counter or status field of
+the unit, which exists in the RTL; the test must read it at the end of its run and require a
+non-zero value. A name in lower case is a ``cover property`` or a covergroup bin to be placed
+in the unit's bound checker in ``dv/checkers``. No cover property or covergroup has been
+written yet, so every lower-case cover point below is still to be built, and no test reads
+the counters for this purpose yet. The design review's rows R1 to R20 are listed with the
+unit that holds their fix.
+
+Top level
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - register reset values of the host window and every unit window
+     - ``top-regs``
+     - top_read_after_reset
+   * - SLVERR on unaligned, undefined and partial accesses
+     - ``top-regs``
+     - top_slverr_kind (unaligned, window, offset, strobe)
+   * - a read and a write accepted in the same cycle, write first
+     - ``top-regs``
+     - top_read_meets_write
+   * - 64-bit values read low word first
+     - ``top-regs``
+     - top_high_word_latched
+   * - each front-end reset alone in mid-traffic: timeline, sample count, BREAK, gain held
+     - ``top-resets``
+     - top_fe_reset_in_traffic
+   * - core reset with records in flight, memory reset alongside (R1)
+     - ``top-resets``
+     - top_core_reset_burst_open
+   * - soft reset while records are written
+     - ``top-resets``
+     - top_soft_reset_burst_open
+   * - result ring full, wrap, disable, RESTART at the same index (R4)
+     - ``top-rings``
+     - top_ring_full, top_ring_wrap, STATUS.STOPPED
+   * - SLVERR and DECERR on record writes
+     - ``top-rings``
+     - top_ring_error_kind
+   * - full job queue, flush, one result per job
+     - ``top-rings``
+     - acquisition STATUS.FULL, top_flush_nonempty
+   * - dump and measurement records of a tracked channel on live L1 samples
+     - ``top-records``, ``top-records_l5``
+     - top_dump_record, top_meas_record
+   * - dump and measurement rings full, drops, errors and restart
+     - none yet
+     - host DROPS of rings 1 and 2
+   * - a load job end to end, result word by word against the model
+     - ``top-job``
+     - top_result_status_done
+   * - capture on a band held in reset, reuse rejections (R7, R20)
+     - ``top-corners``
+     - top_result_status (1, 2)
+   * - random initial state, reset values and one record
+     - ``top-random_init``
+     - top_random_start
+   * - target 1 on a generated 40 dB-Hz snapshot
+     - ``top-target1``, ``target1``
+     - top_detected, top_noise_trial
+   * - band ports at a clock above 40.92 MHz with bursts
+     - none yet
+     - fe_port_burst
+   * - interrupts: sticky bits, enable, clear meeting an event
+     - none yet at the top level (``test-host-irq`` in the unit)
+     - top_irq_raised
+   * - targets 2 to 4 through the top level
+     - none yet
+     - none yet
+
+Host interface and DMA
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - host window reset values, writable and read-only registers, refused writes
+     - ``test-host-regs``, ``test-host-large``
+     - host_write_refused
+   * - undefined offsets, windows and alignment answered without a register bus request
+     - ``test-host-regs``
+     - host_local_slverr
+   * - register bus time-out, RB_TIMEOUTS held at its largest value
+     - ``test-host-regs``
+     - RB_TIMEOUTS
+   * - a late acknowledge answers nothing
+     - ``test-host-regs``
+     - host_late_ack
+   * - address and data in either order, read meeting a write
+     - ``test-host-regs``
+     - host_aw_before_w, host_w_before_aw, host_read_meets_write
+   * - rings: exact outcomes, disabled ring, full result ring stalls the source
+     - ``test-host-rings``
+     - host_result_stall
+   * - wraps, drops and host index updates under random latency and backpressure
+     - ``test-host-rings``, ``test-host-random``
+     - host_ring_wrap, DROPS
+   * - RD_INDEX write meeting a record post
+     - none yet
+     - host_rd_index_meets_post
+   * - error responses on every ring at once
+     - ``test-host-errors``
+     - host_ring_error (per ring)
+   * - core reset in a write burst, in a load, with both directions busy (R1)
+     - ``test-host-reset``
+     - host_reset_burst_open, host_reset_load_open
+   * - soft reset drains the DMA engine, 16-cycle unit reset, requests answered meanwhile
+     - ``test-host-softrst``
+     - host_soft_reset_drain
+   * - interrupt status, enables, clear meeting an event
+     - ``test-host-irq``
+     - host_irq_clear_meets_event
+   * - snapshot load, request during a load, request in the cycle a load ends
+     - ``test-host-load``
+     - host_load_back_to_back, LOAD_ERR interrupt bit
+   * - random start state
+     - ``test-host-random``
+     - host_random_start
+
+Front-end interface
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - sample crossing and processing pipeline, output against the model
+     - ``test-fe-pipeline``
+     - fe_sample_out
+   * - FIFO full, drops, gap markers with their counts
+     - ``test-fe-overflow``
+     - DROPS, GAPS, fe_marker_with_valid
+   * - overlong gap breaks the timeline
+     - ``test-fe-overlong``
+     - fe_overlong_marker, TIMELINE
+   * - front-end reset: FIFO emptied, timeline generation, sample count restarts
+     - ``test-fe-fe_reset``
+     - fe_band_reset_break
+   * - core reset: samples dropped, gain word held
+     - ``test-fe-core_reset``
+     - fe_core_reset_gain_held
+   * - random initial state
+     - ``test-fe-random_init``
+     - fe_random_start
+   * - AGC loop at low, nominal and high input level (R10)
+     - ``test-fe-agc_low``, ``test-fe-agc_mid``, ``test-fe-agc_high``
+     - fe_agc_step_up, fe_agc_step_down, fe_agc_clamp
+   * - gain word handshake between unrelated clocks
+     - ``test-fe-sync_handshake``
+     - sync_handshake_update
+   * - saturation flag and SATS (R18)
+     - ``test-fe-agc_low``, ``test-fe-agc_mid``, ``test-fe-agc_high``
+     - SATS
+   * - pulse blanking with hold-off
+     - none yet
+     - BLANKS, fe_blank_holdoff
+   * - DC removal with every shift K, K above 20
+     - none yet
+     - fe_dc_shift (covergroup of K)
+   * - histogram window, START while BUSY
+     - none yet
+     - HIST_STATUS.DONE, fe_hist_restart
+   * - register write meeting a hardware update
+     - none yet
+     - fe_write_meets_update
+   * - dominant CW tone held below full scale (R11)
+     - none yet
+     - none yet
+
+Interference canceller
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - requantizer codes and scale loop against the model
+     - ``test-ic-requant``
+     - ic_code_clamped
+   * - FREEZE, gap and blank samples hold the scale
+     - ``test-ic-requant``
+     - ic_scale_held
+   * - random initial state
+     - ``test-ic-random_init``
+     - ic_random_start
+   * - notch registers read zero, events never fire
+     - none yet
+     - ic_notch_read
+   * - notches, shadow LMS, settle flags (R5, R6)
+     - none yet, the notches are not built
+     - none yet
+
+Resampler and capture
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - capture at both rates, mixer, prefilter, interpolator and requantizer bit-exact
+     - ``test-rs``
+     - CAP_DONE_COUNT, rs_rate (covergroup)
+   * - snapshot origin, with a carry into the high word (R9)
+     - ``test-rs``
+     - rs_origin_carry
+   * - millisecond flags and CLIP_COUNT
+     - ``test-rs``
+     - CLIP_COUNT
+   * - random initial state
+     - ``test-rs`` (second run)
+     - rs_random_start
+   * - aborts: band reset, generation change, time-out, no such band, superseded (R20)
+     - none yet in the unit (``top-corners`` covers a band held in reset)
+     - STATUS.ABORT_CAUSE (covergroup of 1 to 5)
+   * - load, load error, requests that meet
+     - none yet in the unit (``top-job``, ``test-host-load``)
+     - LOAD_DONE_COUNT, LOAD_ERR_COUNT, rs_request_meets
+   * - snapshot read in a cycle the buffer is written
+     - none yet
+     - rs_read_meets_write
+
+Code generator
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - LFSR pair codes (C/A, L5), generic taps and short cycles
+     - ``test-cg``
+     - cg_desc_kind (covergroup of kind and short cycle)
+   * - Gold invariant of the generated C/A chips
+     - ``test-cg``
+     - none needed, checked by the script
+   * - acquisition generator at both rates, start phases, beats under ``gen_ready``
+     - ``test-cg``
+     - cg_gen_rate, cg_gen_stall
+   * - a ``gen_start`` while a stream runs
+     - ``test-cg``
+     - cg_gen_restart
+   * - code memory codes (kind 1), overlay, BOC(1,1)
+     - ``test-cg``
+     - cg_desc_kind, cg_overlay, cg_boc
+   * - code memory arbiter under lane load, single lane
+     - ``test-cg``
+     - cg_arb_all_requesting
+   * - descriptor write meeting a lane read, code memory write meeting a read
+     - none yet
+     - cg_write_meets_read
+   * - random initial state
+     - ``test-cg`` (random run)
+     - cg_random_start
+
+FFT engine
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - both directions, every size, schedules, bit-exact against the fixed-point model
+     - ``test-fft-large``, ``test-fft-small``
+     - fft_size_direction (covergroup cross)
+   * - SQNR against double precision
+     - ``test-fft-large``, ``test-fft-small``
+     - none needed, checked by the script
+   * - gaps in the input, back to back transforms, flush
+     - ``test-fft-large``, ``test-fft-small``
+     - fft_input_gap, fft_back_to_back, fft_flush
+   * - overflow saturation and its flag
+     - none yet
+     - fft_overflow
+   * - reset with a transform in flight from a random start state
+     - ``test-fft-large``, ``test-fft-small`` (reset scenario)
+     - fft_reset_in_flight
+   * - complex multiplier proof
+     - formal proof beside the unit test
+     - none
+
+Acquisition controller
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - reset values and refused accesses
+     - ``test-acq``
+     - acq_write_refused
+   * - full queue, SLVERR push, flush (marked jobs, FLUSHING)
+     - ``test-acq``
+     - STATUS.FULL, acq_flush_nonempty
+   * - job checks, invalid job results
+     - ``test-acq``
+     - acq_invalid_reason (covergroup)
+   * - band reset in mid-capture, capture abort results (R14, R20)
+     - ``test-acq``
+     - acq_status_aborted
+   * - reuse mismatches, load error, invalid load (R7)
+     - ``test-acq``
+     - acq_status (covergroup of 1 to 6)
+   * - search of a loaded snapshot, result against the model
+     - ``test-acq``
+     - acq_status_done
+   * - 16,384-point job, refused by the small build
+     - ``test-acq``
+     - acq_rate_16384
+   * - capture and handoff command fields
+     - ``test-acq``
+     - acq_handoff_status (covergroup of 0 to 5)
+   * - reacquisition jobs with the generation check (R17)
+     - ``test-acq``
+     - acq_reacq_generation_refused
+   * - host and tracking pushes in one cycle
+     - ``test-acq``
+     - acq_push_meets_reacq
+   * - reset in mid-job, access in the first cycle after release
+     - ``test-acq``
+     - acq_reset_in_job
+   * - verification dwell, confirm and reject, reuse of search data
+     - ``test-acq``, ``test-acq-target1``
+     - acq_dwell_confirmed, acq_dwell_reused
+   * - target 1 trials (detection, code phase, cycle budget)
+     - ``test-acq-target1``, ``target1``
+     - acq_detected
+   * - stall on a full result ring
+     - ``top-rings``
+     - acq_result_stall
+   * - chirp stage, fine Doppler, bit-flip flag (R13, R15)
+     - none yet, the chirp stage is not built
+     - none yet
+
+Correlator engine
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - correlation, NCOs and dumps against the model
+     - ``test-corr-basic-*``
+     - corr_dump
+   * - every channel with random starts, stops, restarts and reconfigurations
+     - ``test-corr-stress-*``
+     - corr_command_kind (covergroup)
+   * - epoch latch at block and pair boundaries, in the epoch hold, too late (R3)
+     - ``test-corr-epoch-*``
+     - corr_latch_status (covergroup of the five statuses)
+   * - handoff, host command and update on one channel in one block (R2)
+     - ``test-corr-meet-large``
+     - corr_handoff_meets_host
+   * - commands for blocks already past, band reset with a start pending (R19)
+     - ``test-corr-missed-*``
+     - CNT_MISSED, corr_missed_after_reset
+   * - a band that stops delivering during a collection (R16)
+     - ``test-corr-dead-large``
+     - corr_band_dead
+   * - core reset in mid-traffic
+     - ``test-corr-reset-large``
+     - corr_reset_in_service
+   * - results independent of lane and load, switch time
+     - ``test-corr-solo-*``, ``test-corr-loaded-*``
+     - corr_all_lanes_busy
+   * - deadline misses served without samples
+     - ``test-corr-overload-*``
+     - CNT_DEADLINE, corr_block_without_samples
+   * - reconfigure around the grant cycle
+     - ``test-corr-race-*``
+     - corr_command_at_grant
+   * - late NCO update (bit 29)
+     - checked where it occurs in ``test-corr-*``, no case is known to force it
+     - CNT_LATE
+   * - stale-generation update dropped (R8)
+     - ``test-corr-meet-large``
+     - corr_update_stale
+   * - dump queue overrun
+     - none yet
+     - CNT_OVERRUN
+   * - invalid descriptor period stops the channel
+     - none yet
+     - corr_bad_period_stop
+   * - random initial state
+     - ``test-corr-stress-large-random``, ``test-corr-basic-small-random``
+     - corr_random_start
+
+Tracking unit
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - register reset values and refused writes
+     - ``test-trk``
+     - trk_write_refused
+   * - closed loop on model dumps, every update bit-exact
+     - ``test-trk``
+     - trk_update
+   * - target 3 jitter at 35, 40 and 45 dB-Hz
+     - ``test-trk``
+     - trk_pll_mode
+   * - pull-in from a 250 Hz error with a four-quadrant FLL
+     - ``test-trk``
+     - trk_fll_to_pll
+   * - slip flag set by a stop, cleared by SLIP_CLEAR
+     - ``test-trk``
+     - trk_slip_clear
+   * - start resets the state, stale dumps are discarded (R8)
+     - ``test-trk``
+     - STALE
+   * - loss of lock, stop through the update slot, reacquisition job
+     - ``test-trk``
+     - LOSSES, trk_reacq_taken
+   * - restart while the reacquisition job waits (R17)
+     - ``test-trk``
+     - trk_reacq_cancelled
+   * - reset in mid-traffic, access right after release
+     - ``test-trk`` (random run)
+     - trk_reset_in_pipeline
+   * - start and stop of one channel in the same cycle
+     - none yet
+     - trk_start_meets_stop
+
+Measurement unit
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - periodic epochs, records with latch statuses 0, 1 and 3
+     - ``test-meas-periodic``, ``test-meas-small``
+     - the test's counts of each status
+   * - refused periodic and time-mark epochs
+     - ``test-meas-refused``
+     - REFUSED
+   * - time-mark epochs, a mark after a periodic epoch
+     - ``test-meas-timemark``
+     - TM_COUNT
+   * - dead band, latch status 4 (R16)
+     - ``test-meas-dead_band``
+     - the test's count of status 4
+   * - band reset, latch status 2
+     - ``test-meas-band_reset``
+     - the test's count of status 2
+   * - collection time-out
+     - ``test-meas-timeout``
+     - TIMEOUTS
+   * - core reset in a collection
+     - ``test-meas-core_reset``
+     - meas_reset_in_collection
+   * - random initial state
+     - ``test-meas-random_init``
+     - meas_random_start
+   * - measurement ring full, records dropped
+     - none yet
+     - host DROPS of ring 2
