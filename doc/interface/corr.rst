@@ -23,11 +23,16 @@ block is complete when its sample at offset 2,047 is written. The band's complet
 then the block index plus one. Block N may be served while the complete count is at most
 N + 3, because block N + 4 reuses its slot.
 
-A band reset (``band_rst`` asserted, or a change of ``timeline_gen``) breaks the ring. The
-complete count and the flag words are cleared, a lane serving a channel of the band is
-abandoned without saving, and every channel scheduled on the band stops with the band-reset
-and slip status bits. Pending commands for the band are cleared as missed commands. No
-channel of the band is granted while ``band_rst`` is asserted.
+A band reset (``band_rst`` asserting while the engine runs, or a change of ``timeline_gen``)
+breaks the ring. The complete count and the flag words are cleared, a lane serving a channel
+of the band is abandoned without saving, and every channel scheduled on the band stops with
+the band-reset and slip status bits. Pending commands for the band are cleared as missed
+commands. No channel of the band is granted while ``band_rst`` is asserted.
+
+The engine leaves its own reset with every band taken as in reset. A ``band_rst`` that is
+still asserted at that point is therefore no break, whether it is released before, with or
+after the engine's reset, and it raises no event. This matches the front end, which keeps the
+timeline generation in the same case. The ring stays empty until ``band_rst`` is released.
 
 Scheduler
 ---------

@@ -23,6 +23,14 @@ module kg_acq_checker #(
     input logic         ld_req
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   localparam logic [4:0] ST_IDLE = 5'd0;
   localparam logic [4:0] ST_POP = 5'd1;
 
@@ -32,34 +40,34 @@ module kg_acq_checker #(
       (ctrl_state == ST_POP && pop_valid);
 
   a_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       jobs_in == jobs_done + 32'(queue_depth) + 32'(in_flight))
   else $error("acquisition queue lost or duplicated a job");
 
   a_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_depth <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) queue_depth <= 6'd32);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) host_push |-> !queue_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) host_push |-> !queue_full);
 
   a_reacq_ready_full :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_full |-> !reacq_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) queue_full |-> !reacq_ready);
 
   a_reacq_host_first :
-  assert property (@(posedge clk) disable iff (!rst_n) host_push |-> !reacq_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) host_push |-> !reacq_ready);
 
   // one result per job, held until taken
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       res_valid && !res_ready |=> res_valid && $stable(
       res_rec
   ));
 
   a_result_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) res_valid |-> in_flight);
 
   a_result_type :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_rec[3:0] == 4'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) res_valid |-> res_rec[3:0] == 4'd1);
 
   int unsigned results_of_job;
   int unsigned handoffs_of_job;
@@ -81,13 +89,13 @@ module kg_acq_checker #(
   end
 
   a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) results_of_job <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) results_of_job <= 1);
 
   a_one_handoff :
-  assert property (@(posedge clk) disable iff (!rst_n) handoffs_of_job <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) handoffs_of_job <= 1);
 
   a_one_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) starts_of_job <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) starts_of_job <= 1);
 
   // engine input: whole transforms of N/4 beats, first beat marked
   int unsigned beats_open;
@@ -109,21 +117,21 @@ module kg_acq_checker #(
   end
 
   a_first_when_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       fft_in_valid && beats_open == 0 |-> fft_in_first)
   else $error("engine beat without an open transform");
 
   a_no_first_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       fft_in_valid && beats_open != 0 |-> !fft_in_first)
   else $error("engine transform restarted while open");
 
   a_size_supported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       fft_in_valid && fft_in_first |-> (FFT_LOG2_MAX == 14) || !fft_in_size);
 
   a_pop_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> ctrl_state == ST_POP);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) pop |-> ctrl_state == ST_POP);
 
 endmodule
 
@@ -139,6 +147,14 @@ module kg_acq_bank_checker #(
     input logic [4*LOG2_MAX-1:0] rd_index
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   function automatic logic [3:0] banks(logic [4*LOG2_MAX-1:0] index, logic size_16k);
     logic [3:0] hit = '0;
     for (int l = 0; l < 4; l++) begin
@@ -149,11 +165,15 @@ module kg_acq_bank_checker #(
   endfunction
 
   a_write_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> banks(wr_index, size) == 4'hF)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) wr_valid |-> banks(
+      wr_index, size
+  ) == 4'hF)
   else $error("four writes of a beat meet in one bank");
 
   a_read_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> banks(rd_index, size) == 4'hF)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rd_valid |-> banks(
+      rd_index, size
+  ) == 4'hF)
   else $error("four reads of a beat meet in one bank");
 
 endmodule
@@ -206,6 +226,14 @@ module kg_acq_dwell_checker #(
     input logic [SIDE_W-1:0] in_side
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   logic started;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +244,7 @@ module kg_acq_dwell_checker #(
   end
 
   a_first_beat_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !started |-> in_side[SIDE_W-2])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) in_valid && !started |-> in_side[SIDE_W-2])
   else $error("dwell beat before the first beat of a millisecond");
 
 endmodule

@@ -18,36 +18,46 @@ module kg_cg_checker #(
     input logic [3:0] occupancy
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // register bus
   rb_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_req |-> ##[1:16] rb_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rb_req |-> ##[1:16] rb_ack);
   rb_data_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !rb_ack |-> rb_rdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !rb_ack |-> rb_rdata == 32'd0);
 
   // code memory arbiter: one grant, one answer per cycle, only to a waiting requester
   grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $onehot0(grant));
   ack_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mem_ack));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $onehot0(mem_ack));
   ack_follows_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) |mem_ack |-> $past(grant, 2) == mem_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |mem_ack |-> $past(
+      grant, 2
+  ) == mem_ack);
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
     lane_ack_to_request :
-    assert property (@(posedge clk) disable iff (!rst_n) mem_ack[l] |-> lane_mem_rd_en[l]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) mem_ack[l] |-> lane_mem_rd_en[l]);
     lane_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $rose(
         lane_mem_rd_en[l]
     ) |-> ##[2:NLANE+3] mem_ack[l]);
   end
 
   // generator output queue
   queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 4'd8 && occupancy <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fifo_count <= 4'd8 && occupancy <= 4'd8);
   queue_within_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fifo_count <= occupancy);
   beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready && !gen_start |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) gen_valid && !gen_ready && !gen_start |=>
                    gen_valid && $stable(
       gen_chips
   ) && $stable(

@@ -21,17 +21,25 @@ module kg_corr_top_checker #(
     input logic [NLANE-1:0] lane_abort
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // register bus and handoff answers
   rb_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_req |-> ##[1:16] rb_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rb_req |-> ##[1:16] rb_ack);
   rb_data_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !rb_ack |-> rb_rdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !rb_ack |-> rb_rdata == 32'd0);
   ho_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) ho_valid |-> ##[1:8] ho_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) ho_valid |-> ##[1:8] ho_resp_valid);
 
   // dump handshake holds its record
   dump_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) dump_valid && !dump_ready |=>
       dump_valid && $stable(
       dump_rec
   ));
@@ -57,16 +65,16 @@ module kg_corr_top_checker #(
 
   for (genvar l = 0; l < NLANE; l++) begin : g_lane
     service_to_free_lane :
-    assert property (@(posedge clk) disable iff (!rst_n) svc_valid[l] |-> !occupied[l]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) svc_valid[l] |-> !occupied[l]);
     for (genvar k = 0; k < NLANE; k++) begin : g_other
       if (k != l) begin : g_pair
         one_lane_per_channel :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
             svc_valid[l] && occupied[k] |-> lane_chan[k] != svc_chan);
       end
     end
     save_from_own_channel :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         save_ack[l] |-> occupied[l] && save_chan[l*6+:6] == lane_chan[l]);
   end
 
@@ -92,9 +100,34 @@ module kg_corr_sched_checker #(
     input logic [BLK_W-1:0] rel_block
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  // channel indices are six bits wide, and the small build has fewer channels
+  localparam int IDX_W = $clog2(NCH);
+  localparam logic [6:0] NCH_LIMIT = 7'(NCH);
+
+  wire [IDX_W-1:0] pick_idx = pick[IDX_W-1:0];
+  wire [IDX_W-1:0] sched_idx = sched_chan[IDX_W-1:0];
+  wire [IDX_W-1:0] stop_idx = stop_chan[IDX_W-1:0];
+  wire [IDX_W-1:0] desc_stop_idx = desc_stop_chan[IDX_W-1:0];
+  wire [IDX_W-1:0] save_idx = save_chan_of[IDX_W-1:0];
+
+  channel_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (!grant || {1'b0, pick} < NCH_LIMIT) && (!sched_req || {1'b0, sched_chan} < NCH_LIMIT) &&
+      (!stop_now || {1'b0, stop_chan} < NCH_LIMIT) &&
+      (!desc_stop || {1'b0, desc_stop_chan} < NCH_LIMIT) &&
+      (!rel_done || {1'b0, save_chan_of} < NCH_LIMIT));
+
   // a granted channel is in no lane
   grant_free_channel :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !in_lane_q[pick]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) grant |-> !in_lane_q[pick_idx]);
 
   // each channel is served for its blocks in order, none twice and none skipped
   logic [BLK_W-1:0] last_q  [NCH];
@@ -106,18 +139,18 @@ module kg_corr_sched_checker #(
       for (int c = 0; c < NCH; c++) last_q[c] <= '0;
     end else begin
       if (rel_done) begin
-        last_q[save_chan_of]  <= rel_block;
-        fresh_q[save_chan_of] <= 1'b0;
+        last_q[save_idx]  <= rel_block;
+        fresh_q[save_idx] <= 1'b0;
       end
-      if (sched_req) fresh_q[sched_chan] <= 1'b1;
-      if (stop_now) fresh_q[stop_chan] <= 1'b1;
-      if (desc_stop) fresh_q[desc_stop_chan] <= 1'b1;
+      if (sched_req) fresh_q[sched_idx] <= 1'b1;
+      if (stop_now) fresh_q[stop_idx] <= 1'b1;
+      if (desc_stop) fresh_q[desc_stop_idx] <= 1'b1;
     end
   end
 
   blocks_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_done && !fresh_q[save_chan_of] |-> rel_block == last_q[save_chan_of] + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      rel_done && !fresh_q[save_idx] |-> rel_block == last_q[save_idx] + 1'b1);
 
 endmodule
 
@@ -148,9 +181,17 @@ module kg_corr_lane_checker (
     input logic service_start
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // an update is applied only at an epoch at which it is due
   update_at_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) step && applied |-> due_q && (epoch0_q || epoch1));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) step && applied |-> due_q && (epoch0_q || epoch1));
 
   // code and carrier phase advance by exactly the rates in force over the pair
   logic [63:0] code_total;
@@ -166,21 +207,21 @@ module kg_corr_lane_checker (
   end
 
   code_phase_step :
-  assert property (@(posedge clk) disable iff (!rst_n) step && !cancel |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) step && !cancel |=>
       {16'd0, chip_q, frac_q} == $past(
       code_next
   ));
   carrier_phase_step :
-  assert property (@(posedge clk) disable iff (!rst_n) step && !cancel |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) step && !cancel |=>
       {carr_hi_q, carr_lo_q} == $past(
       carr_next
   ));
 
   // the one-entry dump and latch registers are free when a new one is formed
   dump_register_free :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_dump_new |-> !dump_valid || dump_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) acc_dump_new |-> !dump_valid || dump_ack);
   latch_register_free :
-  assert property (@(posedge clk) disable iff (!rst_n) lat_stage_q |-> !lat_valid || lat_ack);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) lat_stage_q |-> !lat_valid || lat_ack);
 
   // a code period spans a block or more, so a block holds one epoch at most
   logic epoch_seen;
@@ -192,7 +233,7 @@ module kg_corr_lane_checker (
   end
 
   one_epoch_per_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       step && (epoch0_q || epoch1) |-> !epoch_seen);
 
 endmodule

@@ -11,18 +11,39 @@ module kg_fe_checker #(
     input logic             band_rst,
     input logic             smp_valid,
     input logic             smp_gap,
+    input logic [      3:0] smp_i,
+    input logic [      3:0] smp_q,
     input logic             marker_taken,
     input logic [GAP_W-1:0] marker_count,
     input logic             out_valid,
     input logic [     47:0] out_count
 );
 
+  // a domain whose reset synchronizer powers up asserted sees no reset edge, and its flops keep
+  // their random start values until its first clock edge, so checking starts once the reset
+  // has been seen
+  logic reset_seen_q = 1'b0;
+  logic fe_reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  always_ff @(posedge fe_clk or negedge fe_srst_n) begin
+    if (!fe_srst_n) fe_reset_seen_q <= 1'b1;
+  end
+
   // stream spacing at the reader and at the output
   smp_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_valid |=> !smp_valid [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) smp_valid |=> !smp_valid [* 7]);
 
   out_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |=> !out_valid [* 7]);
+
+  // a gap sample carries zero codes, not the codes of the entry it replaces
+  gap_codes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (smp_valid && smp_gap) |-> (smp_i == '0 && smp_q == '0));
 
   // gap conservation in the core: every marker count is paid in gap samples before the
   // next real sample
@@ -37,11 +58,11 @@ module kg_fe_checker #(
   end
 
   gap_paid_once :
-  assert property (@(posedge clk) disable iff (!rst_n || band_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || band_rst)
       (smp_valid && smp_gap) |-> (owed_now != '0));
 
   gap_paid_before_sample :
-  assert property (@(posedge clk) disable iff (!rst_n || band_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || band_rst)
       (smp_valid && !smp_gap) |-> (owed_now == '0));
 
   // the band sample count moves by one per sample between breaks
@@ -57,7 +78,7 @@ module kg_fe_checker #(
   always_ff @(posedge clk) if (out_valid) last_q <= out_count;
 
   count_step :
-  assert property (@(posedge clk) disable iff (!rst_n || band_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || band_rst)
       (out_valid && seen_q) |-> (out_count == last_q + 1'b1));
 
   // gap conservation at the writer: a marker carries exactly the drops since the last one
@@ -76,12 +97,12 @@ module kg_fe_checker #(
   end
 
   marker_count_exact :
-  assert property (@(posedge fe_clk) disable iff (!fe_srst_n)
+  assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q)
       marker_written |-> ((wr_data[GAP_W-1:0] == drops_now[GAP_W-1:0] && drops_now < (1 << GAP_W))
       || (wr_data[GAP_W-1:0] == '0 && drops_now >= (1 << GAP_W))));
 
   marker_not_empty :
-  assert property (@(posedge fe_clk) disable iff (!fe_srst_n) marker_written |-> (drops_now != '0));
+  assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q) marker_written |-> (drops_now != '0));
 
 endmodule
 
@@ -98,6 +119,8 @@ bind kg_fe_band kg_fe_checker #(
     .band_rst(band_rst),
     .smp_valid(smp_valid),
     .smp_gap(smp_gap),
+    .smp_i(smp_i),
+    .smp_q(smp_q),
     .marker_taken(marker_taken),
     .marker_count(marker_count),
     .out_valid(out_valid),

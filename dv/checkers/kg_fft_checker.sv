@@ -21,6 +21,14 @@ module kg_fft_checker #(
     input logic                  busy
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   localparam int RING_N = 8;
 
   // transforms between their first input beat and their last output beat
@@ -43,40 +51,40 @@ module kg_fft_checker #(
 
   // input protocol
   a_beat_without_first :
-  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid_q && !in_first_q && !open))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(in_valid_q && !in_first_q && !open))
   else $error("fft: input beat without in_first while no transform is open");
 
   a_first_inside_transform :
-  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid_q && in_first_q && open && !fill))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(in_valid_q && in_first_q && open && !fill))
   else $error("fft: in_first on a beat of an open transform");
 
   a_beat_during_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid_q && fill))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(in_valid_q && fill))
   else $error("fft: input beat during the zero fill of a flush");
 
   // descriptor ring
   a_ring_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight < RING_N)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) in_flight < RING_N)
   else $error("fft: %0d transforms in flight", in_flight);
 
   // every copy of the tick enable equals the tick of this cycle
   a_tick_engine :
-  assert property (@(posedge clk) disable iff (!rst_n) ce == (occupied || drain))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) ce == (occupied || drain))
   else $error("fft: engine tick enable differs from occupied or drain");
 
   a_tick_combine :
-  assert property (@(posedge clk) disable iff (!rst_n) combine_ce == (occupied || drain))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) combine_ce == (occupied || drain))
   else $error("fft: combine tick enable differs from occupied or drain");
 
   for (genvar stage = 0; stage < LOG2_MAX - 2; stage++) begin : g_stage_tick
     a_tick_sdf :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
         kg_fft_engine.g_stage[stage].sdf_ce == (occupied || drain))
     else $error("fft: tick enable of lane stage %0d differs", stage);
 
     if ((stage % 2 == 1) && ((4 << (LOG2_MAX - 3 - stage)) >= 16)) begin : g_twiddle_tick
       a_tick_twiddle :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
           kg_fft_engine.g_stage[stage].g_twiddle.twiddle_ce == (occupied || drain))
       else $error("fft: tick enable of twiddle %0d differs", stage);
     end
@@ -84,34 +92,34 @@ module kg_fft_checker #(
 
   // output beats
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |-> !$isunknown(
       {out_data, out_index, out_exp, out_first, out_last}
   ))
   else $error("fft: unknown bits on an output beat");
 
   a_flags_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (out_first || out_last) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (out_first || out_last) |-> out_valid)
   else $error("fft: out_first or out_last without out_valid");
 
   a_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) (out_valid && out_first) |-> !out_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (out_valid && out_first) |-> !out_open)
   else $error("fft: out_first before the previous transform's out_last");
 
   a_beat_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) (out_valid && !out_first) |-> out_open)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (out_valid && !out_first) |-> out_open)
   else $error("fft: output beat outside a transform");
 
   a_exp_steady :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       (out_valid && !out_first) |-> out_exp == out_exp_first)
   else $error("fft: out_exp changed within a transform");
 
   a_busy_with_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |-> busy)
   else $error("fft: output beat while not busy");
 
   a_busy_with_open :
-  assert property (@(posedge clk) disable iff (!rst_n) open |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) open |-> busy)
   else $error("fft: open transform while not busy");
 
 endmodule

@@ -46,15 +46,24 @@ module kg_host_checker (
     input logic [ 14:0] ring_size
 );
 
+  // a flop behind a reset synchronizer that powers up asserted sees no reset edge and keeps
+  // its random start value until its first clock edge, so checking starts once the reset has
+  // been seen at an edge of its own or of the clock
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // no ready or valid while the core reset is asserted
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
                    !m_axi_bready && !m_axi_rready && !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   // master channels hold valid and payload until ready
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_awvalid && !m_axi_awready |=>
                    m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
@@ -64,7 +73,7 @@ module kg_host_checker (
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_wvalid && !m_axi_wready |=>
                    m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -72,7 +81,7 @@ module kg_host_checker (
   ));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_arvalid && !m_axi_arready |=>
                    m_axi_arvalid && $stable(
       m_axi_araddr
   ) && $stable(
@@ -80,22 +89,22 @@ module kg_host_checker (
   ));
 
   a_aw_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_awvalid |->
                    m_axi_awlen == 8'd3 && m_axi_awaddr[5:0] == 6'd0);
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_arvalid |->
                    m_axi_arlen < 8'd16 && ({1'b0, m_axi_araddr[11:4]} + {1'b0, m_axi_arlen}) < 9'd256);
 
   // slave responses hold until ready
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) s_axil_bvalid && !s_axil_bready |=>
                    s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) s_axil_rvalid && !s_axil_rready |=>
                    s_axil_rvalid && $stable(
       s_axil_rresp
   ) && $stable(
@@ -111,7 +120,7 @@ module kg_host_checker (
   end
 
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_wvalid |->
                    m_axi_wlast == (w_beat == 2'd3));
 
   // register bus: one window at a time, never the host window, one request outstanding
@@ -133,17 +142,19 @@ module kg_host_checker (
   end
 
   a_rb_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rb_req) && !rb_req[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $onehot0(
+      rb_req
+  ) && !rb_req[0]);
 
   a_rb_single :
-  assert property (@(posedge clk) disable iff (!rst_n) |rb_req |-> !rb_open || (|rb_ack));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |rb_req |-> !rb_open || (|rb_ack));
 
   a_rb_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) |rb_req |-> eng_rst_n);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) |rb_req |-> eng_rst_n);
 
   // result source holds its record until taken
   a_res_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !eng_rst_n) res_valid && !res_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !eng_rst_n) res_valid && !res_ready |=>
                    res_valid && $stable(
       res_rec
   ));
@@ -158,15 +169,15 @@ module kg_host_checker (
   end
 
   a_ld_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) (ld_done || ld_err) |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (ld_done || ld_err) |->
                    ld_pending != 2'd0 && !(ld_done && ld_err));
 
   a_ld_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !eng_rst_n) ld_pending <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !eng_rst_n) ld_pending <= 2'd2);
 
   // a request while a load runs is refused in the next cycle
   a_ld_refuse :
-  assert property (@(posedge clk) disable iff (!rst_n || !eng_rst_n) ld_req && load_busy &&
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || !eng_rst_n) ld_req && load_busy &&
                    !load_settled |=> ld_err);
 
   // only the ring IDs 0 to 2 are issued, and every write response matches a write in flight
@@ -184,15 +195,15 @@ module kg_host_checker (
   end
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid < 4'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_awvalid |-> m_axi_awid < 4'd3);
 
   a_b_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) m_axi_bvalid && m_axi_bready |->
                    m_axi_bid < 4'd3 && aw_open[m_axi_bid[1:0]] != 5'd0);
 
   // the engine reset falls only with the memory master drained
   a_soft_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $fell(
       eng_rst_n
   ) |-> dma_idle && load_idle && !m_axi_wvalid && !m_axi_awvalid && !m_axi_arvalid);
 
@@ -234,10 +245,10 @@ module kg_host_checker (
       end
 
       a_wr_step :
-      assert property (@(posedge clk) disable iff (!rst_n) wr == wr_prev || wr == wr_prev + 32'd1);
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) wr == wr_prev || wr == wr_prev + 32'd1);
 
       a_occupancy :
-      assert property (@(posedge clk) disable iff (!rst_n) legal |-> {1'b0, used} <= (33'd1 << size));
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) legal |-> {1'b0, used} <= (33'd1 << size));
     end
   endgenerate
 
@@ -252,11 +263,17 @@ module kg_host_fifo_checker (
     input logic full
 );
 
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) push |-> !full);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) pop |-> !empty);
 
 endmodule
 

@@ -11,15 +11,23 @@ module kg_ic_checker (
     input logic [ 1:0] evt
 );
 
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
   // the stream keeps its spacing, and every sample leaves four cycles after it came
   in_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) in_valid |=> !in_valid [* 7]);
 
   out_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |=> !out_valid [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |=> !out_valid [* 7]);
 
   out_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || band_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || band_rst)
       (in_valid && !band_rst) |-> ##4 (out_valid || $past(
       band_rst, 1
   ) || $past(
@@ -29,7 +37,7 @@ module kg_ic_checker (
   )));
 
   out_from_input :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |-> ($past(
       in_valid, 4
   ) && out_count == $past(
       in_count, 4
@@ -39,7 +47,7 @@ module kg_ic_checker (
 
   // the notches are not built, so their events never fire
   no_events :
-  assert property (@(posedge clk) disable iff (!rst_n) evt == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) evt == 2'b00);
 
 endmodule
 

@@ -57,6 +57,7 @@ class AxiMem {
   double read_error_chance = 0.0;
   bool reorder_ids = false;
   bool in_reset = false;
+  int reset_edges_ = 0;
   std::vector<MemFault> faults;
   std::vector<WriteRecord> writes;
   std::vector<ReadRecord> reads;
@@ -112,10 +113,15 @@ class AxiMem {
     bool wvalid = top->m_axi_wvalid;
     bool arvalid = top->m_axi_arvalid;
     if (in_reset) {
-      if (awvalid || wvalid || arvalid) checks_.fail("axi4 master drives valid in reset");
+      // flops behind a reset synchronizer that powered up asserted keep their power-up
+      // value until the first edge, so the rule holds from the second edge in reset
+      if (reset_edges_ > 0 && (awvalid || wvalid || arvalid))
+        checks_.fail("axi4 master drives valid in reset");
+      ++reset_edges_;
       aw_fire_ = w_fire_ = ar_fire_ = b_fire_ = r_fire_ = false;
       return;
     }
+    reset_edges_ = 0;
     check_stable(top, awvalid, wvalid, arvalid);
 
     aw_fire_ = awvalid && awready_;

@@ -38,6 +38,7 @@ class LiteDriver {
   double rready_chance = 1.0;
   int max_channel_delay = 0;
   bool in_reset = false;
+  int reset_edges_ = 0;
 
   LiteDriver(Checks& checks, Random& random) : checks_(checks), random_(random) {}
 
@@ -104,10 +105,13 @@ class LiteDriver {
     bool rvalid = top->s_axil_rvalid;
 
     if (in_reset) {
-      if (awready || wready || arready || bvalid || rvalid)
+      // as for the master: the rule holds from the second edge in reset
+      if (reset_edges_ > 0 && (awready || wready || arready || bvalid || rvalid))
         checks_.fail("axi4-lite slave drives ready or valid in reset");
+      ++reset_edges_;
       return;
     }
+    reset_edges_ = 0;
 
     // held responses must stay stable
     if (prev_bvalid_ && !prev_bready_) {

@@ -49,13 +49,15 @@ module kg_corr_ring (
   output wire hold_ok;
 
   // timeline break detection
+  // band_rst_q resets asserted, so a band reset already held when the engine leaves reset
+  // is no break, as the front end does not count it as a new timeline either
   reg band_rst_q;
   reg [KG_GEN_W-1:0] gen_q;
   wire break_now = (band_rst & ~band_rst_q) | (timeline_gen != gen_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      band_rst_q <= 1'b0;
+      band_rst_q <= 1'b1;
       gen_q <= {KG_GEN_W{1'b0}};
       broken <= 1'b0;
     end else begin

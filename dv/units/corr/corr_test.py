@@ -202,6 +202,7 @@ class Case:
             "ignored": getattr(self, "ignored", None), "stall": getattr(self, "stall", None),
             "real_cg": getattr(self, "real_cg", False),
             "vague_count": getattr(self, "vague_count", None),
+            "band_events": getattr(self, "band_events", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -697,13 +698,30 @@ def case_periodcg(c):
     c.real_cg = True
 
 
+def case_startrst(c):
+    """Band resets asserted with the engine reset and released 300 cycles before, with and
+    after it raise no event. A band reset asserting while the engine runs and a change of
+    timeline generation each raise BAND_BROKEN once."""
+    all_bands = (1 << c.nb) - 1
+    in_reset = sum(1 << (2 * b) for b in range(c.nb))
+    for t, band_len in ((1000, 100), (3000, 400), (5000, 700)):
+        c.ev(t, "RESETBAND", 400, band_len)
+        c.era += 1
+        c.expect_read(t + 600, 0x088, in_reset if band_len > 600 else 0, 0xF)
+    c.expect_read(5900, 0x088, 0, 0xF)
+    c.ev(8000, "HOLD", all_bands)
+    c.ev(8050, "HOLD", 0)
+    c.ev(9000, "GEN", 0, 5)
+    c.band_events = [(8000, 8010), (9000, 9010)]
+
+
 def case_basiccg(c):
     """The basic case with the code generator on the lane ports."""
     case_basic(c)
     c.real_cg = True
 
 
-CASES = {"period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+CASES = {"startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
@@ -1129,6 +1147,16 @@ def check(test, d):
     check_latches(chk, scen, log, bands, lives, latches, nb)
     check_notices(chk, log, lives)
     check_rb(chk, scen, log)
+    if scen.get("band_events") is not None:
+        broken = [int(p[0]) for p in log["EVT"] if (int(p[1]) >> 3) & 1]
+        windows = scen["band_events"]
+        for lo, hi in windows:
+            n = sum(1 for t in broken if lo <= t <= hi)
+            chk.ok(n == 1, "%d band-broken events in cycles %d to %d, expected 1" % (n, lo, hi))
+        stray = [t for t in broken if not any(lo <= t <= hi for lo, hi in windows)]
+        chk.ok(not stray, "band-broken events at cycles %s, none expected" % stray)
+        other = [p[0] for p in log["EVT"] if int(p[1]) & 7]
+        chk.ok(not other, "other events at cycles %s, none expected" % other)
     gaps = sorted(int(p[2]) for p in log["GAP"])
     if scen.get("switch"):
         chk.ok(gaps and gaps[0] <= 16, "lane switch of %s cycles at least, at most 16 allowed" % (

@@ -32,6 +32,7 @@ module tb_corr;
   reg [NB*4-1:0] ring_flags = '0;
   reg [NB*48-1:0] ring_count = '0;
   reg [NB-1:0] band_rst = '0;
+  reg [NB-1:0] band_hold = '0;
   reg [NB*8-1:0] timeline_gen = '0;
   reg ho_valid = 1'b0;
   reg [5:0] ho_chan = '0;
@@ -104,7 +105,7 @@ module tb_corr;
       .ring_code_q(ring_code_q),
       .ring_flags(ring_flags),
       .ring_count(ring_count),
-      .band_rst(band_rst),
+      .band_rst(band_rst | band_hold),
       .timeline_gen(timeline_gen),
       .ho_valid(ho_valid),
       .ho_chan(ho_chan),
@@ -546,6 +547,37 @@ module tb_corr;
         repeat (a[0]) @(posedge clk);
         rst_n <= 1'b1;
         $fdisplay(log_fd, "RESET %0d", cycle);
+      end
+      // engine and band resets asserted together, released a[0] and a[1] cycles later
+      "RESETBAND": begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+        band_hold <= '1;
+        fork
+          begin
+            automatic int core_len = a[0];
+            automatic int band_len = a[1];
+            for (int i = 1; i <= core_len || i <= band_len; i++) begin
+              @(posedge clk);
+              if (i == core_len) begin
+                rst_n <= 1'b1;
+                $fdisplay(log_fd, "RESET %0d", cycle);
+              end
+              if (i == band_len) band_hold <= '0;
+            end
+          end
+        join_none
+      end
+      // band reset held or released with no change of timeline
+      "HOLD": begin
+        @(posedge clk);
+        band_hold <= a[0][NB-1:0];
+        $fdisplay(log_fd, "HOLD %0d %0d", cycle, a[0]);
+      end
+      "GEN": begin
+        @(posedge clk);
+        timeline_gen[a[0]*8+:8] <= a[1][7:0];
+        $fdisplay(log_fd, "GEN %0d %0d %0d", cycle, a[0], a[1]);
       end
       default: begin
         $error("unknown event %s", ev_kind[e]);

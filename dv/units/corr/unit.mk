@@ -9,7 +9,8 @@ CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet
   missed-large missed-small dead-large reset-large solo-large loaded-large solo-small \
   loaded-small overload-small overload-large race-large race-small stress-large-random \
   basic-small-random overrun-large overrun-small epochign-large epochign-small gap-large \
-  gap-small stresscg-large basiccg-small period-large period-small periodcg-large
+  gap-small stresscg-large basiccg-small period-large period-small periodcg-large \
+  startrst-large startrst-small startrst-large-random
 
 corr_test = $(word 1,$(subst -, ,$(1)))
 corr_build = $(word 2,$(subst -, ,$(1)))
