@@ -222,7 +222,7 @@ $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach k,signal noise,$(eval $(c
 .PHONY: dv-top
 dv-top: $(DV_TOP_TARGETS)
 
-TOP_TESTS += $(DV_TOP_TARGETS) target1
+TOP_TESTS += $(DV_TOP_TARGETS) target1 mainpath
 
 # the simulator's core cycle rate on each build's top level, for sizing the test plan
 DV_SIMRATE_CYCLES ?= 200000

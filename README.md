@@ -82,5 +82,58 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch | 16 cycles | 15 cycles | `make test-corr` |
+| main path at the top level: live L1 samples, capture, search, dwell, handoff, code lock, records | | 68 passed, 0 failed | `make mainpath` |
+| target 1 through the top level, snapshots loaded by DMA (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 647,539 cycles | `make target1` |
+| simulated core cycles per second, large build | | 18,909 (simulator), 48,524 (Verilator) | `make simrate` |
 
 ## Known issues
+
+Each line gives the issue and its reason. Failing make targets are also listed in
+dv/known_failures.tsv, which CI reads.
+
+- The canceller's complex LMS notches (with shadow adaptation, freeze and engage, and the
+  settle flag) are not built. The notch positions pass samples through, their registers
+  read zero, and target 4 is not run. Review rows R5, R6 and R11 have no test.
+- The chirp stage (fine Doppler) is not built. Result words 4 and the fine-Doppler flag stay
+  zero, target 2 is not run, and review rows R13 (chirp path) and R15 have no test.
+- Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
+  formula (seed 19 at 1.35, and its C/N0 estimate 2.9 dB low) in `make test-trk-jitter`,
+  97 of 100 in `make test-trk-jitter-all`. 40 and 45 dB-Hz pass every seed. The 200 ms
+  end-to-end part of target 3 is not run.
+- The formal proofs found four faults in the correlator scheduler, all open:
+  a start taken in the cycle a band reset rises stays scheduled on the old timeline; a
+  grant in a band-reset cycle is still served; a lane abort uses the lane's previous band
+  in the cycle after a grant, so a second channel can be granted into a busy lane; and a
+  block completion can hide the previous block for two cycles, so a channel is passed over
+  six times instead of at most five. `make formal` ends with 7 passed, 4 failed, and
+  runs outside CI.
+- Line and branch coverage is 96.9% of lines and 86.5% of branches (`make coverage`,
+  from runs on a changing tree, so approximate), against 90% for both. The correlator's
+  own testbench does not run under Verilator (its `$sscanf` stimulus reader), so the
+  correlator is covered only through the top level (86.1% lines, 65.7% branches). No
+  cover point of doc/test_plan.rst is written yet.
+- The tracking testbench run under Verilator reports 52 degrees of jitter and a C/N0 of
+  zero at 40 and 45 dB-Hz where the simulator run passes; the difference is not explained.
+- Timing: every unit meets 2,222 ps by the synthesis tool's layout estimate
+  (`make synth-unit-<unit>`), but with ideal clocks the FFT engine (-188 ps), tracking
+  (-136 ps), front end (-4.3 ps) and host (-1.4 ps) still miss. The whole top was
+  synthesized once (`make synth`, +23 ps estimated, -596 ps ideal, before the later
+  pipeline cuts). Only the front end and the host were placed and routed (`make pnr-fe`,
+  `make pnr-host`, setup and hold met at both corners), and only the canceller, resampler
+  and front end were proved equivalent (`make equiv-unit-<unit>`); the acquisition
+  controller's check gave no answer. No gate-level simulation was run. These are release
+  steps, not run per landing.
+- Mutant row 3 (host) is waived as equivalent by reasoning: the changed loop bound only
+  adds a reset write past the end of an array. No equivalence proof was run for it.
+- The correlator's LFSR start-up steps one chip per cycle, so a first service can wait up
+  to 10,236 cycles, and many long starts at once cause deadline misses (marked, and the
+  channels recover). The overlay phase at a start is always zero.
+- The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
+  FFT engine's latency (4,149 cycles) exceeds one transform, so four spectrum slots are
+  used per 4,096-point job.
+- Measurement record word 11 (code period count at the epoch) is written as zero, because
+  the correlator's latch report does not carry it.
+- The top-level C++ model does not yet model the front end, resampler, correlator lanes
+  or tracking arithmetic bit for bit; those units are checked by their own unit models.
+  Dump and measurement ring errors, drops and restart are tested in the host unit test
+  only, not at the top level.
