@@ -123,6 +123,13 @@ dv/known_failures.tsv, which CI reads.
   and front end were proved equivalent (`make equiv-unit-<unit>`); the acquisition
   controller's check gave no answer. No gate-level simulation was run. These are release
   steps, not run per landing.
+- Mutant rows 17 and 18 (the front end's gap-sample Q code and the upper half of its
+  sample count at reset) and 19 (a canceller register reset value) survive their unit
+  tests, so `make mutants` fails and is listed as a known failure. Rows 9, 29 and 30
+  survive but are proved equivalent (dv/mutants/equivalent.tsv).
+- `kg_lib_sync_handshake` can lose a word when its destination side is reset: the cleared
+  acknowledge is taken for the acknowledge of a word just sent. The gain word repeats, so
+  the front end recovers, and the handshake test tolerates the losses around resets.
 - Mutant row 3 (host) is waived as equivalent by reasoning: the changed loop bound only
   adds a reset write past the end of an array. No equivalence proof was run for it.
 - The correlator's LFSR start-up steps one chip per cycle, so a first service can wait up
