@@ -93,6 +93,10 @@ Here >>> is an arithmetic shift right (rounding toward minus infinity). The diff
 (L << 16) - D is formed in 23 bits. With DC removal disabled D is held at 0. K above 20
 acts as 20.
 
+The update by sample n reaches D two cycles after the cycle in which sample n is on
+``out_valid``, well before the next sample. A read of DC_I or DC_Q requested in the cycle
+after that ``out_valid`` cycle or later returns the updated estimate.
+
 Histogram
 ~~~~~~~~~
 
@@ -125,15 +129,50 @@ The reset values regulate on level 13, the largest level below full scale. They 
 chosen for Gaussian noise with a standard deviation of 3.07 level units, where one complex
 sample in 10^5 saturates and 12 of the 131,072 levels of a window reach level 13. A
 dominant tone reaches the same count with its peak near level 12, just below the
-saturation threshold at 14. A faster set-up regulates on level 11 with a window of 2^13
-samples and a set-point of 18, which is for the same noise level. A band reset restarts
-the window and keeps A.
+saturation threshold at 14. The loop does not hold a tone there. With a tone whose peak is
+5 level units at gain 32 and noise 23 dB below it, the reset values hold the tone peak
+between levels 8.9 and 10.6 (median 10.0) without saturation (``test-fe-agc_tone``). A
+faster set-up regulates on level 11 with a window of 2^13 samples and a set-point of 18,
+which is for the same noise level. A band reset restarts the window and keeps A.
 
-The gain word is sent to the front-end domain by a request and acknowledge handshake that
-repeats without pause, so ``fe_gain`` follows A[13:8] within a few cycles of each clock.
-The gain word register takes 32 while both the core reset and the band's front-end reset
-are asserted, and holds its value through a reset of either alone. After a core reset
-alone, A is 32 << 8 again and the gain word returns to 32 once the handshake has run.
+Gain word crossing
+~~~~~~~~~~~~~~~~~~
+
+The gain word reaches the front-end domain through the shared handshake synchronizer
+(``kg_lib_sync_handshake``). The core offers A[13:8] in every cycle, so ``fe_gain`` follows
+A[13:8] within a few cycles of each clock. The source (core) side takes a word into a hold register and toggles a request. The destination (front-end) side
+takes the word on the synchronized request edge, presents it on its output for one cycle
+and toggles the acknowledge on the clock edge that ends that cycle, at which the word is
+delivered.
+The source takes its next word once the acknowledge matches the request again.
+
+The request and acknowledge toggles are cleared only while both sides are in reset at
+once, through a reset synchronizer in each clock domain. A reset of one side alone stops
+that side and keeps both toggles, so every word taken at the source arrives exactly once
+and in order through it.
+
+=======================  ==================================================================
+reset                    outcome in the synchronizer
+=======================  ==================================================================
+source alone             The source takes no word while in reset nor at the first clock
+                         edge after the release. A word already taken still arrives. The
+                         source resumes without sending any word again.
+destination alone        The output takes its reset value and no word is presented. A word
+                         taken at the source waits and arrives once after the release.
+                         A word presented in the cycle in which the reset is asserted is
+                         not acknowledged and is presented again after the release.
+both at the same time    The channel is emptied: a word that the destination has not yet
+                         delivered is dropped, and the output holds its reset value until
+                         a new word arrives. Each side resumes a few clock edges of its
+                         own domain after the release.
+=======================  ==================================================================
+
+In ``kg_fe_band`` the source is reset by the core reset and the destination only while
+both the core reset and the band's front-end reset are asserted, so the gain word register
+takes 32 only then. A core reset alone lets a word already taken reach ``fe_gain``, so the
+gain word ends on the last word the core sent before the reset and holds it. After the
+release A is 32 << 8 again and the gain word returns to 32 once the handshake has run. A
+front-end reset alone does not touch the crossing, and ``fe_gain`` keeps following A.
 
 Events
 ~~~~~~

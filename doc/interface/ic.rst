@@ -38,6 +38,10 @@ the 16-level quantizer. The reset scale 32 maps the front-end stream back onto i
 codes (an 8-bit sample 16c + 8 gives code c). The time constant is about 2^(K + 12)
 divided by the mean of \|y_I\| + \|y_Q\|, in samples.
 
+The update by sample n reaches R two cycles after the cycle in which sample n is on
+``out_valid``, well before the next sample. A read of REQ_SCALE requested in the cycle after
+that ``out_valid`` cycle or later returns the updated scale.
+
 Events
 ~~~~~~
 

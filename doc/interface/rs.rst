@@ -109,8 +109,9 @@ Load
 ~~~~
 
 ``ld_req`` starts a load. Tag, band and rate are taken from ``cap_tag``, ``cap_band`` and
-``cap_rate`` in that cycle, the generation from the ``timeline_gen`` of that band (zero for
-a band that the build lacks), and the millisecond flags and ``cap_origin`` are cleared.
+``cap_rate`` in that cycle (``cap_rate`` as 0 in a build whose largest transform has 4,096
+points), the generation from the ``timeline_gen`` of that band (zero for a band that the
+build lacks), and the millisecond flags and ``cap_origin`` are cleared.
 While the load is in progress, every ``ld_wr_valid`` writes ``ld_wr_data`` at
 ``ld_wr_addr``. ``ld_done`` ends the load and sets the valid bit. ``ld_err`` ends it with
 the valid bit clear.
@@ -164,7 +165,12 @@ Registers
 
 Every register answers one cycle after the request. A write to a read-only register, a
 partial write and an undefined offset are answered with an error and change nothing.
-The counters wrap and are cleared only by reset.
+The counters wrap and are cleared only by reset. CAP_DONE_COUNT and CAP_ABORT_COUNT count
+one cycle after ``cap_done`` or ``cap_abort``, so a read requested in the cycle after the
+pulse returns the new count and a read in the pulse cycle the old one. LOAD_DONE_COUNT and
+LOAD_ERR_COUNT count two cycles after the cycle in which ``ld_done`` or ``ld_err`` ends a
+load, so a read returns the new count when it is requested in the second cycle after that
+cycle or later.
 
 =======  ================  ======  ==========  ============================================
 offset   name              access  reset       description

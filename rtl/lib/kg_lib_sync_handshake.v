@@ -13,68 +13,93 @@ module kg_lib_sync_handshake #(
     output reg  [WIDTH-1:0] dst_data
 );
 
+  // The request and acknowledge toggles are cleared only while both sides are in reset at
+  // once. A reset of one side alone stops that side and keeps both toggles, so a word in
+  // flight is delivered once after the release and the last word is never sent again.
+  wire link_arst_n = src_rst_n | dst_rst_n;
+  wire src_link_n;
+  wire dst_link_n;
+
+  kg_lib_sync_reset u_src_link_rst (
+      .clk(src_clk),
+      .arst_n(link_arst_n),
+      .rst_n(src_link_n)
+  );
+
+  kg_lib_sync_reset u_dst_link_rst (
+      .clk(dst_clk),
+      .arst_n(link_arst_n),
+      .rst_n(dst_link_n)
+  );
+
   // source: hold the word and toggle the request
   reg  [WIDTH-1:0] hold_q;
   reg              req_q;
-  reg  [      1:0] armed_q;
+  reg              src_run_q;
   wire             ack_sync;
+  wire             src_take = src_valid & src_ready;
 
-  // the acknowledge synchronizer is reset to zero, so a source leaving reset waits until it
-  // has seen the real acknowledge before it changes the held word
-  assign src_ready = armed_q[1] & (req_q == ack_sync);
+  assign src_ready = src_run_q & (req_q == ack_sync);
 
+  // the link reset can only assert while the source is in reset too
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      armed_q <= 2'b00;
+      src_run_q <= 1'b0;
     end else begin
-      armed_q <= {armed_q[0], 1'b1};
+      src_run_q <= src_link_n;
     end
   end
 
-  always @(posedge src_clk or negedge src_rst_n) begin
-    if (!src_rst_n) begin
+  always @(posedge src_clk or negedge src_link_n) begin
+    if (!src_link_n) begin
       req_q <= 1'b0;
-    end else if (src_valid && src_ready) begin
+    end else if (src_take) begin
       req_q <= ~req_q;
     end
   end
 
-  // the held word has no reset: a source reset can toggle the request, and the
-  // destination then takes the last word sent again rather than a reset value
   always @(posedge src_clk) begin
-    if (src_valid && src_ready) begin
+    if (src_take) begin
       hold_q <= src_data;
     end
   end
 
-  // destination: take the word on a request edge and return it as the acknowledge
+  // destination: present the word for one cycle, and acknowledge it on the edge at which it
+  // is taken, so a destination reset during that cycle leaves it pending
   reg  ack_q;
   wire req_sync;
+  wire dst_take = (req_sync != ack_q) & ~dst_valid;
 
   always @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
-      ack_q     <= 1'b0;
       dst_valid <= 1'b0;
       dst_data  <= RESET_VALUE;
     end else begin
-      ack_q     <= req_sync;
-      dst_valid <= (req_sync != ack_q);
-      if (req_sync != ack_q) begin
+      dst_valid <= dst_take;
+      if (dst_take) begin
         dst_data <= hold_q;
       end
     end
   end
 
+  always @(posedge dst_clk or negedge dst_link_n) begin
+    if (!dst_link_n) begin
+      ack_q <= 1'b0;
+    end else if (dst_valid) begin
+      ack_q <= ~ack_q;
+    end
+  end
+
   kg_lib_sync_bit u_req_sync (
       .clk(dst_clk),
-      .rst_n(dst_rst_n),
+      .rst_n(dst_link_n),
       .d(req_q),
       .q(req_sync)
   );
 
   kg_lib_sync_bit u_ack_sync (
       .clk(src_clk),
-      .rst_n(src_rst_n),
+      .rst_n(src_link_n),
       .d(ack_q),
       .q(ack_sync)
   );

@@ -73,9 +73,43 @@ AGC_LEVEL = 11
 AGC_LOOP_GAIN = 16
 
 
+# long runs with the reset values of the loop (window 2^16, level 13, set-point 12, gain 16):
+# Gaussian noise from a low and a high start gain, and a dominant tone of 5 level units at
+# gain 32 with noise 23 dB below it, from the reset gain
+RESET_WINDOW = (m.RESET_VALUES[m.AGC_CTRL] >> 8) & 0x1F
+RESET_SETPOINT = m.RESET_VALUES[m.AGC_SETPOINT]
+RESET_LOOP_GAIN = m.RESET_VALUES[m.AGC_LOOP] & 0xFF
+RESET_LEVEL = (m.RESET_VALUES[m.AGC_LOOP] >> 16) & 0xF
+AGC_DEFAULT_TESTS = {"agc_default_low": 20, "agc_default_high": 44}
+AGC_DEFAULT_WINDOWS = 40
+AGC_TONE_WINDOWS = 48
+TONE_AMPLITUDE = 5.0
+TONE_NOISE = 0.25
+TONE_FREQ = 0.01234567
+# a tone peak at level 12, within 1 dB, and below the saturation threshold at 14
+TONE_PEAK = 12.0
+TONE_PEAK_TOL_DB = 1.0
+SAT_THRESHOLD = 14.0
+
+
 def agc_setpoint():
     p = math.erfc((AGC_LEVEL - 1) / AGC_SIGMA / math.sqrt(2))
     return round(2 * (1 << AGC_WINDOW) * p)
+
+
+def loop_of(name):
+    """window, set-point, loop gain, level and start gain of an AGC run"""
+    if name in AGC_TESTS:
+        return AGC_WINDOW, agc_setpoint(), AGC_LOOP_GAIN, AGC_LEVEL, AGC_TESTS[name]
+    start = AGC_DEFAULT_TESTS.get(name, m.RESET_VALUES[m.AGC_MANUAL])
+    return RESET_WINDOW, RESET_SETPOINT, RESET_LOOP_GAIN, RESET_LEVEL, start
+
+
+def samples_of(name):
+    if name in AGC_TESTS:
+        return AGC_SAMPLES
+    windows = AGC_TONE_WINDOWS if name == "agc_tone" else AGC_DEFAULT_WINDOWS
+    return windows << RESET_WINDOW
 
 
 def sat_probability(gain):
@@ -85,21 +119,36 @@ def sat_probability(gain):
     return 1 - (1 - p) ** 2
 
 
+def tone_stimulus(rng, count):
+    """the tone and its noise in level units at gain 32"""
+    phase = 2 * np.pi * TONE_FREQ * np.arange(count)
+    tone = TONE_AMPLITUDE * np.stack([np.cos(phase), np.sin(phase)], axis=1)
+    return tone + TONE_NOISE * rng.standard_normal((count, 2))
+
+
 def write_agc_files(name, folder):
     rng = np.random.default_rng(sum(map(ord, name)))
-    normal = rng.standard_normal((AGC_SAMPLES, 2))
-    np.savetxt(os.path.join(folder, "stim.txt"), normal, fmt="%.6f")
-    cmd = [f"W {m.AGC_MANUAL:x} {AGC_TESTS[name]:x}", "D 200",
-           f"W {m.AGC_SETPOINT:x} {agc_setpoint():x}",
-           f"W {m.AGC_LOOP:x} {AGC_LOOP_GAIN | (AGC_LEVEL << 16):x}",
-           f"W {m.AGC_CTRL:x} {1 | (AGC_WINDOW << 8):x}", "S", f"N {AGC_SAMPLES}", "H",
-           "Q 2000", "D 200"]
+    window, setpoint, loop_gain, level, start = loop_of(name)
+    count = samples_of(name)
+    if name == "agc_tone":
+        np.savetxt(os.path.join(folder, "stim.txt"), tone_stimulus(rng, count), fmt="%.6f")
+        scale = 1.0
+    else:
+        np.savetxt(os.path.join(folder, "stim.txt"), rng.standard_normal((count, 2)),
+                   fmt="%.6f")
+        scale = AGC_SIGMA
+    cmd = [f"W {m.AGC_MANUAL:x} {start:x}", "D 200"]
+    if name in AGC_TESTS:
+        cmd += [f"W {m.AGC_SETPOINT:x} {setpoint:x}",
+                f"W {m.AGC_LOOP:x} {loop_gain | (level << 16):x}"]
+    cmd += [f"W {m.AGC_CTRL:x} {1 | (window << 8):x}", "S", f"N {count}", "H",
+            "Q 2000", "D 200"]
     cmd += [f"R {a:x}" for a in (m.AGC_GAIN, m.AGC_COUNT, m.SATS, m.DROPS, m.COUNT_LO)]
     cmd += ["X"]
     with open(os.path.join(folder, "cmd.txt"), "w") as f:
         f.write("\n".join(cmd) + "\n")
     with open(os.path.join(folder, "args.txt"), "w") as f:
-        f.write(f"+agc +agc_sigma={AGC_SIGMA} +fe_half={FE_NOMINAL_HALF}\n")
+        f.write(f"+agc +agc_sigma={scale} +fe_half={FE_NOMINAL_HALF}\n")
 
 
 def check_agc(name, folder):
@@ -108,19 +157,20 @@ def check_agc(name, folder):
     res.check(log["Z"] is not None and log["Z"][1] == 0, "testbench checks failed")
     if log["Z"] is None:
         return res.finish()
+    window, setpoint, loop_gain, level, start = loop_of(name)
     codes = [(m.code_of(b & 15), m.code_of(b >> 4)) for (_, b, _, _, _) in log["I"]]
     gains = np.array([g for (_, _, _, _, g) in log["I"]])
-    res.check(len(codes) == AGC_SAMPLES, f"{len(codes)} samples offered")
-    agc = m.Agc(AGC_WINDOW, agc_setpoint(), AGC_LOOP_GAIN, AGC_LEVEL, AGC_TESTS[name])
+    res.check(len(codes) == samples_of(name), f"{len(codes)} samples offered")
+    agc = m.Agc(window, setpoint, loop_gain, level, start)
     sats = 0
     for ci, cq in codes:
         agc.step(ci, cq)
         sats += ci in (-8, 7) or cq in (-8, 7)
-    expected = [AGC_TESTS[name]]
+    expected = [start]
     for acc in agc.history:
         if acc >> 8 != expected[-1]:
             expected.append(acc >> 8)
-    seen = [AGC_TESTS[name]]
+    seen = [start]
     for gain in log["G"]:
         if gain != (seen[-1] if seen else None):
             seen.append(gain)
@@ -131,6 +181,8 @@ def check_agc(name, folder):
     res.check(reads.get(m.AGC_COUNT) == agc.counts[-1], "AGC_COUNT differs")
     res.check(reads.get(m.SATS) == sats, f"SATS {reads.get(m.SATS)}, expected {sats}")
     res.check(reads.get(m.DROPS) == 0, "samples dropped")
+    if name == "agc_tone":
+        return check_tone(res, gains, codes)
     # convergence, and the saturation rate over the second half of the run
     half = gains[len(gains) // 2:]
     res.check(abs(np.mean(half) - 32) <= 1.0, f"mean gain {np.mean(half):.2f}, expected 32")
@@ -145,8 +197,28 @@ def check_agc(name, folder):
     return res.finish()
 
 
+def check_tone(res, gains, codes):
+    """the tone peak, its amplitude times the gain, over the windows of the second half"""
+    size = 1 << RESET_WINDOW
+    firsts = np.arange(len(gains) // 2, len(gains), size)
+    peaks = TONE_AMPLITUDE * np.array([m.gain_amplitude(g) for g in gains[firsts]])
+    low = TONE_PEAK * 10 ** (-TONE_PEAK_TOL_DB / 20)
+    high = TONE_PEAK * 10 ** (TONE_PEAK_TOL_DB / 20)
+    median = float(np.median(peaks))
+    seen_sats = sum(ci in (-8, 7) or cq in (-8, 7) for ci, cq in codes[len(codes) // 2:])
+    print(f"  agc_tone: tone peak over {len(peaks)} windows: median {median:.2f}, "
+          f"from {peaks.min():.2f} to {peaks.max():.2f} levels; "
+          f"{seen_sats} saturated samples of {len(codes) - len(codes) // 2}")
+    res.check(peaks.max() < SAT_THRESHOLD,
+              f"tone peak reached {peaks.max():.2f}, the saturation threshold is {SAT_THRESHOLD}")
+    res.check(low <= median <= high,
+              f"median tone peak {median:.2f}, expected {low:.2f} to {high:.2f} (level "
+              f"{TONE_PEAK} within {TONE_PEAK_TOL_DB} dB)")
+    return res.finish()
+
+
 def write_files(name, folder):
-    if name in AGC_TESTS:
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name == "agc_tone":
         write_agc_files(name, folder)
         return
     count, half, on, off = TESTS[name]
@@ -165,10 +237,11 @@ def write_files(name, folder):
     if name == "core_reset":
         cmd += [f"W {m.AGC_MANUAL:x} {28:x}", f"W {m.DC_CTRL:x} {DC_TEST:x}", "D 100"]
     cmd += ["S"]
+    # the sample count right after the reset, before the first sample can arrive
     if name == "fe_reset":
-        cmd += ["N 1500", "F 30"]
+        cmd += ["N 1500", "F 30", f"R {m.COUNT_LO:x}", f"R {m.COUNT_HI:x}"]
     if name == "core_reset":
-        cmd += ["N 1500", "C 50"]
+        cmd += ["N 1500", "C 50", f"R {m.COUNT_LO:x}", f"R {m.COUNT_HI:x}"]
     if name == "overlong":
         # a sustained overload until the gaps no longer fit a marker, then a sustainable rate
         cmd += ["N 90000", "H", "Q 2000", "B 1 9", "S"]
@@ -360,6 +433,15 @@ def check(name, folder):
         res.check(log["V"][3] == proc.blank_starts,
                   f"BLANK events {log['V'][3]}, expected {proc.blank_starts}")
         res.check(log["V"][0] == len(log["K"]), "BREAK events differ from breaks")
+    if name in ("fe_reset", "core_reset"):
+        # the first count reads follow the reset: the write side leaves reset on the third
+        # front-end clock edge, long after them
+        first = {}
+        for kind, addr, data, err in log["A"]:
+            if kind == "R" and addr in (m.COUNT_LO, m.COUNT_HI) and addr not in first:
+                first[addr] = data
+        res.check(first.get(m.COUNT_LO) == 0 and first.get(m.COUNT_HI) == 0,
+                  f"sample count {first} right after the reset, expected 0")
     if name == "core_reset":
         # the manual gain 28 held through the reset, then the reset value 32 came back
         res.check(log["G"][:2] == [28, 32], f"gain words {log['G']}")
@@ -394,7 +476,7 @@ def main():
     if action == "gen":
         write_files(name, folder)
         return 0
-    if name in AGC_TESTS:
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name == "agc_tone":
         return check_agc(name, folder)
     return check(name, folder)
 

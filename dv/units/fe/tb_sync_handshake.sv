@@ -4,12 +4,14 @@ module tb_sync_handshake;
 
   localparam int WIDTH = 6;
   localparam logic [WIDTH-1:0] RESET_VALUE = 6'd32;
-  localparam int WORDS = 3000;
+  localparam int WORDS = 1500;
+  localparam int RESETS = 40;
 
   logic src_clk = 1'b0;
   logic dst_clk = 1'b0;
-  real  src_half = 1.11;
-  real  dst_half = 3.3;
+  real src_half = 1.11;
+  real dst_half = 3.3;
+  real dst_half_set[3] = '{3.3, 0.7, 1.7};
 
   always #(src_half) src_clk = ~src_clk;
   always #(dst_half) dst_clk = ~dst_clk;
@@ -49,50 +51,34 @@ module tb_sync_handshake;
     end
   endfunction
 
-  // the channel model: every word taken at the source arrives once, in order. Around a reset
-  // of either side the last word taken may arrive once more, and the word in flight and
-  // words taken while the reset is asserted may be lost: a destination reset clears the
-  // acknowledge, which the source can take for the acknowledge of a word it has just sent.
+  // channel model: every word taken at the source arrives exactly once and in order, through
+  // any reset of one side alone. A reset of both sides at once empties the channel.
   logic [WIDTH-1:0] sent[$];
-  logic [WIDTH-1:0] in_flight[$];
-  bit lossy = 0;
-  int lost = 0;
-  logic [WIDTH-1:0] last_taken;
-  bit any_taken = 0;
-  bit repeat_allowed = 0;
   int taken = 0;
   int delivered = 0;
-  int repeats = 0;
+  int dropped = 0;
+  int src_resets = 0;
+  int dst_resets = 0;
+  int both_resets = 0;
+  int presented_resets = 0;
+  int taken_mark;
 
   always @(posedge src_clk) begin
     if (src_rst_n && src_valid && src_ready) begin
-      if (lossy) in_flight.push_back(src_data);
-      else sent.push_back(src_data);
-      last_taken = src_data;
-      any_taken  = 1;
+      sent.push_back(src_data);
       taken++;
     end
   end
 
   always @(posedge dst_clk) begin
     if (dst_rst_n && dst_valid) begin
-      if (in_flight.size() > 0 && dst_data == in_flight[0]) begin
-        void'(in_flight.pop_front());
-        delivered++;
-        check(1, "word in flight at the source reset");
-      end else if (sent.size() > 0 && dst_data == sent[0]) begin
-        lost += in_flight.size();
-        in_flight.delete();
+      if (sent.size() > 0 && dst_data == sent[0]) begin
         void'(sent.pop_front());
         delivered++;
         check(1, "word in order");
-      end else if (repeat_allowed && any_taken && dst_data == last_taken) begin
-        repeats++;
-        repeat_allowed = 0;
-        check(1, "repeat of the last word after a reset");
       end else begin
         check(0, $sformatf(
-              "unexpected word %0d, next expected %0d of %0d waiting",
+              "word %0d lost or repeated: next expected %0d of %0d waiting",
               dst_data,
               sent.size() > 0 ? sent[0] : 0,
               sent.size()
@@ -101,33 +87,96 @@ module tb_sync_handshake;
     end
   end
 
-  // destination output holds between words
+  always @(src_rst_n or dst_rst_n) begin
+    if (!src_rst_n && !dst_rst_n) begin
+      dropped += sent.size();
+      sent.delete();
+    end
+  end
+
+  // destination word holds between words and takes its reset value in reset
   logic [WIDTH-1:0] dst_prev;
   always @(posedge dst_clk) begin
     if (dst_rst_n && !dst_valid && dst_data !== dst_prev) check(0, "destination word held");
     dst_prev <= dst_data;
   end
 
+  always @(negedge dst_rst_n) begin
+    #0.01 check(dst_data === RESET_VALUE && dst_valid === 1'b0, "destination reset value");
+    dst_prev = RESET_VALUE;
+  end
+
+  always @(posedge src_clk) begin
+    if (!src_rst_n && src_ready === 1'b1) check(0, "source ready in reset");
+  end
+
+  // one-cycle valid, and a source that holds its ready until it takes a word
+  valid_pulse :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid);
+
+  ready_holds :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+      (src_ready && !src_valid) |=> src_ready);
+
   task automatic src_ticks(int n);
     repeat (n) @(posedge src_clk);
     #0.1;
   endtask
 
-  // the source offers a new random word at random times and holds it until it is taken
+  // the source offers consecutive words, so that a lost or repeated word never matches, at
+  // random times, and holds each until it is taken
+  logic [WIDTH-1:0] next_word = '0;
+
   task automatic traffic(int words, int idle_max);
+    int taken_before;
     for (int k = 0; k < words; k++) begin
-      src_data  = WIDTH'($urandom);
+      src_data  = next_word;
       src_valid = 1'b1;
-      do src_ticks(1); while (!(src_ready === 1'b1) || !src_rst_n);
-      src_ticks(0);
+      taken_before    = taken;
+      do src_ticks(1); while (taken == taken_before);
+      next_word++;
       src_valid = 1'b0;
       if (idle_max > 0) src_ticks($urandom_range(0, idle_max));
     end
   endtask
 
+  // resets of one side, both sides together or overlapping, at random times off the edges
+  task automatic reset_pulse(int which);
+    real width;
+    width = 0.37 + $urandom_range(0, 60) * 1.3;
+    #($urandom_range(0, 997) * 0.0131);
+    case (which)
+      0: begin
+        src_resets++;
+        src_rst_n = 1'b0;
+        #(width) src_rst_n = 1'b1;
+      end
+      1: begin
+        dst_resets++;
+        dst_rst_n = 1'b0;
+        #(width) dst_rst_n = 1'b1;
+      end
+      default: begin
+        both_resets++;
+        src_rst_n = 1'b0;
+        #($urandom_range(0, 40) * 0.7) dst_rst_n = 1'b0;
+        #(width) src_rst_n = 1'b1;
+        #($urandom_range(0, 40) * 0.9) dst_rst_n = 1'b1;
+      end
+    endcase
+  endtask
+
+  task automatic resets_during_traffic(int count, int single_only);
+    for (int k = 0; k < count; k++) begin
+      #($urandom_range(20, 400) * 1.0);
+      reset_pulse(single_only ? $urandom_range(0, 1) : ($urandom_range(0, 9) < 8 ? $urandom_range(
+                  0, 1) : 2));
+    end
+  endtask
+
   task automatic drain();
     int t = 0;
-    while (sent.size() > 0 && t < 2000) begin
+    while (sent.size() > 0 && t < 4000) begin
       src_ticks(1);
       t++;
     end
@@ -142,8 +191,6 @@ module tb_sync_handshake;
     check(src_ready !== 1'b1, "source not ready in reset");
     src_rst_n = 1'b1;
     dst_rst_n = 1'b1;
-    src_ticks(1);
-    check(src_ready !== 1'b1, "source waits after its reset");
 
     // slow destination, then fast destination, back to back and with gaps
     traffic(WORDS / 3, 0);
@@ -156,57 +203,69 @@ module tb_sync_handshake;
     drain();
     check(taken == delivered, $sformatf("%0d taken, %0d delivered", taken, delivered));
 
-    // a source reset in mid-traffic
+    // resets of one side alone in mid-traffic, at three clock ratios
+    foreach (dst_half_set[n]) begin
+      dst_half = dst_half_set[n];
+      base = delivered;
+      fork
+        traffic(WORDS / 3, 2);
+        resets_during_traffic(RESETS / 3, 1);
+      join
+      drain();
+      check(delivered - base >= WORDS / 3, "traffic resumed after the resets");
+    end
+    // a destination reset inside the cycle that presents a word, and a source reset right
+    // after the edge that takes one
+    dst_half = 1.9;
     fork
-      traffic(200, 2);
+      traffic(60, 1);
       begin
-        src_ticks(300);
-        repeat_allowed = 1;
-        check(sent.size() <= 1, "at most one word in flight");
-        in_flight = sent;
-        sent.delete();
-        lossy = 1;
-        src_rst_n = 1'b0;
-        src_ticks(3);
-        src_rst_n = 1'b1;
-        src_ticks(4);
-        lossy = 0;
+        for (int k = 0; k < 10; k++) begin
+          do begin
+            @(posedge dst_clk);
+            #0.1;
+          end while (dst_valid !== 1'b1 || !dst_rst_n);
+          dst_rst_n = 1'b0;
+          dst_resets++;
+          presented_resets++;
+          repeat ($urandom_range(1, 4)) @(posedge dst_clk);
+          #0.3 dst_rst_n = 1'b1;
+          taken_mark = taken;
+          wait (taken != taken_mark);
+          #0.05 src_rst_n = 1'b0;
+          src_resets++;
+          repeat ($urandom_range(1, 4)) @(posedge src_clk);
+          #0.3 src_rst_n = 1'b1;
+        end
       end
     join
     drain();
+    check(dropped == 0, $sformatf("%0d words dropped without a reset of both sides", dropped));
+    check(taken == delivered, $sformatf("%0d taken, %0d delivered", taken, delivered));
 
-    // a destination reset in mid-traffic
+    // overlapping resets too: only a reset of both sides at once may drop words
+    dst_half = 2.3;
     base = delivered;
     fork
-      traffic(200, 2);
-      begin
-        src_ticks(250);
-        repeat_allowed = 1;
-        @(posedge dst_clk);
-        #0.1 check(sent.size() <= 1, "at most one word in flight");
-        in_flight = sent;
-        sent.delete();
-        lossy = 1;
-        dst_rst_n = 1'b0;
-        @(posedge dst_clk);
-        #0.1 check(dst_data == RESET_VALUE && !dst_valid, "destination reset in traffic");
-        repeat (2) @(posedge dst_clk);
-        #0.1 dst_rst_n = 1'b1;
-        src_ticks(4);
-        lossy = 0;
-      end
+      traffic(WORDS / 3, 2);
+      resets_during_traffic(RESETS, 0);
     join
     drain();
-    check(delivered - base > 150, "traffic resumed after the destination reset");
+    check(delivered - base > WORDS / 4, "traffic resumed after overlapping resets");
+    check(taken == delivered + dropped, $sformatf(
+          "%0d taken, %0d delivered, %0d dropped", taken, delivered, dropped));
 
-    $display("sync_handshake: %0d words lost around the two resets", lost);
-    check(lost <= 6, $sformatf("%0d words lost around the two resets", lost));
+    $display(
+        "sync_handshake: %0d words, %0d source, %0d destination and %0d joint resets, %0d words dropped by joint resets",
+        taken, src_resets, dst_resets, both_resets, dropped);
+    check(src_resets > 5 && dst_resets > 5 && presented_resets == 10,
+          "resets of each side were applied");
     $display("sync_handshake: %0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   initial begin
-    #2ms;
+    #5ms;
     check(0, "watchdog");
     $display("sync_handshake: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -1,6 +1,7 @@
 #!/bin/sh
 # Proves that the default value of band_count in the band select of kg_rs_top is never
-# observed: a copy with the default set to all ones must be equivalent to the source.
+# observed: a copy with the default flipped (all zeros to all ones, or back, so the proof
+# runs the same on a tree that holds either) must be equivalent to the source.
 # usage: rs_band_equiv.sh YOSYS OUT
 set -e
 yosys_bin=$1
@@ -9,7 +10,8 @@ rtl=rtl
 mkdir -p "$out"
 
 cp $rtl/rs/kg_rs_top.v "$out/gold_top.v"
-sed -e "s/^\( *band_count = \){KG_CNT_W{1'b0}};/\1{KG_CNT_W{1'b1}};/" \
+sed -e "s/^\( *band_count = \){KG_CNT_W{1'b0}};/\1@ONES@/" \
+  -e "s/^\( *band_count = \){KG_CNT_W{1'b1}};/\1{KG_CNT_W{1'b0}};/" -e "s/@ONES@/{KG_CNT_W{1'b1}};/" \
   -e 's/^module kg_rs_top /module kg_rs_top_mut /' $rtl/rs/kg_rs_top.v > "$out/mut_top.v"
 changes=$(diff "$out/gold_top.v" "$out/mut_top.v" | grep -c '^>' || true)
 if [ "$changes" -ne 2 ]; then

@@ -44,31 +44,40 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--one-band", action="store_true")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
+    case_b = dict(CASE_B)
     case_a = dict(CASE_A)
-    case_a["start"] = 100 + CASE_B["start"] + rs_model.band_samples_needed(1) + 2000
-    # band 1 counts so that the first sample of case a is 2^32 - 5 and its origin carries
-    count_base = [0x1234_5678_9A00, (1 << 32) - 5 - case_a["start"]]
+    if args.one_band:
+        # the small build: both captures at rate 0 on band 0, one after the other
+        case_b["rate"] = 0
+        case_a["band"] = 0
+    case_a["start"] = 100 + case_b["start"] + rs_model.band_samples_needed(case_b["rate"]) + 2000
+    # the band of case a counts so that its first sample is 2^32 - 5 and its origin carries
+    count_base = [0x1234_5678_9A00, 0]
+    count_base[case_a["band"]] = (1 << 32) - 5 - case_a["start"]
 
-    # band 0: rate 1 capture; band 1: rate 0 capture, start count chosen so the origin carries
-    need_b = CASE_B["start"] + rs_model.band_samples_needed(1) + 64
+    need_b = case_b["start"] + rs_model.band_samples_needed(case_b["rate"]) + 64
     need_a = case_a["start"] + rs_model.band_samples_needed(0) + 64
-    s_b = CASE_B["start"]
+    s_b = case_b["start"]
     s_a = case_a["start"]
-    streams = [
-        band_stream(rng, need_b, 0.0123, [(s_b + 30000, 40, 0), (s_b + 90000, 500, 2),
-                                          (s_b + 150000, 3, 1)]),
-        band_stream(rng, need_a, -0.0377, [(s_a + 120000, 25, 0), (s_a + 400000, 700, 3),
-                                           (s_a + 500000, 9, 1), (s_a + 610000, 2000, 2)]),
-    ]
+    runs_b = [(s_b + 30000, 40, 0), (s_b + 90000, 500, 2), (s_b + 150000, 3, 1)]
+    runs_a = [(s_a + 120000, 25, 0), (s_a + 400000, 700, 3), (s_a + 500000, 9, 1),
+              (s_a + 610000, 2000, 2)]
+    if args.one_band:
+        streams = [band_stream(rng, need_a, 0.0123, runs_b + runs_a),
+                   band_stream(rng, 64, -0.0377, [])]
+    else:
+        streams = [band_stream(rng, need_b, 0.0123, runs_b),
+                   band_stream(rng, need_a, -0.0377, runs_a)]
     for band, (i, q, flags) in enumerate(streams):
         write_stream(os.path.join(args.out, f"band{band}.hex"), i, q, flags)
 
     params = []
-    for name, case in (("b", CASE_B), ("a", case_a)):
+    for name, case in (("b", case_b), ("a", case_a)):
         i, q, flags = streams[case["band"]]
         start = case["start"]
         words, ms_flags, clipped = rs_model.capture(i[start:], q[start:], flags[start:],

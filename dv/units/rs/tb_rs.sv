@@ -4,8 +4,11 @@ module tb_rs;
 
   `include "kg_defs.vh"
 
-  localparam integer NB = 2;
-  localparam integer BAND0_MAX = 200000;
+  // the small build has one band and no rate 1, and its cases put both captures on band 0
+  parameter integer NB = 2;
+  parameter integer FFT_LOG2_MAX = 14;
+  localparam integer LAST = NB - 1;
+  localparam integer BAND0_MAX = (NB > 1) ? 200000 : 1400000;
   localparam integer BAND1_MAX = 900000;
   localparam integer WORDS = 4096;
 
@@ -71,7 +74,7 @@ module tb_rs;
 
   kg_rs_top #(
       .NB(NB),
-      .FFT_LOG2_MAX(14)
+      .FFT_LOG2_MAX(FFT_LOG2_MAX)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -214,6 +217,11 @@ module tb_rs;
     check(!err, "register write");
   endtask
 
+  // the timeline generation of a band, zero for a band that the build lacks
+  function automatic logic [7:0] gen_of(input int band);
+    return (band < NB) ? timeline_gen[band*8+:8] : 8'd0;
+  endfunction
+
   task automatic wait_sample(input int band, input int index);
     while (band_index[band] < index) @(posedge clk);
   endtask
@@ -268,6 +276,9 @@ module tb_rs;
   endtask
 
   task automatic run_capture_case(input int first, input bit use_a);
+    logic [7:0] gen;
+    logic [31:0] count;
+    bit err;
     int band;
     int result;
     int mismatches;
@@ -279,18 +290,22 @@ module tb_rs;
     end
     rb_write_reg(params[first+P_RATE] ? 12'h024 : 12'h020, params[first+P_SCALE]);
     wait_sample(band, params[first+P_START]);
-    start_capture(band, params[first+P_RATE], params[first+P_FREQ], params[first+P_TAG]);
+    // without rate 1 a request for it is taken as rate 0
+    start_capture(band, (FFT_LOG2_MAX < 14) ? 1'b1 : params[first+P_RATE][0], params[first+P_FREQ],
+                  params[first+P_TAG]);
     @(posedge clk);
     check(!snap_valid, "valid cleared at capture start");
     wait_answer(8000000, result);
     check(result == 1, "capture completes");
-    @(posedge clk);
+    rb_access(1'b0, 12'h030, 32'd0, 4'hF, count, err);
+    check(!err && count == dones, "CAP_DONE_COUNT read in the cycle after cap_done");
     origin = params[first+P_ORIGIN];
     check(cap_origin == origin, "origin with group delay removed");
     if (cap_origin != origin) $display("  origin %h expected %h", cap_origin, origin);
+    gen = gen_of(band);
     check(
         snap_valid && snap_tag == params[first+P_TAG] && snap_band == band &&
-          snap_rate == params[first+P_RATE] && snap_gen == timeline_gen[band*8+:8],
+          snap_rate == params[first+P_RATE] && snap_gen == gen,
         "snapshot metadata");
     check(snap_ms_flags == params[first+P_FLAGS], "millisecond flags");
     if (snap_ms_flags != params[first+P_FLAGS]) begin
@@ -309,9 +324,13 @@ module tb_rs;
 
   task automatic expect_abort(input int cause, input int limit, input string what);
     int result;
+    logic [31:0] count;
+    bit err;
     wait_answer(limit, result);
     check(result == 0, what);
-    @(posedge clk);
+    // a read requested in the cycle after the pulse sees the new count
+    rb_access(1'b0, 12'h034, 32'd0, 4'hF, count, err);
+    check(!err && count == aborts, {what, ", CAP_ABORT_COUNT read in the next cycle"});
     check(!snap_valid, {what, ", valid stays clear"});
     rb_read_check(12'h000, {21'd0, cause[2:0], 8'd0}, {what, ", cause"});
   endtask
@@ -321,18 +340,18 @@ module tb_rs;
     bit err;
     int result;
     int starts;
+    logic [7:0] gen;
     quick = $test$plusargs("quick");
+    $display("tb_rs: %0d band(s), largest transform 2^%0d points", NB, FFT_LOG2_MAX);
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "cases";
     $readmemh({case_dir, "/band0.hex"}, band0_mem);
     $readmemh({case_dir, "/band1.hex"}, band1_mem);
     $readmemh({case_dir, "/exp_b.hex"}, exp_b);
     $readmemh({case_dir, "/exp_a.hex"}, exp_a);
     $readmemh({case_dir, "/params.hex"}, params);
-    band_len[0]  = params[P_LEN0];
-    band_len[1]  = params[P_LEN1];
-    band_base[0] = params[P_BASE0];
-    band_base[1] = params[P_BASE1];
     for (int b = 0; b < NB; b++) begin
+      band_len[b]   = params[P_LEN0+b];
+      band_base[b]  = params[P_BASE0+b];
       band_index[b] = 0;
       band_wait[b]  = b;
     end
@@ -353,51 +372,56 @@ module tb_rs;
     rb_read_check(12'h020, 32'h0220, "partial write changes nothing");
     rb_access(1'b0, 12'h044, 32'd0, 4'hF, value, err);
     check(err, "undefined offset refused");
-    band_run <= 2'b11;
+    band_run <= '1;
 
     // a band the build lacks
     starts = 0;
     start_capture(3, 1'b0, 32'd0, 8'h01);
     starts++;
     expect_abort(4, 10, "capture on a missing band aborts");
+    if (NB == 1) begin
+      start_capture(1, 1'b1, 32'd0, 8'h0A);
+      starts++;
+      expect_abort(4, 10, "capture on band 1 of a one-band build aborts");
+    end
 
     // a band in reset at the start
-    band_rst[1] <= 1'b1;
-    timeline_gen[8+:8] <= timeline_gen[8+:8] + 1'b1;
+    band_rst[LAST] <= 1'b1;
+    timeline_gen[LAST*8+:8] <= timeline_gen[LAST*8+:8] + 1'b1;
     repeat (3) @(posedge clk);
-    start_capture(1, 1'b1, 32'd0, 8'h02);
+    start_capture(LAST, 1'b1, 32'd0, 8'h02);
     starts++;
     expect_abort(1, 10, "capture on a band in reset aborts");
-    band_rst[1] <= 1'b0;
+    band_rst[LAST] <= 1'b0;
 
     // band reset during a capture
     repeat (20) @(posedge clk);
-    start_capture(1, 1'b1, 32'd0, 8'h03);
+    start_capture(LAST, 1'b1, 32'd0, 8'h03);
     starts++;
     repeat (500) @(posedge clk);
-    band_rst[1] <= 1'b1;
-    timeline_gen[8+:8] <= timeline_gen[8+:8] + 1'b1;
+    band_rst[LAST] <= 1'b1;
+    timeline_gen[LAST*8+:8] <= timeline_gen[LAST*8+:8] + 1'b1;
     expect_abort(1, 10, "band reset during a capture aborts");
     repeat (4) @(posedge clk);
-    band_rst[1] <= 1'b0;
+    band_rst[LAST] <= 1'b0;
 
     // timeline generation change alone
-    start_capture(1, 1'b1, 32'd0, 8'h04);
+    start_capture(LAST, 1'b1, 32'd0, 8'h04);
     starts++;
     repeat (300) @(posedge clk);
-    timeline_gen[8+:8] <= timeline_gen[8+:8] + 1'b1;
+    timeline_gen[LAST*8+:8] <= timeline_gen[LAST*8+:8] + 1'b1;
     expect_abort(2, 10, "generation change aborts");
 
     // silent band
     rb_write_reg(12'h028, 32'd1000);
     rb_read_check(12'h028, 32'd1000, "TIMEOUT write");
-    band_run[1] <= 1'b0;
-    start_capture(1, 1'b0, 32'd0, 8'h05);
+    band_run[LAST] <= 1'b0;
+    start_capture(LAST, 1'b0, 32'd0, 8'h05);
     starts++;
     wait_answer(999, result);
     check(result == -1, "no abort before the time-out");
     expect_abort(3, 10, "silent band times out");
-    band_run[1] <= 1'b1;
+    band_run[LAST] <= 1'b1;
     rb_write_reg(12'h028, 32'd900240);
 
     // a new start supersedes a running capture
@@ -430,10 +454,13 @@ module tb_rs;
     ld_done <= 1'b1;
     @(posedge clk);
     ld_done <= 1'b0;
-    @(posedge clk);
+    // the load counters count two cycles after the cycle of ld_done
+    rb_read_check(12'h038, 32'd0, "LOAD_DONE_COUNT read in the cycle after ld_done");
+    rb_read_check(12'h038, 32'd1, "LOAD_DONE_COUNT read later");
+    gen = gen_of(1);
     check(
         snap_valid && snap_tag == 8'h3C && snap_band == 2'd1 && snap_rate == 1'b0 &&
-          snap_gen == timeline_gen[8+:8],
+          snap_gen == gen,
         "load metadata and valid");
     check(snap_ms_flags == '0 && cap_origin == '0, "load clears flags and origin");
     begin
@@ -508,7 +535,7 @@ module tb_rs;
     @(posedge clk);
     ld_done <= 1'b0;
     @(posedge clk);
-    check(snap_valid && snap_tag == 8'h22 && snap_band == 2'd0 && snap_rate == 1'b1,
+    check(snap_valid && snap_tag == 8'h22 && snap_band == 2'd0 && snap_rate == (FFT_LOG2_MAX >= 14),
           "restarted load takes the last request");
     rb_read_check(12'h038, 32'd2, "LOAD_DONE_COUNT after the restarted load");
 
