@@ -180,11 +180,12 @@ def run_one(row, root, build, timeout):
         lines = handle.read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        # an edit above the line moves it; a unique match of the old text still counts
+        # an edit above the line moves it; the match of the old text nearest to where it
+        # was drawn is taken
         matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line gone", ""
-        number = matches[0]
+        number = min(matches, key=lambda index: abs(index - number))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:

@@ -123,13 +123,13 @@ dv/known_failures.tsv, which CI reads.
   and front end were proved equivalent (`make equiv-unit-<unit>`); the acquisition
   controller's check gave no answer. No gate-level simulation was run. These are release
   steps, not run per landing.
-- Mutant rows 17 and 18 (the front end's gap-sample Q code and the upper half of its
-  sample count at reset) and 19 (a canceller register reset value) survive their unit
-  tests, so `make mutants` fails and is listed as a known failure. Rows 9, 29 and 30
-  survive but are proved equivalent (dv/mutants/equivalent.tsv).
-- `kg_lib_sync_handshake` can lose a word when its destination side is reset: the cleared
-  acknowledge is taken for the acknowledge of a word just sent. The gain word repeats, so
-  the front end recovers, and the handshake test tolerates the losses around resets.
+- Mutant rows 9, 18, 19, 29 and 30 survive their tests but are proved equivalent at the
+  unit's ports (dv/mutants/equivalent.tsv names each proof).
+- The AGC does not hold a dominant tone at the level the front-end section gives: the tone
+  peak sits at 8.9 to 10.6 (median 10.0) against level 12 within 1 dB, with no saturation
+  (`make test-fe-agc-long`, test agc_tone: 8 passed, 1 failed; not in `make test`).
+- The front end's free-clock equivalence proof of the count reset value gave no answer
+  after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - Mutant row 3 (host) is waived as equivalent by reasoning: the changed loop bound only
   adds a reset write past the end of an array. No equivalence proof was run for it.
 - The correlator's LFSR start-up steps one chip per cycle, so a first service can wait up
