@@ -22,6 +22,7 @@ all: lint elab test
 
 -include $(sort $(wildcard dv/units/*/unit.mk))
 -include dv/top/top.mk
+-include $(filter-out dv/top/top.mk,$(sort $(wildcard dv/top/*.mk)))
 -include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include dv/formal/formal.mk
