@@ -2,20 +2,165 @@ Interference canceller
 ----------------------
 
 Each band has its own canceller (``kg_ic_band``) between the front-end interface and the
-sample ring. It holds the positions of two notches and the requantizer, which turns the
-8-bit stream into the 4-bit codes of the sample ring. Every sample passes through with its
-flags and band sample index unchanged, and the 8-bit stream on ``out_i`` and ``out_q`` goes
-to the resampler. The canceller takes every sample of the band stream, whose samples are
-at least eight cycles apart, delivers it four cycles later and never stalls the
-front-end interface.
+sample ring. It holds two adaptive notches, which remove continuous-wave tones, and the
+requantizer, which turns the 8-bit stream into the 4-bit codes of the sample ring. Every
+sample passes through with its band sample index unchanged and its flags unchanged except
+for the settle flag, and the 8-bit stream on ``out_i`` and ``out_q`` goes to the
+resampler. The canceller takes every sample of the band stream, whose samples are at
+least eight cycles apart, delivers it four cycles later and never stalls the front-end
+interface.
 
 Notches
 ~~~~~~~
 
-The two notches are not built in this release. Each notch position is a register stage
-that passes I, Q, flags and count unchanged. The notch registers read as zero and ignore
-writes, the engage and settle flags stay zero, and the settle flag of every sample is
-passed from the front-end interface, which sets it to zero. The events below never fire.
+Each notch is a one-pole, one-zero complex filter whose zero is steered by a normalized LMS
+update onto the strongest narrow-band component of its input:
+
+  H(z) = (1 - w z^-1) / (1 - (1 - 2^-K) w z^-1)
+
+The pole sits at the same angle as the zero, inside it by 2^-K, so the notch is about
+(2^-K / pi) x 40.92 MHz wide and passes the rest of the band with a gain close to one. The
+filter runs on every sample whether or not it is applied. While the notch is engaged its
+output replaces the input. While it is released (bypassed), the same filter keeps adapting
+as the shadow of the notch, its applied coefficient plays no part in the output, and the
+sample passes unchanged. Engaging therefore loads the shadow's coefficient by
+construction, and one coefficient register serves both roles.
+
+Notch 0 takes the canceller input and notch 1 takes the output of notch 0. Notch 1 engages
+only while notch 0 is engaged, disabled or bypassed by control, so that a single tone is
+taken by notch 0 and notch 1 is left for a second one.
+
+Arithmetic
+^^^^^^^^^^
+
+All values are two's complement integers, >>> is an arithmetic shift right (rounding toward
+minus infinity), and clamp(v, a, b) limits v to the range a to b. Complex values have an I
+and a Q part, and every operation on them below is applied to both parts unless written out.
+A notch keeps the following state, all zero after a reset.
+
+==========  ======  ============================================================
+symbol      bits    meaning
+==========  ======  ============================================================
+Z           25      coefficient w in units of 2^-24, complex
+U           16      filter state (the input of the zero), complex
+N           20      magnitude average for the step normalization, unsigned
+A_in        18      magnitude average of the notch input, unsigned
+A_out       25      magnitude average of the filter output, unsigned
+C           16      hysteresis count, unsigned
+E           1       engaged
+T           20      settle count, unsigned
+DEPTH       10      last depth, signed
+==========  ======  ============================================================
+
+For sample n with input x (8 bits, complex) and flags f, with the state as it stands before
+the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
+
+1. W = Z >>> 7 (18 bits), the coefficient used by the products.
+2. P = W U, the complex product in 35 bits:
+   P_I = W_I U_I - W_Q U_Q and P_Q = W_I U_Q + W_Q U_I.
+3. R = P >>> 17 and D = P >>> (17 + K).
+4. y = x - D, the filter output (15 bits).
+5. The sample is held when f has the gap, saturation or blank flag. For a held sample
+   V = clamp(R, -32768, 32767), otherwise V = clamp(y + R, -32768, 32767).
+6. Output: the notch passes x unchanged when the sample is held, when E = 0, when BYPASS
+   is set or when ENABLE is clear. Otherwise its output is clamp(y, -127, 127). The output flags are f,
+   with the settle flag (bit 3) also set when T is not 0. Then T is decremented when it is
+   not 0.
+7. When the sample is not held and FREEZE is clear, the estimators and the coefficient are
+   updated, all from the values before the sample except where a new value is named:
+
+   * G = y conj(U) in 32 bits: G_I = y_I U_I + y_Q U_Q and G_Q = y_Q U_I - y_I U_Q;
+   * L = floor(log2 N) for N > 0, and 0 for N = 0, and the shift s = S + 2 max(L, 6) - 12;
+   * Z = clamp(Z + ((((G << 17) >>> s) + 1) >>> 1), -2^24, 2^24 - 1), the step rounded
+     half up;
+   * N = N - (N >>> 4) + max(\|V_I\|, \|V_Q\|);
+   * A_in = A_in - (A_in >>> 10) + \|x_I\| + \|x_Q\|;
+   * A_out = A_out - (A_out >>> 10) + \|y_I\| + \|y_Q\|;
+   * DEPTH = lg(A_in) - lg(A_out) with the new A_in and A_out, where lg(0) = 0 and, for
+     v > 0 with its leading one at bit m, lg(v) = 16 m + the four bits of v below bit m
+     (v[m-1:m-4], zeros below bit 0);
+   * the hysteresis step below, with the new DEPTH.
+
+8. U = V, in every case.
+
+The normalization makes the step nearly independent of the input level, whose mean
+squared magnitude is close to 2^(2L - 8). The effective LMS step is about 2^-(S + 3).
+
+Hysteresis
+^^^^^^^^^^
+
+The hysteresis step uses ENGAGE, RELEASE, HOLD (0 acts as 1) and SETTLE of the shared
+notch registers.
+
+* While E = 0, C = C + 1 when DEPTH >= ENGAGE (and, for notch 1, notch 0 is engaged,
+  disabled or bypassed after the same sample), otherwise C = 0. When C reaches HOLD, the
+  notch engages: E = 1, C = 0, T = SETTLE, and the ENGAGE event fires.
+* While E = 1, C = C + 1 when DEPTH < RELEASE, otherwise C = 0. When C reaches HOLD, the
+  notch is released: E = 0, C = 0, and the RELEASE event fires.
+
+DEPTH is in units of 1/16 of a doubling of the mean magnitude, about 0.376 dB. The reset
+values engage at 6 (2.3 dB) and release below 3 (1.1 dB). White noise and satellites
+below the noise keep DEPTH near 0. A single tone of power J over the noise gives about
+8 log2(1 + J), so the reset values engage on a tone about 2 dB below the noise power and
+above. Two tones of equal power give a depth below the reset ENGAGE on either notch, so
+they are not engaged unless ENGAGE is lowered. Two tones whose powers differ by 3 dB or
+more are taken one by each notch. For a single tone, notch 1 can engage together with
+notch 0 and then release once notch 0 has removed the tone.
+
+The first output sample that carries no settle flag after an engage, of a notch that then
+stays engaged, is the settled sample of that notch. Target 4 counts from the first sample
+of the tone to that sample (2 ms is 81,840 samples).
+
+Held samples
+^^^^^^^^^^^^
+
+A gap, saturated or blanked sample leaves Z, N, A_in, A_out, C, E and DEPTH unchanged and
+passes through the notch unchanged (a gap or blanked sample is zero). The filter state
+advances by the coefficient alone (U = R), so that it stays in step with a tone across a
+blanking burst and the tone is removed again from the first sample after the burst. The
+settle count T steps on held samples too.
+
+Frequency report
+^^^^^^^^^^^^^^^^
+
+After every sample, the coefficient W of each notch goes through the shared CORDIC
+(``kg_lib_cordic`` in vectoring mode, 20-bit data, 16 iterations, described in the
+tracking unit's section) with W_I as x and W_Q as y. With a the 32-bit angle it returns,
+FREQ = (a[31:12] x 40,920,000) >>> 20, where a[31:12] is signed. FREQ is the tone
+frequency in Hz relative to the band centre, in steps of 39.02 Hz. FREQ is 0 when W is 0.
+The CORDIC adds up to about 200 Hz of error at full coefficient magnitude, and the
+coefficient itself carries the LMS noise.
+
+Controls
+^^^^^^^^
+
+A sample uses the notch control word as it stands in the cycle the sample reaches that
+notch (the cycle of ``in_valid`` for notch 0, the next cycle for notch 1), and the shared
+notch registers as they stand 4 cycles later. Writes made between samples therefore
+apply from the next sample on.
+
+* ENABLE clear holds every state value of the notch at zero (FREQ too) and passes samples
+  unchanged. Setting it starts the notch from zero. Neither fires an event.
+* FREEZE holds Z, N, A_in, A_out, C, E and DEPTH as for a held sample, while the notch
+  keeps filtering with the frozen coefficient (engaged or not) and U and T keep stepping.
+  Clearing it resumes the adaptation from the held values.
+* BYPASS passes samples unchanged while the notch keeps adapting, engaging and releasing
+  as usual (with its events and settle flags). Clearing it applies the notch again at
+  once if it is engaged.
+* POLE and STEP take effect from the next sample without touching the state. A change of
+  POLE moves the notch's width, and the coefficient needs no change.
+* ENGAGE, RELEASE and HOLD act on the next hysteresis step with the count as it stands,
+  so a lower HOLD can engage or release at the next sample. SETTLE is loaded at the next
+  engage and does not change a running settle count.
+
+Timing
+^^^^^^
+
+Each notch adds one cycle to the sample path, which the total latency of four cycles
+includes. DEPTH, STATUS and the engage state after sample n are seen by a read requested
+6 or more cycles after the ``in_valid`` cycle of sample n, and FREQ by a read requested
+32 or more cycles after it. The ENGAGE and RELEASE events of sample n pulse 5 cycles
+(notch 0) or 6 cycles (notch 1) after its ``in_valid`` cycle.
 
 Requantizer
 ~~~~~~~~~~~
@@ -48,9 +193,11 @@ Events
 =====  ==================  ==============================================================
 bit    name                pulse
 =====  ==================  ==============================================================
-0      ENGAGE              a notch engaged (never, the notches are not built)
-1      RELEASE             a notch was bypassed (never, the notches are not built)
+0      ENGAGE              a notch engaged, one cycle per engage
+1      RELEASE             a notch was released by its hysteresis, one cycle per release
 =====  ==================  ==============================================================
+
+The two notches decide in different cycles, so every engage and release has its own pulse.
 
 Registers
 ~~~~~~~~~
@@ -66,14 +213,22 @@ offset   name             access  reset       fields
 0x000    REQ_CTRL         RW      8           [3:0] SHIFT K, [8] FREEZE
 0x004    REQ_TARGET       RW      128         [15:0] target of \|z_I\| + \|z_Q\| in 1/16 level
 0x008    REQ_SCALE        RW      32          [11:0] S; a write sets R to the value << 12
-0x040    NOTCH0_CTRL      RW      0           reads 0, writes ignored
-0x044    NOTCH0_FREQ      RO      0           reads 0
-0x048    NOTCH0_DEPTH     RO      0           reads 0
-0x04C    NOTCH0_STATUS    RO      0           [0] ENGAGED, [1] SETTLING, both 0
-0x050    NOTCH1_CTRL      RW      0           reads 0, writes ignored
-0x054    NOTCH1_FREQ      RO      0           reads 0
-0x058    NOTCH1_DEPTH     RO      0           reads 0
-0x05C    NOTCH1_STATUS    RO      0           [0] ENGAGED, [1] SETTLING, both 0
+0x020    NOTCH_ENGAGE     RW      6           [9:0] ENGAGE, signed depth
+0x024    NOTCH_RELEASE    RW      3           [9:0] RELEASE, signed depth
+0x028    NOTCH_HOLD       RW      256         [15:0] HOLD, samples
+0x02C    NOTCH_SETTLE     RW      2048        [19:0] SETTLE, samples
+0x040    NOTCH0_CTRL      RW      0x661       [0] ENABLE, [1] FREEZE, [2] BYPASS,
+                                              [7:4] POLE, [11:8] STEP
+0x044    NOTCH0_FREQ      RO      0           [31:0] FREQ in Hz, signed
+0x048    NOTCH0_DEPTH     RO      0           [31:0] DEPTH, sign-extended
+0x04C    NOTCH0_STATUS    RO      0x8         [0] ENGAGED (E), [1] SETTLING (T not 0),
+                                              [2] FROZEN (FREEZE and ENABLE set),
+                                              [3] BYPASSED (output is the input: E clear,
+                                              BYPASS set or ENABLE clear), [31:16] C
+0x050    NOTCH1_CTRL      RW      0x661       as NOTCH0_CTRL
+0x054    NOTCH1_FREQ      RO      0           as NOTCH0_FREQ
+0x058    NOTCH1_DEPTH     RO      0           as NOTCH0_DEPTH
+0x05C    NOTCH1_STATUS    RO      0x8         as NOTCH0_STATUS
 =======  ===============  ======  ==========  ==============================================
 
 A write of REQ_SCALE in the same cycle as an update by a sample leaves the written value.
@@ -83,5 +238,7 @@ Resets
 ~~~~~~
 
 ``band_rst`` clears the pipeline and sets R to its reset value (S = 32) while asserted.
+It also clears the state of both notches (every value in the table above, and FREQ) and
+drops the frequency reports in flight.
 The registers keep their values. The core reset also returns every register to its reset
 value.

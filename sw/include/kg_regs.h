@@ -151,11 +151,25 @@
 #define KG_IC_REQ_CTRL_FREEZE (1u << 8)
 #define KG_IC_REQ_TARGET 0x004u
 #define KG_IC_REQ_SCALE 0x008u
+#define KG_IC_NOTCH_ENGAGE 0x020u
+#define KG_IC_NOTCH_RELEASE 0x024u
+#define KG_IC_NOTCH_HOLD 0x028u
+#define KG_IC_NOTCH_SETTLE 0x02Cu
 #define KG_IC_NOTCH_BASE(n) (0x040u + 0x10u * (n))
 #define KG_IC_NOTCH_CTRL 0x0u
+#define KG_IC_NOTCH_CTRL_ENABLE (1u << 0)
+#define KG_IC_NOTCH_CTRL_FREEZE (1u << 1)
+#define KG_IC_NOTCH_CTRL_BYPASS (1u << 2)
+#define KG_IC_NOTCH_CTRL_POLE(k) (((k) & 0xFu) << 4)
+#define KG_IC_NOTCH_CTRL_STEP(s) (((s) & 0xFu) << 8)
 #define KG_IC_NOTCH_FREQ 0x4u
 #define KG_IC_NOTCH_DEPTH 0x8u
 #define KG_IC_NOTCH_STATUS 0xCu
+#define KG_IC_NOTCH_STATUS_ENGAGED (1u << 0)
+#define KG_IC_NOTCH_STATUS_SETTLING (1u << 1)
+#define KG_IC_NOTCH_STATUS_FROZEN (1u << 2)
+#define KG_IC_NOTCH_STATUS_BYPASSED (1u << 3)
+#define KG_IC_NOTCH_STATUS_COUNT(v) (((v) >> 16) & 0xFFFFu)
 #define KG_IC_EVT_ENGAGE 0u
 #define KG_IC_EVT_RELEASE 1u
 
