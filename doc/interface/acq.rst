@@ -269,9 +269,132 @@ full factor, and bits 17 and 20 report the dwell and its decision.
 The signal is detected (word 0 bit 19) when the CFAR test passes and, with the dwell
 enabled, the dwell confirms, or when the second-chance dwell above confirms.
 
-The chirp stage is not built. Fine Doppler (word 4) is zero, bits 21 and 22 are clear and
-the chirp enable bit of the job has no effect. The engine's per-transform schedule input
-and the memory plan (a 16,384-word code spectrum and product buffers) are sized for it.
+Chirp stage
+-----------
+
+A detected job whose chirp enable bit (job word 0 bit 23) is set runs the chirp stage after
+the search and the dwell. It estimates the fine Doppler around the peak's coarse bin from a
+window of P milliseconds with the code wiped at a delay D, and it sets result bit 21. D is
+the code phase of the best dwell lag (result word 14 bits [15:0]) when the dwell ran and the
+peak code phase p otherwise. The window is milliseconds 6 to 15 (P = 10) at the 4,096 rate
+and milliseconds 0 to 3 (P = 4) at the 16,384 rate.
+
+Window and decimation
+~~~~~~~~~~~~~~~~~~~~~
+
+Sample k (0 to PN - 1) of the window is snapshot sample k + 6N at the 4,096 rate and k at
+the 16,384 rate. It is wiped as in the search, with the peak bin's increment d_b and the
+same table, but with the phase
+
+  phi_k = k d_b mod 2^32
+
+running on through the whole window, and despread with s(k - D), the chip value of code
+sample (k - D) mod N as in the dwell. With x_k the wiped and despread sample, the decimated
+sequence has Q = 64 P samples, 64 per millisecond:
+
+  y(n) = sum of x_k over k = 64n to 64n + 63 (4,096 rate),
+
+  y(n) = floor((sum of x_k over k = 256n to 256n + 255 + 2) / 4) (16,384 rate),
+
+each part rounded separately. Both parts of y(n) lie within plus or minus 243,840.
+
+Data-bit flip
+~~~~~~~~~~~~~
+
+The millisecond sums are z_m = sum of y(n) over n = 64m to 64m + 63, for m = 0 to P - 1. Let
+b be the bit length of the OR of |Re z_m| and |Im z_m| over all m (zero when all are
+zero) and a_m = z_m >> max(b - 14, 0), arithmetic shifts of each part. For each boundary m
+= 1 to P - 1, with a_m = (u, v) and a_(m-1) = (u', v'),
+
+  w_m = (u u' + v v', v u' - u v'),
+
+and with the sums over all boundaries W = (floor(sum of Re w_m / 2^18), floor(sum of Im w_m /
+2^18)),
+
+  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W.
+
+When the smallest t_m is negative, a data-bit flip is flagged (result bit 22) at boundary F,
+the lowest m that has the smallest t_m. Every y(n) with n >= 64F is then negated before the
+transforms, so the fine Doppler is that of the window with the flip removed. Without a flip
+F is 0 and y(n) is used as it is.
+
+Transforms
+~~~~~~~~~~
+
+All three transforms have L = 4,096 points (``in_size`` 0) and the stage-scaling schedules
+below, which are constants. The chirp transform yields M = 512 frequencies, spaced
+64,000 / 2^14 = 3.90625 Hz apart, from 1,000 Hz below to 996.09375 Hz above the peak bin's
+frequency.
+
+===================  ========================  ===========  ===========
+transform            input                     Q = 640      Q = 256
+===================  ========================  ===========  ===========
+chirp filter         h(n), n = 0 to 4,095      0x0FF        0x0FF
+data, forward        g(n), n = 0 to 4,095      0xFFC        0xFF0
+inverse              the product spectrum      0xE00        0xF00
+===================  ========================  ===========  ===========
+
+The data schedules do not halve the first two (Q = 640) or four (Q = 256) stages, whose
+inputs are at most a quarter or a sixteenth of the transform long and cannot grow, so the
+zero-padded data keep their dynamic range. No input can saturate the data transform or the
+product. A full-scale sinusoid at the peak of an output frequency reaches about 85% of full
+scale at the inverse output.
+
+The rotations use ``kg_lib_cordic`` in rotation mode with 22-bit data and 20 iterations, as
+specified with the tracking unit. Let c be the bit length of the OR of |Re y(n)| and |Im y(n)|
+over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c) (so every part lies
+within plus or minus 2^19). The data input is
+
+  g(n) = CORDIC(y'(n), theta_g(n)) for n < Q, zero for n >= Q,
+  theta_g(n) = (2^26 n - 2^17 n^2) mod 2^32,
+
+and the chirp filter input is
+
+  h(n) = CORDIC((524,288, 0), theta_h(n - Q + 1)) for n <= Q + M - 2, zero otherwise,
+  theta_h(i) = 2^17 i^2 mod 2^32.
+
+The chirp filter is transformed first and its output H is kept at full width. Each output
+sample G(i) of the data transform is multiplied by H(i) of the same index,
+
+  P_re(i) = sat22(floor((G_re H_re - G_im H_im + 2^18) / 2^19)),
+  P_im(i) = sat22(floor((G_re H_im + G_im H_re + 2^18) / 2^19)),
+
+and P is fed to the inverse transform in natural index order. The inverse outputs of
+indices Q - 1 to Q + M - 2 are the chirp outputs Z(j), j = 0 to M - 1. With the block
+exponents e_h, e_g and e_i of the three transforms and the CORDIC gain K, the product of
+sqrt(1 + 2^(-2i)) for i = 0 to 19 (about 1.6468),
+
+  X(j) = Z(j) e^(-j pi j^2 / 2^14) 2^(e_h + e_g + e_i + c) / (524,288 x 4,096 K^2)
+
+approximates SciPy's czt of y with M points, w = e^(-2 pi j / 2^14) and
+a = e^(-2 pi j 256 / 2^14), the z-transform of y at the frequency of output j.
+
+Peak and fine Doppler
+~~~~~~~~~~~~~~~~~~~~~
+
+Each chirp output gives the power m_j = r(Re Z(j))^2 + r(Im Z(j))^2, with r as in the
+search (a 32-bit value). The peak J is the largest m_j, ties resolved towards the lowest j.
+With A = m_(J-1), B = m_J and C = m_(J+1), the interpolation offset in 1/256 of an output
+spacing is
+
+  delta = floor(128 |C - A| / (2B - A - C)), negated when C < A,
+
+and zero when J is 0 or M - 1 or when 2B - A - C is zero. It lies within plus or minus 128.
+The fine Doppler (result word 4, in 1/256 Hz) is
+
+  word 3 + 1,000 (J - 256) + floor((125 delta + 16) / 32).
+
+When the chirp stage ran, the handoff uses word 4 in place of word 3 for the Doppler D of
+its rates. Bit 21 is clear and word 4 is zero when the stage did not run (chirp disabled,
+signal not detected or status other than 0).
+
+Reuse of the search data
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Result bit 23 is set when the dwell read milliseconds 0 and 1, or when the chirp stage ran
+on milliseconds that the search also read. That is every 16,384-point job whose dwell or
+chirp stage ran, and every 4,096-point job with K above 4 whose dwell ran or K above 6 whose
+chirp stage ran. The snapshot flags of the chirp window are ORed into word 14 bits [23:20].
 
 Handoff
 -------
@@ -293,7 +416,8 @@ ho_carr_rate        floor((D x 6,878,665 + 2^23) / 2^24)
 ho_carr_phase       carrier phase at the first sample of block T, see below
 ==================  =====================================================================
 
-D is the coarse Doppler of result word 3. With the origin O of the snapshot (48 integer and
+D is the coarse Doppler of result word 3, or the fine Doppler of word 4 when the chirp stage
+ran. With the origin O of the snapshot (48 integer and
 16 fraction bits), the interval is Delta = 2^27 T - O in 2^-16 samples. Delta is positive,
 because the origin lies before the band's current block. The code phase at
 the origin, in chips with 32 fraction bits, is
@@ -361,6 +485,11 @@ indices (natural order) and the four indices of one engine output beat fall into
 different banks. The engine delivers sample k of output beat p at the bit reversal of
 4p + k, so the four indices of a beat differ in bits [n-1:n-2] only. The job queue is a
 32-word memory of 257 bits (the descriptor and the reacquisition bit).
+
+The chirp stage has memories of its own in both builds: the decimated sequence (1,024 words
+of 42 bits), the chirp filter spectrum in engine output order (1,024 words of four 44-bit
+samples), the product spectrum in four banks like the search buffers (4,096 samples of 44
+bits) and the chirp output powers (512 words of 32 bits).
 
 Measured performance
 --------------------
