@@ -61,3 +61,5 @@ lint_off -rule UNUSEDPARAM -file "*include/kg_defs.vh" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kg_top.v" -match "*'rb_addr'[15:12]*"
 // top level: every consumer follows the timeline generation; the break pulse is kept at the front-end boundary
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kg_top.v" -match "*'timeline_break'*"
+// canceller: the magnitude logarithm keeps only the four bits below the leading one
+lint_off -rule UNUSEDSIGNAL -file "*ic/kg_ic_notch.v" -match "*'wide'*"

@@ -44,7 +44,7 @@ symbol      bits    meaning
 Z           25      coefficient w in units of 2^-24, complex
 U           16      filter state (the input of the zero), complex
 N           20      magnitude average for the step normalization, unsigned
-A_in        18      magnitude average of the notch input, unsigned
+A_in        19      magnitude average of the notch input, unsigned
 A_out       25      magnitude average of the filter output, unsigned
 C           16      hysteresis count, unsigned
 E           1       engaged
@@ -134,10 +134,15 @@ coefficient itself carries the LMS noise.
 Controls
 ^^^^^^^^
 
-A sample uses the notch control word as it stands in the cycle the sample reaches that
-notch (the cycle of ``in_valid`` for notch 0, the next cycle for notch 1), and the shared
-notch registers as they stand 4 cycles later. Writes made between samples therefore
-apply from the next sample on.
+Both notches are disabled after reset, and the canceller then passes every sample
+unchanged. The control word 0x461 (ENABLE, POLE 6, STEP 4) is the setting the figures
+in this section were measured with.
+
+A sample uses the notch control word as it stood in the cycle before the sample reaches
+that notch (the cycle before ``in_valid`` for notch 0, the cycle of ``in_valid`` for notch
+1), and the shared notch registers as they stand 4 cycles after ``in_valid`` (notch 0) or
+5 cycles after it (notch 1). Writes made between samples therefore apply from the next
+sample on.
 
 * ENABLE clear holds every state value of the notch at zero (FREQ too) and passes samples
   unchanged. Setting it starts the notch from zero. Neither fires an event.
@@ -217,18 +222,18 @@ offset   name             access  reset       fields
 0x024    NOTCH_RELEASE    RW      3           [9:0] RELEASE, signed depth
 0x028    NOTCH_HOLD       RW      256         [15:0] HOLD, samples
 0x02C    NOTCH_SETTLE     RW      2048        [19:0] SETTLE, samples
-0x040    NOTCH0_CTRL      RW      0x661       [0] ENABLE, [1] FREEZE, [2] BYPASS,
+0x040    NOTCH0_CTRL      RW      0           [0] ENABLE, [1] FREEZE, [2] BYPASS,
                                               [7:4] POLE, [11:8] STEP
 0x044    NOTCH0_FREQ      RO      0           [31:0] FREQ in Hz, signed
 0x048    NOTCH0_DEPTH     RO      0           [31:0] DEPTH, sign-extended
-0x04C    NOTCH0_STATUS    RO      0x8         [0] ENGAGED (E), [1] SETTLING (T not 0),
+0x04C    NOTCH0_STATUS    RO      0           [0] ENGAGED (E), [1] SETTLING (T not 0),
                                               [2] FROZEN (FREEZE and ENABLE set),
-                                              [3] BYPASSED (output is the input: E clear,
-                                              BYPASS set or ENABLE clear), [31:16] C
-0x050    NOTCH1_CTRL      RW      0x661       as NOTCH0_CTRL
+                                              [3] BYPASSED (ENABLE set, and E clear or
+                                              BYPASS set), [31:16] C
+0x050    NOTCH1_CTRL      RW      0           as NOTCH0_CTRL
 0x054    NOTCH1_FREQ      RO      0           as NOTCH0_FREQ
 0x058    NOTCH1_DEPTH     RO      0           as NOTCH0_DEPTH
-0x05C    NOTCH1_STATUS    RO      0x8         as NOTCH0_STATUS
+0x05C    NOTCH1_STATUS    RO      0           as NOTCH0_STATUS
 =======  ===============  ======  ==========  ==============================================
 
 A write of REQ_SCALE in the same cycle as an update by a sample leaves the written value.

@@ -8,7 +8,9 @@ module kg_ic_checker (
     input logic        out_valid,
     input logic [47:0] out_count,
     input logic [ 3:0] out_flags,
-    input logic [ 1:0] evt
+    input logic [ 1:0] evt,
+    input logic [ 1:0] notch_busy,
+    input logic [ 1:0] coef_valid
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -36,18 +38,38 @@ module kg_ic_checker (
       band_rst, 3
   )));
 
+  // only the settle flag is added on the way
   out_from_input :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) out_valid |-> ($past(
       in_valid, 4
   ) && out_count == $past(
       in_count, 4
-  ) && out_flags == $past(
-      in_flags, 4
+  ) && out_flags[2:0] == $past(
+      in_flags[2:0], 4
+  ) && (out_flags[3] || !$past(
+      in_flags[3], 4
+  ))));
+
+  // an engage or release belongs to the sample that left one or two cycles before
+  event_after_sample :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (evt != 2'b00) |-> ($past(
+      out_valid, 1
+  ) || $past(
+      out_valid, 2
   )));
 
-  // the notches are not built, so their events never fire
-  no_events :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) evt == 2'b00);
+  // a notch finishes the update of one sample before the next one reaches it
+  notch0_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) in_valid |-> !notch_busy[0]);
+
+  notch1_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $past(
+      in_valid, 1
+  ) |-> !notch_busy[1]);
+
+  // the two notches never meet at the shared CORDIC
+  cordic_shared :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(&coef_valid));
 
 endmodule
 
@@ -61,5 +83,20 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
     .out_valid(out_valid),
     .out_count(out_count),
     .out_flags(out_flags),
-    .evt(evt)
+    .evt(evt),
+    .notch_busy({
+      g_notch[1].u_notch.a_valid |
+      g_notch[1].u_notch.b_valid |
+      g_notch[1].u_notch.c_valid |
+      g_notch[1].u_notch.d_valid |
+      g_notch[1].u_notch.e_valid |
+      g_notch[1].u_notch.f_valid,
+      g_notch[0].u_notch.a_valid |
+      g_notch[0].u_notch.b_valid |
+      g_notch[0].u_notch.c_valid |
+      g_notch[0].u_notch.d_valid |
+      g_notch[0].u_notch.e_valid |
+      g_notch[0].u_notch.f_valid
+    }),
+    .coef_valid(coef_valid)
 );

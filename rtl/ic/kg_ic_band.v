@@ -31,6 +31,18 @@ module kg_ic_band (
 
   localparam integer NOTCHES = 2;
   localparam integer SCALE_W = 12;
+  localparam integer CTRL_W = 12;
+  localparam integer LEVEL_W = 10;
+  localparam integer COUNT_W = 16;
+  localparam integer SETTLE_W = 20;
+  localparam integer FREQ_W = 32;
+  localparam integer W_W = 18;
+  localparam integer CTRL_ENABLE = 0;
+  localparam integer CTRL_FREEZE = 1;
+  localparam integer CTRL_BYPASS = 2;
+  localparam integer CTRL_POLE = 4;
+  localparam integer CTRL_STEP = 8;
+  localparam integer FIELD_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +76,16 @@ module kg_ic_band (
   wire scale_wr;
   wire [SCALE_W-1:0] scale_wdata;
   wire [SCALE_W-1:0] scale;
+  wire [NOTCHES*CTRL_W-1:0] notch_ctrl;
+  wire [LEVEL_W-1:0] engage_level;
+  wire [LEVEL_W-1:0] release_level;
+  wire [COUNT_W-1:0] hold;
+  wire [SETTLE_W-1:0] settle;
+  wire [NOTCHES*FREQ_W-1:0] freq;
+  wire [NOTCHES*LEVEL_W-1:0] depth;
+  wire [NOTCHES-1:0] engaged;
+  wire [NOTCHES-1:0] settling;
+  wire [NOTCHES*COUNT_W-1:0] count;
 
   kg_ic_regs #(
       .BAND(BAND)
@@ -83,15 +105,32 @@ module kg_ic_band (
       .req_target(req_target),
       .scale_wr(scale_wr),
       .scale_wdata(scale_wdata),
-      .scale(scale)
+      .scale(scale),
+      .notch_ctrl(notch_ctrl),
+      .engage_level(engage_level),
+      .release_level(release_level),
+      .hold(hold),
+      .settle(settle),
+      .freq(freq),
+      .depth(depth),
+      .engaged(engaged),
+      .settling(settling),
+      .count(count)
   );
 
-  // notch positions
+  // notches in cascade
   wire [NOTCHES:0] stage_valid;
   wire [(NOTCHES+1)*KG_SMP_W-1:0] stage_i;
   wire [(NOTCHES+1)*KG_SMP_W-1:0] stage_q;
   wire [(NOTCHES+1)*KG_FLAG_W-1:0] stage_flags;
   wire [(NOTCHES+1)*KG_CNT_W-1:0] stage_count;
+  wire [NOTCHES-1:0] enable;
+  wire [NOTCHES-1:0] engage_allowed;
+  wire [NOTCHES-1:0] coef_valid;
+  wire [NOTCHES*W_W-1:0] coef_i;
+  wire [NOTCHES*W_W-1:0] coef_q;
+  wire [NOTCHES-1:0] evt_engage;
+  wire [NOTCHES-1:0] evt_release;
 
   assign stage_valid[0] = in_valid;
   assign stage_i[0+:KG_SMP_W] = in_i;
@@ -99,13 +138,31 @@ module kg_ic_band (
   assign stage_flags[0+:KG_FLAG_W] = in_flags;
   assign stage_count[0+:KG_CNT_W] = in_count;
 
+  // notch 1 is kept for a second tone until notch 0 has one or is out of the path
+  assign engage_allowed[0] = 1'b1;
+  assign engage_allowed[1] = engaged[0] | ~enable[0] | notch_ctrl[CTRL_BYPASS];
+
   genvar n;
   generate
     for (n = 0; n < NOTCHES; n = n + 1) begin : g_notch
-      kg_ic_notch_stage u_notch (
+      wire [CTRL_W-1:0] ctrl = notch_ctrl[n*CTRL_W+:CTRL_W];
+
+      assign enable[n] = ctrl[CTRL_ENABLE];
+
+      kg_ic_notch u_notch (
           .clk(clk),
           .rst_n(rst_n),
           .band_rst(band_rst),
+          .enable(ctrl[CTRL_ENABLE]),
+          .freeze(ctrl[CTRL_FREEZE]),
+          .bypass(ctrl[CTRL_BYPASS]),
+          .pole(ctrl[CTRL_POLE+:FIELD_W]),
+          .step(ctrl[CTRL_STEP+:FIELD_W]),
+          .engage_level(engage_level),
+          .release_level(release_level),
+          .hold(hold),
+          .settle(settle),
+          .engage_allowed(engage_allowed[n]),
           .in_valid(stage_valid[n]),
           .in_i(stage_i[n*KG_SMP_W+:KG_SMP_W]),
           .in_q(stage_q[n*KG_SMP_W+:KG_SMP_W]),
@@ -115,10 +172,31 @@ module kg_ic_band (
           .out_i(stage_i[(n+1)*KG_SMP_W+:KG_SMP_W]),
           .out_q(stage_q[(n+1)*KG_SMP_W+:KG_SMP_W]),
           .out_flags(stage_flags[(n+1)*KG_FLAG_W+:KG_FLAG_W]),
-          .out_count(stage_count[(n+1)*KG_CNT_W+:KG_CNT_W])
+          .out_count(stage_count[(n+1)*KG_CNT_W+:KG_CNT_W]),
+          .engaged(engaged[n]),
+          .settling(settling[n]),
+          .count(count[n*COUNT_W+:COUNT_W]),
+          .depth(depth[n*LEVEL_W+:LEVEL_W]),
+          .coef_valid(coef_valid[n]),
+          .coef_i(coef_i[n*W_W+:W_W]),
+          .coef_q(coef_q[n*W_W+:W_W]),
+          .evt_engage(evt_engage[n]),
+          .evt_release(evt_release[n])
       );
     end
   endgenerate
+
+  // frequency reports
+  kg_ic_freq u_freq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .band_rst(band_rst),
+      .enable(enable),
+      .coef_valid(coef_valid),
+      .coef_i(coef_i),
+      .coef_q(coef_q),
+      .freq(freq)
+  );
 
   // requantizer to ring codes
   kg_ic_requant u_requant (
@@ -145,7 +223,7 @@ module kg_ic_band (
       .out_count(out_count)
   );
 
-  // notch engage and release never fire until the notches exist
-  assign evt = {KG_IC_EVT_W{1'b0}};
+  // the notches decide in different cycles, so no pulse hides another
+  assign evt = {|evt_release, |evt_engage};
 
 endmodule

@@ -77,6 +77,7 @@ module tb_ic;
   integer cycle = 0;
   integer last_in = -100;
   integer last_out = -100;
+  reg [47:0] last_count = 48'd0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -87,9 +88,12 @@ module tb_ic;
       checks = checks + 2;
       if (cycle - last_out < 8) fail("output samples closer than 8 cycles");
       if (cycle - last_in != 4) fail("output not four cycles after its input");
-      last_out = cycle;
+      last_out   = cycle;
+      last_count = out_count;
     end
-    if (rst_n && evt != 2'b00) fail("canceller event fired");
+    if (rst_n && evt != 2'b00) begin
+      $fdisplay(log_fd, "E %x %012x %0d", evt, last_count, cycle - last_out);
+    end
   end
 
   task automatic bus(input reg write, input reg [11:0] addr, input reg [31:0] data);
@@ -116,6 +120,7 @@ module tb_ic;
   endtask
 
   string  op;
+  string  rest;
   integer a0;
   integer a1;
   integer a2;
@@ -134,7 +139,8 @@ module tb_ic;
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
 
-    // S i q flags spacing: one sample; B n: band reset for n cycles; W, R, P: register
+    // S i q flags spacing: one sample; B n: band reset for n cycles; W, R, P: register;
+    // D n: n idle cycles; # the name of the segment that follows
     while (!$feof(
         stim_fd
     )) begin
@@ -174,6 +180,11 @@ module tb_ic;
         "R": begin
           status = $fscanf(stim_fd, "%x", a0);
           bus(1'b0, a0[11:0], 32'd0);
+        end
+        "#": status = $fgets(rest, stim_fd);
+        "D": begin
+          status = $fscanf(stim_fd, "%d", a0);
+          repeat (a0) @(posedge clk);
         end
         "P": begin
           status   = $fscanf(stim_fd, "%x %x", a0, a1);

@@ -1,0 +1,158 @@
+"""Canceller model of the interface specification: two notches and the requantizer."""
+
+GAP, SAT, BLANK, SETTLE = 1, 2, 4, 8
+HELD = GAP | SAT | BLANK
+
+COEF_MAX = (1 << 24) - 1
+STATE_MAX = (1 << 15) - 1
+NORM_SHIFT = 4
+DEPTH_SHIFT = 10
+CORDIC_ITER = 16
+CORDIC_DW = 20
+BAND_HZ = 40920000
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def log2_floor(value):
+    return value.bit_length() - 1 if value > 0 else 0
+
+
+def magnitude_log(value):
+    """leading-one position and the four bits below it, in 1/16 of a doubling"""
+    if value <= 0:
+        return 0
+    lead = log2_floor(value)
+    return 16 * lead + (((value << 4) >> lead) & 15)
+
+
+def atan_step(i):
+    import math
+    return round((1 << 32) * math.atan(2.0 ** -i) / (2 * math.pi)) & 0xFFFFFFFF
+
+
+ATAN = [atan_step(i) for i in range(CORDIC_ITER)]
+
+
+def cordic_angle(x, y):
+    """vectoring of the shared CORDIC with DW bits and ITER iterations, angle in 2^-32 turns"""
+    def wrap(v):
+        v &= (1 << CORDIC_DW) - 1
+        return v - (1 << CORDIC_DW) if v >> (CORDIC_DW - 1) else v
+    flip = x < 0
+    z = (1 << 31) if flip else 0
+    x, y = (wrap(-x), wrap(-y)) if flip else (x, y)
+    for i in range(CORDIC_ITER):
+        xs, ys = x >> i, y >> i
+        if y < 0:
+            x, y, z = wrap(x - ys), wrap(y + xs), (z - ATAN[i]) & 0xFFFFFFFF
+        else:
+            x, y, z = wrap(x + ys), wrap(y - xs), (z + ATAN[i]) & 0xFFFFFFFF
+    return z
+
+
+def frequency_hz(wi, wq):
+    if wi == 0 and wq == 0:
+        return 0
+    angle = cordic_angle(wi, wq) >> 12
+    if angle >> 19:
+        angle -= 1 << 20
+    return (angle * BAND_HZ) >> 20
+
+
+class Shared:
+    def __init__(self):
+        self.engage = 6
+        self.release = 3
+        self.hold = 256
+        self.settle = 2048
+
+
+class Notch:
+    def __init__(self):
+        self.enable = False
+        self.freeze = False
+        self.bypass = False
+        self.pole = 0
+        self.step = 0
+        self.clear()
+
+    def clear(self):
+        self.zi = self.zq = 0
+        self.ui = self.uq = 0
+        self.norm = 0
+        self.a_in = 0
+        self.a_out = 0
+        self.count = 0
+        self.engaged = False
+        self.settle = 0
+        self.depth = 0
+
+    def ctrl_word(self):
+        return (int(self.enable) | int(self.freeze) << 1 | int(self.bypass) << 2 |
+                self.pole << 4 | self.step << 8)
+
+    def write_ctrl(self, value):
+        self.enable = bool(value & 1)
+        self.freeze = bool(value >> 1 & 1)
+        self.bypass = bool(value >> 2 & 1)
+        self.pole = value >> 4 & 15
+        self.step = value >> 8 & 15
+        if not self.enable:
+            self.clear()
+
+    def status_word(self):
+        bypassed = self.enable and (not self.engaged or self.bypass)
+        return (int(self.engaged) | int(self.settle != 0) << 1 | int(self.freeze and self.enable) << 2 |
+                int(bypassed) << 3 | self.count << 16)
+
+    def step_sample(self, xi, xq, flags, shared, allowed=True):
+        """one sample; returns output I, Q, flags and the events (engage, release)"""
+        if not self.enable:
+            self.clear()
+            return xi, xq, flags, (0, 0)
+        k = clamp(self.pole, 3, 10)
+        wi, wq = self.zi >> 7, self.zq >> 7
+        pi = wi * self.ui - wq * self.uq
+        pq = wi * self.uq + wq * self.ui
+        ri, rq = pi >> 17, pq >> 17
+        di, dq = pi >> (17 + k), pq >> (17 + k)
+        yi, yq = xi - di, xq - dq
+        held = bool(flags & HELD)
+        applied = self.engaged and not self.bypass and not held
+        oi, oq = (clamp(yi, -127, 127), clamp(yq, -127, 127)) if applied else (xi, xq)
+        oflags = flags | (SETTLE if self.settle else 0)
+        if self.settle:
+            self.settle -= 1
+        events = (0, 0)
+        if held:
+            vi, vq = ri, rq
+        else:
+            vi, vq = yi + ri, yq + rq
+        vi = clamp(vi, -STATE_MAX - 1, STATE_MAX)
+        vq = clamp(vq, -STATE_MAX - 1, STATE_MAX)
+        if not held and not self.freeze:
+            gi = yi * self.ui + yq * self.uq
+            gq = yq * self.ui - yi * self.uq
+            shift = self.step + 2 * max(log2_floor(self.norm), 6) - 12
+            self.zi = clamp(self.zi + ((((gi << 17) >> shift) + 1) >> 1), -COEF_MAX - 1, COEF_MAX)
+            self.zq = clamp(self.zq + ((((gq << 17) >> shift) + 1) >> 1), -COEF_MAX - 1, COEF_MAX)
+            self.norm += max(abs(vi), abs(vq)) - (self.norm >> NORM_SHIFT)
+            self.a_in += abs(xi) + abs(xq) - (self.a_in >> DEPTH_SHIFT)
+            self.a_out += abs(yi) + abs(yq) - (self.a_out >> DEPTH_SHIFT)
+            self.depth = magnitude_log(self.a_in) - magnitude_log(self.a_out)
+            hold = max(shared.hold, 1)
+            if not self.engaged:
+                self.count = self.count + 1 if allowed and self.depth >= shared.engage else 0
+                if self.count >= hold:
+                    self.engaged, self.count, self.settle = True, 0, shared.settle
+                    events = (1, 0)
+            else:
+                self.count = self.count + 1 if self.depth < shared.release else 0
+                if self.count >= hold:
+                    self.engaged, self.count = False, 0
+                    events = (0, 1)
+        self.ui, self.uq = vi, vq
+        return oi, oq, oflags, events
