@@ -257,3 +257,143 @@ bind kg_acq_dwell kg_acq_dwell_checker #(
     .in_valid(in_valid),
     .in_side(in_side)
 );
+
+// the chirp stage takes the engine idle, keeps it to itself and runs exactly its three
+// transforms of 1,024 beats, filter and data forward, then the inverse
+module kg_acq_chirp_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic       done,
+    input logic       active,
+    input logic       size,
+    input logic       in_valid,
+    input logic       front_done,
+    input logic       flip_done,
+    input logic [3:0] boundary,
+    input logic [3:0] ms_count,
+    input logic       peak_done,
+    input logic [8:0] delta,
+    input logic       fft_in_valid,
+    input logic       fft_in_first,
+    input logic       fft_in_inverse
+);
+
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  int unsigned beats;
+  int unsigned window_beats;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats <= 0;
+      window_beats <= 0;
+    end else if (start) begin
+      beats <= 0;
+      window_beats <= 0;
+    end else begin
+      if (fft_in_valid) beats <= beats + 1;
+      if (in_valid) window_beats <= window_beats + 1;
+    end
+  end
+
+  a_chirp_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) start |-> !active)
+  else $error("chirp stage started while running");
+
+  a_chirp_engine_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fft_in_valid |-> active)
+  else $error("chirp beat outside a chirp run");
+
+  a_chirp_first_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      fft_in_valid |-> fft_in_first == (beats % 1024 == 0))
+  else $error("chirp transform not 1,024 beats long");
+
+  a_chirp_inverse_third :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      fft_in_valid |-> fft_in_inverse == (beats >= 2048))
+  else $error("chirp transform direction out of order");
+
+  a_chirp_three_transforms :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) done |-> beats == 3072)
+  else $error("chirp run ended after %0d beats", beats);
+
+  a_chirp_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      front_done |-> window_beats == (size ? 16384 : 10240))
+  else $error("chirp window of %0d beats", window_beats);
+
+  a_chirp_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      flip_done |-> boundary < ms_count)
+  else $error("flip boundary outside the window");
+
+  a_chirp_offset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      peak_done |=> $signed(delta) >= -128 && $signed(delta) <= 128)
+  else $error("interpolation offset out of range");
+
+endmodule
+
+bind kg_acq_chirp kg_acq_chirp_checker u_chirp_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .done(done),
+    .active(active),
+    .size(size),
+    .in_valid(in_valid),
+    .front_done(front_done),
+    .flip_done(flip_done),
+    .boundary(boundary),
+    .ms_count(ms_count),
+    .peak_done(peak_done),
+    .delta(delta),
+    .fft_in_valid(fft_in_valid),
+    .fft_in_first(fft_in_first),
+    .fft_in_inverse(fft_in_inverse)
+);
+
+// the feed leaves the engine to the chirp stage, which starts on a drained engine
+module kg_acq_share_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic chirp_start,
+    input logic chirp_active,
+    input logic feed_fft_in_valid,
+    input logic fft_busy
+);
+
+  // flops behind a reset synchronizer that powers up asserted keep their random start values
+  // until the first clock edge, so checking starts once the reset has been seen
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  a_share_feed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      chirp_active |-> !feed_fft_in_valid)
+  else $error("search feed drove the engine during a chirp run");
+
+  a_share_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) chirp_start |-> !fft_busy)
+  else $error("chirp stage started before the engine drained");
+
+endmodule
+
+bind kg_acq_top kg_acq_share_checker u_share_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chirp_start(chirp_start),
+    .chirp_active(chirp_active),
+    .feed_fft_in_valid(feed_fft_in_valid),
+    .fft_busy(fft_busy)
+);

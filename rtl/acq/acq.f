@@ -11,6 +11,11 @@ kg_acq_pass.v
 kg_acq_peak.v
 kg_acq_accum.v
 kg_acq_dwell.v
+kg_acq_chirp_front.v
+kg_acq_chirp_flip.v
+kg_acq_chirp_mul.v
+kg_acq_chirp_peak.v
+kg_acq_chirp.v
 kg_acq_check.v
 kg_acq_arith.v
 kg_acq_handoff.v

@@ -73,6 +73,12 @@ module kg_acq_ctrl (
     dwell_power,
     dwell_best,
     dwell_energy,
+    chirp_start,
+    chirp_lag,
+    chirp_coarse,
+    chirp_done,
+    chirp_flip,
+    chirp_fine,
     ho_valid,
     ho_chan,
     ho_gen,
@@ -117,6 +123,9 @@ module kg_acq_ctrl (
   localparam [4:0] ST_FINISH = 5'd18;
   localparam [4:0] ST_RESULT = 5'd19;
   localparam [4:0] ST_SEARCH_GO = 5'd20;
+  localparam [4:0] ST_CHIRP_CHECK = 5'd21;
+  localparam [4:0] ST_CHIRP_PREP = 5'd22;
+  localparam [4:0] ST_CHIRP_RUN = 5'd23;
 
   localparam [1:0] TASK_SETUP = 2'd0;
   localparam [1:0] TASK_CFAR = 2'd1;
@@ -198,6 +207,12 @@ module kg_acq_ctrl (
   input wire [1:0] dwell_best;
   input wire [31:0] dwell_energy;
   output wire ho_valid;
+  output reg chirp_start;
+  output wire [1:0] chirp_lag;
+  output wire [31:0] chirp_coarse;
+  input wire chirp_done;
+  input wire chirp_flip;
+  input wire [31:0] chirp_fine;
   output wire [KG_CH_W-1:0] ho_chan;
   output wire [KG_CHGEN_W-1:0] ho_gen;
   output wire ho_gen_check;
@@ -223,6 +238,7 @@ module kg_acq_ctrl (
   wire [1:0] source = job_reacq ? 2'd0 : job[13:12];
   wire [5:0] code_id = job[21:16];
   wire dwell_enable = job[22];
+  wire chirp_enable = job[23];
   wire [5:0] channel = job[29:24];
   wire handoff_enable = job[31];
   wire [3:0] ms_minus_one = job[35:32];
@@ -308,6 +324,11 @@ module kg_acq_ctrl (
   wire test_pass;
   wire test_pass_low;
   reg second_chance;
+  reg chirp_ran;
+  reg chirp_flagged;
+  reg [31:0] fine_doppler;
+  reg [1:0] dwell_lag;
+  wire [31:0] handoff_doppler;
   wire [31:0] doppler;
   reg [KG_ORIGIN_W-1:0] origin;
   reg origin_valid;
@@ -327,6 +348,9 @@ module kg_acq_ctrl (
   wire [LOG2_MAX-1:0] lag_first = (peak_phase + 1'b1) & index_mask;
   wire [LOG2_MAX-1:0] peak_back = (cells[LOG2_MAX-1:0] - peak_phase) & index_mask;
   assign busy = (state != ST_IDLE);
+  assign chirp_lag = dwell_lag;
+  assign chirp_coarse = doppler;
+  assign handoff_doppler = chirp_ran ? fine_doppler : doppler;
   assign flushed_in_flight = busy && job_flushed;
 
   // reserved job bits and the parts of wide results that never matter
@@ -338,7 +362,6 @@ module kg_acq_ctrl (
     centre[31],
     job[39:36],
     job[30],
-    job[23],
     job[15:14],
     job[11],
     band_now[KG_BLK_LOG2-1:0],
@@ -379,6 +402,11 @@ module kg_acq_ctrl (
       arith_start <= 1'b0;
       arith_task <= TASK_SETUP;
       second_chance <= 1'b0;
+      chirp_start <= 1'b0;
+      chirp_ran <= 1'b0;
+      chirp_flagged <= 1'b0;
+      fine_doppler <= 32'd0;
+      dwell_lag <= 2'd1;
     end else begin
       pop <= 1'b0;
       arith_start <= 1'b0;
@@ -387,6 +415,7 @@ module kg_acq_ctrl (
       search_start <= 1'b0;
       pass_start <= 1'b0;
       dwell_start <= 1'b0;
+      chirp_start <= 1'b0;
       ho_start <= 1'b0;
       if (state != ST_IDLE && !res_valid) begin
         cycles <= cycles + 1'b1;
@@ -423,6 +452,10 @@ module kg_acq_ctrl (
             origin <= {KG_ORIGIN_W{1'b0}};
             origin_valid <= 1'b0;
             dwell_code_phase <= {LOG2_MAX{1'b0}};
+            chirp_ran <= 1'b0;
+            chirp_flagged <= 1'b0;
+            fine_doppler <= 32'd0;
+            dwell_lag <= 2'd1;
             state <= ST_DECODE;
           end
         end
@@ -530,7 +563,7 @@ module kg_acq_ctrl (
               state <= ST_DWELL_PREP;
             end else begin
               detected <= (peak_value != 32'd0) && test_pass;
-              state <= ST_HANDOFF;
+              state <= ST_CHIRP_CHECK;
             end
           end
         end
@@ -546,6 +579,7 @@ module kg_acq_ctrl (
             arith_start <= 1'b1;
             arith_task <= TASK_CONFIRM;
             state <= ST_DWELL_TEST;
+            dwell_lag <= dwell_best;
             case (dwell_best)
               2'd0: dwell_code_phase <= lag_first;
               2'd1: dwell_code_phase <= peak_phase;
@@ -557,6 +591,34 @@ module kg_acq_ctrl (
           if (arith_done) begin
             dwell_confirm <= second_chance ? test_pass_low : test_pass;
             detected <= second_chance ? test_pass_low : test_pass;
+            state <= ST_CHIRP_CHECK;
+          end
+        end
+
+        // chirp stage, with the dwell's carrier and code phase computed when the dwell did not run
+        ST_CHIRP_CHECK: begin
+          if (!detected || !chirp_enable) begin
+            state <= ST_HANDOFF;
+          end else if (dwell_ran) begin
+            chirp_start <= 1'b1;
+            state <= ST_CHIRP_RUN;
+          end else begin
+            arith_start <= 1'b1;
+            arith_task <= TASK_DWELL;
+            state <= ST_CHIRP_PREP;
+          end
+        end
+        ST_CHIRP_PREP: begin
+          if (arith_done) begin
+            chirp_start <= 1'b1;
+            state <= ST_CHIRP_RUN;
+          end
+        end
+        ST_CHIRP_RUN: begin
+          if (chirp_done) begin
+            chirp_ran <= 1'b1;
+            chirp_flagged <= chirp_flip;
+            fine_doppler <= chirp_fine;
             state <= ST_HANDOFF;
           end
         end
@@ -641,7 +703,7 @@ module kg_acq_ctrl (
       .clear(state == ST_POP),
       .start(ho_start),
       .log2_cells(log2_cells),
-      .doppler(doppler),
+      .doppler(handoff_doppler),
       .peak_back(peak_back),
       .band_period(band_period),
       .band_rate(band_rate),
@@ -680,6 +742,9 @@ module kg_acq_ctrl (
       .cfar_pass(cfar_pass),
       .dwell_confirm(dwell_confirm),
       .dwell_ran(dwell_ran),
+      .chirp_ran(chirp_ran),
+      .chirp_flip(chirp_flagged),
+      .fine_doppler(fine_doppler),
       .dwell_ms(job_dwell_ms),
       .ho_status(ho_status),
       .doppler(doppler),

@@ -15,6 +15,7 @@ module kg_acq_feed (
     sched_inv,
     search_start,
     dwell_start,
+    chirp_start,
     fwd_written,
     code_written,
     tag_push,
@@ -41,6 +42,9 @@ module kg_acq_feed (
     dwell_re,
     dwell_im,
     dwell_side,
+    chirp_valid,
+    chirp_first,
+    chirp_chips,
     fft_in_valid,
     fft_in_first,
     fft_in_size,
@@ -60,6 +64,7 @@ module kg_acq_feed (
   localparam integer BEAT_W = 12;
   localparam integer PAIR_W = 12;
   localparam integer SIDE_W = 12;
+  localparam integer WIPE_SIDE_W = SIDE_W + 1;
   localparam integer TAG_W = 16;
   localparam integer PROD_W = 2 * SPEC_W;
   localparam integer SUM_W = PROD_W + 1;
@@ -74,6 +79,8 @@ module kg_acq_feed (
   localparam [2:0] ST_PICK = 3'd2;
   localparam [2:0] ST_PRIME = 3'd3;
   localparam [2:0] ST_DWELL = 3'd4;
+  localparam [2:0] ST_CHIRP_PRIME = 3'd5;
+  localparam [2:0] ST_CHIRP = 3'd6;
   localparam signed [DW-1:0] CODE_PLUS = 22'sd524288;
   localparam signed [DW-1:0] CODE_MINUS = -22'sd524288;
   localparam signed [PART_W-1:0] PROD_ROUND_HIGH = 25'sd4;
@@ -96,6 +103,7 @@ module kg_acq_feed (
   input wire [KG_FFT_SCHED_W-1:0] sched_inv;
   input wire search_start;
   input wire dwell_start;
+  input wire chirp_start;
   input wire [PAIR_W-1:0] fwd_written;
   input wire code_written;
   output reg tag_push;
@@ -122,6 +130,9 @@ module kg_acq_feed (
   output wire [LANES*WIPE_W-1:0] dwell_re;
   output wire [LANES*WIPE_W-1:0] dwell_im;
   output wire [SIDE_W-1:0] dwell_side;
+  output wire chirp_valid;
+  output wire chirp_first;
+  output wire [2*LANES-1:0] chirp_chips;
   output reg fft_in_valid;
   output reg fft_in_first;
   output reg fft_in_size;
@@ -141,6 +152,9 @@ module kg_acq_feed (
   reg  [KG_NCO_W-1:0] increment;
   reg  [   LANES-1:0] code_hold;
   reg                 dwell_second;
+  reg  [         3:0] chirp_ms;
+  reg                 chirp_first_beat;
+  wire [         3:0] chirp_last_ms;
   reg  [         1:0] gen_wait;
   wire                gen_settled;
 
@@ -169,9 +183,14 @@ module kg_acq_feed (
   assign gen_rate = size;
   // a beat offered before the generator has seen gen_start belongs to the old stream
   assign code_take = (state == ST_RUN) && (kind == KIND_CODE) && gen_valid && gen_settled;
-  assign dwell_take = ((state == ST_PRIME) || (state == ST_DWELL)) && gen_valid && gen_settled;
+  assign dwell_take = ((state == ST_PRIME) || (state == ST_DWELL) || (state == ST_CHIRP_PRIME) ||
+                       (state == ST_CHIRP)) && gen_valid && gen_settled;
   assign gen_ready = (((state == ST_RUN) && (kind == KIND_CODE)) || (state == ST_PRIME) ||
-                      (state == ST_DWELL)) && gen_settled;
+                      (state == ST_DWELL) || (state == ST_CHIRP_PRIME) || (state == ST_CHIRP)) &&
+      gen_settled;
+
+  // the chirp window is milliseconds 6 to 15 at the 4,096 rate and 0 to 3 at the 16,384 rate
+  assign chirp_last_ms = size ? 4'd3 : 4'd15;
   assign issue = (state == ST_RUN) && ((kind != KIND_CODE) || (gen_valid && gen_settled));
   assign ahead = fwd_count - inv_count;
   assign fwd_left = (fwd_bin != bin_count);
@@ -197,6 +216,8 @@ module kg_acq_feed (
       tag_data <= {TAG_W{1'b0}};
       code_hold <= {LANES{1'b0}};
       dwell_second <= 1'b0;
+      chirp_ms <= 4'd0;
+      chirp_first_beat <= 1'b0;
       gen_wait <= 2'd0;
     end else begin
       if (gen_start) begin
@@ -226,6 +247,15 @@ module kg_acq_feed (
             state <= ST_PRIME;
             beat <= {BEAT_W{1'b0}};
             dwell_second <= 1'b0;
+            increment <= dwell_increment;
+            gen_start <= 1'b1;
+            gen_wait <= 2'd3;
+            gen_phase <= dwell_phase;
+          end else if (chirp_start) begin
+            state <= ST_CHIRP_PRIME;
+            beat <= {BEAT_W{1'b0}};
+            chirp_ms <= size ? 4'd0 : 4'd6;
+            chirp_first_beat <= 1'b1;
             increment <= dwell_increment;
             gen_start <= 1'b1;
             gen_wait <= 2'd3;
@@ -313,6 +343,26 @@ module kg_acq_feed (
             end
           end
         end
+        ST_CHIRP_PRIME: begin
+          if (dwell_take) begin
+            code_hold <= gen_chips;
+            state <= ST_CHIRP;
+          end
+        end
+        ST_CHIRP: begin
+          if (dwell_take) begin
+            code_hold <= gen_chips;
+            chirp_first_beat <= 1'b0;
+            beat <= beat + 1'b1;
+            if (at_last_beat) begin
+              beat <= {BEAT_W{1'b0}};
+              chirp_ms <= chirp_ms + 1'b1;
+              if (chirp_ms == chirp_last_ms) begin
+                state <= ST_IDLE;
+              end
+            end
+          end
+        end
         default: state <= ST_IDLE;
       endcase
     end
@@ -322,26 +372,35 @@ module kg_acq_feed (
   wire                    wipe_valid;
   wire                    wipe_first;
   wire [             3:0] wipe_ms;
-  wire [      SIDE_W-1:0] wipe_side;
+  wire [ WIPE_SIDE_W-1:0] wipe_side;
   wire                    wipe_out_valid;
   wire [LANES*WIPE_W-1:0] wipe_re;
   wire [LANES*WIPE_W-1:0] wipe_im;
-  wire [      SIDE_W-1:0] wipe_out_side;
+  wire [ WIPE_SIDE_W-1:0] wipe_out_side;
 
-  assign wipe_valid = (issue && kind == KIND_FWD) || ((state == ST_DWELL) && dwell_take);
-  assign wipe_first = (beat == {BEAT_W{1'b0}});
-  assign wipe_ms = (state == ST_DWELL) ? (dwell_ms + {3'd0, dwell_second}) : fwd_ms;
+  // the chirp window keeps one carrier phase, restarted at its first beat only
+  assign wipe_valid = (issue && kind == KIND_FWD) ||
+      (((state == ST_DWELL) || (state == ST_CHIRP)) && dwell_take);
+  assign wipe_first = (state == ST_CHIRP) ? chirp_first_beat : (beat == {BEAT_W{1'b0}});
+  assign wipe_ms = (state == ST_CHIRP) ? chirp_ms :
+      (state == ST_DWELL) ? (dwell_ms + {3'd0, dwell_second}) : fwd_ms;
   assign wipe_side = {
-    state == ST_DWELL, wipe_first, at_last_beat, dwell_second, gen_chips, code_hold
+    state == ST_CHIRP,
+    state == ST_DWELL,
+    beat == {BEAT_W{1'b0}},
+    at_last_beat,
+    (state == ST_CHIRP) ? chirp_first_beat : dwell_second,
+    gen_chips,
+    code_hold
   };
 
   // the wipe-off starts three cycles late, as the inverse feed reads two RAM stages more
-  reg [WIPE_DELAY:1] wipe_valid_d;
-  reg [WIPE_DELAY:1] wipe_first_d;
-  reg [  BEAT_W-1:0] wipe_beat_d     [1:WIPE_DELAY];
-  reg [         3:0] wipe_ms_d       [1:WIPE_DELAY];
-  reg [  SIDE_W-1:0] wipe_side_d     [1:WIPE_DELAY];
-  reg [KG_NCO_W-1:0] wipe_increment_d[1:WIPE_DELAY];
+  reg [   WIPE_DELAY:1] wipe_valid_d;
+  reg [   WIPE_DELAY:1] wipe_first_d;
+  reg [     BEAT_W-1:0] wipe_beat_d     [1:WIPE_DELAY];
+  reg [            3:0] wipe_ms_d       [1:WIPE_DELAY];
+  reg [WIPE_SIDE_W-1:0] wipe_side_d     [1:WIPE_DELAY];
+  reg [   KG_NCO_W-1:0] wipe_increment_d[1:WIPE_DELAY];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,7 +425,7 @@ module kg_acq_feed (
   end
 
   kg_acq_wipe #(
-      .SIDE_W(SIDE_W)
+      .SIDE_W(WIPE_SIDE_W)
   ) u_wipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -389,7 +448,10 @@ module kg_acq_feed (
   assign dwell_valid = wipe_out_valid && wipe_out_side[SIDE_W-1];
   assign dwell_re = wipe_re;
   assign dwell_im = wipe_im;
-  assign dwell_side = wipe_out_side;
+  assign dwell_side = wipe_out_side[SIDE_W-1:0];
+  assign chirp_valid = wipe_out_valid && wipe_out_side[SIDE_W];
+  assign chirp_first = wipe_out_side[SIDE_W-4];
+  assign chirp_chips = wipe_out_side[2*LANES-1:0];
 
   // code and inverse feeds, as long as the delayed wipe-off
   reg  [FEED_DEPTH:1] code_valid_q;
@@ -609,7 +671,7 @@ module kg_acq_feed (
       fft_in_data <= {LANES * 2 * DW{1'b0}};
     end else begin
       fft_in_valid <= code_valid_q[FEED_DEPTH] || inv_valid_q[FEED_DEPTH] ||
-          (wipe_out_valid && !wipe_out_side[SIDE_W-1]);
+          (wipe_out_valid && !wipe_out_side[SIDE_W-1] && !wipe_out_side[SIDE_W]);
       fft_in_first <= first_q[FEED_DEPTH];
       fft_in_size <= size;
       fft_in_inverse <= (kind_q[FEED_DEPTH] == KIND_INV);

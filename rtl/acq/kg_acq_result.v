@@ -11,6 +11,9 @@ module kg_acq_result (
     cfar_pass,
     dwell_confirm,
     dwell_ran,
+    chirp_ran,
+    chirp_flip,
+    fine_doppler,
     dwell_ms,
     ho_status,
     doppler,
@@ -58,6 +61,9 @@ module kg_acq_result (
   input wire cfar_pass;
   input wire dwell_confirm;
   input wire dwell_ran;
+  input wire chirp_ran;
+  input wire chirp_flip;
+  input wire [31:0] fine_doppler;
   input wire [3:0] dwell_ms;
   input wire [2:0] ho_status;
   input wire [31:0] doppler;
@@ -93,6 +99,9 @@ module kg_acq_result (
   wire [5:0] channel = job[29:24];
   wire [3:0] ms_minus_one = job[35:32];
   wire dwell_reused = dwell_ran && (dwell_ms == 4'd0);
+  wire chirp_reused = chirp_ran && (rate || (ms_minus_one > 4'd5));
+  wire [3:0] chirp_first_ms = rate ? 4'd0 : 4'd6;
+  wire [3:0] chirp_last_ms = rate ? 4'd3 : 4'd15;
 
   // the fields that the record does not carry
   wire unused_bits = &{1'b0, job[255:36], job[31:30], job[23:22], job[15:14], job[11], start_block[36:32], 1'b0};
@@ -107,7 +116,8 @@ module kg_acq_result (
     used_flags = {KG_FLAG_W{1'b0}};
     for (ms = 0; ms < KG_SNAP_MS_MAX; ms = ms + 1) begin
       if (ms[3:0] <= ms_minus_one ||
-          (dwell_ran && (ms[3:0] == dwell_ms || ms[3:0] == dwell_ms + 4'd1))) begin
+          (dwell_ran && (ms[3:0] == dwell_ms || ms[3:0] == dwell_ms + 4'd1)) ||
+          (chirp_ran && ms[3:0] >= chirp_first_ms && ms[3:0] <= chirp_last_ms)) begin
         used_flags = used_flags | snap_ms_flags[ms*KG_FLAG_W+:KG_FLAG_W];
       end
     end
@@ -137,16 +147,21 @@ module kg_acq_result (
     if (done) begin
       record[19] = detected;
       record[20] = dwell_confirm;
-      record[23] = dwell_reused;
+      record[21] = chirp_ran;
+      record[22] = chirp_ran && chirp_flip;
+      record[23] = dwell_reused || chirp_reused;
       record[26:24] = ho_status;
       record[32+31:32+24] = peak_bin;
       record[64+LOG2_MAX-1:64] = peak_phase;
       record[64+16+LOG2_MAX-1:64+16] = second_phase;
       record[3*32+:32] = doppler;
+      if (chirp_ran) begin
+        record[4*32+:32] = fine_doppler;
+      end
       record[5*32+:32] = peak_value;
       record[6*32+:32] = second_value;
       record[7*32+:32] = floor_value;
-      record[8*32+:8] = exponent_q;
+      record[8*32+:8]  = exponent_q;
       if (origin_valid) begin
         record[10*32+:32] = origin[47:16];
         record[11*32+:16] = origin[63:48];

@@ -287,6 +287,12 @@ module kg_acq_top (
   wire [31:0] dwell_power;
   wire [1:0] dwell_best;
   wire [31:0] dwell_energy;
+  wire chirp_start;
+  wire [1:0] chirp_lag;
+  wire [31:0] chirp_coarse;
+  wire chirp_done;
+  wire chirp_flip;
+  wire [31:0] chirp_fine;
 
   kg_acq_ctrl #(
       .NB(NB),
@@ -367,6 +373,12 @@ module kg_acq_top (
       .dwell_power(dwell_power),
       .dwell_best(dwell_best),
       .dwell_energy(dwell_energy),
+      .chirp_start(chirp_start),
+      .chirp_lag(chirp_lag),
+      .chirp_coarse(chirp_coarse),
+      .chirp_done(chirp_done),
+      .chirp_flip(chirp_flip),
+      .chirp_fine(chirp_fine),
       .ho_valid(ho_valid),
       .ho_chan(ho_chan),
       .ho_gen(ho_gen),
@@ -400,6 +412,16 @@ module kg_acq_top (
   wire [LANES*WIPE_W-1:0] dwell_re;
   wire [LANES*WIPE_W-1:0] dwell_im;
   wire [SIDE_W-1:0] dwell_side;
+  wire feed_chirp_start;
+  wire chirp_valid;
+  wire chirp_first;
+  wire [2*LANES-1:0] chirp_chips;
+  wire feed_fft_in_valid;
+  wire feed_fft_in_first;
+  wire feed_fft_in_size;
+  wire feed_fft_in_inverse;
+  wire [KG_FFT_SCHED_W-1:0] feed_fft_in_sched;
+  wire [LANES*2*DW-1:0] feed_fft_in_data;
 
   kg_acq_feed #(
       .LOG2_MAX(FFT_LOG2_MAX)
@@ -420,6 +442,7 @@ module kg_acq_top (
       .sched_inv(sched_inv),
       .search_start(search_start),
       .dwell_start(dwell_start),
+      .chirp_start(feed_chirp_start),
       .fwd_written(fwd_written),
       .code_written(code_written),
       .tag_push(tag_push),
@@ -446,13 +469,62 @@ module kg_acq_top (
       .dwell_re(dwell_re),
       .dwell_im(dwell_im),
       .dwell_side(dwell_side),
-      .fft_in_valid(fft_in_valid),
-      .fft_in_first(fft_in_first),
-      .fft_in_size(fft_in_size),
-      .fft_in_inverse(fft_in_inverse),
-      .fft_in_sched(fft_in_sched),
-      .fft_in_data(fft_in_data)
+      .chirp_valid(chirp_valid),
+      .chirp_first(chirp_first),
+      .chirp_chips(chirp_chips),
+      .fft_in_valid(feed_fft_in_valid),
+      .fft_in_first(feed_fft_in_first),
+      .fft_in_size(feed_fft_in_size),
+      .fft_in_inverse(feed_fft_in_inverse),
+      .fft_in_sched(feed_fft_in_sched),
+      .fft_in_data(feed_fft_in_data)
   );
+
+  // chirp stage; it owns the engine from its start to its result
+  wire chirp_active;
+  wire chirp_fft_in_valid;
+  wire chirp_fft_in_first;
+  wire chirp_fft_in_inverse;
+  wire [KG_FFT_SCHED_W-1:0] chirp_fft_in_sched;
+  wire [LANES*2*DW-1:0] chirp_fft_in_data;
+
+  kg_acq_chirp #(
+      .LOG2_MAX(FFT_LOG2_MAX)
+  ) u_chirp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(chirp_start),
+      .size(job_size),
+      .lag(chirp_lag),
+      .coarse(chirp_coarse),
+      .feed_start(feed_chirp_start),
+      .in_valid(chirp_valid),
+      .in_first(chirp_first),
+      .in_re(dwell_re),
+      .in_im(dwell_im),
+      .in_chips(chirp_chips),
+      .active(chirp_active),
+      .fft_in_valid(chirp_fft_in_valid),
+      .fft_in_first(chirp_fft_in_first),
+      .fft_in_inverse(chirp_fft_in_inverse),
+      .fft_in_sched(chirp_fft_in_sched),
+      .fft_in_data(chirp_fft_in_data),
+      .fft_out_valid(fft_out_valid),
+      .fft_out_first(fft_out_first),
+      .fft_out_last(fft_out_last),
+      .fft_out_data(fft_out_data),
+      .fft_out_index(fft_out_index),
+      .done(chirp_done),
+      .flip(chirp_flip),
+      .fine(chirp_fine)
+  );
+
+  assign fft_in_valid = chirp_active ? chirp_fft_in_valid : feed_fft_in_valid;
+  assign fft_in_first = chirp_active ? chirp_fft_in_first : feed_fft_in_first;
+  assign fft_in_size = chirp_active ? 1'b0 : feed_fft_in_size;
+  assign fft_in_inverse = chirp_active ? chirp_fft_in_inverse : feed_fft_in_inverse;
+  assign fft_in_sched = chirp_active ? chirp_fft_in_sched : feed_fft_in_sched;
+  assign fft_in_data = chirp_active ? chirp_fft_in_data : feed_fft_in_data;
 
   // the engine drains its last transforms by itself
   assign fft_flush = 1'b0;
@@ -521,7 +593,7 @@ module kg_acq_top (
       .pass_start(pass_start),
       .tag_push(tag_push),
       .tag_data(tag_data),
-      .fft_out_valid(fft_out_valid),
+      .fft_out_valid(fft_out_valid && !chirp_active),
       .fft_out_first(fft_out_first),
       .fft_out_last(fft_out_last),
       .fft_out_data(fft_out_data),

@@ -158,3 +158,19 @@ localparam integer KG_CODEMEM_WORD_W = 32;
 localparam integer KG_CODEMEM_AW = 9;
 localparam integer KG_SNAP_RD_LAT = 2;
 localparam integer KG_DESC_RD_LAT = 2;
+
+// acquisition chirp stage
+localparam integer KG_CHIRP_LOG2_L = 12;
+localparam integer KG_CHIRP_OUTPUTS = 512;
+localparam integer KG_CHIRP_CENTRE = 256;
+localparam integer KG_CHIRP_PER_MS = 64;
+localparam integer KG_CHIRP_Y_W = 19;
+localparam integer KG_CHIRP_CORDIC_ITER = 20;
+localparam integer KG_CHIRP_FILTER_AMPLITUDE = 524288;
+localparam integer KG_CHIRP_PRODUCT_SHIFT = 19;
+localparam integer KG_CHIRP_STEP = 1000;
+localparam [13:0] KG_CHIRP_SCHED_FILTER = 14'h00FF;
+localparam [13:0] KG_CHIRP_SCHED_DATA_10MS = 14'h0FFC;
+localparam [13:0] KG_CHIRP_SCHED_DATA_4MS = 14'h0FF0;
+localparam [13:0] KG_CHIRP_SCHED_INV_10MS = 14'h0E00;
+localparam [13:0] KG_CHIRP_SCHED_INV_4MS = 14'h0F00;

@@ -212,6 +212,12 @@
 #define KG_ACQ_EVT_QUEUE_FULL 1u
 #define KG_ACQ_EVT_HANDOFF_REFUSED 2u
 #define KG_ACQ_EVT_FLUSH_DONE 3u
+#define KG_ACQ_JOB0_DWELL (1u << 22)
+#define KG_ACQ_JOB0_CHIRP (1u << 23)
+#define KG_ACQ_RES0_FINE_VALID (1u << 21)
+#define KG_ACQ_RES0_FLIP (1u << 22)
+#define KG_ACQ_RES0_REUSED (1u << 23)
+#define KG_ACQ_RES_FINE_WORD 4u
 
 /* correlator registers */
 #define KG_CORR_CMD_CODE_FRAC 0x000u

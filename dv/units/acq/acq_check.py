@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 import acq_model as model
+import chirp_model
 
 N = 4096
 LOG2N = 12
@@ -45,6 +46,21 @@ SEARCHES = {
 # bin counts other than BINS
 BIN_COUNTS = {"search_wide": 16}
 
+# chirp runs: code descriptor, snapshot rate and the true Doppler in Hz
+CHIRPS = {
+    "chirp_dwell": (0, 0, 730.0),
+    "chirp_nodwell": (0, 0, 730.0),
+    "chirp_flip": (1, 0, -310.0),
+    "chirp_handoff": (0, 0, 730.0),
+    "chirp_16k": (3, 1, 500.0),
+}
+
+# the flip of the chirp snapshot's second signal falls in millisecond 9, boundary 3 or 4 of
+# the window
+CHIRP_FLIPPED = ("chirp_flip",)
+CHIRP_SQNR_DB = 60.0
+CHIRP_ERROR_HZ = 10.0
+
 # labels whose dwell power must fall between the dwell factor and twice the factor, so that
 # only the doubled factor of the second chance refuses them
 BETWEEN_FACTORS = ("second_chance_reject",)
@@ -72,19 +88,30 @@ def main():
     parser.add_argument("--snap", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--snap16")
+    parser.add_argument("--snapchirp")
     parser.add_argument("--large", type=int, default=1)
     parser.add_argument("--name", default="acq_directed_model")
     args = parser.parse_args()
     snapshots = {0: np.load(args.snap)}
     if args.snap16:
         snapshots[1] = np.load(args.snap16)
+    chirp_levels = np.load(args.snapchirp) if args.snapchirp else None
     tally = Tally()
     records = []
     handoffs = {}
+    chirp_y = {}
+    chirp_z = {}
+    chirp_exp = {}
     with open(args.results) as handle:
         for line in handle:
             parts = line.split()
-            if parts[0] == "result":
+            if parts[0] == "chirp_y":
+                chirp_y.setdefault(parts[1], []).append([int(v) for v in parts[2:5]])
+            elif parts[0] == "chirp_z":
+                chirp_z.setdefault(parts[1], []).append([int(v) for v in parts[2:5]])
+            elif parts[0] == "chirp_exp":
+                chirp_exp.setdefault(parts[1], []).append(int(parts[2]))
+            elif parts[0] == "result":
                 records.append([parts[1], [int(w, 16) for w in parts[2:18]], None])
             elif parts[0] == "cells" and records:
                 records[-1][2] = int(parts[2], 16)
@@ -140,6 +167,8 @@ def main():
             tally.check(inside == window, "%s: model peak ratio %.3f is %s the second-chance "
                         "window, wanted %s" % (label, expect["cfar_ratio"], inside, window))
         tally.check(((words[14] >> 16) & 1) == int(cfar_model), "%s: CFAR decision" % label)
+        tally.check((words[0] >> 21) & 7 == ((words[0] >> 23) & 1) << 2 and words[4] == 0,
+                    "%s: no chirp stage without its enable bit" % label)
         exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + 0 + 1) + 62
         tally.check(words[8] & 0xFF == exponent, "%s: exponent" % label)
         tally.check(((words[0] >> 23) & 1) == int(rate == 1 and dwell_enabled),
@@ -197,6 +226,11 @@ def main():
             tally.check(carr_phase == want_carr_phase,
                         "%s: carrier phase %08x, model %08x" % (label, carr_phase,
                                                                want_carr_phase))
+    chirped = check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots,
+                           chirp_levels)
+    if chirp_levels is not None:
+        tally.check(chirped >= 4 + (1 if args.snap16 and args.large else 0),
+                    "chirp records found (%d)" % chirped)
     tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
                 "searched records found (%d)" % searched)
     tally.check("handoff_accept" in handoffs, "accepted handoff logged")
@@ -205,6 +239,73 @@ def main():
                 "reacquisition handoffs logged")
     print("%s: %d passed, %d failed" % (args.name, tally.passed, tally.failed))
     return 1 if tally.failed else 0
+
+
+def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots, chirp_levels):
+    """Chirp records against the bit-exact model, and the chirp outputs against SciPy's czt."""
+    chirped = 0
+    for label, words, _ in records:
+        if label not in CHIRPS:
+            continue
+        code, rate, truth = CHIRPS[label]
+        tally.check((words[0] >> 16) & 7 == 0, "%s: completed" % label)
+        levels = snapshots[rate] if rate else chirp_levels
+        if levels is None or (words[0] >> 16) & 7 != 0:
+            continue
+        chirped += 1
+        n = 4096 << (2 * rate)
+        bins = 3 if rate else BINS
+        peak_phase = words[2] & 0xFFFF
+        peak_bin = words[1] >> 24
+        dwell_ran = (words[14] >> 17) & 1
+        delay = words[14] & 0xFFFF if dwell_ran else peak_phase
+        d0, step = model.increments(bins, SPACING, rate)
+        increment = model.wrap32(d0 + peak_bin * step)
+        chips = model.code_samples(code + 1, n)
+        word4, boundary, result = chirp_model.fine_doppler(levels, rate, increment, delay, chips,
+                                                           words[3])
+        re, im, k, _ = chirp_model.window(levels, rate, increment, delay)
+        sign = 1 - 2 * chips[(k - delay) % n]
+        y_re, y_im = chirp_model.decimate((re * sign) + 1j * (im * sign), rate)
+        got_y = np.array(sorted(chirp_y.get(label, [])), dtype=np.int64).reshape(-1, 3)
+        tally.check(len(got_y) == len(y_re) and np.array_equal(got_y[:, 1], y_re) and
+                    np.array_equal(got_y[:, 2], y_im),
+                    "%s: decimated samples (%d) against the model" % (label, len(got_y)))
+        got_z = np.array(sorted(chirp_z.get(label, [])), dtype=np.int64).reshape(-1, 3)
+        tally.check(len(got_z) == chirp_model.OUTPUTS and
+                    np.array_equal(got_z[:, 1], result["re"]) and
+                    np.array_equal(got_z[:, 2], result["im"]),
+                    "%s: chirp outputs (%d) against the model" % (label, len(got_z)))
+        exps = chirp_exp.get(label, [])
+        tally.check(tuple(exps) == result["exps"],
+                    "%s: block exponents %s, model %s" % (label, exps, result["exps"]))
+        tally.check(((words[0] >> 22) & 1) == int(boundary != 0),
+                    "%s: flip flag %d, model boundary %d" % (label, (words[0] >> 22) & 1,
+                                                             boundary))
+        tally.check((boundary != 0) == (label in CHIRP_FLIPPED),
+                    "%s: model flip boundary %d" % (label, boundary))
+        tally.check(words[4] == word4, "%s: fine Doppler %08x, model %08x" % (label, words[4],
+                                                                            word4))
+        error = signed32(words[4]) / 256.0 - truth
+        tally.check(abs(error) <= CHIRP_ERROR_HZ,
+                    "%s: fine Doppler %.2f Hz off the truth" % (label, error))
+        reused = (rate == 1) or (dwell_ran and MS > 4) or (MS > 6)
+        tally.check(((words[0] >> 23) & 1) == int(reused), "%s: reused search data bit" % label)
+        if len(got_z) == chirp_model.OUTPUTS and len(exps) == 3 and len(got_y) == len(y_re):
+            measured = dict(result, re=got_z[:, 1], im=got_z[:, 2], exp=sum(exps))
+            sign_f = np.where(np.arange(len(y_re)) >= boundary * chirp_model.PER_MS, -1, 1) \
+                if boundary else 1
+            sqnr = chirp_model.sqnr_db(measured, got_y[:, 1] * sign_f, got_y[:, 2] * sign_f)
+            print("%s: chirp path SQNR %.1f dB against czt, fine Doppler error %.2f Hz"
+                  % (label, sqnr, error))
+            tally.check(sqnr >= CHIRP_SQNR_DB, "%s: chirp path SQNR %.1f dB" % (label, sqnr))
+        if label in handoffs:
+            fine = signed32(words[4])
+            carr_rate = int(handoffs[label][8], 16)
+            want = ((fine * CARR_SCALE + (1 << 23)) >> 24) & 0xFFFFFFFF
+            tally.check(carr_rate == want, "%s: handoff carrier rate %08x from the fine Doppler, "
+                        "model %08x" % (label, carr_rate, want))
+    return chirped
 
 
 if __name__ == "__main__":

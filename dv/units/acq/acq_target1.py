@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Target 1 figures from the records of the trial run."""
+"""Target 1 and target 2 figures from the records of the trial run."""
 
 import argparse
 import math
@@ -7,7 +7,9 @@ import sys
 
 N = 4096
 TRUE_PHASE = 1000
+TRUE_DOPPLER = 3200.0
 CYCLE_LIMIT = 800000
+RMS_LIMIT_HZ = 25.0
 
 
 def main():
@@ -38,6 +40,8 @@ def main():
     detections = 0
     within = 0
     cycles = []
+    errors = []
+    flips = 0
     for words in signal:
         detected = (words[0] >> 19) & 1
         phase = words[2] & 0xFFFF
@@ -45,6 +49,10 @@ def main():
         if detected:
             detections += 1
             within += distance <= 1
+            check((words[0] >> 21) & 1, "fine Doppler valid on a detected trial")
+            fine = words[4] - (1 << 32) if words[4] & (1 << 31) else words[4]
+            errors.append(fine / 256.0 - TRUE_DOPPLER)
+            flips += (words[0] >> 22) & 1
         cycles.append(words[9])
     false_alarms = sum((w[0] >> 19) & 1 for w in noise)
     cycles += [w[9] for w in noise]
@@ -61,6 +69,13 @@ def main():
           % (false_alarms, len(noise)))
     for value in cycles:
         check(value < CYCLE_LIMIT, "job of %d cycles under %d" % (value, CYCLE_LIMIT))
+    rms = math.sqrt(sum(e * e for e in errors) / len(errors)) if errors else math.inf
+    print("target 2: fine Doppler RMS error %.2f Hz over %d detected trials, largest %.2f Hz; "
+          "%d of them flagged a data-bit flip" % (rms, len(errors),
+                                                  max((abs(e) for e in errors), default=0.0),
+                                                  flips))
+    check(rms <= RMS_LIMIT_HZ, "fine Doppler RMS error %.2f Hz, at most %.0f Hz"
+          % (rms, RMS_LIMIT_HZ))
     print("acq_target1: %d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 

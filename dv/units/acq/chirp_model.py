@@ -152,7 +152,8 @@ def chirp_path(y_re, y_im, flip_boundary=0):
     p_re, p_im = product(f_re, f_im, h_re, h_im)
     z_re, z_im, e_i = fft_model.transform(p_re, p_im, LOG2_L, True, SCHED_INV[count])
     out = slice(count - 1, count - 1 + OUTPUTS)
-    return {"re": z_re[out], "im": z_im[out], "exp": e_h + e_g + e_i, "shift": shift,
+    return {"re": z_re[out], "im": z_im[out], "exp": e_h + e_g + e_i, "exps": (e_h, e_g, e_i),
+            "shift": shift,
             "h_max": int(max(np.abs(h_re).max(), np.abs(h_im).max())),
             "g_max": int(max(np.abs(f_re).max(), np.abs(f_im).max())),
             "p_max": int(max(np.abs(p_re).max(), np.abs(p_im).max())),

@@ -410,6 +410,7 @@ module tb_acq;
     int source;
     int code;
     bit dwell;
+    bit chirp;
     int channel;
     bit handoff;
     int ms;
@@ -432,6 +433,7 @@ module tb_acq;
     j.source = 2;
     j.code = 0;
     j.dwell = 1;
+    j.chirp = 0;
     j.channel = 3;
     j.handoff = 0;
     j.ms = 2;
@@ -455,6 +457,7 @@ module tb_acq;
     w[13:12] = j.source;
     w[21:16] = j.code;
     w[22] = j.dwell;
+    w[23] = j.chirp;
     w[29:24] = j.channel;
     w[31] = j.handoff;
     w[35:32] = j.ms - 1;
@@ -573,6 +576,21 @@ module tb_acq;
     end
   end
 
+  // chirp stage: the decimated samples, the block exponents and the chirp outputs of each run
+  always @(posedge clk) begin
+    if (rst_n && dut.u_chirp.u_front.y_v5) begin
+      $fwrite(result_file, "chirp_y %s %0d %0d %0d\n", label, dut.u_chirp.u_front.sample,
+              $signed(dut.u_chirp.u_front.y_re5), $signed(dut.u_chirp.u_front.y_im5));
+    end
+    if (rst_n && dut.chirp_active && fft_out_valid && fft_out_first) begin
+      $fwrite(result_file, "chirp_exp %s %0d\n", label, fft_out_exp);
+    end
+    if (rst_n && dut.u_chirp.u_peak.v1) begin
+      $fwrite(result_file, "chirp_z %s %0d %0d %0d\n", label, dut.u_chirp.u_peak.j1,
+              $signed(dut.u_chirp.u_peak.re1), $signed(dut.u_chirp.u_peak.im1));
+    end
+  end
+
   // target 1 trials: one load job per snapshot of the list
   task automatic run_trials(input string list_file);
     int list;
@@ -598,6 +616,7 @@ module tb_acq;
       j.ms = 4;
       j.cfar = 8'h60;
       j.dwell = 1;
+      j.chirp = 1;
       push(j, 1'b0);
       wait_results(1, 2000000);
       if (results.size() > 0) begin
@@ -796,8 +815,47 @@ module tb_acq;
       wait_results(1, 400000);
       if (LOG2_MAX == 14) begin
         void'(results.pop_front());
+        label   = "chirp_16k";
+        j.tag   = 24;
+        j.chirp = 1;
+        push(j, 1'b0);
+        wait_results(1, 400000);
+        if (results.size() > 0) begin
+          check(field(results[0], 0, 21, 21) == 1, {label, ": fine Doppler valid"});
+          check(field(results[0], 0, 23, 23) == 1, {label, ": reuse bit"});
+          void'(results.pop_front());
+        end
       end else begin
         expect_result(23, KG_RES_BAD_JOB, "16,384-point job in the small build");
+      end
+      if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
+      $readmemh(snap_file, snap_mem);
+    end
+
+    // chirp stage on a snapshot of its own, with and without the dwell, with a data-bit flip in
+    // its window and from a capture with handoff; checked against the model afterwards
+    if ($value$plusargs("snapchirp=%s", snap_file)) begin
+      $readmemh(snap_file, snap_mem);
+      corr_status = 1;
+      for (int k = 0; k < 4; k++) begin
+        label = (k == 0) ? "chirp_dwell" : (k == 1) ? "chirp_nodwell" : (k == 2) ? "chirp_flip" :
+            "chirp_handoff";
+        j = default_job(70 + k);
+        j.chirp = 1;
+        j.code = (k == 2) ? 1 : 0;
+        j.dwell = (k != 1);
+        if (k == 3) begin
+          j.source  = 0;
+          j.handoff = 1;
+          j.channel = 5;
+        end
+        push(j, 1'b0);
+        wait_results(1, 400000);
+        if (results.size() > 0) begin
+          check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+          check(field(results[0], 0, 21, 21) == 1, {label, ": fine Doppler valid"});
+          void'(results.pop_front());
+        end
       end
       if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
       $readmemh(snap_file, snap_mem);
@@ -879,12 +937,15 @@ module tb_acq;
           check(cap_starts == starts_before + 1, {label, ": one capture"});
           check(field(rec, 0, 19, 19) == 1, {label, ": detected"});
           check(handoffs == handoffs_before + 1, {label, ": one start command"});
-          check(last_ho_chan == 6 && last_ho_gen == j.expected_gen && last_ho_gen_check,
-                $sformatf("%s: command channel %0d generation %0d check %0d", label,
-                          last_ho_chan, last_ho_gen, last_ho_gen_check));
-          check(field(rec, 0, 26, 24) ==
-                ((k == 0) ? KG_HO_REFUSED_GENERATION : KG_HO_ACCEPTED), $sformatf(
-                "%s: handoff status %0d", label, field(rec, 0, 26, 24)));
+          check(last_ho_chan == 6 && last_ho_gen == j.expected_gen && last_ho_gen_check, $sformatf(
+                "%s: command channel %0d generation %0d check %0d",
+                label,
+                last_ho_chan,
+                last_ho_gen,
+                last_ho_gen_check
+                ));
+          check(field(rec, 0, 26, 24) == ((k == 0) ? KG_HO_REFUSED_GENERATION : KG_HO_ACCEPTED),
+                $sformatf("%s: handoff status %0d", label, field(rec, 0, 26, 24)));
           check(evt_count[2] == refused_before + ((k == 0) ? 1 : 0), {
                 label, ": handoff-refused event"});
         end

@@ -1,6 +1,7 @@
 # acquisition controller: directed cases with the FFT engine and the code generator in both
 # builds and from a random initial state, checked by the testbench and against the model,
-# the target 1 trials and the proof that the dwell energy reset value is never observed
+# the chirp stage with the FFT engine on its own, the target 1 and 2 trials and the proof
+# that the dwell energy reset value is never observed
 ACQ_DIR := dv/units/acq
 ACQ_BUILD = $(BUILD)/acq
 ACQ_RTL = -F rtl/lib/lib.f -F rtl/fft/fft.f -F rtl/cg/cg.f -F rtl/acq/acq.f \
@@ -12,7 +13,10 @@ ACQ_SNAP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 1000, "cn0": 50}, \
   {"prn": 2, "phase": 4094, "doppler": -500, "cn0": 50}, \
   {"prn": 3, "phase": 300, "doppler": 0, "cn0": 50, "flip_at": 6096}]'
 ACQ_SNAP16_SIGNALS = '[{"prn": 4, "phase": 5000, "doppler": 500, "cn0": 50}]'
-ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex
+ACQ_SNAPCHIRP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 730, "cn0": 45}, \
+  {"prn": 2, "phase": 2500, "doppler": -310, "cn0": 45, "flip_at": 38098}]'
+ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex \
+  +snapchirp=$(ACQ_BUILD)/snapchirp.hex
 ACQ_TRIALS ?= 20
 
 # $(call acq_directed,run name,1 for the large build,simulator command)
@@ -24,11 +28,11 @@ define acq_directed
 	@grep -q "^acq_directed_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/$(1)/sim.log \
 	  || { grep FAIL $(ACQ_BUILD)/$(1)/sim.log | head -20; echo "acq $(1): failed"; exit 1; }
 	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
-	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --large $(2) \
+	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy --large $(2) \
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
-.PHONY: test-acq test-acq-target1 test-acq-target1-100 test-acq-energy-proof
+.PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-energy-proof
 
 test-acq:
 	@mkdir -p $(ACQ_BUILD)
@@ -36,12 +40,30 @@ test-acq:
 	  --signals $(ACQ_SNAP_SIGNALS)
 	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 6 --rate 1 --out $(ACQ_BUILD)/snap16.hex \
 	  --signals $(ACQ_SNAP16_SIGNALS)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 8 --out $(ACQ_BUILD)/snapchirp.hex \
+	  --signals $(ACQ_SNAPCHIRP_SIGNALS)
 	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/large/results.txt))
 	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
 	  $(ACQ_SNAPS) +out=$(ACQ_BUILD)/random/results.txt))
 	$(call acq_directed,small,0,$(call sim_run,tb_acq,3,$(ACQ_SMALL) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/small/results.txt))
+
+# chirp stage and engine driven with decimated cases, checked against the model and czt
+ACQ_CHIRP_RTL = -F rtl/lib/lib.f -F rtl/fft/fft.f -F rtl/acq/acq.f dv/checkers/kg_acq_checker.sv \
+  $(ACQ_DIR)/tb_chirp.sv
+
+test-acq-chirp:
+	@mkdir -p $(ACQ_BUILD)/chirp
+	$(PYTHON) $(ACQ_DIR)/chirp_test.py generate --cases $(ACQ_BUILD)/chirp/cases.txt
+	$(call sim_run,tb_chirp,1,+incdir+rtl/include +incdir+rtl/include/large $(ACQ_CHIRP_RTL) \
+	  +cases=$(ACQ_BUILD)/chirp/cases.txt +out=$(ACQ_BUILD)/chirp/results.txt) \
+	  > $(ACQ_BUILD)/chirp/sim.log 2>&1 \
+	  || { tail -20 $(ACQ_BUILD)/chirp/sim.log; echo "acq chirp: simulator error"; exit 1; }
+	@tail -1 $(ACQ_BUILD)/chirp/sim.log
+	@grep -q "^acq_chirp_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/chirp/sim.log \
+	  || { grep FAIL $(ACQ_BUILD)/chirp/sim.log | head; echo "acq chirp: failed"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/chirp_test.py check --results $(ACQ_BUILD)/chirp/results.txt
 
 # $(call acq_target1,trial count)
 define acq_target1
@@ -81,4 +103,4 @@ test-acq-energy-proof:
 	done; \
 	echo "acq_energy_reset: $$passed passed, $$failed failed"; test $$failed -eq 0
 
-UNIT_TESTS += test-acq test-acq-target1 test-acq-energy-proof
+UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-energy-proof
