@@ -121,19 +121,28 @@ AGC_CTRL.WINDOW, 4 to 20, other values clamped) the number N of I and Q levels w
 each window:
 
 * E = clamp(N - AGC_SETPOINT, -32768, 32767);
-* P = clamp(E x AGC_LOOP.GAIN, -4096, 4096);
+* P = clamp(E x AGC_LOOP.GAIN, -256, 256), so A moves by at most one gain step per window;
 * A is replaced by clamp(A - P, 0, 16383);
 * AGC_COUNT takes N.
 
 The reset values regulate on level 13, the largest level below full scale. They are
 chosen for Gaussian noise with a standard deviation of 3.07 level units, where one complex
 sample in 10^5 saturates and 12 of the 131,072 levels of a window reach level 13. A
-dominant tone reaches the same count with its peak near level 12, just below the
-saturation threshold at 14. The loop does not hold a tone there. With a tone whose peak is
-5 level units at gain 32 and noise 23 dB below it, the reset values hold the tone peak
-between levels 8.9 and 10.6 (median 10.0) without saturation (``test-fe-agc_tone``). A
 faster set-up regulates on level 11 with a window of 2^13 samples and a set-point of 18,
-which is for the same noise level. A band reset restarts the window and keeps A.
+which is for the same noise level.
+
+A dominant tone of peak p reaches level 13 only where the noise on its crests carries
+them past 12 level units, so the count is close to zero below the crest level and grows
+by thousands within one gain step above it. The loop therefore holds the tone at the peak
+p* where the crest count meets the set-point. With sigma the noise standard deviation per
+component and Q the Gaussian tail, p* solves 2^(W+1) r(p*) = AGC_SETPOINT, where r(p) is
+the mean over the tone phase theta of Q((12 - p cos theta) / sigma) + Q((12 + p cos theta)
+/ sigma). For the reset values p* is 11.8 for a tone 40 dB above its noise and 10.4 for
+one 23 dB above it, below the saturation threshold at 14 in both cases. The limit of one
+gain step (0.5 dB) per window keeps the loop from cutting the gain far below p* each time
+the crests cross 12. The gain word then moves between the steps around p*.
+``test-fe-agc_tone`` (23 dB) and ``test-fe-agc_tone40`` (40 dB) check the held peak within
+1 dB of p* and the absence of saturation. A band reset restarts the window and keeps A.
 
 Gain word crossing
 ~~~~~~~~~~~~~~~~~~

@@ -26,14 +26,16 @@ module kg_fe_agc (
   localparam integer ERR_W = 16;
   localparam integer LOOP_W = 8;
   localparam integer PROD_W = ERR_W + LOOP_W;
+  localparam integer HALF_W = LOOP_W / 2;
+  localparam integer PART_W = ERR_W + HALF_W;
   localparam integer FRAC_W = 8;
   localparam integer ACC_W = KG_GAIN_W + FRAC_W;
   localparam integer LEVEL_W = 4;
   localparam integer MAG_W = KG_CODE_W + 1;
   localparam signed [HIT_W:0] ERR_MAX = (1 << (ERR_W - 1)) - 1;
   localparam signed [HIT_W:0] ERR_MIN = -(1 << (ERR_W - 1));
-  localparam signed [PROD_W-1:0] STEP_MAX = 4096;
-  localparam signed [PROD_W-1:0] STEP_MIN = -4096;
+  localparam signed [PROD_W-1:0] STEP_MAX = 256;
+  localparam signed [PROD_W-1:0] STEP_MIN = -256;
   localparam signed [ACC_W+1:0] ACC_MAX = (1 << ACC_W) - 1;
   localparam integer GAIN_NOMINAL = 32;
   localparam integer ACC_RESET_INT = GAIN_NOMINAL << FRAC_W;
@@ -96,13 +98,18 @@ module kg_fe_agc (
     end
   end
 
-  // loop update: error, product, clamp and accumulate, one step per cycle
+  // loop update: error, partial products, product, clamp and accumulate, one step per cycle
   // the loop gain is copied next to its multiplier to keep the register read mux off the path
   reg [LOOP_W-1:0] loop_gain_q;
   reg err_valid_q;
   reg signed [ERR_W-1:0] err_q;
+  reg part_valid_q;
+  reg signed [PART_W-1:0] part_high_q;
+  reg signed [PART_W-1:0] part_low_q;
   reg prod_valid_q;
   reg signed [PROD_W-1:0] prod_q;
+  wire signed [PROD_W-1:0] part_high_wide = {part_high_q, {HALF_W{1'b0}}};
+  wire signed [PROD_W-1:0] part_low_wide = {{(PROD_W - PART_W) {part_low_q[PART_W-1]}}, part_low_q};
   wire signed [HIT_W:0] err_full = $signed({1'b0, total_q}) - $signed({1'b0, setpoint});
   wire signed [ACC_W+1:0] step = (prod_q > STEP_MAX) ? $signed(
       STEP_MAX[ACC_W+1:0]
@@ -118,13 +125,17 @@ module kg_fe_agc (
       loop_gain_q  <= {LOOP_W{1'b0}};
       err_valid_q  <= 1'b0;
       err_q        <= {ERR_W{1'b0}};
+      part_valid_q <= 1'b0;
+      part_high_q  <= {PART_W{1'b0}};
+      part_low_q   <= {PART_W{1'b0}};
       prod_valid_q <= 1'b0;
       prod_q       <= {PROD_W{1'b0}};
       last_count   <= {HIT_W{1'b0}};
     end else begin
       loop_gain_q  <= loop_gain;
       err_valid_q  <= end_q & enable;
-      prod_valid_q <= err_valid_q & enable;
+      part_valid_q <= err_valid_q & enable;
+      prod_valid_q <= part_valid_q & enable;
       if (end_q) begin
         last_count <= total_q;
         err_q <= (err_full > ERR_MAX) ? $signed(
@@ -136,7 +147,11 @@ module kg_fe_agc (
         );
       end
       if (err_valid_q) begin
-        prod_q <= err_q * $signed({{(ERR_W - LOOP_W) {1'b0}}, loop_gain_q});
+        part_high_q <= err_q * $signed({1'b0, loop_gain_q[LOOP_W-1:HALF_W]});
+        part_low_q  <= err_q * $signed({1'b0, loop_gain_q[HALF_W-1:0]});
+      end
+      if (part_valid_q) begin
+        prod_q <= part_high_wide + part_low_wide;
       end
     end
   end

@@ -196,7 +196,7 @@ class Agc:
             self.seen = 0
             self.hits = 0
             e = max(-32768, min(32767, n - self.setpoint))
-            p = max(-4096, min(4096, e * self.loop_gain))
+            p = max(-256, min(256, e * self.loop_gain))
             self.acc = max(0, min(16383, self.acc - p))
             self.history.append(self.acc)
             self.counts.append(n)

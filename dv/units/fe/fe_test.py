@@ -75,7 +75,7 @@ AGC_LOOP_GAIN = 16
 
 # long runs with the reset values of the loop (window 2^16, level 13, set-point 12, gain 16):
 # Gaussian noise from a low and a high start gain, and a dominant tone of 5 level units at
-# gain 32 with noise 23 dB below it, from the reset gain
+# gain 32 with noise 23 dB (agc_tone) or 40 dB (agc_tone40) below it, from the reset gain
 RESET_WINDOW = (m.RESET_VALUES[m.AGC_CTRL] >> 8) & 0x1F
 RESET_SETPOINT = m.RESET_VALUES[m.AGC_SETPOINT]
 RESET_LOOP_GAIN = m.RESET_VALUES[m.AGC_LOOP] & 0xFF
@@ -84,10 +84,12 @@ AGC_DEFAULT_TESTS = {"agc_default_low": 20, "agc_default_high": 44}
 AGC_DEFAULT_WINDOWS = 40
 AGC_TONE_WINDOWS = 48
 TONE_AMPLITUDE = 5.0
-TONE_NOISE = 0.25
+TONE_NOISE = {"agc_tone": 0.25, "agc_tone40": 5.0 / math.sqrt(2.0 * 1e4)}
 TONE_FREQ = 0.01234567
-# a tone peak at level 12, within 1 dB, and below the saturation threshold at 14
-TONE_PEAK = 12.0
+TONE_TESTS = tuple(TONE_NOISE)
+# the held tone peak within 1 dB of the peak the specification derives from the noise on the
+# crests, and below the saturation threshold at 14
+CREST_LEVEL = 12.0
 TONE_PEAK_TOL_DB = 1.0
 SAT_THRESHOLD = 14.0
 
@@ -108,7 +110,7 @@ def loop_of(name):
 def samples_of(name):
     if name in AGC_TESTS:
         return AGC_SAMPLES
-    windows = AGC_TONE_WINDOWS if name == "agc_tone" else AGC_DEFAULT_WINDOWS
+    windows = AGC_TONE_WINDOWS if name in TONE_TESTS else AGC_DEFAULT_WINDOWS
     return windows << RESET_WINDOW
 
 
@@ -119,19 +121,42 @@ def sat_probability(gain):
     return 1 - (1 - p) ** 2
 
 
-def tone_stimulus(rng, count):
+def tone_stimulus(name, rng, count):
     """the tone and its noise in level units at gain 32"""
     phase = 2 * np.pi * TONE_FREQ * np.arange(count)
     tone = TONE_AMPLITUDE * np.stack([np.cos(phase), np.sin(phase)], axis=1)
-    return tone + TONE_NOISE * rng.standard_normal((count, 2))
+    return tone + TONE_NOISE[name] * rng.standard_normal((count, 2))
+
+
+def held_peak(name, window, setpoint):
+    """the peak p at which the noise carries the crests past 12 level units at the set-point
+    rate, 2^(W+1) r(p) = set-point, solved by bisection"""
+    ratio = TONE_NOISE[name] / TONE_AMPLITUDE
+    theta = np.linspace(0.0, np.pi, 4001)
+
+    def tail(z):
+        return 0.5 * np.array([math.erfc(v / math.sqrt(2.0)) for v in z])
+
+    def rate(peak):
+        sigma = ratio * peak
+        crest = peak * np.cos(theta)
+        return float(np.mean(tail((CREST_LEVEL - crest) / sigma) +
+                             tail((CREST_LEVEL + crest) / sigma)))
+
+    target = setpoint / float(2 << window)
+    low, high = 1.0, 14.0
+    for _ in range(50):
+        mid = 0.5 * (low + high)
+        low, high = (mid, high) if rate(mid) < target else (low, mid)
+    return 0.5 * (low + high)
 
 
 def write_agc_files(name, folder):
     rng = np.random.default_rng(sum(map(ord, name)))
     window, setpoint, loop_gain, level, start = loop_of(name)
     count = samples_of(name)
-    if name == "agc_tone":
-        np.savetxt(os.path.join(folder, "stim.txt"), tone_stimulus(rng, count), fmt="%.6f")
+    if name in TONE_TESTS:
+        np.savetxt(os.path.join(folder, "stim.txt"), tone_stimulus(name, rng, count), fmt="%.6f")
         scale = 1.0
     else:
         np.savetxt(os.path.join(folder, "stim.txt"), rng.standard_normal((count, 2)),
@@ -181,8 +206,8 @@ def check_agc(name, folder):
     res.check(reads.get(m.AGC_COUNT) == agc.counts[-1], "AGC_COUNT differs")
     res.check(reads.get(m.SATS) == sats, f"SATS {reads.get(m.SATS)}, expected {sats}")
     res.check(reads.get(m.DROPS) == 0, "samples dropped")
-    if name == "agc_tone":
-        return check_tone(res, gains, codes)
+    if name in TONE_TESTS:
+        return check_tone(name, res, gains, codes)
     # convergence, and the saturation rate over the second half of the run
     half = gains[len(gains) // 2:]
     res.check(abs(np.mean(half) - 32) <= 1.0, f"mean gain {np.mean(half):.2f}, expected 32")
@@ -197,28 +222,29 @@ def check_agc(name, folder):
     return res.finish()
 
 
-def check_tone(res, gains, codes):
+def check_tone(name, res, gains, codes):
     """the tone peak, its amplitude times the gain, over the windows of the second half"""
     size = 1 << RESET_WINDOW
     firsts = np.arange(len(gains) // 2, len(gains), size)
     peaks = TONE_AMPLITUDE * np.array([m.gain_amplitude(g) for g in gains[firsts]])
-    low = TONE_PEAK * 10 ** (-TONE_PEAK_TOL_DB / 20)
-    high = TONE_PEAK * 10 ** (TONE_PEAK_TOL_DB / 20)
+    expected = held_peak(name, RESET_WINDOW, RESET_SETPOINT)
+    low = expected * 10 ** (-TONE_PEAK_TOL_DB / 20)
+    high = expected * 10 ** (TONE_PEAK_TOL_DB / 20)
     median = float(np.median(peaks))
     seen_sats = sum(ci in (-8, 7) or cq in (-8, 7) for ci, cq in codes[len(codes) // 2:])
-    print(f"  agc_tone: tone peak over {len(peaks)} windows: median {median:.2f}, "
+    print(f"  {name}: tone peak over {len(peaks)} windows: median {median:.2f}, "
           f"from {peaks.min():.2f} to {peaks.max():.2f} levels; "
           f"{seen_sats} saturated samples of {len(codes) - len(codes) // 2}")
     res.check(peaks.max() < SAT_THRESHOLD,
               f"tone peak reached {peaks.max():.2f}, the saturation threshold is {SAT_THRESHOLD}")
     res.check(low <= median <= high,
               f"median tone peak {median:.2f}, expected {low:.2f} to {high:.2f} (level "
-              f"{TONE_PEAK} within {TONE_PEAK_TOL_DB} dB)")
+              f"{expected:.2f} within {TONE_PEAK_TOL_DB} dB)")
     return res.finish()
 
 
 def write_files(name, folder):
-    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name == "agc_tone":
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS:
         write_agc_files(name, folder)
         return
     count, half, on, off = TESTS[name]
@@ -476,7 +502,7 @@ def main():
     if action == "gen":
         write_files(name, folder)
         return 0
-    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name == "agc_tone":
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS:
         return check_agc(name, folder)
     return check(name, folder)
 

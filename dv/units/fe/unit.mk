@@ -7,7 +7,7 @@ FE_CHECKERS := dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.
 FE_TESTS := pipeline overflow overlong fe_reset core_reset random_init agc_low agc_mid agc_high
 FE_SEED_random_init := $(call SIM_RANDOM_STATE,7,kg_fe_band)
 # longer runs with the loop at its reset values, 2.6 and 3.1 million samples each
-FE_LONG_TESTS := agc_default_low agc_default_high agc_tone
+FE_LONG_TESTS := agc_default_low agc_default_high agc_tone agc_tone40
 FE_HANDSHAKE_SEEDS := 1 2 3 4 5 6 7 8
 FE_EQUIV_TESTS := gap_fill count_reset count_break
 YOSYS ?= yosys
