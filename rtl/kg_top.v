@@ -317,6 +317,7 @@ module kg_top (
   wire [2*KG_NCO_W-1:0] latch_carr_phase;
   wire [KG_NCO_W-1:0] latch_code_rate;
   wire [KG_NCO_W-1:0] latch_carr_rate;
+  wire [31:0] latch_periods;
   wire [NB-1:0] latch_band_done;
   wire [KG_CH_W-1:0] stat_rd_chan;
   wire [KG_CN0_W-1:0] stat_cn0;
@@ -768,6 +769,7 @@ module kg_top (
       .latch_carr_phase(latch_carr_phase),
       .latch_code_rate(latch_code_rate),
       .latch_carr_rate(latch_carr_rate),
+      .latch_periods(latch_periods),
       .latch_band_done(latch_band_done),
       .evt(corr_evt)
   );
@@ -843,6 +845,7 @@ module kg_top (
       .latch_carr_phase(latch_carr_phase),
       .latch_code_rate(latch_code_rate),
       .latch_carr_rate(latch_carr_rate),
+      .latch_periods(latch_periods),
       .latch_band_done(latch_band_done),
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),

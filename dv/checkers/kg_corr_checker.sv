@@ -82,6 +82,7 @@ endmodule
 
 module kg_corr_sched_checker #(
     parameter int NCH   = 64,
+    parameter int NLANE = 4,
     parameter int BLK_W = 37
 ) (
     input logic clk,
@@ -89,8 +90,16 @@ module kg_corr_sched_checker #(
     input logic grant,
     input logic [5:0] pick,
     input logic [NCH-1:0] in_lane_q,
+    input logic [NCH-1:0] sched_q,
+    input logic [NCH-1:0] band_q,
+    input logic [1:0] broken_of,
+    input logic g_valid_q,
+    input logic [((NLANE > 1) ? $clog2(NLANE) : 1)-1:0] g_lane_q,
+    input logic [5:0] g_chan_q,
+    input logic [NLANE-1:0] lane_abort,
     input logic sched_req,
     input logic [5:0] sched_chan,
+    input logic sched_band,
     input logic stop_now,
     input logic [5:0] stop_chan,
     input logic desc_stop,
@@ -128,6 +137,21 @@ module kg_corr_sched_checker #(
   // a granted channel is in no lane
   grant_free_channel :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) grant |-> !in_lane_q[pick_idx]);
+
+  // a band reset wins over a start and a grant of its cycle
+  start_meets_break :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      sched_req && broken_of[sched_band] |=> !sched_q[sched_idx]);
+  no_grant_in_break :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      grant |-> !broken_of[band_q[pick_idx]]);
+
+  // in the cycle after a grant, only the granted channel's band aborts its lane
+  wire [IDX_W-1:0] g_idx = g_chan_q[IDX_W-1:0];
+
+  abort_by_own_band :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      g_valid_q && !broken_of[band_q[g_idx]] |-> !lane_abort[g_lane_q]);
 
   // each channel is served for its blocks in order, none twice and none skipped
   logic [BLK_W-1:0] last_q  [NCH];
@@ -260,15 +284,24 @@ bind kg_corr_top kg_corr_top_checker #(
 );
 
 bind kg_corr_sched kg_corr_sched_checker #(
-    .NCH(NCH)
+    .NCH  (NCH),
+    .NLANE(NLANE)
 ) u_corr_sched_checker (
     .clk(clk),
     .rst_n(rst_n),
     .grant(grant),
     .pick(pick),
     .in_lane_q(in_lane_q),
+    .sched_q(sched_q),
+    .band_q(band_q),
+    .broken_of(broken_of),
+    .g_valid_q(g_valid_q),
+    .g_lane_q(g_lane_q),
+    .g_chan_q(g_chan_q),
+    .lane_abort(lane_abort),
     .sched_req(sched_req),
     .sched_chan(sched_chan),
+    .sched_band(sched_band),
     .stop_now(r1_live & r1_stop),
     .stop_chan(r1_chan),
     .desc_stop(rel_stop),

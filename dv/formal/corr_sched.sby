@@ -22,11 +22,11 @@ cover: smtbmc bitwuzla
 ~cover: smtbmc --keep-going bitwuzla
 
 [script]
-one_band: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G NB=1
-two_bands: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G ABORT_RACE=0
-lane_abort: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
-cover: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
-band_reset: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G BREAK_RACES=1
+one_band: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched_pick.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G NB=1
+two_bands: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched_pick.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G ABORT_RACE=0
+lane_abort: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched_pick.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
+cover: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched_pick.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
+band_reset: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove kg_lib_ram_1r1w.v kg_corr_sched_pick.v kg_corr_sched.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G BREAK_RACES=1
 prep -top kg_corr_sched_prove
 flatten
 
@@ -35,6 +35,7 @@ include/kg_defs.vh rtl/include/kg_defs.vh
 corr/kg_corr_ctx.vh rtl/corr/kg_corr_ctx.vh
 corr/kg_corr_cmd.vh rtl/corr/kg_corr_cmd.vh
 rtl/lib/kg_lib_ram_1r1w.v
+rtl/corr/kg_corr_sched_pick.v
 rtl/corr/kg_corr_sched.v
 dv/formal/kg_corr_sched_env.v
 dv/formal/kg_corr_sched_ref.v

@@ -11,7 +11,7 @@ FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \
   $(FORMAL_DIR)/tb_formal_acq_queue.sv
 FORMAL_SCHED_SIM = +incdir+rtl/include +incdir+rtl/corr rtl/lib/kg_lib_ram_1r1w.v \
-  rtl/corr/kg_corr_sched.v $(FORMAL_DIR)/kg_corr_sched_env.v $(FORMAL_DIR)/kg_corr_sched_ref.v \
+  rtl/corr/kg_corr_sched_pick.v rtl/corr/kg_corr_sched.v $(FORMAL_DIR)/kg_corr_sched_env.v $(FORMAL_DIR)/kg_corr_sched_ref.v \
   $(FORMAL_DIR)/kg_corr_sched_sva.sv $(FORMAL_DIR)/tb_formal_corr_sched.sv
 
 # simulator runs: name, top, seed, options
@@ -24,7 +24,7 @@ FORMAL_SIM_sched_two_bands = $(call sim_run,tb_formal_corr_sched,3,$(FORMAL_SCHE
 FORMAL_SIM_sched_reset = $(call sim_run,tb_formal_corr_sched,4,$(FORMAL_SCHED_SIM) \
   +define+KG_FORMAL_NB=2 +define+KG_FORMAL_BREAK_RACES=1 +cycles=400000)
 
-.PHONY: formal formal-proofs formal-sva formal-planted
+.PHONY: formal formal-proofs formal-sva formal-planted formal-corr
 
 # a proof passes only on PASS; FAIL, UNKNOWN, ERROR and TIMEOUT count as failed
 define formal_proof
@@ -79,6 +79,17 @@ formal-sva:
 	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
 	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
 	echo "formal: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# the scheduler's proofs and simulator runs alone
+formal-corr:
+	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_BUILD)/results
+	$(foreach proof,$(filter corr_sched:%,$(FORMAL_PROOFS)),$(call formal_proof,$(proof)))
+	$(foreach run,$(filter sched_%,$(FORMAL_SIMS)),$(call formal_sim,$(run)))
+	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
+	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
+	echo "formal: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0 -a $$passed -eq $(words $(filter corr_sched:%,$(FORMAL_PROOFS)) \
+	  $(filter sched_%,$(FORMAL_SIMS)))
 
 # each planted fault, on a copy of the RTL, must fail its proof and its simulator run
 formal-planted:

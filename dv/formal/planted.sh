@@ -13,6 +13,7 @@ mkdir -p "$out"
 
 queue=rtl/acq/kg_acq_queue.v
 sched=rtl/corr/kg_corr_sched.v
+pick=rtl/corr/kg_corr_sched_pick.v
 
 # name|file|sby task|sed expression
 faults=(
@@ -22,8 +23,8 @@ faults=(
   "queue_reacq_first|$queue|acq_queue:bmc|s/assign wr_word = host_push ?/assign wr_word = !reacq_valid ?/"
   "sched_in_lane|$sched|corr_sched:one_band|s/in_lane_q\[pick\] <= 1'b1;/in_lane_q[pick] <= 1'b0;/"
   "sched_next|$sched|corr_sched:one_band|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
-  "sched_dry|$sched|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
-  "sched_round_robin|$sched|corr_sched:one_band|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
+  "sched_dry|$pick|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
+  "sched_round_robin|$pick|corr_sched:one_band|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
 )
 
 caught=0
@@ -54,8 +55,8 @@ for fault in "${faults[@]}"; do
     top=tb_formal_acq_queue
   else
     sources="+incdir+rtl/include +incdir+rtl/corr +define+KG_FORMAL_NB=1
-      +define+KG_FORMAL_BREAK_RACES=0 rtl/lib/kg_lib_ram_1r1w.v $copy
-      dv/formal/kg_corr_sched_env.v dv/formal/kg_corr_sched_ref.v dv/formal/kg_corr_sched_sva.sv
+      +define+KG_FORMAL_BREAK_RACES=0 rtl/lib/kg_lib_ram_1r1w.v
+      $(echo "$pick $sched" | sed "s#$file#$copy#") dv/formal/kg_corr_sched_env.v dv/formal/kg_corr_sched_ref.v dv/formal/kg_corr_sched_sva.sv
       dv/formal/tb_formal_corr_sched.sv +cycles=200000"
     top=tb_formal_corr_sched
   fi

@@ -8,7 +8,10 @@ localparam integer CMD_AIDING = CMD_CARR_RATE + KG_NCO_W;
 localparam integer CMD_CODE_ID = CMD_AIDING + KG_NCO_W;
 localparam integer CMD_SPC_E = CMD_CODE_ID + KG_CODE_ID_W;
 localparam integer CMD_SPC_V = CMD_SPC_E + 5;
-localparam integer CMD_W = CMD_SPC_V + 5;
+localparam integer CMD_OVL = CMD_SPC_V + 5;
+localparam integer CMD_W = CMD_OVL + 5;
+// the slot keeps everything but the overlay phase, which only the start preparation takes
+localparam integer CMD_SLOT_W = CMD_OVL;
 
 localparam integer SEQ_W = 4;
 localparam integer UPD_SEQ = 0;

@@ -39,6 +39,7 @@ module kg_corr_lane (
     lat_carr_phase,
     lat_code_rate,
     lat_carr_rate,
+    lat_periods,
     lat_ack,
     ring_band,
     ring_req,
@@ -63,8 +64,6 @@ module kg_corr_lane (
   localparam integer PAIRS = KG_BLK_SAMPLES / 2;
   localparam integer PAIR_W = KG_BLK_LOG2 - 1;
   localparam integer OFS_W = KG_BLK_LOG2;
-  localparam integer WORDS = KG_RING_BLK_WORDS;
-  localparam integer WORD_IDX_W = 7;
   localparam integer RATE_W = KG_NCO_W;
   localparam integer WIDE_W = KG_NCO_W + 2;
   localparam integer PERIOD_MIN = 4;
@@ -112,14 +111,15 @@ module kg_corr_lane (
   output wire dump_valid;
   output wire [KG_REC_W-1:0] dump_rec;
   input wire dump_ack;
-  output reg lat_valid;
+  output wire lat_valid;
   output wire [KG_CH_W-1:0] lat_chan;
   output wire [1:0] lat_band;
-  output reg [KG_LATCH_ST_W-1:0] lat_status;
-  output reg [KG_CPH_W-1:0] lat_code_phase;
-  output reg [2*KG_NCO_W-1:0] lat_carr_phase;
-  output reg [KG_NCO_W-1:0] lat_code_rate;
-  output reg [KG_NCO_W-1:0] lat_carr_rate;
+  output wire [KG_LATCH_ST_W-1:0] lat_status;
+  output wire [KG_CPH_W-1:0] lat_code_phase;
+  output wire [2*KG_NCO_W-1:0] lat_carr_phase;
+  output wire [KG_NCO_W-1:0] lat_code_rate;
+  output wire [KG_NCO_W-1:0] lat_carr_rate;
+  output wire [31:0] lat_periods;
   input wire lat_ack;
   output wire [1:0] ring_band;
   output wire ring_req;
@@ -136,8 +136,6 @@ module kg_corr_lane (
   input wire [KG_CODEMEM_WORD_W-1:0] mem_rd_data;
 
   reg [ST_W-1:0] state_q;
-  reg lat_stage_q;
-  reg lat_stage2_q;
   wire st_idle = (state_q == ST_IDLE[ST_W-1:0]);
   wire st_desc = (state_q == ST_DESC[ST_W-1:0]);
   wire st_prep = (state_q == ST_PREP[ST_W-1:0]);
@@ -164,7 +162,6 @@ module kg_corr_lane (
   reg rate_bad_q;
   reg [CTX_CHIP_W-1:0] last_chip_q;
   reg boc_q;
-  reg [CTX_OVL_W-1:0] ovl_len_q;
 
   // code nco
   reg [KG_CPH_FRAC_W-1:0] frac_q;
@@ -209,11 +206,11 @@ module kg_corr_lane (
   wire [KG_EPOCH_TAG_W-1:0] upd_dist = periods_q[KG_EPOCH_TAG_W-1:0] - upd_tag_q;
 
   // pair counter and sample words
+  wire [KG_RING_WORD_W-1:0] head_word;
+  wire fifo_have;
+  wire lat_stage_q;
+  wire lat_stage2_q;
   reg [PAIR_W-1:0] pair_q;
-  reg [WORD_IDX_W:0] word_req_q;
-  reg ring_pend_q;
-  reg [KG_RING_WORD_W-1:0] fifo_q[0:1];
-  reg [1:0] fifo_cnt_q;
 
   wire gen_can_shift;
   wire gen_sync_busy;
@@ -223,7 +220,7 @@ module kg_corr_lane (
 
   // one sample pair per cycle
   wire pair_last = (pair_q == PAIRS[PAIR_W-1:0] - 1'b1);
-  wire have_samples = dry_q | (fifo_cnt_q != 2'd0);
+  wire have_samples = dry_q | fifo_have;
   wire step = st_run & have_samples & gen_can_shift;
 
   wire chip_end = (chip_q == last_chip_q);
@@ -294,23 +291,18 @@ module kg_corr_lane (
   wire [RATE_W-1:0] code_b = applied ? code_new_q : code_rate_q;
   wire [RATE_W-1:0] carr_b = applied ? carr_new_q : carr_rate_q;
 
-  wire [KG_RING_WORD_W-1:0] head_word = fifo_q[0];
   wire [2*KG_SMP_W-1:0] pair_samples = dry_q ? {(2 * KG_SMP_W) {1'b0}} :
       head_word[pair_q[2:0]*2*KG_SMP_W+:2*KG_SMP_W];
   wire pop = step & (pair_q[2:0] == 3'd7) & ~dry_q;
 
-  // start-up chip and overlay period
   wire [CTX_CHIP_W-1:0] start_n = ctx_q[CTX_CHIP+:CTX_CHIP_W];
-  wire start_wraps = (start_n < 16'd2);
-  wire [CTX_CHIP_W-1:0] start_chip = start_wraps ? start_n + period_q - 16'd2 : start_n - 16'd2;
-  wire [CTX_OVL_W-1:0] start_ovl = (start_wraps & (ovl_len_q != {CTX_OVL_W{1'b0}})) ?
-      ovl_len_q - 1'b1 : {CTX_OVL_W{1'b0}};
   wire desc_bad = (period_q < PERIOD_MIN[CTX_CHIP_W-1:0]) |
       (period_q > KG_CODE_LEN_MAX[CTX_CHIP_W-1:0]) | (start_n >= period_q) | rate_bad_q;
   wire ctx_sync = ctx_q[CTX_SYNC];
 
-  // a long start-up can take the block past its deadline, so it is checked again when the
-  // first pair is due, and the block is then served without samples
+  // a memory code's start-up waits for its code memory words, which can take the block past
+  // its deadline, so it is checked again when the first pair is due, and the block is then
+  // served without samples
   wire run_enter = (st_prep & ~desc_bad & ~ctx_sync) | (st_sync & ~gen_sync_busy);
   reg [31:0] block_age_q;
   wire too_old = ~block_age_q[31] & (block_age_q > 32'd3);
@@ -403,7 +395,6 @@ module kg_corr_lane (
       rate_bad_q <= 1'b0;
       last_chip_q <= {CTX_CHIP_W{1'b0}};
       boc_q <= 1'b0;
-      ovl_len_q <= {CTX_OVL_W{1'b0}};
     end else begin
       late_dry <= 1'b0;
       if (run_enter & ~dry_q & too_old & ~cancel) begin
@@ -427,7 +418,6 @@ module kg_corr_lane (
         rate_bad_q <= rate_bad;
         last_chip_q <= desc_period - 1'b1;
         boc_q <= desc_rd_data[1];
-        ovl_len_q <= desc_rd_data[6*32+20+:CTX_OVL_W];
       end
     end
   end
@@ -578,54 +568,23 @@ module kg_corr_lane (
   end
 
   // sample words from the ring
-  wire [WORD_IDX_W:0] words_total = WORDS[WORD_IDX_W:0];
-  assign ring_band = band_q;
-  assign ring_req = (st_prep | st_sync | st_run) & ~dry_q & ~ring_pend_q &
-      (word_req_q != words_total) & (fifo_cnt_q != 2'd2);
-  assign ring_addr = {block_q[1:0], word_req_q[WORD_IDX_W-1:0]};
+  kg_corr_lane_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(cancel | (st_idle & svc_valid)),
+      .active((st_prep | st_sync | st_run) & ~dry_q),
+      .slot(block_q[1:0]),
+      .pop(pop),
+      .have(fifo_have),
+      .head(head_word),
+      .ring_req(ring_req),
+      .ring_addr(ring_addr),
+      .ring_gnt(ring_gnt),
+      .ring_ack(ring_ack),
+      .ring_data(ring_data)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_req_q  <= {(WORD_IDX_W + 1) {1'b0}};
-      ring_pend_q <= 1'b0;
-      fifo_cnt_q  <= 2'd0;
-      fifo_q[0]   <= {KG_RING_WORD_W{1'b0}};
-      fifo_q[1]   <= {KG_RING_WORD_W{1'b0}};
-    end else if (cancel | (st_idle & svc_valid)) begin
-      word_req_q  <= {(WORD_IDX_W + 1) {1'b0}};
-      ring_pend_q <= 1'b0;
-      fifo_cnt_q  <= 2'd0;
-    end else begin
-      if (ring_req & ring_gnt) begin
-        ring_pend_q <= 1'b1;
-        word_req_q  <= word_req_q + 1'b1;
-      end else if (ring_ack) begin
-        ring_pend_q <= 1'b0;
-      end
-      case ({
-        ring_ack & ring_pend_q, pop
-      })
-        2'b10: begin
-          fifo_q[fifo_cnt_q[0]] <= ring_data;
-          fifo_cnt_q <= fifo_cnt_q + 1'b1;
-        end
-        2'b01: begin
-          fifo_q[0]  <= fifo_q[1];
-          fifo_cnt_q <= fifo_cnt_q - 1'b1;
-        end
-        2'b11: begin
-          if (fifo_cnt_q == 2'd1) begin
-            fifo_q[0] <= ring_data;
-          end else begin
-            fifo_q[0] <= fifo_q[1];
-            fifo_q[1] <= ring_data;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  assign ring_band = band_q;
 
   // code generator
   kg_corr_lane_gen u_gen (
@@ -636,8 +595,6 @@ module kg_corr_lane (
       .restore(st_prep & ~desc_bad & ~ctx_sync),
       .restore_state(ctx_q[CTX_GEN+:CTX_GEN_W]),
       .start_sync(st_prep & ~desc_bad & ctx_sync),
-      .start_chip(start_chip),
-      .start_ovl(start_ovl),
       .shift(step & carry2),
       .flush(cancel),
       .window(gen_window),
@@ -697,78 +654,38 @@ module kg_corr_lane (
   );
 
   // epoch latch capture
-  reg lat_which_q;
-  reg [KG_CPH_W-1:0] lat_phase_q;
-
-  reg [KG_NCO_W-1:0] lat_hi_q;
-  reg [KG_NCO_W-1:0] lat_base_q;
-  reg [RATE_W-1:0] lat_step_q;
-  reg [RATE_W-1:0] lat_code_q;
-  reg [RATE_W-1:0] lat_carr_q;
-  wire lat_here = step & latch_q & (pair_q == latch_offset_q[OFS_W-1:1]);
-  wire [WIDE_W-1:0] lat_wide = {2'b00, lat_base_q} + {{2{lat_step_q[RATE_W-1]}}, lat_step_q};
-  reg [WIDE_W-1:0] lat_wide_q;
-  wire [KG_NCO_W-1:0] lat_hi_up = lat_hi_q + 1'b1;
-  wire [KG_NCO_W-1:0] lat_hi_down = lat_hi_q - 1'b1;
-  wire [KG_NCO_W-1:0] lat_hi1 = (lat_wide_q[WIDE_W-1:WIDE_W-2] == 2'b01) ? lat_hi_up :
-      ((lat_wide_q[WIDE_W-1:WIDE_W-2] == 2'b11) ? lat_hi_down : lat_hi_q);
-  wire [KG_NCO_W-1:0] lat_lo1 = lat_wide_q[KG_NCO_W-1:0];
+  kg_corr_lane_latch u_latch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(cancel),
+      .here(step & latch_q & (pair_q == latch_offset_q[OFS_W-1:1])),
+      .second(latch_offset_q[0]),
+      .dry(dry_q),
+      .phase0({chip_q, frac_q}),
+      .phase1({chip1, f1[KG_CPH_FRAC_W-1:0]}),
+      .carr_hi(carr_hi_q),
+      .carr_lo(carr_lo_q),
+      .carr_a(carr_a),
+      .carr_b(carr_b),
+      .code_a(code_a),
+      .code_b(code_b),
+      .periods(periods_q),
+      .epoch0(epoch0_q),
+      .epoch1(epoch1),
+      .stage(lat_stage_q),
+      .stage2(lat_stage2_q),
+      .lat_valid(lat_valid),
+      .lat_status(lat_status),
+      .lat_code_phase(lat_code_phase),
+      .lat_carr_phase(lat_carr_phase),
+      .lat_code_rate(lat_code_rate),
+      .lat_carr_rate(lat_carr_rate),
+      .lat_periods(lat_periods),
+      .lat_ack(lat_ack)
+  );
 
   assign lat_chan = chan_q;
   assign lat_band = band_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lat_stage_q <= 1'b0;
-      lat_stage2_q <= 1'b0;
-      lat_wide_q <= {WIDE_W{1'b0}};
-      lat_which_q <= 1'b0;
-      lat_phase_q <= {KG_CPH_W{1'b0}};
-
-      lat_hi_q <= {KG_NCO_W{1'b0}};
-      lat_base_q <= {KG_NCO_W{1'b0}};
-      lat_step_q <= {RATE_W{1'b0}};
-      lat_code_q <= {RATE_W{1'b0}};
-      lat_carr_q <= {RATE_W{1'b0}};
-      lat_valid <= 1'b0;
-      lat_status <= {KG_LATCH_ST_W{1'b0}};
-      lat_code_phase <= {KG_CPH_W{1'b0}};
-      lat_carr_phase <= {(2 * KG_NCO_W) {1'b0}};
-      lat_code_rate <= {KG_NCO_W{1'b0}};
-      lat_carr_rate <= {KG_NCO_W{1'b0}};
-    end else if (cancel) begin
-      lat_stage_q <= 1'b0;
-      lat_stage2_q <= 1'b0;
-      lat_valid <= 1'b0;
-    end else begin
-      lat_stage_q  <= lat_here;
-      lat_stage2_q <= lat_stage_q;
-      if (lat_stage_q) begin
-        lat_wide_q <= lat_wide;
-      end
-      if (lat_here) begin
-        lat_which_q <= latch_offset_q[0];
-        lat_phase_q <= latch_offset_q[0] ? {chip1, f1[KG_CPH_FRAC_W-1:0]} : {chip_q, frac_q};
-
-        lat_hi_q <= carr_hi_q;
-        lat_base_q <= carr_lo_q;
-        lat_step_q <= carr_a;
-        lat_code_q <= latch_offset_q[0] ? code_b : code_a;
-        lat_carr_q <= latch_offset_q[0] ? carr_b : carr_a;
-      end
-      if (lat_ack) begin
-        lat_valid <= 1'b0;
-      end
-      if (lat_stage2_q) begin
-        lat_valid <= 1'b1;
-        lat_status <= dry_q ? KG_LATCH_DEADLINE[KG_LATCH_ST_W-1:0] : KG_LATCH_OK[KG_LATCH_ST_W-1:0];
-        lat_code_phase <= dry_q ? {KG_CPH_W{1'b0}} : lat_phase_q;
-        lat_carr_phase <= dry_q ? {(2 * KG_NCO_W) {1'b0}} : (lat_which_q ? {lat_hi1, lat_lo1} : {lat_hi_q, lat_base_q});
-        lat_code_rate <= dry_q ? {KG_NCO_W{1'b0}} : lat_code_q;
-        lat_carr_rate <= dry_q ? {KG_NCO_W{1'b0}} : lat_carr_q;
-      end
-    end
-  end
 
   // context save
   reg [CTX_W-1:0] save_ctx_c;

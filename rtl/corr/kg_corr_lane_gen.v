@@ -6,8 +6,6 @@ module kg_corr_lane_gen (
     restore,
     restore_state,
     start_sync,
-    start_chip,
-    start_ovl,
     shift,
     flush,
     window,
@@ -35,8 +33,6 @@ module kg_corr_lane_gen (
   input wire restore;
   input wire [CTX_GEN_W-1:0] restore_state;
   input wire start_sync;
-  input wire [CTX_CHIP_W-1:0] start_chip;
-  input wire [CTX_OVL_W-1:0] start_ovl;
   input wire shift;
   input wire flush;
   output wire [CTX_WIN_W-1:0] window;
@@ -166,32 +162,30 @@ module kg_corr_lane_gen (
   wire next_chip = (kind_q ? mem_chip : (g1_out ^ g2_out)) ^ ovl_bit;
   wire chip_ready = ~kind_q | hit0 | hit1;
 
-  // start-up: step to the first window chip, then fill the window
+  // a start of a memory code fills the window from its first chip; the start of an lfsr
+  // code arrives prepared, window and all
   localparam integer ST_RUN = 0;
-  localparam integer ST_STEP = 1;
-  localparam integer ST_FILL = 2;
-  localparam integer ST_W = 2;
+  localparam integer ST_FILL = 1;
+  localparam integer ST_W = 1;
   reg [ST_W-1:0] state_q;
-  reg [CTX_CHIP_W-1:0] target_q;
   reg [2:0] fill_q;
+  wire [CTX_CHIP_W-1:0] start_chip = restore_state[0+:CTX_CHIP_W];
+  wire [CTX_OVL_W-1:0] start_ovl = restore_state[CTX_CHIP_W+4*CTX_LFSR_W+:CTX_OVL_W];
 
   // the generator runs up to two chips ahead of the window, so the window shift that follows
   // the code nco in the same cycle only takes a chip that is already there
   reg [1:0] ahead_q;
   reg [1:0] ahead_cnt_q;
 
-  wire stepping = (state_q == ST_STEP[ST_W-1:0]);
   wire filling = (state_q == ST_FILL[ST_W-1:0]);
-  wire step_now = stepping & (chip_q != target_q);
-  wire push = ~stepping & chip_ready & (ahead_cnt_q != 2'd2);
+  wire push = chip_ready & (ahead_cnt_q != 2'd2);
   wire have = (ahead_cnt_q != 2'd0);
   wire take = have & (filling | ((state_q == ST_RUN[ST_W-1:0]) & shift));
-  wire advance = step_now | push;
+  wire advance = push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_RUN[ST_W-1:0];
-      target_q <= {CTX_CHIP_W{1'b0}};
       fill_q <= 3'd0;
       chip_q <= {CTX_CHIP_W{1'b0}};
       g1_q <= {LFSR_W{1'b0}};
@@ -208,11 +202,9 @@ module kg_corr_lane_gen (
       state_q <= ST_RUN[ST_W-1:0];
       {ahead_cnt_q, ahead_q, win_q, ovl_q, g2_cnt_q, g1_cnt_q, g2_q, g1_q, chip_q} <= restore_state;
     end else if (start_sync) begin
-      // memory codes jump straight to the first window chip
-      state_q <= kind_q ? ST_FILL[ST_W-1:0] : ST_STEP[ST_W-1:0];
-      target_q <= start_chip;
+      state_q <= ST_FILL[ST_W-1:0];
       fill_q <= 3'd0;
-      chip_q <= kind_q ? start_chip : {CTX_CHIP_W{1'b0}};
+      chip_q <= start_chip;
       g1_q <= g1_init_q;
       g2_q <= g2_init_q;
       g1_cnt_q <= {LFSR_W{1'b0}};
@@ -253,9 +245,6 @@ module kg_corr_lane_gen (
         default: begin
         end
       endcase
-      if (stepping & (chip_q == target_q)) begin
-        state_q <= ST_FILL[ST_W-1:0];
-      end
       if (filling & take) begin
         fill_q <= fill_q + 1'b1;
         if (fill_q == CTX_WIN_W[2:0] - 1'b1) begin

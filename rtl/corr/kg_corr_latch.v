@@ -32,6 +32,7 @@ module kg_corr_latch (
     lane_carr_phase,
     lane_code_rate,
     lane_carr_rate,
+    lane_periods,
     lane_ack,
     latch_valid,
     latch_chan,
@@ -40,6 +41,7 @@ module kg_corr_latch (
     latch_carr_phase,
     latch_code_rate,
     latch_carr_rate,
+    latch_periods,
     latch_band_done,
     dead_ev,
     ignored_count
@@ -91,6 +93,7 @@ module kg_corr_latch (
   input wire [NLANE*2*KG_NCO_W-1:0] lane_carr_phase;
   input wire [NLANE*KG_NCO_W-1:0] lane_code_rate;
   input wire [NLANE*KG_NCO_W-1:0] lane_carr_rate;
+  input wire [NLANE*32-1:0] lane_periods;
   output reg [NLANE-1:0] lane_ack;
   output reg latch_valid;
   output reg [KG_CH_W-1:0] latch_chan;
@@ -99,6 +102,7 @@ module kg_corr_latch (
   output reg [2*KG_NCO_W-1:0] latch_carr_phase;
   output reg [KG_NCO_W-1:0] latch_code_rate;
   output reg [KG_NCO_W-1:0] latch_carr_rate;
+  output reg [31:0] latch_periods;
   output reg [NB-1:0] latch_band_done;
   output reg dead_ev;
   output reg [1:0] ignored_count;
@@ -193,6 +197,7 @@ module kg_corr_latch (
   reg [2*KG_NCO_W-1:0] li_carr_phase;
   reg [KG_NCO_W-1:0] li_code_rate;
   reg [KG_NCO_W-1:0] li_carr_rate;
+  reg [31:0] li_periods;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +209,7 @@ module kg_corr_latch (
       li_carr_phase <= {(2 * KG_NCO_W) {1'b0}};
       li_code_rate <= {KG_NCO_W{1'b0}};
       li_carr_rate <= {KG_NCO_W{1'b0}};
+      li_periods <= 32'd0;
     end else begin
       li_valid <= lane_pick_valid;
       l_chan <= lane_chan[lane_pick*KG_CH_W+:KG_CH_W];
@@ -213,6 +219,7 @@ module kg_corr_latch (
       li_carr_phase <= lane_carr_phase[lane_pick*2*KG_NCO_W+:2*KG_NCO_W];
       li_code_rate <= lane_code_rate[lane_pick*KG_NCO_W+:KG_NCO_W];
       li_carr_rate <= lane_carr_rate[lane_pick*KG_NCO_W+:KG_NCO_W];
+      li_periods <= lane_periods[lane_pick*32+:32];
     end
   end
 
@@ -230,6 +237,7 @@ module kg_corr_latch (
       latch_carr_phase <= {(2 * KG_NCO_W) {1'b0}};
       latch_code_rate <= {KG_NCO_W{1'b0}};
       latch_carr_rate <= {KG_NCO_W{1'b0}};
+      latch_periods <= 32'd0;
     end else begin
       latch_valid <= emit_lane | emit_nl;
       latch_chan <= emit_lane ? l_chan : nl_pick_chan;
@@ -238,6 +246,7 @@ module kg_corr_latch (
       latch_carr_phase <= emit_lane ? li_carr_phase : {(2 * KG_NCO_W) {1'b0}};
       latch_code_rate <= emit_lane ? li_code_rate : {KG_NCO_W{1'b0}};
       latch_carr_rate <= emit_lane ? li_carr_rate : {KG_NCO_W{1'b0}};
+      latch_periods <= emit_lane ? li_periods : 32'd0;
     end
   end
 

@@ -70,6 +70,11 @@ module kg_corr_mbox (
     missed_ev,
     missed_chan,
     missed_count,
+    prep_take,
+    prep_chan,
+    prep_code_id,
+    prep_chip,
+    prep_phase,
     desc_free,
     desc_rd_en,
     desc_rd_id,
@@ -135,7 +140,7 @@ module kg_corr_mbox (
   output wire [NCH*KG_BLK_W-1:0] cmd_block;
   input wire rd_en;
   input wire [KG_CH_W-1:0] rd_chan;
-  output wire [CMD_W-1:0] cmd_rd_data;
+  output wire [CMD_SLOT_W-1:0] cmd_rd_data;
   output wire [UPD_W-1:0] upd_rd_data;
   output reg [NCH-1:0] upd_pend;
   output wire [NCH*SEQ_W-1:0] upd_seq;
@@ -160,6 +165,11 @@ module kg_corr_mbox (
   output reg missed_ev;
   output reg [KG_CH_W-1:0] missed_chan;
   output reg [CNT_W-1:0] missed_count;
+  output reg prep_take;
+  output reg [KG_CH_W-1:0] prep_chan;
+  output reg [KG_CODE_ID_W-1:0] prep_code_id;
+  output reg [15:0] prep_chip;
+  output reg [4:0] prep_phase;
   input wire desc_free;
   output wire desc_rd_en;
   output reg [KG_CODE_ID_W-1:0] desc_rd_id;
@@ -341,6 +351,23 @@ module kg_corr_mbox (
   wire t_missed = ~t_refused & ~t_noop & (t_stale | t_passed);
   wire t_accept = t_valid & ~t_refused & ~t_noop & ~t_missed;
 
+  // an accepted start is handed to the start preparation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_take <= 1'b0;
+      prep_chan <= {KG_CH_W{1'b0}};
+      prep_code_id <= {KG_CODE_ID_W{1'b0}};
+      prep_chip <= 16'd0;
+      prep_phase <= 5'd0;
+    end else begin
+      prep_take <= t_accept & (t_op == OP_START[1:0]);
+      prep_chan <= t_chan;
+      prep_code_id <= t_payload[CMD_CODE_ID+:KG_CODE_ID_W];
+      prep_chip <= t_payload[CMD_CHIP+:16];
+      prep_phase <= t_payload[CMD_OVL+:5];
+    end
+  end
+
   // command slots
   reg [1:0] op_q[0:NCH-1];
   reg [KG_BLK_W-1:0] block_q[0:NCH-1];
@@ -440,14 +467,14 @@ module kg_corr_mbox (
   endgenerate
 
   kg_lib_ram_1r1w #(
-      .WIDTH(CMD_W),
+      .WIDTH(CMD_SLOT_W),
       .DEPTH(NCH),
       .AW(CH_AW)
   ) u_cmd (
       .clk(clk),
       .wr_en(t_accept),
       .wr_addr(t_chan[CH_AW-1:0]),
-      .wr_data(t_payload),
+      .wr_data(t_payload[CMD_SLOT_W-1:0]),
       .rd_en(rd_en),
       .rd_addr(rd_chan[CH_AW-1:0]),
       .rd_data(cmd_rd_data)

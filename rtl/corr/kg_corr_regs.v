@@ -140,6 +140,7 @@ module kg_corr_regs (
   reg [1:0] cfg_band_q;
   reg [4:0] cfg_e_q;
   reg [4:0] cfg_v_q;
+  reg [4:0] cfg_ovl_q;
   reg [7:0] timeline_q;
   reg [31:0] ho_config_q[0:NB-1];
   reg [31:0] ho_aiding_q[0:NB-1];
@@ -202,7 +203,8 @@ module kg_corr_regs (
       A_AIDING: rdata = aiding_q;
       A_BLOCK_LO: rdata = block_lo_q;
       A_BLOCK_HI: rdata = {27'd0, block_hi_q};
-      A_CONFIG: rdata = {3'd0, cfg_v_q, 3'd0, cfg_e_q, 6'd0, cfg_band_q, 2'd0, cfg_code_q};
+      A_CONFIG:
+      rdata = {3'd0, cfg_v_q, 3'd0, cfg_e_q, 1'd0, cfg_ovl_q, cfg_band_q, 2'd0, cfg_code_q};
       A_TIMELINE: rdata = {24'd0, timeline_q};
       A_CMD: rdata = 32'd0;
       A_HO_CONFIG, A_HO_CONFIG + 12'h004: begin
@@ -262,6 +264,7 @@ module kg_corr_regs (
       cfg_band_q <= 2'd0;
       cfg_e_q <= 5'd0;
       cfg_v_q <= 5'd0;
+      cfg_ovl_q <= 5'd0;
       timeline_q <= 8'd0;
       for (b = 0; b < NB; b = b + 1) begin
         ho_config_q[b] <= HO_CONFIG_RESET;
@@ -307,6 +310,7 @@ module kg_corr_regs (
               cfg_band_q <= rb_wdata[9:8];
               cfg_e_q <= rb_wdata[20:16];
               cfg_v_q <= rb_wdata[28:24];
+              cfg_ovl_q <= rb_wdata[14:10];
             end
             A_TIMELINE: timeline_q <= rb_wdata[7:0];
             A_HO_CONFIG, A_HO_CONFIG + 12'h004: ho_config_q[band_index] <= rb_wdata;
@@ -361,6 +365,7 @@ module kg_corr_regs (
     payload[CMD_CODE_ID+:KG_CODE_ID_W] = cfg_code_q;
     payload[CMD_SPC_E+:5] = cfg_e_q;
     payload[CMD_SPC_V+:5] = cfg_v_q;
+    payload[CMD_OVL+:5] = cfg_ovl_q;
   end
 
   assign host_payload = payload;

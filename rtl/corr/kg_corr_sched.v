@@ -16,6 +16,9 @@ module kg_corr_sched (
     rd_en,
     rd_chan,
     cmd_rd_data,
+    prep_pend,
+    prep_sync,
+    prep_state,
     upd_rd_data,
     upd_pend,
     upd_seq,
@@ -129,7 +132,10 @@ module kg_corr_sched (
   input wire [NCH*KG_BLK_W-1:0] cmd_block;
   output wire rd_en;
   output wire [KG_CH_W-1:0] rd_chan;
-  input wire [CMD_W-1:0] cmd_rd_data;
+  input wire [CMD_SLOT_W-1:0] cmd_rd_data;
+  input wire [NCH-1:0] prep_pend;
+  input wire prep_sync;
+  input wire [CTX_GEN_W-1:0] prep_state;
   input wire [UPD_W-1:0] upd_rd_data;
   input wire [NCH-1:0] upd_pend;
   input wire [NCH*SEQ_W-1:0] upd_seq;
@@ -218,7 +224,6 @@ module kg_corr_sched (
   reg [NCH-1:0] changed_q;
   reg [NCH-1:0] stop_pend_q;
   reg [KG_BLK_W-1:0] next_q[0:NCH-1];
-  reg [KG_BLK_W-1:0] diff_q[0:NCH-1];  // assigned from the two halves below
   reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
   reg [STICKY_W-1:0] sticky_q[0:NCH-1];
 
@@ -250,138 +255,55 @@ module kg_corr_sched (
     end
   end
 
-  wire [KG_BLK_W-1:0] count_of[0:1];
-  assign count_of[0] = band_count[0+:KG_BLK_W];
-  assign count_of[1] = band_count[(NB-1)*KG_BLK_W+:KG_BLK_W];
-  wire [1:0] hold_of = {band_hold_ok[NB-1], band_hold_ok[0]};
-  wire [1:0] reset_of = {band_in_reset[NB-1], band_in_reset[0]};
   wire [1:0] broken_of = (NB > 1) ? {band_broken[NB-1], band_broken[0]} : {1'b0, band_broken[0]};
+
+  // a lane granted in the previous cycle already serves the band of its new channel
+  reg g_valid_q;
+  reg [LANE_W-1:0] g_lane_q;
+  reg [KG_CH_W-1:0] g_chan_q;
+  wire g_band = band_q[g_chan_q];
 
   genvar g;
   generate
     for (g = 0; g < NLANE; g = g + 1) begin : g_abort
-      assign lane_abort[g] = lane_busy_q[g] & broken_of[lane_band_q[g]];
+      wire lane_granted = g_valid_q & (g_lane_q == g);
+      wire lane_band_now = lane_granted ? g_band : lane_band_q[g];
+      assign lane_abort[g] = lane_busy_q[g] & broken_of[lane_band_now];
     end
   endgenerate
 
-  // distance to the complete count, carry-select in two halves for the clock
-  localparam integer LO_W = KG_BLK_W / 2;
-  localparam integer HI_W = KG_BLK_W - LO_W;
-  reg [LO_W:0] diff_lo_q[0:NCH-1];
-  reg [HI_W-1:0] diff_hi0_q[0:NCH-1];
-  reg [HI_W-1:0] diff_hi1_q[0:NCH-1];
-  reg [KG_BLK_W-1:0] count_sel;
-  reg [LO_W:0] diff_lo_c[0:NCH-1];
-  reg [HI_W-1:0] diff_hi0_c[0:NCH-1];
-  reg [HI_W-1:0] diff_hi1_c[0:NCH-1];
+  // eligibility and the round-robin pick
+  wire [NCH*KG_BLK_W-1:0] next_flat;
+  wire grant;
+  wire [KG_CH_W-1:0] pick;
+  wire [LANE_W-1:0] free_lane;
+  wire [NCH-1:0] dry_of;
 
-  always @(*) begin
-    for (c = 0; c < NCH; c = c + 1) begin
-      count_sel = count_of[band_q[c]];
-      diff_lo_c[c] = {1'b0, count_sel[LO_W-1:0]} - {1'b0, next_q[c][LO_W-1:0]};
-      diff_hi0_c[c] = count_sel[KG_BLK_W-1:LO_W] - next_q[c][KG_BLK_W-1:LO_W];
-      diff_hi1_c[c] = count_sel[KG_BLK_W-1:LO_W] + ~next_q[c][KG_BLK_W-1:LO_W];
-    end
-  end
+  kg_corr_sched_pick #(
+      .NB(NB),
+      .NCH(NCH),
+      .NLANE(NLANE)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .band_count(band_count),
+      .band_hold_ok(band_hold_ok),
+      .band_in_reset(band_in_reset),
+      .band_broken(band_broken),
+      .sched(sched_q),
+      .in_lane(in_lane_q),
+      .changed(changed_q),
+      .band(band_q),
+      .next(next_flat),
+      .prep_pend(prep_pend),
+      .lane_busy(lane_busy_q),
+      .grant(grant),
+      .pick(pick),
+      .free_lane(free_lane),
+      .dry(dry_of)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < NCH; c = c + 1) begin
-        diff_lo_q[c]  <= {(LO_W + 1) {1'b0}};
-        diff_hi0_q[c] <= {HI_W{1'b0}};
-        diff_hi1_q[c] <= {HI_W{1'b0}};
-      end
-    end else begin
-      for (c = 0; c < NCH; c = c + 1) begin
-        diff_lo_q[c]  <= diff_lo_c[c];
-        diff_hi0_q[c] <= diff_hi0_c[c];
-        diff_hi1_q[c] <= diff_hi1_c[c];
-      end
-    end
-  end
-
-  always @(*) begin
-    for (c = 0; c < NCH; c = c + 1) begin
-      diff_q[c] = {diff_lo_q[c][LO_W] ? diff_hi1_q[c] : diff_hi0_q[c], diff_lo_q[c][LO_W-1:0]};
-    end
-  end
-
-  // eligibility, from the registered distance to the band's complete count, registered once
-  // more and then masked by the channel bits that can change in between
-  reg [NCH-1:0] elig_c;
-  reg [NCH-1:0] dry_c;
-  reg [NCH-1:0] elig_q;
-  reg [NCH-1:0] dry_of;
-  reg [NCH-1:0] elig;
-  reg [KG_BLK_W-1:0] distance;
-
-  always @(*) begin
-    for (c = 0; c < NCH; c = c + 1) begin
-      distance = diff_q[c];
-      dry_c[c] = ~distance[KG_BLK_W-1] & (distance[KG_BLK_W-1:2] != {(KG_BLK_W - 2) {1'b0}});
-      elig_c[c] = sched_q[c] & ~in_lane_q[c] & ~changed_q[c] & ~reset_of[band_q[c]] &
-          ~distance[KG_BLK_W-1] & ((distance[KG_BLK_W-1:1] != {(KG_BLK_W - 1) {1'b0}}) |
-          ((distance == {{(KG_BLK_W - 1) {1'b0}}, 1'b1}) & hold_of[band_q[c]]));
-      elig[c] = elig_q[c] & sched_q[c] & ~in_lane_q[c] & ~changed_q[c];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      elig_q <= {NCH{1'b0}};
-      dry_of <= {NCH{1'b0}};
-    end else begin
-      elig_q <= elig_c;
-      dry_of <= dry_c;
-    end
-  end
-
-  // lowest free lane
-  reg lane_free;
-  reg [LANE_W-1:0] free_lane;
-
-  always @(*) begin
-    lane_free = 1'b0;
-    free_lane = {LANE_W{1'b0}};
-    for (l = NLANE - 1; l >= 0; l = l - 1) begin
-      if (~lane_busy_q[l]) begin
-        lane_free = 1'b1;
-        free_lane = l[LANE_W-1:0];
-      end
-    end
-  end
-
-  // round-robin pick, starting after the last channel granted
-  reg [NCH-1:0] upper_q;
-  reg [NCH-1:0] upper;
-  reg pick_valid;
-  reg [KG_CH_W-1:0] pick;
-
-  always @(*) begin
-    for (c = 0; c < NCH; c = c + 1) begin
-      upper[c] = elig[c] & upper_q[c];
-    end
-    pick_valid = 1'b0;
-    pick = {KG_CH_W{1'b0}};
-    for (c = NCH - 1; c >= 0; c = c - 1) begin
-      if (elig[c]) begin
-        pick_valid = 1'b1;
-        pick = c[KG_CH_W-1:0];
-      end
-    end
-    for (c = NCH - 1; c >= 0; c = c - 1) begin
-      if (upper[c]) begin
-        pick = c[KG_CH_W-1:0];
-      end
-    end
-  end
-
-  wire grant = lane_free & pick_valid;
-
-  reg g_valid_q;
-  reg [LANE_W-1:0] g_lane_q;
-  reg [KG_CH_W-1:0] g_chan_q;
-  wire g_live = g_valid_q & ~broken_of[band_q[g_chan_q]];
+  wire g_live = g_valid_q & ~broken_of[g_band];
 
   assign rd_en   = g_valid_q;
   assign rd_chan = g_chan_q;
@@ -472,7 +394,8 @@ module kg_corr_sched (
       r1_ctx[CTX_CODE_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
       r1_ctx[CTX_CARR_LO+:KG_NCO_W] = cmd_rd_data[CMD_CARR_PHASE+:KG_NCO_W];
       r1_ctx[CTX_CARR_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
-      r1_ctx[CTX_SYNC] = 1'b1;
+      r1_ctx[CTX_SYNC] = prep_sync;
+      r1_ctx[CTX_GEN+:CTX_GEN_W] = prep_state;
       r1_ctx[CTX_SPC_E+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_E+:CTX_SPC_W];
       r1_ctx[CTX_SPC_V+:CTX_SPC_W] = cmd_rd_data[CMD_SPC_V+:CTX_SPC_W];
       r1_ctx[CTX_CODE_ID+:KG_CODE_ID_W] = cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W];
@@ -559,7 +482,6 @@ module kg_corr_sched (
         lane_block_q[l] <= {KG_BLK_W{1'b0}};
         lane_chan_q[l]  <= {KG_CH_W{1'b0}};
       end
-      upper_q <= {NCH{1'b1}};
       r1_valid <= 1'b0;
       g_valid_q <= 1'b0;
       r1_cmd_match <= 1'b0;
@@ -589,9 +511,6 @@ module kg_corr_sched (
         g_chan_q <= pick;
         in_lane_q[pick] <= 1'b1;
         lane_busy_q[free_lane] <= 1'b1;
-        for (c = 0; c < NCH; c = c + 1) begin
-          upper_q[c] <= (c > pick);
-        end
       end
       r1_valid <= g_live;
       if (g_valid_q) begin
@@ -612,8 +531,9 @@ module kg_corr_sched (
         lane_busy_q[g_lane_q] <= 1'b0;
       end
 
-      // newly scheduled start
-      if (sched_req) begin
+      // newly scheduled start, unless its band breaks in this cycle (the mailbox clears the
+      // command as missed)
+      if (sched_req & ~broken_of[sched_band]) begin
         sched_q[sched_chan] <= 1'b1;
         band_q[sched_chan] <= sched_band;
         next_q[sched_chan] <= sched_block;
@@ -821,6 +741,7 @@ module kg_corr_sched (
   generate
     for (g = 0; g < NCH; g = g + 1) begin : g_status
       assign ch_next[g*KG_BLK_W+:KG_BLK_W] = next_q[g];
+      assign next_flat[g*KG_BLK_W+:KG_BLK_W] = next_q[g];
       assign ch_gen[g*KG_CHGEN_W+:KG_CHGEN_W] = gen_q[g];
       assign ch_sticky[g*STICKY_W+:STICKY_W] = sticky_q[g];
     end

@@ -64,6 +64,7 @@ module kg_corr_top (
     latch_carr_phase,
     latch_code_rate,
     latch_carr_rate,
+    latch_periods,
     latch_band_done,
     evt
 );
@@ -147,6 +148,7 @@ module kg_corr_top (
   output wire [2*KG_NCO_W-1:0] latch_carr_phase;
   output wire [KG_NCO_W-1:0] latch_code_rate;
   output wire [KG_NCO_W-1:0] latch_carr_rate;
+  output wire [31:0] latch_periods;
   output wire [NB-1:0] latch_band_done;
   output wire [KG_CORR_EVT_W-1:0] evt;
 
@@ -158,8 +160,6 @@ module kg_corr_top (
   wire [NB-1:0] band_in_reset;
   wire [NB-1:0] band_idle;
   wire [NB-1:0] band_hold_ok;
-  wire [NB-1:0] ring_rd_en;
-  wire [NB*KG_RING_AW-1:0] ring_rd_addr;
   wire [NB*KG_RING_WORD_W-1:0] ring_rd_data;
   wire [NB*NLANE-1:0] ring_gnt;
   wire [NB*NLANE-1:0] ring_ack;
@@ -186,6 +186,7 @@ module kg_corr_top (
   wire [NLANE*2*KG_NCO_W-1:0] lane_lat_carr_phase;
   wire [NLANE*KG_NCO_W-1:0] lane_lat_code_rate;
   wire [NLANE*KG_NCO_W-1:0] lane_lat_carr_rate;
+  wire [NLANE*32-1:0] lane_lat_periods;
   wire [NLANE-1:0] lane_lat_ack;
   wire [NLANE-1:0] lane_abort;
   wire [NLANE-1:0] lane_late_dry;
@@ -242,7 +243,17 @@ module kg_corr_top (
   wire [NCH*KG_BLK_W-1:0] cmd_block;
   wire rd_en;
   wire [KG_CH_W-1:0] rd_chan;
-  wire [CMD_W-1:0] cmd_rd_data;
+  wire [CMD_SLOT_W-1:0] cmd_rd_data;
+  wire prep_take;
+  wire [KG_CH_W-1:0] prep_chan;
+  wire [KG_CODE_ID_W-1:0] prep_code_id;
+  wire [15:0] prep_chip;
+  wire [4:0] prep_phase;
+  wire prep_desc_en;
+  wire [KG_CODE_ID_W-1:0] prep_desc_id;
+  wire prep_sync;
+  wire [CTX_GEN_W-1:0] prep_state;
+  wire [NCH-1:0] prep_pend;
   wire [UPD_W-1:0] upd_rd_data;
   wire [NCH-1:0] upd_pend;
   wire [NCH*SEQ_W-1:0] upd_seq;
@@ -288,52 +299,37 @@ module kg_corr_top (
   wire dead_ev;
   wire [1:0] ignored_count;
 
-  genvar b;
+  kg_corr_rings #(
+      .NB(NB),
+      .NLANE(NLANE),
+      .IDLE_W(IDLE_W)
+  ) u_rings (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ring_valid(ring_valid),
+      .ring_code_i(ring_code_i),
+      .ring_code_q(ring_code_q),
+      .ring_flags(ring_flags),
+      .ring_count(ring_count),
+      .band_rst(band_rst),
+      .timeline_gen(timeline_gen),
+      .dead_timeout(dead_timeout),
+      .lane_ring_band(lane_ring_band),
+      .lane_ring_req(lane_ring_req),
+      .lane_ring_addr(lane_ring_addr),
+      .ring_gnt(ring_gnt),
+      .ring_ack(ring_ack),
+      .ring_rd_data(ring_rd_data),
+      .band_count(band_count),
+      .band_flags(band_flags),
+      .band_broken(band_broken),
+      .band_in_reset(band_in_reset),
+      .band_idle(band_idle),
+      .band_hold_ok(band_hold_ok)
+  );
+
   genvar l;
   generate
-    for (b = 0; b < NB; b = b + 1) begin : g_band
-      wire [NLANE-1:0] lane_on_band;
-      for (l = 0; l < NLANE; l = l + 1) begin : g_sel
-        assign lane_on_band[l] = lane_ring_req[l] & (lane_ring_band[l*2+:2] == b);
-      end
-
-      kg_corr_ring u_ring (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(ring_valid[b]),
-          .in_code_i(ring_code_i[b*KG_CODE_W+:KG_CODE_W]),
-          .in_code_q(ring_code_q[b*KG_CODE_W+:KG_CODE_W]),
-          .in_flags(ring_flags[b*KG_FLAG_W+:KG_FLAG_W]),
-          .in_count(ring_count[b*KG_CNT_W+:KG_CNT_W]),
-          .band_rst(band_rst[b]),
-          .timeline_gen(timeline_gen[b*KG_GEN_W+:KG_GEN_W]),
-          .dead_timeout(dead_timeout),
-          .rd_en(ring_rd_en[b]),
-          .rd_addr(ring_rd_addr[b*KG_RING_AW+:KG_RING_AW]),
-          .rd_data(ring_rd_data[b*KG_RING_WORD_W+:KG_RING_WORD_W]),
-          .complete_count(band_count[b*KG_BLK_W+:KG_BLK_W]),
-          .slot_flags(band_flags[b*FLAGS_W+:FLAGS_W]),
-          .broken(band_broken[b]),
-          .in_reset(band_in_reset[b]),
-          .idle(band_idle[b]),
-          .hold_ok(band_hold_ok[b])
-      );
-
-      kg_corr_ring_arb #(
-          .NLANE(NLANE),
-          .AW(KG_RING_AW)
-      ) u_arb (
-          .clk(clk),
-          .rst_n(rst_n),
-          .req(lane_on_band),
-          .addr(lane_ring_addr),
-          .gnt(ring_gnt[b*NLANE+:NLANE]),
-          .ack(ring_ack[b*NLANE+:NLANE]),
-          .rd_en(ring_rd_en[b]),
-          .rd_addr(ring_rd_addr[b*KG_RING_AW+:KG_RING_AW])
-      );
-    end
-
     for (l = 0; l < NLANE; l = l + 1) begin : g_lane
       wire band_of = lane_ring_band[l*2];
       wire gnt_of = ring_gnt[band_of*NLANE+l];
@@ -382,6 +378,7 @@ module kg_corr_top (
           .lat_carr_phase(lane_lat_carr_phase[l*2*KG_NCO_W+:2*KG_NCO_W]),
           .lat_code_rate(lane_lat_code_rate[l*KG_NCO_W+:KG_NCO_W]),
           .lat_carr_rate(lane_lat_carr_rate[l*KG_NCO_W+:KG_NCO_W]),
+          .lat_periods(lane_lat_periods[l*32+:32]),
           .lat_ack(lane_lat_ack[l]),
           .ring_band(lane_ring_band[l*2+:2]),
           .ring_req(lane_ring_req[l]),
@@ -422,6 +419,9 @@ module kg_corr_top (
       .rd_en(rd_en),
       .rd_chan(rd_chan),
       .cmd_rd_data(cmd_rd_data),
+      .prep_pend(prep_pend),
+      .prep_sync(prep_sync),
+      .prep_state(prep_state),
       .upd_rd_data(upd_rd_data),
       .upd_pend(upd_pend),
       .upd_seq(upd_seq),
@@ -575,6 +575,11 @@ module kg_corr_top (
       .missed_ev(missed_ev),
       .missed_chan(missed_chan),
       .missed_count(missed_count),
+      .prep_take(prep_take),
+      .prep_chan(prep_chan),
+      .prep_code_id(prep_code_id),
+      .prep_chip(prep_chip),
+      .prep_phase(prep_phase),
       .desc_free(~lane_desc_en[0]),
       .desc_rd_en(chk_desc_en),
       .desc_rd_id(chk_desc_id),
@@ -591,9 +596,31 @@ module kg_corr_top (
     end
   endgenerate
 
-  assign lane_desc_rd_en[0] = lane_desc_en[0] | chk_desc_en;
+  assign lane_desc_rd_en[0] = lane_desc_en[0] | chk_desc_en | prep_desc_en;
   assign lane_desc_rd_id[KG_CODE_ID_W-1:0] = chk_desc_en ? chk_desc_id :
-      lane_desc_id[KG_CODE_ID_W-1:0];
+      (prep_desc_en ? prep_desc_id : lane_desc_id[KG_CODE_ID_W-1:0]);
+
+  // lfsr start states, prepared while the start waits for its block
+  kg_corr_prep #(
+      .NCH(NCH)
+  ) u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(prep_take),
+      .take_chan(prep_chan),
+      .take_code_id(prep_code_id),
+      .take_chip(prep_chip),
+      .take_phase(prep_phase),
+      .desc_free(~lane_desc_en[0] & ~chk_desc_en),
+      .desc_rd_en(prep_desc_en),
+      .desc_rd_id(prep_desc_id),
+      .desc_rd_data(lane_desc_rd_data[KG_DESC_W-1:0]),
+      .rd_en(rd_en),
+      .rd_chan(rd_chan),
+      .rd_sync(prep_sync),
+      .rd_state(prep_state),
+      .pend(prep_pend)
+  );
 
   kg_corr_latch #(
       .NB(NB),
@@ -633,6 +660,7 @@ module kg_corr_top (
       .lane_carr_phase(lane_lat_carr_phase),
       .lane_code_rate(lane_lat_code_rate),
       .lane_carr_rate(lane_lat_carr_rate),
+      .lane_periods(lane_lat_periods),
       .lane_ack(lane_lat_ack),
       .latch_valid(latch_valid),
       .latch_chan(latch_chan),
@@ -641,6 +669,7 @@ module kg_corr_top (
       .latch_carr_phase(latch_carr_phase),
       .latch_code_rate(latch_code_rate),
       .latch_carr_rate(latch_carr_rate),
+      .latch_periods(latch_periods),
       .latch_band_done(latch_band_done),
       .dead_ev(dead_ev),
       .ignored_count(ignored_count)

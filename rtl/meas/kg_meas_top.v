@@ -26,6 +26,7 @@ module kg_meas_top (
     latch_carr_phase,
     latch_code_rate,
     latch_carr_rate,
+    latch_periods,
     latch_band_done,
     stat_rd_chan,
     stat_cn0,
@@ -87,6 +88,7 @@ module kg_meas_top (
   input wire [2*KG_NCO_W-1:0] latch_carr_phase;
   input wire [KG_NCO_W-1:0] latch_code_rate;
   input wire [KG_NCO_W-1:0] latch_carr_rate;
+  input wire [31:0] latch_periods;
   input wire [NB-1:0] latch_band_done;
   output wire [KG_CH_W-1:0] stat_rd_chan;
   input wire [KG_CN0_W-1:0] stat_cn0;
@@ -349,6 +351,7 @@ module kg_meas_top (
   reg [2*KG_NCO_W-1:0] rec_carr_phase_q;
   reg [KG_NCO_W-1:0] rec_code_rate_q;
   reg [KG_NCO_W-1:0] rec_carr_rate_q;
+  reg [31:0] rec_periods_q;
   reg [31:0] rec_count_q;
   reg rec_by_mark_q;
   reg [NB*KG_CNT_W-1:0] rec_index_q;
@@ -377,6 +380,7 @@ module kg_meas_top (
       rec_carr_phase_q <= latch_carr_phase;
       rec_code_rate_q  <= latch_code_rate;
       rec_carr_rate_q  <= latch_carr_rate;
+      rec_periods_q    <= latch_periods;
       rec_count_q      <= epoch_count;
       rec_by_mark_q    <= cur_by_mark;
       rec_index_q      <= cur_index;
@@ -384,7 +388,7 @@ module kg_meas_top (
     if (rec_valid_q) begin
       meas_rec <= {
         128'd0,
-        32'd0,
+        rec_periods_q,
         {8'd0, stat_lock, stat_cn0},
         rec_code_rate_q,
         rec_carr_rate_q,

@@ -223,6 +223,9 @@
 #define KG_CORR_CMD_BLOCK_LO 0x018u
 #define KG_CORR_CMD_BLOCK_HI 0x01Cu
 #define KG_CORR_CMD_CONFIG 0x020u
+#define KG_CORR_CMD_CONFIG_VALUE(code, band, phase, e, v)                                   \
+  (((code) & 0x3Fu) | (((band) & 3u) << 8) | (((phase) & 0x1Fu) << 10) | (((e) & 0x1Fu) << 16) | \
+   (((v) & 0x1Fu) << 24))
 #define KG_CORR_CMD_TIMELINE 0x024u
 #define KG_CORR_CMD 0x028u
 #define KG_CORR_OP_START 1u

@@ -129,6 +129,7 @@ class Life:
         self.reconfigs = []
         self.upd_mode = 0
         self.stop_at = None
+        self.ovl_phase = 0
 
 
 def run_life(life, band, desc, code_mem, horizon, latch_samples):
@@ -141,13 +142,15 @@ def run_life(life, band, desc, code_mem, horizon, latch_samples):
     seq = desc.chips(code_mem)
     ovl = [(desc.ovl_bits >> k) & 1 for k in range(max(desc.ovl_len, 1))]
     length = period << 32
+    # the period of the start chip has overlay index ovl_phase, taken as 0 from the length on
+    first = life.ovl_phase if life.ovl_phase < desc.ovl_len else 0
 
     def chip_of(jidx):
         p = np.floor_divide(jidx, period)
         j = jidx - p * period
         c = seq[j]
         if desc.ovl_len:
-            o = np.array(ovl, dtype=np.int64)[np.mod(p, desc.ovl_len)]
+            o = np.array(ovl, dtype=np.int64)[np.mod(p + first, desc.ovl_len)]
             c = c ^ o
         return c
 
@@ -210,7 +213,8 @@ def run_life(life, band, desc, code_mem, horizon, latch_samples):
         for ls in latch_samples:
             if s <= ls < seg_end:
                 ph = int(phis[ls - s]) - periods * length
-                latches[ls] = (ph, int(carrs[ls - s]) & ((1 << 64) - 1), code_word, carr_word)
+                latches[ls] = (ph, int(carrs[ls - s]) & ((1 << 64) - 1), code_word, carr_word,
+                               periods & MASK32)
         phi += n * r
         acc += n * rho
         s = seg_end

@@ -23,6 +23,8 @@ BLOCK = 2048
 BLOCK_CYCLES = BLOCK * SLOT
 BUILDS = {"large": (2, 64, 4), "small": (1, 16, 1)}
 OP_START, OP_STOP, OP_RECONFIG = 1, 2, 3
+EVENT_KINDS = {"W": 1, "R": 2, "HO": 3, "HOW": 4, "UPD": 5, "EPOCH": 6, "MODE": 7, "READY": 8,
+               "DESC": 9, "RESET": 10, "RESETBAND": 11, "HOLD": 12, "GEN": 13}
 
 
 def block_done_cycle(block):
@@ -98,30 +100,32 @@ class Case:
         self.events.append((cycle, len(self.events), kind, args))
 
     def host_cmd(self, cycle, chan, op, band, block, code_id=0, frac=0, chip=0, code_rate=0,
-                 carr_phase=0, carr_rate=0, aiding=0, spc_e=8, spc_v=16, timeline=None):
+                 carr_phase=0, carr_rate=0, aiding=0, spc_e=8, spc_v=16, timeline=None,
+                 ovl_phase=0):
         tl = self.timeline[band] if timeline is None else timeline
         regs = [(0x000, frac), (0x004, chip), (0x008, code_rate), (0x00C, carr_phase),
                 (0x010, carr_rate), (0x014, aiding), (0x018, block & 0xFFFFFFFF),
                 (0x01C, block >> 32),
-                (0x020, code_id | (band << 8) | (spc_e << 16) | (spc_v << 24)),
+                (0x020, code_id | (band << 8) | (ovl_phase << 10) | (spc_e << 16) | (spc_v << 24)),
                 (0x024, tl), (0x028, chan | (op << 8))]
         for a, v in regs:
             self.ev(cycle, "W", a, v)
 
     def start(self, cycle, chan, band, block, code_id, code_rate, carr_rate, chip=None, frac=None,
-              carr_phase=None, spc_e=8, spc_v=16, mode=0, stop_at=None):
+              carr_phase=None, spc_e=8, spc_v=16, mode=0, stop_at=None, ovl_phase=0):
         period = cm.Descriptor(self.descs[code_id]).period
         chip = self.rng.randrange(period) if chip is None else chip
         frac = self.rng.getrandbits(32) if frac is None else frac
         carr_phase = self.rng.getrandbits(32) if carr_phase is None else carr_phase
         self.host_cmd(cycle, chan, OP_START, band, block, code_id, frac, chip, code_rate,
-                      carr_phase, carr_rate, 0x1234, spc_e, spc_v)
+                      carr_phase, carr_rate, 0x1234, spc_e, spc_v, ovl_phase=ovl_phase)
         self.set_mode(cycle, chan, mode, stop_at)
         self.gen[chan] += 1
         life = cm.Life(chan, band, self.gen[chan] & 0xFF, block, frac, chip, code_rate, carr_phase,
                        carr_rate, code_id, spc_e, spc_v)
         life.upd_mode = mode
         life.stop_at = stop_at
+        life.ovl_phase = ovl_phase
         life.aiding = 0x1234
         life.timeline = self.timeline[band]
         life.era = self.era
@@ -185,10 +189,16 @@ class Case:
         with open(os.path.join(d, "events.txt"), "w") as f:
             for cycle, _, kind, args in sorted(self.events):
                 f.write("%d %s %s\n" % (cycle, kind, " ".join("%x" % a for a in args)))
+        # the testbench reads the same events as sixteen 64-bit words each
+        with open(os.path.join(d, "events.hex"), "w") as f:
+            for cycle, _, kind, args in sorted(self.events):
+                words = [cycle, EVENT_KINDS[kind]] + [a & ((1 << 64) - 1) for a in args]
+                words += [0] * (16 - len(words))
+                f.write("".join("%016x\n" % w for w in words))
         end = SLOT0 + SLOT * max(len(s) for s in self.slots) + 4 * BLOCK_CYCLES // 2
         self.end = end
         with open(os.path.join(d, "args.txt"), "w") as f:
-            f.write("+end=%d +ready=%d %s%s\n" % (end, self.ready, " ".join(
+            f.write("+end=%d +ready=%d +events=%d %s%s\n" % (end, self.ready, len(self.events), " ".join(
                 "+len%d=%d" % (b, len(self.slots[b])) for b in range(self.nb)),
                 " +real_cg" if getattr(self, "real_cg", False) else ""))
         scen = {
@@ -203,6 +213,7 @@ class Case:
             "real_cg": getattr(self, "real_cg", False),
             "vague_count": getattr(self, "vague_count", None),
             "band_events": getattr(self, "band_events", None),
+            "no_deadline": getattr(self, "no_deadline", False),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -510,8 +521,9 @@ def case_loaded(c):
 
 
 def case_overload(c):
-    """Long code start-ups that push channels past their deadline: the late blocks are served
-    without samples and marked, and the channels catch up with exact phases."""
+    """Starts taken just before their block's deadline, whose start preparation ends after
+    it: the late blocks are served without samples and marked, and the channels catch up with
+    exact phases."""
     blocks = 22
     c.noise_band(0, blocks)
     if c.nb > 1:
@@ -520,9 +532,15 @@ def case_overload(c):
     for d in range(1, 9):
         c.lfsr_desc(d, 10000 + d)
     lanes = c.nlane
-    for ch in range(8 * lanes):
-        d = 1 + ch % 8
-        c.start(300 + 60 * ch, ch, 0, 1, d, rate, 1000 * ch, chip=9000 + ch)
+    for ch in range(lanes):
+        c.start(300 + 60 * ch, ch, 0, 1, 1 + ch % 8, rate, 1000 * ch, chip=9000 + ch)
+    # a host start is taken about 40 cycles after its first register write, here some 20
+    # cycles before block N + 3 completes, and its preparation takes 47 cycles
+    for k in range(2 * lanes):
+        ch = lanes + k
+        block = 3 + 2 * k
+        c.start(block_done_cycle(block + 3) - 60, ch, k % c.nb, block, 1 + ch % 8, rate, 1000 * ch,
+                chip=9000 + ch)
     c.overload = True
     c.epoch(block_done_cycle(1) + 1000, [2 * BLOCK + 1000, 2 * BLOCK + 1000])
     c.expect_read(block_done_cycle(blocks - 2), 0x060, 0, 0)
@@ -721,7 +739,55 @@ def case_basiccg(c):
     c.real_cg = True
 
 
-CASES = {"startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+def case_starts(c):
+    """Every channel of the build started for one block, half on each band, with start chips
+    near the end of long LFSR codes (some with short cycles and overlays): the start states
+    are prepared while the commands wait, so no block misses its deadline."""
+    blocks = 19
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    c.rates = {}
+    for d in range(1, 9):
+        period = c.rng.choice([10230, 10230, 10229, 8190])
+        c.lfsr_desc(d, period, boc=c.rng.randrange(2), short=(d % 3 == 0),
+                    overlay=c.rng.choice([0, 10, 20]))
+        if d % 3 == 0:
+            # a short cycle as long as most of the code, as in the L5 codes
+            c.descs[d][1] = (c.descs[d][1] & 0xFFFF) | ((period - c.rng.randrange(1, 3000)) << 16)
+        # 0.375 to 0.5 chips a sample, so a first dump early and a second one 10 to 14 blocks on
+        c.rates[d] = c.rng.randrange(3 << 29, 1 << 31)
+    block = 3
+    for ch in range(c.nch):
+        d = 1 + ch % 8
+        period = cm.Descriptor(c.descs[d]).period
+        ovl_len = (c.descs[d][6] >> 20) & 31
+        c.start(block_done_cycle(block - 2) + 1000 + 60 * ch, ch, ch % c.nb, block, d, c.rates[d],
+                c.rng.getrandbits(20), chip=period - 1 - c.rng.randrange(300),
+                ovl_phase=c.rng.randrange(ovl_len) if ovl_len else 0, mode=0)
+    c.expect_read(block_done_cycle(blocks - 1) + 1000, 0x060, 0)
+    c.no_deadline = True
+
+
+def case_overlay(c):
+    """Starts in the middle of an overlay: LFSR and memory codes with overlays, started at
+    each overlay phase, at chips that wrap to the period before, and at a phase beyond the
+    overlay length, which is taken as zero."""
+    blocks = 14
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    c.lfsr_desc(1, 300, overlay=10, short=True)
+    c.lfsr_desc(2, 1023, overlay=20, boc=1)
+    c.mem_desc(3, 400, overlay=7)
+    c.lfsr_desc(4, 250, overlay=25)
+    rates = {1: 300 << 20, 2: 1023 << 20, 3: 400 << 20, 4: 250 << 20}
+    cases = [(1, 7, None), (1, 0, 0), (1, 9, 1), (2, 13, None), (2, 19, 0), (3, 4, 1),
+             (3, 6, None), (3, 9, None), (4, 22, None), (4, 3, 0), (1, 12, None), (2, 5, 1)]
+    for ch, (d, phase, chip) in enumerate(cases):
+        c.start(300 + 60 * ch, ch, ch % c.nb, 1 + ch % 3, d, rates[d] + c.rng.randrange(-99999, 0),
+                c.rng.getrandbits(20), chip=chip, ovl_phase=phase, mode=c.rng.choice([0, 2]))
+
+
+CASES = {"starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
@@ -955,15 +1021,17 @@ def check_latches(chk, scen, log, bands, lives, latches, nb):
                 if val is None:
                     chk.ok(False, "epoch %d channel %d: model has no latch" % (n, ch))
                     continue
-                phase, carr, code_w, carr_w = val
+                phase, carr, code_w, carr_w, count = val
                 chk.ok(int(p[3], 16) == phase, "epoch %d channel %d code phase %s, expected %x" % (
                     n, ch, p[3], phase))
                 chk.ok(int(p[4], 16) == carr, "epoch %d channel %d carrier phase %s, expected %x" % (
                     n, ch, p[4], carr))
                 chk.ok(int(p[5], 16) == code_w and int(p[6], 16) == carr_w,
                        "epoch %d channel %d rates" % (n, ch))
+                chk.ok(int(p[7], 16) == count, "epoch %d channel %d code period count %s, "
+                       "expected %x" % (n, ch, p[7], count))
             elif st != 0:
-                chk.ok(int(p[3], 16) == 0 and int(p[4], 16) == 0,
+                chk.ok(int(p[3], 16) == 0 and int(p[4], 16) == 0 and int(p[7], 16) == 0,
                        "epoch %d channel %d not latched, zero values" % (n, ch))
         done = [int(p[0]) for p in log["BANDDONE"] if int(p[1]) == b and lo <= int(p[0]) < hi]
         chk.ok(len(done) == 1, "epoch %d: band %d done once, got %d" % (n, b, len(done)))
@@ -1157,6 +1225,15 @@ def check(test, d):
         chk.ok(not stray, "band-broken events at cycles %s, none expected" % stray)
         other = [p[0] for p in log["EVT"] if int(p[1]) & 7]
         chk.ok(not other, "other events at cycles %s, none expected" % other)
+    if scen.get("no_deadline"):
+        missed = [p[0] for p in log["EVT"] if int(p[1]) & 1]
+        chk.ok(not missed, "deadline events at cycles %s, none expected" % missed[:8])
+        firsts = {}
+        for p in log["DUMP"]:
+            key = dump_key(p)[0]
+            firsts.setdefault(key[1], p)
+        chk.ok(len(firsts) == BUILDS[scen["build"]][1], "a first dump of each of %d channels" % (
+            len(firsts)))
     gaps = sorted(int(p[2]) for p in log["GAP"])
     if scen.get("switch"):
         chk.ok(gaps and gaps[0] <= 16, "lane switch of %s cycles at least, at most 16 allowed" % (

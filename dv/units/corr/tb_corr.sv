@@ -82,6 +82,7 @@ module tb_corr;
   wire [63:0] latch_carr_phase;
   wire [31:0] latch_code_rate;
   wire [31:0] latch_carr_rate;
+  wire [31:0] latch_periods;
   wire [NB-1:0] latch_band_done;
   wire [3:0] evt;
 
@@ -155,6 +156,7 @@ module tb_corr;
       .latch_carr_phase(latch_carr_phase),
       .latch_code_rate(latch_code_rate),
       .latch_carr_rate(latch_carr_rate),
+      .latch_periods(latch_periods),
       .latch_band_done(latch_band_done),
       .evt(evt)
   );
@@ -353,14 +355,15 @@ module tb_corr;
       if (latch_valid)
         $fdisplay(
             log_fd,
-            "LATCH %0d %0d %0d %h %h %h %h",
+            "LATCH %0d %0d %0d %h %h %h %h %h",
             cycle,
             latch_chan,
             latch_status,
             latch_code_phase,
             latch_carr_phase,
             latch_code_rate,
-            latch_carr_rate
+            latch_carr_rate,
+            latch_periods
         );
       for (int b = 0; b < NB; b++)
       if (latch_band_done[b]) $fdisplay(log_fd, "BANDDONE %0d %0d", cycle, b);
@@ -434,67 +437,51 @@ module tb_corr;
     $fdisplay(log_fd, "RB %0d %0d %h %h %0d %h", cycle, write, addr, data, rb_err, rb_rdata);
   endtask
 
-  // events: cycle, kind and arguments
+  // events: cycle, kind and arguments, sixteen 64-bit words an event in events.hex
+  localparam integer EV_WORDS = 16;
+  localparam integer EV_W = 1;
+  localparam integer EV_R = 2;
+  localparam integer EV_HO = 3;
+  localparam integer EV_HOW = 4;
+  localparam integer EV_UPD = 5;
+  localparam integer EV_EPOCH = 6;
+  localparam integer EV_MODE = 7;
+  localparam integer EV_READY = 8;
+  localparam integer EV_DESC = 9;
+  localparam integer EV_RESET = 10;
+  localparam integer EV_RESETBAND = 11;
+  localparam integer EV_HOLD = 12;
+  localparam integer EV_GEN = 13;
+
   integer ev_cycle[0:MAX_EVENTS-1];
-  string ev_kind[0:MAX_EVENTS-1];
+  integer ev_kind[0:MAX_EVENTS-1];
   reg [63:0] ev_arg[0:MAX_EVENTS-1][0:15];
+  reg [63:0] ev_mem[0:MAX_EVENTS*EV_WORDS-1];
   integer ev_count = 0;
 
   task automatic load_events(input string name);
-    integer fd, n;
-    string kind;
-    string line;
-    integer t;
-    reg [63:0] a[0:15];
-    fd = $fopen(name, "r");
-    if (fd == 0) begin
-      $error("no event file %s", name);
+    if (!$value$plusargs("events=%d", ev_count) || ev_count > MAX_EVENTS) begin
+      $error("no event count, or more than %0d events", MAX_EVENTS);
       $finish;
     end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      for (int i = 0; i < 14; i++) a[i] = 64'd0;
-      n = $sscanf(
-          line,
-          "%d %s %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-          t,
-          kind,
-          a[0],
-          a[1],
-          a[2],
-          a[3],
-          a[4],
-          a[5],
-          a[6],
-          a[7],
-          a[8],
-          a[9],
-          a[10],
-          a[11],
-          a[12],
-          a[13]
-      );
-      if (n >= 2) begin
-        ev_cycle[ev_count] = t;
-        ev_kind[ev_count]  = kind;
-        for (int i = 0; i < 14; i++) ev_arg[ev_count][i] = (i < n - 2) ? a[i] : 64'd0;
-        ev_count++;
-      end
+    if (ev_count > 0) $readmemh(name, ev_mem, 0, ev_count * EV_WORDS - 1);
+    for (int e = 0; e < ev_count; e++) begin
+      ev_cycle[e] = int'(ev_mem[e*EV_WORDS]);
+      ev_kind[e]  = int'(ev_mem[e*EV_WORDS+1]);
+      for (int i = 0; i < 16; i++) ev_arg[e][i] = (i < 14) ? ev_mem[e*EV_WORDS+2+i] : 64'd0;
     end
-    $fclose(fd);
   endtask
 
   task automatic run_event(input integer e);
     reg [63:0] a[0:15];
     for (int i = 0; i < 16; i++) a[i] = ev_arg[e][i];
     case (ev_kind[e])
-      "W": rb_access(1'b1, a[0][11:0], a[1][31:0]);
-      "R": rb_access(1'b0, a[0][11:0], 32'd0);
-      "HO", "HOW": begin
+      EV_W: rb_access(1'b1, a[0][11:0], a[1][31:0]);
+      EV_R: rb_access(1'b0, a[0][11:0], 32'd0);
+      EV_HO, EV_HOW: begin
         @(posedge clk);
         // HOW also writes a register in the same cycle as the handoff
-        if (ev_kind[e] == "HOW") begin
+        if (ev_kind[e] == EV_HOW) begin
           rb_req   <= 1'b1;
           rb_write <= 1'b1;
           rb_addr  <= a[11][11:0];
@@ -515,16 +502,16 @@ module tb_corr;
         @(posedge clk);
         ho_valid <= 1'b0;
         rb_req   <= 1'b0;
-        if (ev_kind[e] == "HOW") begin
+        if (ev_kind[e] == EV_HOW) begin
           while (!rb_ack) @(posedge clk);
           $fdisplay(log_fd, "RB %0d 1 %h %h %0d %h", cycle, a[11][11:0], a[12][31:0], rb_err,
                     rb_rdata);
         end
       end
-      "UPD": begin
+      EV_UPD: begin
         upd_now.push_back({a[5][0], a[4][31:0], a[3][31:0], a[2][15:0], a[1][7:0], a[0][5:0]});
       end
-      "EPOCH": begin
+      EV_EPOCH: begin
         @(posedge clk);
         epoch_valid <= 1'b1;
         for (int b = 0; b < NB; b++) epoch_index[b*48+:48] <= a[b][47:0];
@@ -532,16 +519,16 @@ module tb_corr;
         @(posedge clk);
         epoch_valid <= 1'b0;
       end
-      "MODE": begin
+      EV_MODE: begin
         upd_mode[a[0]] = a[1];
         stop_at[a[0]]  = (a[2] == 64'hFFFF_FFFF) ? -1 : a[2];
       end
-      "READY": ready_pct = a[0];
-      "DESC": begin
+      EV_READY: ready_pct = a[0];
+      EV_DESC: begin
         desc_table[a[0][5:0]][a[1][2:0]*32+:32] = a[2][31:0];
         if (real_cg) cg_write({a[0][5:0], a[1][2:0], 2'b00}, a[2][31:0]);
       end
-      "RESET": begin
+      EV_RESET: begin
         @(posedge clk);
         rst_n <= 1'b0;
         repeat (a[0]) @(posedge clk);
@@ -549,7 +536,7 @@ module tb_corr;
         $fdisplay(log_fd, "RESET %0d", cycle);
       end
       // engine and band resets asserted together, released a[0] and a[1] cycles later
-      "RESETBAND": begin
+      EV_RESETBAND: begin
         @(posedge clk);
         rst_n <= 1'b0;
         band_hold <= '1;
@@ -569,18 +556,18 @@ module tb_corr;
         join_none
       end
       // band reset held or released with no change of timeline
-      "HOLD": begin
+      EV_HOLD: begin
         @(posedge clk);
         band_hold <= a[0][NB-1:0];
         $fdisplay(log_fd, "HOLD %0d %0d", cycle, a[0]);
       end
-      "GEN": begin
+      EV_GEN: begin
         @(posedge clk);
         timeline_gen[a[0]*8+:8] <= a[1][7:0];
         $fdisplay(log_fd, "GEN %0d %0d %0d", cycle, a[0], a[1]);
       end
       default: begin
-        $error("unknown event %s", ev_kind[e]);
+        $error("unknown event kind %0d", ev_kind[e]);
         errors++;
       end
     endcase
@@ -611,7 +598,7 @@ module tb_corr;
     void'($value$plusargs("len1=%d", band_len[1]));
     if (band_len[0] > 0) $readmemh({dir, "/band0.hex"}, slots0, 0, band_len[0] - 1);
     if (NB > 1 && band_len[1] > 0) $readmemh({dir, "/band1.hex"}, slots1, 0, band_len[1] - 1);
-    load_events({dir, "/events.txt"});
+    load_events({dir, "/events.hex"});
     real_cg = $test$plusargs("real_cg");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

@@ -10,7 +10,8 @@ CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet
   loaded-small overload-small overload-large race-large race-small stress-large-random \
   basic-small-random overrun-large overrun-small epochign-large epochign-small gap-large \
   gap-small stresscg-large basiccg-small period-large period-small periodcg-large \
-  startrst-large startrst-small startrst-large-random
+  startrst-large startrst-small startrst-large-random starts-large starts-small overlay-large \
+  overlay-small
 
 corr_test = $(word 1,$(subst -, ,$(1)))
 corr_build = $(word 2,$(subst -, ,$(1)))
@@ -49,7 +50,8 @@ CORR_EQUIV_TESTS := start_gen start_gen_seen lat_hi lat_hi_seen
 CORR_GEN_ZERO := "start_gen <= {KG_CHGEN_W{1'b0}};"
 CORR_GEN_ONES := "start_gen <= {KG_CHGEN_W{1'b1}};"
 CORR_LAT_FILES := rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_add32.v rtl/corr/kg_corr_lane_gen.v \
-  rtl/corr/kg_corr_sincos.v rtl/corr/kg_corr_lane_acc.v rtl/corr/kg_corr_lane.v
+  rtl/corr/kg_corr_sincos.v rtl/corr/kg_corr_lane_acc.v rtl/corr/kg_corr_lane_latch.v \
+  rtl/corr/kg_corr_lane_fetch.v rtl/corr/kg_corr_lane.v
 
 .PHONY: test-corr-equiv $(addprefix test-corr-equiv-,$(CORR_EQUIV_TESTS))
 
@@ -61,7 +63,7 @@ test-corr-equiv-start_gen test-corr-equiv-start_gen_seen: test-corr-equiv-%:
 	$(PYTHON) $(CORR_DIR)/corr_equiv_wrap.py --file rtl/corr/kg_corr_sched.v \
 	  --module kg_corr_sched --port start_gen \
 	  --valid $(if $(findstring seen,$*),"1'b1",start_valid) --param NCH=4 --param NLANE=2 \
-	  --source rtl/lib/kg_lib_ram_1r1w.v $(CORR_BUILD)/equiv/$*
+	  --source rtl/lib/kg_lib_ram_1r1w.v --source rtl/corr/kg_corr_sched_pick.v $(CORR_BUILD)/equiv/$*
 	$(CORR_EQUIV) --name corr_equiv_$* --top kg_corr_sched_seen \
 	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_sched.v) \
 	  --a $(CORR_GEN_ZERO) --b $(CORR_GEN_ONES) $(if $(findstring seen,$*),--expect-seen) \
@@ -74,8 +76,8 @@ test-corr-equiv-lat_hi test-corr-equiv-lat_hi_seen: test-corr-equiv-%:
 	@mkdir -p $(CORR_BUILD)/equiv/$*
 	@printf '%s\n' $(abspath $(CORR_LAT_FILES)) > $(CORR_BUILD)/equiv/$*/files.f
 	$(CORR_EQUIV) --name corr_equiv_$* --top kg_corr_lane \
-	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_lane.v) \
-	  $(if $(findstring seen,$*),--a "lat_hi_q <= carr_hi_q;" --expect-seen, \
+	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_lane_latch.v) \
+	  $(if $(findstring seen,$*),--a "lat_hi_q <= carr_hi;" --expect-seen, \
 	  --a "lat_hi_q <= {KG_NCO_W{1'b0}};") --b "lat_hi_q <= {KG_NCO_W{1'b1}};" \
 	  $(CORR_BUILD)/equiv/$*/proof > $(CORR_BUILD)/equiv_$*.txt 2>&1 \
 	  || { cat $(CORR_BUILD)/equiv_$*.txt; exit 1; }

@@ -166,7 +166,7 @@ class MeasModel:
     def step(self, t, inp):
         """Take the inputs of cycle t. inp holds: reset (bool), valid {band: count},
         band_rst set, mark (level sampled at the end of the cycle), start (chan, gen, band),
-        latch (chan, status, code, carr, code_rate, carr_rate), done (mask), req
+        latch (chan, status, code, carr, code_rate, carr_rate, periods), done (mask), req
         (write, addr, data, strobe) and stat {chan: (cn0, lock)} for the reported channel."""
         nb = self.bands
         if inp.get("reset"):
@@ -273,7 +273,7 @@ class MeasModel:
         # reports and records
         latch = inp.get("latch")
         if latch is not None:
-            chan, status, code, carr, code_rate, carr_rate = latch
+            chan, status, code, carr, code_rate, carr_rate, periods = latch
             band, gen = self.table.get(chan, (None, None))
             cn0, lock = inp["stat"]
             if band is None:
@@ -298,7 +298,7 @@ class MeasModel:
                 "code_rate": code_rate,
                 "cn0": cn0,
                 "lock": lock,
-                "code_count": 0,
+                "code_count": periods,
             })
             if not self.opened:
                 self.late = (self.late + 1) & MASK32

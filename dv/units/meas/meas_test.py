@@ -20,6 +20,8 @@ class Bench:
 
     def __init__(self, bands, seed, cycles, spacing=(8, 14)):
         self.rng = random.Random(seed)
+        # code period counts come from a stream of their own, so the scenario stays the same
+        self.count_rng = random.Random(seed + 1000)
         self.bands = bands
         self.cycles = cycles
         self.spacing = spacing
@@ -147,12 +149,14 @@ class Bench:
         t = self.free_latch(t)
         if status == mm.LATCH_OK:
             values = (self.rng.randrange(1 << 48), self.rng.randrange(1 << 64),
-                      self.rng.randrange(1 << 32), self.rng.randrange(1 << 32))
+                      self.rng.randrange(1 << 32), self.rng.randrange(1 << 32),
+                      self.count_rng.randrange(1 << 32))
         else:
-            values = (0, 0, 0, 0)
-        code, carr, code_rate, carr_rate = values
-        self.line(t, f"L {chan} {status} {code:x} {carr:x} {code_rate:x} {carr_rate:x}")
-        self.inp(t)["latch_pending"] = (chan, status, code, carr, code_rate, carr_rate)
+            values = (0, 0, 0, 0, 0)
+        code, carr, code_rate, carr_rate, periods = values
+        self.line(t, f"L {chan} {status} {code:x} {carr:x} {code_rate:x} {carr_rate:x} "
+                  f"{periods:x}")
+        self.inp(t)["latch_pending"] = (chan, status, code, carr, code_rate, carr_rate, periods)
         return t
 
     def done(self, t, band):

@@ -39,6 +39,7 @@ module tb_meas;
   reg [2*KG_NCO_W-1:0] latch_carr_phase = '0;
   reg [KG_NCO_W-1:0] latch_code_rate = '0;
   reg [KG_NCO_W-1:0] latch_carr_rate = '0;
+  reg [31:0] latch_periods = '0;
   reg [NB-1:0] latch_band_done = '0;
   wire [KG_CH_W-1:0] stat_rd_chan;
   reg [KG_CN0_W-1:0] stat_cn0 = '0;
@@ -79,6 +80,7 @@ module tb_meas;
       .latch_carr_phase(latch_carr_phase),
       .latch_code_rate(latch_code_rate),
       .latch_carr_rate(latch_carr_rate),
+      .latch_periods(latch_periods),
       .latch_band_done(latch_band_done),
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),
@@ -141,6 +143,7 @@ module tb_meas;
   logic [63:0] h1;
   logic [63:0] h2;
   logic [63:0] h3;
+  logic [63:0] h4;
 
   task automatic apply_line();
     case (kind)
@@ -161,7 +164,7 @@ module tb_meas;
         start_band = a2[1:0];
       end
       "L": begin
-        void'($fscanf(stim_fd, "%d %d %h %h %h %h", a0, a1, h0, h1, h2, h3));
+        void'($fscanf(stim_fd, "%d %d %h %h %h %h %h", a0, a1, h0, h1, h2, h3, h4));
         latch_valid = 1'b1;
         latch_chan = a0[KG_CH_W-1:0];
         latch_status = a1[KG_LATCH_ST_W-1:0];
@@ -169,6 +172,7 @@ module tb_meas;
         latch_carr_phase = h1;
         latch_code_rate = h2[31:0];
         latch_carr_rate = h3[31:0];
+        latch_periods = h4[31:0];
       end
       "D": begin
         void'($fscanf(stim_fd, "%d", a0));
