@@ -38,7 +38,8 @@ Lane ports
 Each lane has its own copy of the descriptor table, so descriptor reads never wait.
 ``lane_desc_rd_en`` reads descriptor ``lane_desc_rd_id``, and the 256 bits (word w in bits
 [32w + 31:32w]) appear on ``lane_desc_rd_data`` two cycles later. They hold until the
-next read returns.
+next read returns. The correlator also reads descriptors through lane 0's port, for its
+command checks and its start preparation, in cycles in which lane 0 does not read.
 
 The code memory has one read port. The requesters are the lanes, the acquisition
 generator and the host, in that order, and a round-robin arbiter grants one of them per

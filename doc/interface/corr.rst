@@ -38,12 +38,18 @@ Scheduler
 ---------
 
 A channel is scheduled from the acceptance of its start until it stops, and it keeps its
-band and the index of its next block. It is eligible when it is in no lane, its next block
-is complete and at least 16 cycles have passed since that block completed (the epoch hold,
-see Epoch latch). Free lanes take eligible channels in round-robin order: the search starts
+band and the index of its next block. It is eligible when it is in no lane, no start
+preparation is pending for it, its next block is complete and at least 16 cycles have passed
+since that block completed (the epoch hold, see Epoch latch). Free lanes take eligible channels in round-robin order: the search starts
 at the channel after the last one granted, and the lowest-numbered free lane is filled
 first, one grant per cycle. A channel is in at most one lane and is served for its blocks in
 order, each exactly once. Its next block is incremented when the lane releases it.
+
+A band reset wins over a start and a grant in the cycle in which it breaks the ring. A start
+that the mailbox took as the reset began reaches the scheduler in that cycle and is not
+scheduled (the mailbox clears its command as missed), and no channel of the band is granted
+in that cycle. A lane granted in the previous cycle is abandoned only when the band of its
+new channel breaks.
 
 A channel whose next block N has not been granted when block N + 3 completes has missed
 its deadline, because block N + 4 overwrites its slot. Such a block is still served, but
@@ -51,7 +57,7 @@ without samples: every sample value is taken as zero while both NCOs, the code g
 the dumps advance as usual, so the phases stay exact. The miss is recorded when the block is
 granted: the sticky deadline status bit is set, the deadline counter is incremented and
 event 0 is raised. A lane checks the block again when its first sample pair is due, because
-a long code generator start-up can delay it, and serves the block without samples, with the
+a memory code's wait for its code memory words can delay it, and serves the block without samples, with the
 same record of the miss, when the complete count has reached N + 4 by then. Every dump that
 holds a sample of such a block has bit 28 set. The grant reads the distance between the next block and the complete count one cycle late, so a
 grant in the cycle after block N + 3 completes may still take block N with its samples,
@@ -64,10 +70,11 @@ A lane serves one block in 1,024 cycles of sample pairs. It reads the ring one 1
 at a time through a round-robin arbiter per band and keeps two words ahead. The switch
 between two services (drain, context save, grant, context restore, descriptor read) takes
 15 cycles, measured by make test-corr-loaded-large as the shortest gap between the last
-pair of one service and the first pair of the next. The first service after a start is
-longer by the code generator's start-up (see Code generator), and a memory code waits for
-its code memory words. The results of a channel do not depend on which lane serves it, or
-when.
+pair of one service and the first pair of the next. The first service after the start of
+an LFSR code takes the same switch, because its generator state is prepared before the
+grant (see Start preparation). A memory code fills its window at the first service and waits
+for its code memory words, at every service. The results of a channel do not depend on which
+lane serves it, or when.
 
 Code NCO
 ~~~~~~~~
@@ -93,17 +100,46 @@ Code generator
 The lane keeps a window of six chips, from two before to three after the prompt chip, and
 generates chips in order at the leading end. The chip sequence is continuous across code
 periods: chip j of period p is the descriptor's chip j (LFSR pair or code memory, see the
-code descriptor), inverted when the overlay is enabled and overlay bit (p mod length) is
-one. The period holding the start phase has overlay index 0, and the period before it has
-index length - 1. An overlay length above 20 reads the missing overlay bits as zero. Code
-memory chip a is bit a[4:0] of word a[13:5], and chip j of a kind-1 code is at address
-first chip + j, modulo 16,384.
+code descriptor), inverted when the overlay is enabled and overlay bit (i mod length) is
+one, where i is the overlay index of the period. The period holding the start chip has
+overlay index q, the start's overlay phase, and each later period the next index, so the
+period before the start chip has index q - 1 (length - 1 when q is 0). A phase at or above
+the overlay length is taken as 0. A host start takes q from CMD_CONFIG, and a handoff start
+takes q = 0, because acquisition does not resolve the overlay. An overlay length above 20
+reads the missing overlay bits as zero. Code memory chip a is bit a[4:0] of word a[13:5],
+and chip j of a kind-1 code is at address first chip + j, modulo 16,384.
 
-The generator runs up to two chips ahead of the window and is saved with the context. At a
-start the lane reads the descriptor and steps the generator from chip 0 to two chips before
-the start chip, one chip per cycle for an LFSR code and at once for a memory code, then
-fills the window. An LFSR start therefore adds up to one cycle per chip of the start
-phase (10,236 cycles at most) to the first service.
+The generator runs up to two chips ahead of the window and is saved with the context. Its
+state at a start comes from the start preparation. For an LFSR code it holds the window
+from two chips before the start chip and the two chips after it, so the lane only restores
+it. For a memory code it names the first window chip and its overlay index, and the lane
+fills the window from the code memory before the first sample pair.
+
+Start preparation
+~~~~~~~~~~~~~~~~~
+
+When the mailbox accepts a start, the channel's start chip n, overlay phase and descriptor
+number are handed to the start preparation, and the channel's preparation is pending from
+the next cycle. The preparation serves one start at a time, the lowest pending channel
+first. It reads the descriptor through lane 0's descriptor port in a cycle in which neither
+lane 0 nor the mailbox reads, and computes the state of each LFSR at chip n - 2 (modulo the
+period) in closed form: the LFSR's step, as a 16 by 16 matrix over GF(2), is raised to the
+chip's position within the LFSR's short cycle (the chip index itself for a short cycle of
+0), one bit of the position per cycle, and applied to the initial state. It then generates
+the eight chips from n - 2 on as the lane does. A preparation takes 47 cycles from the cycle
+its channel becomes pending when the descriptor port is free, and 64 starts taken together
+are all prepared within about 3,100 cycles, well inside one block.
+
+A scheduled channel whose preparation is pending is not granted, so the command is applied
+with a prepared state only. A start whose block would be due before its preparation ends
+waits for it, and is served without samples, as any late block, if block N + 3 has completed
+by its grant (see Scheduler). A start taken again for the same channel while its preparation
+runs is prepared once more. The state is prepared from the descriptor as the preparation
+reads it. A descriptor rewritten between the start and its first service changes the
+period checks below, but not the prepared chips.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
 
 The lane reads the descriptor at every service. When its period is below 4 or above 10,230,
 or the channel's whole chips are not below it, or the code period is shorter than a block
@@ -224,8 +260,8 @@ the channel for the named block, before it processes any sample.
 operation      outcome when applied
 =============  =======================================================================
 start          The generation is incremented. The channel takes the command's code
-               descriptor, code phase, code rate, carrier phase, carrier rate and
-               spacings, with K = 0 and empty accumulators, and ``start_valid`` is sent
+               descriptor, code phase, overlay phase, code rate, carrier phase, carrier
+               rate and spacings, with K = 0 and empty accumulators, and ``start_valid`` is sent
                with the new generation and the configuration record. The configuration
                record comes from the command.
 stop           The generation is incremented, the channel is no longer scheduled and
@@ -307,9 +343,11 @@ KG_LATCH_BAND_DEAD     the band was in reset or idle when the epoch arrived or w
                        block was awaited
 =====================  ================================================================
 
-The latched values are the code phase P of the epoch sample, its 64-bit carrier phase, and
-the code and carrier rate words that advance the phases from the epoch sample to the next.
-A not-latched report carries zero values. ``latch_band_done`` pulses for a band in the cycle
+The latched values are the code phase P of the epoch sample, its 64-bit carrier phase, the
+code and carrier rate words that advance the phases from the epoch sample to the next, and
+the code period count K at the epoch sample (``latch_periods``). K counts the code epoch of
+the epoch sample itself, so an epoch on a code epoch sample reports the K that the dump
+closed at that sample carries in its word 1. A not-latched report carries zero values. ``latch_band_done`` pulses for a band in the cycle
 after its last report, or at once when the owed set is empty.
 
 A lane reports an owed channel when its service reaches the epoch sample, so reports are
@@ -355,6 +393,7 @@ offset                  name            access  reset     description
 0x018                   CMD_BLOCK_LO    RW      0         block of the command, bits [31:0]
 0x01C                   CMD_BLOCK_HI    RW      0         [4:0] block of the command, bits [36:32]
 0x020                   CMD_CONFIG      RW      0         [5:0] code descriptor, [9:8] band,
+                                                          [14:10] overlay phase q of a start,
                                                           [20:16] early spacing e,
                                                           [28:24] very early spacing v
 0x024                   CMD_TIMELINE    RW      0         [7:0] band timeline generation

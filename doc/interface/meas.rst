@@ -92,7 +92,7 @@ word   bits      source
 9      31:0      ``latch_code_rate``
 10     15:0      ``stat_cn0``
 10     23:16     ``stat_lock``
-11     31:0      0, because the latch report carries no code period count
+11     31:0      ``latch_periods``
 12-15  --        0
 =====  ========  ==================================================================
 
