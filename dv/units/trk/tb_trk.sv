@@ -186,7 +186,7 @@ module tb_trk;
     bit err;
     rb_access(1'b1, addr, data, unused, err);
     check(!err, $sformatf("register write 0x%03x answered without error", addr));
-    model_reg(addr, data);
+    model_reg(int'(addr), data);
   endtask
 
   task automatic reg_read(input [11:0] addr, output [31:0] data);
@@ -198,7 +198,7 @@ module tb_trk;
   task automatic start_channel(input integer ch, input integer seed, input real cn0,
                                input real doppler, input real doppler_err, input int data);
     gen_of[ch] = gen_of[ch] + 8'd1;
-    model_start(ch, gen_of[ch], seed, cn0, doppler, doppler_err, 0.1, data);
+    model_start(ch, int'(gen_of[ch]), seed, cn0, doppler, doppler_err, 0.1, data);
     @(posedge clk);
     start_valid <= 1'b1;
     start_chan <= ch[5:0];
@@ -210,6 +210,9 @@ module tb_trk;
     start_valid <= 1'b0;
   endtask
 
+  // valid falls one cycle after the dump is taken, so that a dump sent right after another
+  // never writes dump_valid twice in one time step: Verilator's timing mode keeps the first
+  // of two such writes, where the language keeps the last
   task automatic send_dump(input int w[16]);
     integer i;
     for (i = 0; i < 16; i = i + 1) dump_rec[32*i+:32] <= w[i];
@@ -217,6 +220,7 @@ module tb_trk;
     @(posedge clk);
     while (!dump_ready) @(posedge clk);
     dump_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // update checker: every update is compared with the fixed-point reference
@@ -225,7 +229,8 @@ module tb_trk;
       exact_checks = exact_checks + 1;
       updates_seen[upd_chan] = updates_seen[upd_chan] + 1;
       if (upd_stop) stops_seen[upd_chan] = stops_seen[upd_chan] + 1;
-      if (model_check_update(upd_chan, upd_tag, upd_code_rate, upd_carr_rate, upd_stop) != 0) begin
+      if (model_check_update(int'(upd_chan), int'(upd_tag), upd_code_rate, upd_carr_rate,
+                             int'(upd_stop)) != 0) begin
         exact_fails = exact_fails + 1;
       end
       if (upd_gen != gen_of[upd_chan]) begin
@@ -497,11 +502,11 @@ module tb_trk;
           "register read in the first cycle after reset (%08x, %0d)", v, err));
     repeat (150) @(posedge clk);
     check(!upd_valid && !reacq_valid, "no update or job after reset");
-    model_reg(12'h000, 32'h0000_0008);
-    model_reg(12'h004, 32'h01F4_0064);
-    model_reg(12'h014, 32'h0000_0307);
-    model_reg(12'h024, 32'h0);
-    for (c = 0; c < 7; c = c + 1) model_reg(12'h040 + 4 * c, 0);
+    model_reg(32'h000, 32'h0000_0008);
+    model_reg(32'h004, 32'h01F4_0064);
+    model_reg(32'h014, 32'h0000_0307);
+    model_reg(32'h024, 32'h0);
+    for (c = 0; c < 7; c = c + 1) model_reg(32'h040 + 4 * c, 0);
     setup_loops(100, 10.0);
     reset_counts();
     start_channel(7, 99, 40.0, 300.0, 10.0, 1);

@@ -23,6 +23,35 @@ test-trk:
 	grep -q '^exit 0$$' $(BUILD)/trk/tb_trk_random.log
 	@grep '^tb_trk:' $(BUILD)/trk/tb_trk.log $(BUILD)/trk/tb_trk_random.log
 
+# the same testbench in Verilator from the random start state of seed 1; its figures must equal
+# those of the simulator run of test-trk, line for line
+TRK_VL_OUT = $(BUILD)/trk/verilator
+TRK_VL_BIN = $(TRK_VL_OUT)/obj/tb_trk
+TRK_FIGURES = grep -E '^(jitter|C/N0 estimate|pull-in)'
+
+$(TRK_VL_BIN): $(filter-out +% -F,$(TRK_SOURCES)) $(wildcard rtl/trk/*.v rtl/trk/*.vh) \
+  $(RTL_DIR)/lint_waivers.vlt
+	mkdir -p $(TRK_VL_OUT)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -O2 -j 3 --top-module tb_trk -Mdir $(TRK_VL_OUT)/obj -o tb_trk \
+	  $(CURDIR)/$(RTL_DIR)/lint_waivers.vlt $(TRK_SOURCES) > $(TRK_VL_OUT)/build.log 2>&1 \
+	  || { grep -E '^%(Error|Warning)' $(TRK_VL_OUT)/build.log | head -20; exit 1; }
+
+.PHONY: test-trk-verilator
+UNIT_TESTS += test-trk-verilator
+
+test-trk-verilator: $(TRK_VL_BIN) test-trk
+	cd $(TRK_VL_OUT) && { ./obj/tb_trk +verilator+rand+reset+2 +verilator+seed+1 > tb_trk.log 2>&1; \
+	  echo "exit $$?" >> tb_trk.log; }
+	$(TRK_FIGURES) $(TRK_VL_OUT)/tb_trk.log
+	$(call trk_check,$(TRK_VL_OUT)/tb_trk.log)
+	grep -q '^exit 0$$' $(TRK_VL_OUT)/tb_trk.log
+	$(TRK_FIGURES) $(BUILD)/trk/tb_trk.log > $(TRK_VL_OUT)/figures_sim.txt
+	$(TRK_FIGURES) $(TRK_VL_OUT)/tb_trk.log > $(TRK_VL_OUT)/figures_verilator.txt
+	test -s $(TRK_VL_OUT)/figures_sim.txt
+	diff $(TRK_VL_OUT)/figures_sim.txt $(TRK_VL_OUT)/figures_verilator.txt
+	@grep '^tb_trk:' $(TRK_VL_OUT)/tb_trk.log
+
 # target 3 on many seeds in parallel, the jitter part alone, one log per seed
 # $(call trk_jitter,name,seeds)
 define trk_jitter
