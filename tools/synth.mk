@@ -2,6 +2,8 @@
 
 SYNTH_SCRIPT ?= tools/synth.tcl
 SYNTH_THREADS ?= 4
+# endpoints listed by slack in endpoints.rpt
+SYNTH_ENDPOINTS ?= 200
 
 # one top: $(call synth_run,top,out folder,constraints,file lists,parameters,further words)
 # A constraint that fails to apply (SDC-002) or a port left without a clock (SDC-006) fails
@@ -10,7 +12,7 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
   $(SYNTH) --run-record $(2)/run.json $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(3) \
     $(addprefix list=,$(4)) $(addprefix param=,$(5)) $(addprefix lib=,$(SYN_LIBS)) \
     $(addprefix lef=,$(SYN_LEFS)) $(addprefix dont_use=,$(SYN_DONT_USE)) \
-    threads=$(SYNTH_THREADS) $(6) > $(2)/synth.log 2>&1 \
+    threads=$(SYNTH_THREADS) endpoints=$(SYNTH_ENDPOINTS) $(6) > $(2)/synth.log 2>&1 \
   || { grep -E '^ERROR' $(2)/synth.log | head -20; echo "synthesis of $(1) failed, see $(2)/synth.log"; exit 1; }; \
   if grep -E '\[SDC-00[26]\]' $(2)/synth.log; then echo "constraints of $(1) not applied"; exit 1; fi; \
   test -s $(2)/figures.txt && cat $(2)/figures.txt

@@ -1,6 +1,7 @@
 # synthesis of one top module at the slow corner; words are name=value, and lib, lef, list,
-# param and dont_use may repeat; stages names a folder of inner stages for the equivalence check
-set settings [dict create lib {} lef {} list {} param {} dont_use {} threads 1 paths 20]
+# param and dont_use may repeat; stages names a folder of inner stages for the equivalence check;
+# paths and endpoints set the lengths of the two slack reports
+set settings [dict create lib {} lef {} list {} param {} dont_use {} threads 1 paths 20 endpoints 200]
 foreach word $argv {
   set at [string first = $word]
   if {$at < 1} {
@@ -94,7 +95,7 @@ report_results > $out/results.rpt
 report_cell_usage > $out/cells.rpt
 report_memories > $out/memories.rpt
 report_checks -path_count [dict get $settings paths] > $out/paths.rpt
-report_checks -path_count 200 -format end > $out/endpoints.rpt
+report_checks -path_count [dict get $settings endpoints] -format end > $out/endpoints.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_check_types > $out/design_rules.rpt
 
