@@ -251,13 +251,23 @@ module kg_host_dma_wr (
   reg [NRING-1:0] room_next;
   reg [BASE_W-1:0] addr_next[0:NRING-1];
   reg [SLOT_W-1:0] slot;
-  reg [IDX_W-1:0] used;
+  reg [IDX_W/2:0] used_low;
+  reg [IDX_W/2-1:0] rd_high;
+  reg used_high_zero;
   integer m;
 
+  // SIZE is at most 16, so every upper half bit of the used count must be zero; that half is
+  // zero exactly when the upper halves differ by the borrow of the lower half, which two
+  // compares find beside the lower subtraction instead of after it
   always @(*) begin
     for (m = 0; m < NRING; m = m + 1) begin
-      used = issue_index_q[m] - ring_rd[m*IDX_W+:IDX_W];
-      room_next[m] = ~|(used & ({IDX_W{1'b1}} << ring_size[m*SIZE_W+:SIZE_W]));
+      used_low = {1'b0, issue_index_q[m][IDX_W/2-1:0]} - {1'b0, ring_rd[m*IDX_W+:IDX_W/2]};
+      rd_high = ring_rd[m*IDX_W+IDX_W/2+:IDX_W/2];
+      used_high_zero = used_low[IDX_W/2] ?
+          (issue_index_q[m][IDX_W-1:IDX_W/2] == rd_high + 1'b1) :
+          (issue_index_q[m][IDX_W-1:IDX_W/2] == rd_high);
+      room_next[m] = used_high_zero && ~|(used_low[IDX_W/2-1:0] &
+          ({(IDX_W / 2) {1'b1}} << ring_size[m*SIZE_W+:SIZE_W]));
       slot = issue_index_q[m][SLOT_W-1:0] & ~({SLOT_W{1'b1}} << ring_size[m*SIZE_W+:SIZE_W]);
       addr_next[m] = ring_base[m*BASE_W+:BASE_W] + {{(BASE_W - SLOT_W) {1'b0}}, slot};
     end

@@ -268,6 +268,21 @@ module kg_host_regs (
   wire wr_rd = (ring_reg == RING_RD_INDEX);
   wire wr_rctrl = (ring_reg == RING_CTRL);
 
+  // ring fill: SIZE is at most 16, so the upper half of WR_INDEX - RD_INDEX must be zero for
+  // room, which it is exactly when the upper halves differ by the borrow of the lower half
+  reg [IDX_W/2:0] fill_low[0:NRING-1];
+  reg [NRING-1:0] fill_high_zero;
+  integer f;
+
+  always @(*) begin
+    for (f = 0; f < NRING; f = f + 1) begin
+      fill_low[f] = {1'b0, wr_index[f][IDX_W/2-1:0]} - {1'b0, rd_q[f][IDX_W/2-1:0]};
+      fill_high_zero[f] = fill_low[f][IDX_W/2] ?
+          (wr_index[f][IDX_W-1:IDX_W/2] == rd_q[f][IDX_W-1:IDX_W/2] + 1'b1) :
+          (wr_index[f][IDX_W-1:IDX_W/2] == rd_q[f][IDX_W-1:IDX_W/2]);
+    end
+  end
+
   // ring registers
   integer n;
 
@@ -295,7 +310,8 @@ module kg_host_regs (
           enable_q[n] <= host_wdata[0];
         end
 
-        full_q[n] <= |((wr_index[n] - rd_q[n]) & ({IDX_W{1'b1}} << size_q[n]));
+        full_q[n] <= !fill_high_zero[n] ||
+            (|(fill_low[n][IDX_W/2-1:0] & ({(IDX_W / 2) {1'b1}} << size_q[n])));
       end
     end
   end
