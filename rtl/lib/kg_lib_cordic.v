@@ -92,6 +92,10 @@ module kg_lib_cordic #(
       wire signed [DW-1:0] x_shift = x_q[i] >>> i;
       wire signed [DW-1:0] y_shift = y_q[i] >>> i;
 
+      // both angle sums are formed before the direction is known, which only selects one
+      (* keep *) wire [31:0] z_up = z_q[i] - atan_step(i);
+      (* keep *) wire [31:0] z_down = z_q[i] + atan_step(i);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           valid_q[i+1]  <= 1'b0;
@@ -108,11 +112,11 @@ module kg_lib_cordic #(
         if (up) begin
           x_q[i+1] <= x_q[i] - y_shift;
           y_q[i+1] <= y_q[i] + x_shift;
-          z_q[i+1] <= z_q[i] - atan_step(i);
+          z_q[i+1] <= z_up;
         end else begin
           x_q[i+1] <= x_q[i] + y_shift;
           y_q[i+1] <= y_q[i] - x_shift;
-          z_q[i+1] <= z_q[i] + atan_step(i);
+          z_q[i+1] <= z_down;
         end
       end
     end
