@@ -20,6 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'diff_norm'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'amp_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'err_?_c'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'newton_prod'*"
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'seed_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'corr_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'pli_step'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_lock.v" -match "*'log_ratio_f'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_lock.v" -match "*'db_prod_f'*"
@@ -30,14 +32,14 @@ lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_top.v" -match "*'vec_?'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_loop.v" -match "*'m?_mean'*"
 // tracking: the means are bounded (m2 below 2^16, m4 below 2^32) by the window length and the 16-bit amplitude
 // tracking: only some fields of the dump word, the configuration record and the job registers are used here
-lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_top.v" -match "*'dump_word0'*"
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_intake.v" -match "*'dump_word0'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_loop.v" -match "*'cfg_e'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_reacq.v" -match "*'cfg_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_reacq.v" -match "*'job_word?'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'band_b'*"
 // tracking: small counters and shifts that are bounded below their declared width
-lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_top.v" -match "*'mod5'*"
-lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_top.v" -match "*'block_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_intake.v" -match "*'mod5'*"
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_intake.v" -match "*'block_shift'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_loop.v" -match "*'root_digit'*"
 // tracking: the two-quadrant fold does not depend on bit 31 of the angle
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_disc.v" -match "*'angle'*"

@@ -5,17 +5,15 @@ module kg_trk_add64 (
     output wire [63:0] sum
 );
 
-  // two 32-bit halves, the carry crosses one register
+  // two 32-bit halves added at once, the low carry goes in one register later
   reg [32:0] low_q;
-  reg [31:0] a_high_q;
-  reg [31:0] b_high_q;
+  reg [31:0] high_q;
   reg [63:0] sum_q;
 
   always @(posedge clk) begin
-    low_q    <= {1'b0, a[31:0]} + {1'b0, b[31:0]};
-    a_high_q <= a[63:32];
-    b_high_q <= b[63:32];
-    sum_q    <= {a_high_q + b_high_q + {31'd0, low_q[32]}, low_q[31:0]};
+    low_q  <= {1'b0, a[31:0]} + {1'b0, b[31:0]};
+    high_q <= a[63:32] + b[63:32];
+    sum_q  <= {high_q + {31'd0, low_q[32]}, low_q[31:0]};
   end
 
   assign sum = sum_q;

@@ -229,8 +229,8 @@ module kg_trk_disc (
   reg signed [16:0] num_c;
   reg [15:0] amp_c;
   reg [15:0] recip_c;
-  reg [16:0] corr_c;
-  reg signed [33:0] newton_prod;
+  reg signed [25:0] newton_low;
+  reg signed [25:0] newton_high;
   reg signed [15:0] dll_c;
   reg signed [33:0] term_prod;
   reg signed [24:0] pli_diff_c;
@@ -252,66 +252,99 @@ module kg_trk_disc (
     end
   end
 
-  // reciprocal chain, one multiply per cycle
+  // reciprocal chain, one multiply every two cycles. The multiplier reads its operands from
+  // flops and registers two partial products; the next cycle adds them up together with the
+  // subtraction that forms the next operand, which is registered in turn.
   reg signed [16:0] newton_a;
   reg signed [16:0] newton_b;
+  reg signed [16:0] newton_a_q;
+  reg signed [16:0] newton_b_q;
+
+  wire signed [25:0] newton_low_mul = newton_a_q * $signed({1'b0, newton_b_q[7:0]});
+  wire signed [25:0] newton_high_mul = newton_a_q * $signed(newton_b_q[16:8]);
+
+  wire signed [33:0] newton_low_wide = {{8{newton_low[25]}}, newton_low};
+  wire signed [33:0] newton_high_wide = {newton_high, 8'd0};
+  wire signed [33:0] newton_prod = newton_low_wide + newton_high_wide;
+
+  // c - floor(p / 2^16) modulo 2^16 is bits [31:16] of (c + 1) 2^16 + ~p, and ~p is the sum of
+  // the inverted partial products plus one
+  wire [31:0] seed_sum = {SEED_OFFSET + 16'd1, 16'd0} + ~newton_low_wide[31:0] +
+      ~newton_high_wide[31:0] + 32'd1;
+  wire [31:0] corr_sum = {TWO_Q14[15:0] + 16'd1, 16'd0} + ~newton_low_wide[31:0] +
+      ~newton_high_wide[31:0] + 32'd1;
+  wire [15:0] seed_next = seed_sum[31:16];
+  wire [15:0] corr_low = corr_sum[31:16];
+  // 2^15 - u for a 16-bit u is negative exactly when the 16-bit result is above 2^15
+  wire [16:0] corr_next = {corr_low[15] & (|corr_low[14:0]), corr_low};
+
   always @(*) begin
     newton_a = $signed({1'b0, den_c});
-    newton_b = $signed({1'b0, recip_c});
-    if (at[0]) begin
+    newton_b = $signed({1'b0, seed_next});
+    if (at[15]) begin
+      newton_a = $signed({1'b0, den_b});
       newton_b = $signed({1'b0, SEED_SLOPE});
     end
-    if (at[4] || at[8]) begin
+    if (at[3] || at[7]) begin
       newton_a = $signed({1'b0, recip_c});
-      newton_b = $signed(corr_c);
+      newton_b = $signed(corr_next);
     end
-    if (at[10]) begin
+    if (at[5]) begin
+      newton_b = $signed({1'b0, newton_prod[29:14]});
+    end
+    if (at[9]) begin
       newton_a = num_c;
+      newton_b = $signed({1'b0, newton_prod[29:14]});
     end
   end
 
-  wire signed [33:0] newton_mul = newton_a * newton_b;
   wire signed [18:0] dll_wide = newton_prod[33:15];
+  wire signed [15:0] dll_next = (dll_wide > 19'sd32767) ? 16'sd32767 :
+      ((dll_wide < -19'sd32768) ? -16'sd32768 : dll_wide[15:0]);
 
-  // loop term products, one multiply per cycle
+  // loop term products, one multiply per cycle, operands registered as above
   reg signed  [16:0] term_a;
   reg signed  [16:0] term_b;
   always @(*) begin
-    term_a = {err_p16[15], err_p16};
+    term_a = {err_p_b[31], err_p_b[31:16]};
     term_b = {1'b0, coef_k1[15:0]};
-    if (at[1]) begin
+    if (at[0]) begin
+      term_a = {err_p16[15], err_p16};
       term_b = {1'b0, coef_k2[15:0]};
     end
-    if (at[2]) begin
+    if (at[1]) begin
+      term_a = {err_p16[15], err_p16};
       term_b = {1'b0, coef_k3[15:0]};
     end
-    if (at[3]) begin
+    if (at[2]) begin
       term_a = {err_f16[15], err_f16};
       term_b = {1'b0, coef_kf1[15:0]};
     end
-    if (at[4]) begin
+    if (at[3]) begin
       term_a = {err_f16[15], err_f16};
       term_b = {1'b0, coef_kf2[15:0]};
     end
-    if (at[5]) begin
+    if (at[4]) begin
       term_a = {1'b0, amp_c};
       term_b = {1'b0, amp_c};
     end
-    if (at[7]) begin
-      term_a = {1'b0, power_c[31:16]};
-      term_b = {1'b0, power_c[31:16]};
+    if (at[6]) begin
+      term_a = {1'b0, term_prod[31:16]};
+      term_b = {1'b0, term_prod[31:16]};
     end
-    if (at[12]) begin
-      term_a = {dll_c[15], dll_c};
+    if (at[11]) begin
+      term_a = {dll_next[15], dll_next};
       term_b = {1'b0, coef_kd1[15:0]};
     end
-    if (at[13]) begin
+    if (at[12]) begin
       term_a = {dll_c[15], dll_c};
       term_b = {1'b0, coef_kd2[15:0]};
     end
   end
 
-  wire signed [33:0] term_mul = term_a * term_b;
+  reg signed [16:0] term_a_q;
+  reg signed [16:0] term_b_q;
+  wire signed [33:0] term_mul = term_a_q * term_b_q;
 
   // sra(product 2^16, h) on 64 bits
   reg [4:0] term_shift;
@@ -342,7 +375,12 @@ module kg_trk_disc (
   end
 
   always @(posedge clk) begin
-    newton_prod <= newton_mul;
+    newton_a_q  <= newton_a;
+    newton_b_q  <= newton_b;
+    newton_low  <= newton_low_mul;
+    newton_high <= newton_high_mul;
+    term_a_q    <= term_a;
+    term_b_q    <= term_b;
     term_prod   <= term_mul;
     if (ph == TRK_PH_LAST) begin
       gen_c   <= gen_b;
@@ -360,18 +398,9 @@ module kg_trk_disc (
     end
 
     case (ph)
-      4'd1: recip_c <= SEED_OFFSET - newton_prod[31:16];
-      4'd3, 4'd7: corr_c <= TWO_Q14 - {1'b0, newton_prod[31:16]};
-      4'd5, 4'd9: recip_c <= newton_prod[29:14];
-      4'd11: begin
-        if (dll_wide > 19'sd32767) begin
-          dll_c <= 16'sd32767;
-        end else if (dll_wide < -19'sd32768) begin
-          dll_c <= -16'sd32768;
-        end else begin
-          dll_c <= dll_wide[15:0];
-        end
-      end
+      4'd1: recip_c <= seed_next;
+      4'd5: recip_c <= newton_prod[29:14];
+      4'd11: dll_c <= dll_next;
       default: ;
     endcase
 

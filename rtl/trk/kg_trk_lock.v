@@ -40,7 +40,9 @@ module kg_trk_lock (
   `include "kg_defs.vh"
   `include "kg_trk_defs.vh"
 
-  localparam signed [16:0] DB_PER_LOG = 17'sd24660;
+  // 24660, 2^13 times 10 log10(2), as two products of a cycle each
+  localparam signed [16:0] DB_PER_LOG_HIGH = 17'sd24576;
+  localparam signed [16:0] DB_PER_LOG_LOW = 17'sd84;
 
   input wire clk;
   input wire rst_n;
@@ -88,13 +90,15 @@ module kg_trk_lock (
   reg [20:0] log_f;
   reg [20:0] log_carrier_f;
   reg signed [21:0] log_ratio_f;
+  reg signed [33:0] db_high_f;
+  reg signed [33:0] db_low_f;
   reg signed [33:0] db_prod_f;
   reg signed [18:0] db_raw_f;
   reg [15:0] cn0_f;
   reg bin_hit_f;
 
-  // c/n0 from the moment powers
-  // the logarithm has a cycle of its own between its input and output registers
+  // c/n0 from the moment powers; the logarithm takes two cycles between its input and
+  // output registers, the carrier power in cycles 1 and 2, the noise power in 2 and 3
   reg [16:0] log_in;
   wire [20:0] log_out;
 
@@ -104,12 +108,12 @@ module kg_trk_lock (
   end
 
   kg_trk_log2 u_log2 (
+      .clk(clk),
       .x  (log_in),
       .log(log_out)
   );
 
   wire signed [16:0] log_ratio_q11 = log_ratio_f[21:5];
-  wire signed [33:0] db_mul = log_ratio_q11 * DB_PER_LOG;
 
   // mode, lock and loss decisions
   wire [15:0] mode_count = state_f[TRK_ST_MODE_CNT+:16];
@@ -163,11 +167,15 @@ module kg_trk_lock (
         noise_power_f <= (mean_power_f > carrier_power_f) ?
             {1'b0, mean_power_f - carrier_power_f} : 17'd1;
       end
-      4'd2: log_carrier_f <= log_f;
-      4'd3: log_ratio_f <= $signed({1'b0, log_carrier_f}) - $signed({1'b0, log_f});
-      4'd4: db_prod_f <= db_mul;
-      4'd5: db_raw_f <= db_prod_f[33:16] + {{3{cn0_offset[15]}}, cn0_offset};
-      4'd6: begin
+      4'd3: log_carrier_f <= log_f;
+      4'd4: log_ratio_f <= $signed({1'b0, log_carrier_f}) - $signed({1'b0, log_f});
+      4'd5: begin
+        db_high_f <= log_ratio_q11 * DB_PER_LOG_HIGH;
+        db_low_f  <= log_ratio_q11 * DB_PER_LOG_LOW;
+      end
+      4'd6: db_prod_f <= db_high_f + db_low_f;
+      4'd7: db_raw_f <= db_prod_f[33:16] + {{3{cn0_offset[15]}}, cn0_offset};
+      4'd8: begin
         if (carrier_power_f == 16'd0 || db_raw_f < 19'sd0) begin
           cn0_f <= 16'd0;
         end else if (db_raw_f > 19'sd65535) begin
@@ -202,7 +210,7 @@ module kg_trk_lock (
           state_f[TRK_ST_MODE_CNT+:16] <= mode_count_inc;
         end
       end
-      4'd7: begin
+      4'd9: begin
         if (win_end_f) begin
           state_f[TRK_ST_CN0+:16] <= cn0_f;
           state_f[TRK_ST_LOSS+:8] <= cn0_low ? loss_count_inc : 8'd0;
@@ -217,7 +225,7 @@ module kg_trk_lock (
           bin_hit_f <= ((bin_value == 6'd63) ? bin_value : bin_value + 6'd1) >= bitsync_high;
         end
       end
-      4'd8: begin
+      4'd10: begin
         if (bin_hit_f) begin
           if (others_quiet) begin
             lock_f[3] <= 1'b1;

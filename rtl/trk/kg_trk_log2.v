@@ -1,4 +1,5 @@
 module kg_trk_log2 (
+    input  wire        clk,
     input  wire [16:0] x,
     output wire [20:0] log
 );
@@ -58,8 +59,15 @@ module kg_trk_log2 (
     aligned = {16'd0, x} << (5'd16 - exponent);
   end
 
-  wire [15:0] fraction = aligned[15:0];
+  // exponent and mantissa, then the correction in the next cycle
+  reg [4:0] exponent_q;
+  reg [15:0] fraction_q;
 
-  assign log = {exponent, 16'd0} + {5'd0, fraction} + {5'd0, correction(fraction[15:11])};
+  always @(posedge clk) begin
+    exponent_q <= exponent;
+    fraction_q <= aligned[15:0];
+  end
+
+  assign log = {exponent_q, 16'd0} + {5'd0, fraction_q} + {5'd0, correction(fraction_q[15:11])};
 
 endmodule

@@ -253,7 +253,8 @@ module kg_trk_loop (
   reg [31:0] code_loop_e;
   reg [31:0] carr_diff_e;
   reg signed [33:0] zeta_e;
-  reg signed [33:0] aid_prod;
+  reg signed [25:0] aid_low;
+  reg signed [25:0] aid_high;
   reg [31:0] part_ll;
   reg [31:0] part_lh;
   reg signed [33:0] part_hl;
@@ -262,21 +263,34 @@ module kg_trk_loop (
   reg [17:0] root_rem;
   reg [15:0] root_e;
 
+  // aiding partial products, operands registered in the cycle before each multiply
+  wire [15:0] ratio_low_d = cfg_d[TRK_CFG_RATIO+:16];
   wire [31:0] ratio_e = cfg_e[TRK_CFG_RATIO+:32];
   reg signed [16:0] aid_a;
   reg signed [16:0] aid_b;
   always @(*) begin
-    aid_a = {1'b0, carr_diff_e[15:0]};
-    aid_b = {1'b0, ratio_e[15:0]};
-    if (at[1]) aid_b = {1'b0, ratio_e[31:16]};
-    if (at[2]) aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
-    if (at[3]) begin
+    aid_a = {1'b0, carr_diff_d[15:0]};
+    aid_b = {1'b0, ratio_low_d};
+    if (at[0]) begin
+      aid_a = {1'b0, carr_diff_e[15:0]};
+      aid_b = {1'b0, ratio_e[31:16]};
+    end
+    if (at[1]) begin
+      aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
+      aid_b = {1'b0, ratio_e[15:0]};
+    end
+    if (at[2]) begin
       aid_a = {carr_diff_e[31], carr_diff_e[31:16]};
       aid_b = {1'b0, ratio_e[31:16]};
     end
   end
 
-  wire signed [33:0] aid_mul = aid_a * aid_b;
+  reg signed [16:0] aid_a_q;
+  reg signed [16:0] aid_b_q;
+  // two partial products, added up in the cycle that takes the product
+  wire signed [25:0] aid_low_mul = aid_a_q * $signed({1'b0, aid_b_q[7:0]});
+  wire signed [25:0] aid_high_mul = aid_a_q * $signed(aid_b_q[16:8]);
+  wire signed [33:0] aid_prod = {{8{aid_low[25]}}, aid_low} + {aid_high, 8'd0};
 
   reg [63:0] aid_add_a;
   reg [63:0] aid_add_b;
@@ -324,7 +338,10 @@ module kg_trk_loop (
   end
 
   always @(posedge clk) begin
-    aid_prod <= aid_mul;
+    aid_a_q  <= aid_a;
+    aid_b_q  <= aid_b;
+    aid_low  <= aid_low_mul;
+    aid_high <= aid_high_mul;
     if (ph == TRK_PH_LAST) begin
       gen_e        <= gen_d;
       tag_e        <= tag_d;

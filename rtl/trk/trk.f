@@ -6,4 +6,6 @@ kg_trk_disc.v
 kg_trk_loop.v
 kg_trk_lock.v
 kg_trk_reacq.v
+kg_trk_intake.v
+kg_trk_chan.v
 kg_trk_top.v
