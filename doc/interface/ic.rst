@@ -42,6 +42,7 @@ A notch keeps the following state, all zero after a reset.
 symbol      bits    meaning
 ==========  ======  ============================================================
 Z           25      coefficient w in units of 2^-24, complex
+Z1          25      the value of Z before the last sample, complex
 U           16      filter state (the input of the zero), complex
 N           20      magnitude average for the step normalization, unsigned
 A_in        19      magnitude average of the notch input, unsigned
@@ -55,7 +56,9 @@ DEPTH       10      last depth, signed
 For sample n with input x (8 bits, complex) and flags f, with the state as it stands before
 the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
 
-1. W = Z >>> 7 (18 bits), the coefficient used by the products.
+1. W = Z1 >>> 7 (18 bits), the coefficient used by the products. The filter therefore
+   runs one sample behind the adaptation (a delayed LMS), so that the update of one
+   sample and the products of the next can overlap in the pipeline.
 2. P = W U, the complex product in 35 bits:
    P_I = W_I U_I - W_Q U_Q and P_Q = W_I U_Q + W_Q U_I.
 3. R = P >>> 17 and D = P >>> (17 + K).
@@ -63,9 +66,9 @@ the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
 5. The sample is held when f has the gap, saturation or blank flag. For a held sample
    V = clamp(R, -32768, 32767), otherwise V = clamp(y + R, -32768, 32767).
 6. Output: the notch passes x unchanged when the sample is held, when E = 0, when BYPASS
-   is set or when ENABLE is clear. Otherwise its output is clamp(y, -127, 127). The output flags are f,
-   with the settle flag (bit 3) also set when T is not 0. Then T is decremented when it is
-   not 0.
+   is set or when ENABLE is clear. Otherwise its output is clamp(y, -127, 127). The output
+   flags are f, with the settle flag (bit 3) also set when T is not 0. Then T is
+   decremented when it is not 0.
 7. When the sample is not held and FREEZE is clear, the estimators and the coefficient are
    updated, all from the values before the sample except where a new value is named:
 
@@ -81,7 +84,7 @@ the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
      (v[m-1:m-4], zeros below bit 0);
    * the hysteresis step below, with the new DEPTH.
 
-8. U = V, in every case.
+8. U = V and Z1 = the value Z had before the sample, in every case.
 
 The normalization makes the step nearly independent of the input level, whose mean
 squared magnitude is close to 2^(2L - 8). The effective LMS step is about 2^-(S + 3).
@@ -103,13 +106,30 @@ values engage at 6 (2.3 dB) and release below 3 (1.1 dB). White noise and satell
 below the noise keep DEPTH near 0. A single tone of power J over the noise gives about
 8 log2(1 + J), so the reset values engage on a tone about 2 dB below the noise power and
 above. Two tones of equal power give a depth below the reset ENGAGE on either notch, so
-they are not engaged unless ENGAGE is lowered. Two tones whose powers differ by 3 dB or
-more are taken one by each notch. For a single tone, notch 1 can engage together with
-notch 0 and then release once notch 0 has removed the tone.
+they are not engaged unless ENGAGE is lowered. Of two tones of different power, notch 0
+takes the stronger and notch 1 the other. For a single tone, notch 1 can engage just after
+notch 0 and release once notch 0 has removed the tone.
 
 The first output sample that carries no settle flag after an engage, of a notch that then
 stays engaged, is the settled sample of that notch. Target 4 counts from the first sample
 of the tone to that sample (2 ms is 81,840 samples).
+
+Measured behaviour
+^^^^^^^^^^^^^^^^^^
+
+With the control word 0x461 and HOLD 128, ``make test-ic`` measured the following on 8-bit
+input. A tone 40 dB above the noise, quantized like the front-end stream, at 31 kHz,
+5.3 MHz, -12.7 MHz, 20.1 MHz or -20.3 MHz settles 2,400 to 4,930 samples after its onset,
+against 81,840 for target 4. It is suppressed by 22.5 to 22.7 dB, where the rest is the
+quantization of the input, and FREQ is within 140 Hz of the tone (``test-ic-tones``). Two
+tones 6 dB apart are taken one by each notch with 22.4 dB suppression
+(``test-ic-two_tones``). A tone sweeping at 20 MHz/ms through 30 MHz stays engaged with
+11.3 dB suppression, and both notches are released 4,228 samples after it vanishes
+(``test-ic-sweep``). White noise, a spread signal 25 dB below it and a tone 6 dB below the
+noise leave DEPTH at 3 or less (``test-ic-weak``), and 5 ms of noise engage no notch before
+a late tone does (``test-ic-late_tone``). Across a 2,048-sample blanking burst a settled
+notch stays engaged and suppresses the tone by 22.0 dB over the first 64 samples after
+the burst (``test-ic-held``).
 
 Held samples
 ^^^^^^^^^^^^
@@ -123,12 +143,17 @@ settle count T steps on held samples too.
 Frequency report
 ^^^^^^^^^^^^^^^^
 
-After every sample, the coefficient W of each notch goes through the shared CORDIC
-(``kg_lib_cordic`` in vectoring mode, 20-bit data, 16 iterations, described in the
-tracking unit's section) with W_I as x and W_Q as y. With a the 32-bit angle it returns,
-FREQ = (a[31:12] x 40,920,000) >>> 20, where a[31:12] is signed. FREQ is the tone
-frequency in Hz relative to the band centre, in steps of 39.02 Hz. FREQ is 0 when W is 0.
-The CORDIC adds up to about 200 Hz of error at full coefficient magnitude, and the
+After every sample, the coefficient Z >>> 7 of each notch (18 bits, called W below) goes
+through a vectoring CORDIC of 16 iterations on 20-bit data with a 24-bit angle in units of
+2^-24 turn. A negative x is first negated with y, and the angle then starts at 2^23,
+otherwise at 0. Iteration i (0 to 15) computes, with d = +1 when y < 0 and -1 otherwise,
+
+  x' = x - d (y >>> i),  y' = y + d (x >>> i),  z' = z - d atan_i  (modulo 2^24)
+
+where atan_i = round(2^24 atan(2^-i) / (2 pi)). With x = W_I, y = W_Q and a the final
+angle, FREQ = (a[23:4] x 40,920,000) >>> 20, where a[23:4] is signed. FREQ is the tone
+frequency in Hz relative to the band centre, in steps of 39.02 Hz, and it is 0 when W is
+0. The CORDIC adds up to about 200 Hz of error at full coefficient magnitude, and the
 coefficient itself carries the LMS noise.
 
 Controls
@@ -140,8 +165,8 @@ in this section were measured with.
 
 A sample uses the notch control word as it stood in the cycle before the sample reaches
 that notch (the cycle before ``in_valid`` for notch 0, the cycle of ``in_valid`` for notch
-1), and the shared notch registers as they stand 4 cycles after ``in_valid`` (notch 0) or
-5 cycles after it (notch 1). Writes made between samples therefore apply from the next
+1), and the shared notch registers as they stand 5 cycles after ``in_valid`` (notch 0) or
+6 cycles after it (notch 1). Writes made between samples therefore apply from the next
 sample on.
 
 * ENABLE clear holds every state value of the notch at zero (FREQ too) and passes samples
@@ -163,9 +188,9 @@ Timing
 
 Each notch adds one cycle to the sample path, which the total latency of four cycles
 includes. DEPTH, STATUS and the engage state after sample n are seen by a read requested
-6 or more cycles after the ``in_valid`` cycle of sample n, and FREQ by a read requested
-32 or more cycles after it. The ENGAGE and RELEASE events of sample n pulse 5 cycles
-(notch 0) or 6 cycles (notch 1) after its ``in_valid`` cycle.
+8 or more cycles after the ``in_valid`` cycle of sample n, and FREQ by a read requested
+40 or more cycles after it. The ENGAGE and RELEASE events of sample n pulse 6 cycles
+(notch 0) or 7 cycles (notch 1) after its ``in_valid`` cycle.
 
 Requantizer
 ~~~~~~~~~~~

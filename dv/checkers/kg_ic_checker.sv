@@ -50,12 +50,12 @@ module kg_ic_checker (
       in_flags[3], 4
   ))));
 
-  // an engage or release belongs to the sample that left one or two cycles before
+  // an engage or release belongs to the sample that left two or three cycles before
   event_after_sample :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) (evt != 2'b00) |-> ($past(
-      out_valid, 1
-  ) || $past(
       out_valid, 2
+  ) || $past(
+      out_valid, 3
   )));
 
   // a notch finishes the update of one sample before the next one reaches it
@@ -87,16 +87,18 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
     .notch_busy({
       g_notch[1].u_notch.a_valid |
       g_notch[1].u_notch.b_valid |
-      g_notch[1].u_notch.c_valid |
+      g_notch[1].u_notch.c1_valid |
+      g_notch[1].u_notch.c2_valid |
       g_notch[1].u_notch.d_valid |
       g_notch[1].u_notch.e_valid |
-      g_notch[1].u_notch.f_valid,
+      g_notch[1].u_notch.coef_valid,
       g_notch[0].u_notch.a_valid |
       g_notch[0].u_notch.b_valid |
-      g_notch[0].u_notch.c_valid |
+      g_notch[0].u_notch.c1_valid |
+      g_notch[0].u_notch.c2_valid |
       g_notch[0].u_notch.d_valid |
       g_notch[0].u_notch.e_valid |
-      g_notch[0].u_notch.f_valid
+      g_notch[0].u_notch.coef_valid
     }),
     .coef_valid(coef_valid)
 );

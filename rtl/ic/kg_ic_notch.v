@@ -47,15 +47,20 @@ module kg_ic_notch (
   localparam integer P_W = 35;
   localparam integer P_FRAC = 17;
   localparam integer R_W = P_W - P_FRAC;
-  localparam integer HALF_W = 8;
-  localparam integer G_PART_W = Y_W + HALF_W;
+  localparam integer CHUNKS = 4;
+  localparam integer CHUNK_W = 4;
+  localparam integer G_PART_W = Y_W + CHUNK_W + 1;
   localparam integer G_W = Y_W + U_W + 1;
-  localparam integer P_PART_W = W_W + HALF_W;
+  localparam integer P_PART_W = W_W + CHUNK_W + 1;
+  localparam integer TERMS = 2 * CHUNKS;
   localparam integer T_W = R_W + 1;
+  localparam integer G_LOW_W = 16;
+  localparam integer P_LOW_W = 17;
   localparam integer G_UP = 17;
   localparam integer G_WIDE_W = G_W + G_UP;
   localparam integer DELTA_W = 28;
-  localparam integer ZSUM_W = DELTA_W + 1;
+  localparam integer Z_LOW_W = 13;
+  localparam integer Z_HIGH_W = DELTA_W + 1 - Z_LOW_W;
   localparam integer SHIFT_W = 6;
   localparam integer N_W = 20;
   localparam integer N_SHIFT = 4;
@@ -73,8 +78,10 @@ module kg_ic_notch (
   localparam signed [Y_W-1:0] OUT_MIN = -127;
   localparam signed [T_W-1:0] U_MAX = (1 << (U_W - 1)) - 1;
   localparam signed [T_W-1:0] U_MIN = -(1 << (U_W - 1));
-  localparam signed [ZSUM_W-2:0] Z_MAX = (1 << (Z_W - 1)) - 1;
-  localparam signed [ZSUM_W-2:0] Z_MIN = -(1 << (Z_W - 1));
+  localparam signed [Z_HIGH_W-1:0] Z_HIGH_MAX = (1 << (Z_W - Z_LOW_W)) - 1;
+  localparam signed [Z_HIGH_W-1:0] Z_HIGH_MIN = -(1 << (Z_W - Z_LOW_W));
+  localparam [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
+  localparam [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -138,8 +145,10 @@ module kg_ic_notch (
   reg [AIN_W-1:0] a_in_q;
   reg [AOUT_W-1:0] a_out_q;
   reg [SETTLE_W-1:0] settle_q;
-  reg signed [P_W-1:0] p_i_q;
-  reg signed [P_W-1:0] p_q_q;
+  wire [P_W-1:0] p_i_sum;
+  wire [P_W-1:0] p_q_sum;
+  wire signed [P_W-1:0] p_i = p_i_sum;
+  wire signed [P_W-1:0] p_q = p_q_sum;
 
   // the control word as it stood in the cycle before a sample reaches the notch
   reg enable_q;
@@ -168,10 +177,10 @@ module kg_ic_notch (
   // stage h: filter terms of the next sample, kept up to date with the pole in every cycle
   wire [CTRL_W-1:0] pole_used = (pole < POLE_MIN) ? POLE_MIN : (pole > POLE_MAX) ? POLE_MAX : pole;
   wire [SHIFT_W-1:0] pole_shift = P_FRAC[SHIFT_W-1:0] + {{(SHIFT_W - CTRL_W) {1'b0}}, pole_used};
-  wire signed [P_W-1:0] d_i_full = p_i_q >>> pole_shift;
-  wire signed [P_W-1:0] d_q_full = p_q_q >>> pole_shift;
-  wire signed [R_W-1:0] r_i = p_i_q[P_W-1:P_FRAC];
-  wire signed [R_W-1:0] r_q = p_q_q[P_W-1:P_FRAC];
+  wire signed [P_W-1:0] d_i_full = p_i >>> pole_shift;
+  wire signed [P_W-1:0] d_q_full = p_q >>> pole_shift;
+  wire signed [R_W-1:0] r_i = p_i[P_W-1:P_FRAC];
+  wire signed [R_W-1:0] r_q = p_q[P_W-1:P_FRAC];
   wire signed [T_W-1:0] r_i_wide = {r_i[R_W-1], r_i};
   wire signed [T_W-1:0] r_q_wide = {r_q[R_W-1], r_q};
   wire signed [T_W-1:0] t_i = r_i_wide - {{(T_W - Y_W) {d_i_full[Y_W-1]}}, d_i_full[Y_W-1:0]};
@@ -230,6 +239,8 @@ module kg_ic_notch (
   wire signed [Y_W-1:0] y_q_clamp = (y_q > OUT_MAX) ? OUT_MAX : (y_q < OUT_MIN) ? OUT_MIN : y_q;
   wire applied = enable_q & engaged & ~bypass_q & ~held;
   wire [2*(Y_W-KG_SMP_W)-1:0] unused_clamp = {y_i_clamp[Y_W-1:KG_SMP_W], y_q_clamp[Y_W-1:KG_SMP_W]};
+  wire [KG_SMP_W:0] x_mag = {1'b0, (in_i[KG_SMP_W-1] ? -in_i : in_i)} +
+      {1'b0, (in_q[KG_SMP_W-1] ? -in_q : in_q)};
 
   reg a_valid;
   reg a_update;
@@ -238,10 +249,11 @@ module kg_ic_notch (
   reg signed [Y_W-1:0] a_y_q;
   reg signed [U_W-1:0] a_v_i;
   reg signed [U_W-1:0] a_v_q;
+  reg [U_W-1:0] a_v_ii;
+  reg [U_W-1:0] a_v_qi;
+  reg [U_W-1:0] a_v_qq;
+  reg [U_W-1:0] a_v_iq;
   reg [KG_SMP_W:0] a_mag;
-
-  wire [KG_SMP_W:0] x_mag = {1'b0, (in_i[KG_SMP_W-1] ? -in_i : in_i)} +
-      {1'b0, (in_q[KG_SMP_W-1] ? -in_q : in_q)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,6 +269,10 @@ module kg_ic_notch (
       a_y_q     <= {Y_W{1'b0}};
       a_v_i     <= {U_W{1'b0}};
       a_v_q     <= {U_W{1'b0}};
+      a_v_ii    <= {U_W{1'b0}};
+      a_v_qi    <= {U_W{1'b0}};
+      a_v_qq    <= {U_W{1'b0}};
+      a_v_iq    <= {U_W{1'b0}};
       a_mag     <= {(KG_SMP_W + 1) {1'b0}};
     end else begin
       out_valid <= in_valid & ~band_rst;
@@ -273,159 +289,317 @@ module kg_ic_notch (
         a_y_q                     <= y_q;
         a_v_i                     <= v_i;
         a_v_q                     <= v_q;
+        a_v_ii                    <= v_i;
+        a_v_qi                    <= v_i;
+        a_v_qq                    <= v_q;
+        a_v_iq                    <= v_q;
         a_mag                     <= x_mag;
       end
     end
   end
 
   // settle count steps with every sample
-  wire b_engage;
+  wire engage_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) settle_q <= {SETTLE_W{1'b0}};
     else if (clear) settle_q <= {SETTLE_W{1'b0}};
-    else if (b_engage) settle_q <= settle;
+    else if (engage_now) settle_q <= settle;
     else if (in_valid & settling) settle_q <= settle_q - 1'b1;
   end
 
-  // stage b: gradient products, normalization shift, magnitude averages, filter state
+  // stage b: gradient and coefficient partial products, magnitudes, filter state
+  // the filter state is cut into four-bit pieces, so a stage holds one 18 x 5 multiply
+  function signed [CHUNK_W:0] piece;
+    input [U_W-1:0] value;
+    input integer k;
+    begin
+      if (k == CHUNKS - 1) piece = {value[U_W-1], value[U_W-1-:CHUNK_W]};
+      else piece = {1'b0, value[k*CHUNK_W+:CHUNK_W]};
+    end
+  endfunction
+
+  // the coefficient and the filter state have a copy for each product they enter, to keep
+  // the fanout of each register low
+  reg signed [W_W-1:0] w_ii;
+  reg signed [W_W-1:0] w_iq;
+  reg signed [W_W-1:0] w_qq;
+  reg signed [W_W-1:0] w_qi;
+
   wire [LEAD_W-1:0] norm_lead = lead_one({{(AOUT_W - N_W) {1'b0}}, norm_q});
   wire [LEAD_W-1:0] norm_used = (norm_lead < LEAD_MIN) ? LEAD_MIN : norm_lead;
-  wire [U_W-1:0] v_i_mag = a_v_i[U_W-1] ? -a_v_i : a_v_i;
-  wire [U_W-1:0] v_q_mag = a_v_q[U_W-1] ? -a_v_q : a_v_q;
-  wire [U_W-1:0] v_max = (v_i_mag > v_q_mag) ? v_i_mag : v_q_mag;
-  wire [Y_W-1:0] y_i_mag = a_y_i[Y_W-1] ? -a_y_i : a_y_i;
-  wire [Y_W-1:0] y_q_mag = a_y_q[Y_W-1] ? -a_y_q : a_y_q;
-  wire [Y_W:0] y_mag = {1'b0, y_i_mag} + {1'b0, y_q_mag};
-
-  // each product is split at bit 8 of the filter state, so a stage holds one 15 x 9 multiply
-  wire signed [HALF_W-1:0] u_i_high = u_i_q[U_W-1:HALF_W];
-  wire signed [HALF_W-1:0] u_q_high = u_q_q[U_W-1:HALF_W];
-  wire signed [HALF_W:0] u_i_low = {1'b0, u_i_q[HALF_W-1:0]};
-  wire signed [HALF_W:0] u_q_low = {1'b0, u_q_q[HALF_W-1:0]};
+  wire y_i_neg = a_y_i[Y_W-1];
+  wire y_q_neg = a_y_q[Y_W-1];
+  wire [Y_W:0] y_mag = {1'b0, a_y_i ^ {Y_W{y_i_neg}}} + {1'b0, a_y_q ^ {Y_W{y_q_neg}}} +
+      {{Y_W{1'b0}}, y_i_neg} + {{Y_W{1'b0}}, y_q_neg};
 
   reg b_valid;
   reg b_update;
   reg [SHIFT_W-1:0] b_shift;
-  reg signed [G_PART_W-1:0] b_ii_high;
-  reg signed [G_PART_W-1:0] b_ii_low;
-  reg signed [G_PART_W-1:0] b_qq_high;
-  reg signed [G_PART_W-1:0] b_qq_low;
-  reg signed [G_PART_W-1:0] b_qi_high;
-  reg signed [G_PART_W-1:0] b_qi_low;
-  reg signed [G_PART_W-1:0] b_iq_high;
-  reg signed [G_PART_W-1:0] b_iq_low;
+  reg [Y_W:0] b_y_mag;
+  reg [U_W-1:0] b_v_abs_i;
+  reg [U_W-1:0] b_v_abs_q;
+  reg [KG_SMP_W:0] b_x_mag;
+  reg [CHUNKS*G_PART_W-1:0] b_ii;
+  reg [CHUNKS*G_PART_W-1:0] b_qq;
+  reg [CHUNKS*G_PART_W-1:0] b_qi;
+  reg [CHUNKS*G_PART_W-1:0] b_iq;
+  reg [CHUNKS*P_PART_W-1:0] f_ii;
+  reg [CHUNKS*P_PART_W-1:0] f_qq;
+  reg [CHUNKS*P_PART_W-1:0] f_iq;
+  reg [CHUNKS*P_PART_W-1:0] f_qi;
+  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid   <= 1'b0;
       b_update  <= 1'b0;
       b_shift   <= {SHIFT_W{1'b0}};
-      b_ii_high <= {G_PART_W{1'b0}};
-      b_ii_low  <= {G_PART_W{1'b0}};
-      b_qq_high <= {G_PART_W{1'b0}};
-      b_qq_low  <= {G_PART_W{1'b0}};
-      b_qi_high <= {G_PART_W{1'b0}};
-      b_qi_low  <= {G_PART_W{1'b0}};
-      b_iq_high <= {G_PART_W{1'b0}};
-      b_iq_low  <= {G_PART_W{1'b0}};
+      b_y_mag   <= {(Y_W + 1) {1'b0}};
+      b_v_abs_i <= {U_W{1'b0}};
+      b_v_abs_q <= {U_W{1'b0}};
+      b_x_mag   <= {(KG_SMP_W + 1) {1'b0}};
+      b_ii      <= {(CHUNKS * G_PART_W) {1'b0}};
+      b_qq      <= {(CHUNKS * G_PART_W) {1'b0}};
+      b_qi      <= {(CHUNKS * G_PART_W) {1'b0}};
+      b_iq      <= {(CHUNKS * G_PART_W) {1'b0}};
+      f_ii      <= {(CHUNKS * P_PART_W) {1'b0}};
+      f_qq      <= {(CHUNKS * P_PART_W) {1'b0}};
+      f_iq      <= {(CHUNKS * P_PART_W) {1'b0}};
+      f_qi      <= {(CHUNKS * P_PART_W) {1'b0}};
     end else begin
       b_valid <= a_valid & ~clear;
       if (a_valid) begin
         b_update  <= a_update;
         b_shift   <= {{(SHIFT_W - CTRL_W) {1'b0}}, a_step} + {norm_used, 1'b0} - 6'd12;
-        b_ii_high <= a_y_i * u_i_high;
-        b_ii_low  <= a_y_i * u_i_low;
-        b_qq_high <= a_y_q * u_q_high;
-        b_qq_low  <= a_y_q * u_q_low;
-        b_qi_high <= a_y_q * u_i_high;
-        b_qi_low  <= a_y_q * u_i_low;
-        b_iq_high <= a_y_i * u_q_high;
-        b_iq_low  <= a_y_i * u_q_low;
+        b_y_mag   <= y_mag;
+        b_v_abs_i <= a_v_i[U_W-1] ? -a_v_i : a_v_i;
+        b_v_abs_q <= a_v_q[U_W-1] ? -a_v_q : a_v_q;
+        b_x_mag   <= a_mag;
+        for (k = 0; k < CHUNKS; k = k + 1) begin
+          b_ii[k*G_PART_W+:G_PART_W] <= a_y_i * piece(u_i_q, k);
+          b_qq[k*G_PART_W+:G_PART_W] <= a_y_q * piece(u_q_q, k);
+          b_qi[k*G_PART_W+:G_PART_W] <= a_y_q * piece(u_i_q, k);
+          b_iq[k*G_PART_W+:G_PART_W] <= a_y_i * piece(u_q_q, k);
+          f_ii[k*P_PART_W+:P_PART_W] <= w_ii * piece(a_v_ii, k);
+          f_qq[k*P_PART_W+:P_PART_W] <= w_qq * piece(a_v_qq, k);
+          f_iq[k*P_PART_W+:P_PART_W] <= w_iq * piece(a_v_iq, k);
+          f_qi[k*P_PART_W+:P_PART_W] <= w_qi * piece(a_v_qi, k);
+        end
       end
     end
   end
 
-  wire a_step_state = a_valid & a_update;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_i_q <= {U_W{1'b0}};
+      u_q_q <= {U_W{1'b0}};
+    end else if (clear) begin
+      u_i_q <= {U_W{1'b0}};
+      u_q_q <= {U_W{1'b0}};
+    end else if (a_valid) begin
+      u_i_q <= a_v_i;
+      u_q_q <= a_v_q;
+    end
+  end
+
+  // stages c and g: each sum of partial products over two cycles; a difference adds the
+  // complement of each term and one per term
+  wire [TERMS*G_W-1:0] g_i_terms;
+  wire [TERMS*G_W-1:0] g_q_terms;
+  wire [TERMS*P_W-1:0] p_i_terms;
+  wire [TERMS*P_W-1:0] p_q_terms;
+
+  genvar c;
+  generate
+    for (c = 0; c < CHUNKS; c = c + 1) begin : g_terms
+      wire signed [G_PART_W-1:0] ii = b_ii[c*G_PART_W+:G_PART_W];
+      wire signed [G_PART_W-1:0] qq = b_qq[c*G_PART_W+:G_PART_W];
+      wire signed [G_PART_W-1:0] qi = b_qi[c*G_PART_W+:G_PART_W];
+      wire signed [G_PART_W-1:0] iq = b_iq[c*G_PART_W+:G_PART_W];
+      wire signed [P_PART_W-1:0] pii = f_ii[c*P_PART_W+:P_PART_W];
+      wire signed [P_PART_W-1:0] pqq = f_qq[c*P_PART_W+:P_PART_W];
+      wire signed [P_PART_W-1:0] piq = f_iq[c*P_PART_W+:P_PART_W];
+      wire signed [P_PART_W-1:0] pqi = f_qi[c*P_PART_W+:P_PART_W];
+      wire [G_W-1:0] ii_wide = {{(G_W - G_PART_W) {ii[G_PART_W-1]}}, ii};
+      wire [G_W-1:0] qq_wide = {{(G_W - G_PART_W) {qq[G_PART_W-1]}}, qq};
+      wire [G_W-1:0] qi_wide = {{(G_W - G_PART_W) {qi[G_PART_W-1]}}, qi};
+      wire [G_W-1:0] iq_wide = {{(G_W - G_PART_W) {iq[G_PART_W-1]}}, iq};
+      wire [P_W-1:0] pii_wide = {{(P_W - P_PART_W) {pii[P_PART_W-1]}}, pii};
+      wire [P_W-1:0] pqq_wide = {{(P_W - P_PART_W) {pqq[P_PART_W-1]}}, pqq};
+      wire [P_W-1:0] piq_wide = {{(P_W - P_PART_W) {piq[P_PART_W-1]}}, piq};
+      wire [P_W-1:0] pqi_wide = {{(P_W - P_PART_W) {pqi[P_PART_W-1]}}, pqi};
+      wire [G_W-1:0] ii_term = ii_wide << (c * CHUNK_W);
+      wire [G_W-1:0] qq_term = qq_wide << (c * CHUNK_W);
+      wire [G_W-1:0] qi_term = qi_wide << (c * CHUNK_W);
+      wire [G_W-1:0] iq_term = iq_wide << (c * CHUNK_W);
+      wire [P_W-1:0] pii_term = pii_wide << (c * CHUNK_W);
+      wire [P_W-1:0] pqq_term = pqq_wide << (c * CHUNK_W);
+      wire [P_W-1:0] piq_term = piq_wide << (c * CHUNK_W);
+      wire [P_W-1:0] pqi_term = pqi_wide << (c * CHUNK_W);
+
+      assign g_i_terms[c*G_W+:G_W] = ii_term;
+      assign g_i_terms[(c+CHUNKS)*G_W+:G_W] = qq_term;
+      assign g_q_terms[c*G_W+:G_W] = qi_term;
+      assign g_q_terms[(c+CHUNKS)*G_W+:G_W] = ~iq_term;
+      assign p_i_terms[c*P_W+:P_W] = pii_term;
+      assign p_i_terms[(c+CHUNKS)*P_W+:P_W] = ~pqq_term;
+      assign p_q_terms[c*P_W+:P_W] = piq_term;
+      assign p_q_terms[(c+CHUNKS)*P_W+:P_W] = pqi_term;
+    end
+  endgenerate
+
+  wire g_valid;
+  wire unused_g_q_valid;
+  wire unused_p_i_valid;
+  wire unused_p_q_valid;
+  wire [G_W-1:0] g_i_sum;
+  wire [G_W-1:0] g_q_sum;
+  localparam [2:0] NO_CARRY = 3'd0;
+  localparam [2:0] NEGATED = CHUNKS[2:0];
+
+  kg_ic_sum #(
+      .N(TERMS),
+      .W(G_W),
+      .LOW_W(G_LOW_W)
+  ) u_g_i (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(b_valid),
+      .in_terms(g_i_terms),
+      .in_carry(NO_CARRY),
+      .out_valid(g_valid),
+      .out_sum(g_i_sum)
+  );
+
+  kg_ic_sum #(
+      .N(TERMS),
+      .W(G_W),
+      .LOW_W(G_LOW_W)
+  ) u_g_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(b_valid),
+      .in_terms(g_q_terms),
+      .in_carry(NEGATED),
+      .out_valid(unused_g_q_valid),
+      .out_sum(g_q_sum)
+  );
+
+  kg_ic_sum #(
+      .N(TERMS),
+      .W(P_W),
+      .LOW_W(P_LOW_W)
+  ) u_p_i (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(b_valid),
+      .in_terms(p_i_terms),
+      .in_carry(NEGATED),
+      .out_valid(unused_p_i_valid),
+      .out_sum(p_i_sum)
+  );
+
+  kg_ic_sum #(
+      .N(TERMS),
+      .W(P_W),
+      .LOW_W(P_LOW_W)
+  ) u_p_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(b_valid),
+      .in_terms(p_q_terms),
+      .in_carry(NO_CARRY),
+      .out_valid(unused_p_q_valid),
+      .out_sum(p_q_sum)
+  );
+
+  // stage c1: magnitude averages
+  reg c1_valid;
+  reg c1_update;
+  reg [SHIFT_W-1:0] c1_shift;
+  reg [U_W-1:0] c1_v_max;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      u_i_q   <= {U_W{1'b0}};
-      u_q_q   <= {U_W{1'b0}};
-      norm_q  <= {N_W{1'b0}};
+      c1_valid  <= 1'b0;
+      c1_update <= 1'b0;
+      c1_shift  <= {SHIFT_W{1'b0}};
+      c1_v_max  <= {U_W{1'b0}};
+    end else begin
+      c1_valid <= b_valid & ~clear;
+      if (b_valid) begin
+        c1_update <= b_update;
+        c1_shift  <= b_shift;
+        c1_v_max  <= (b_v_abs_i > b_v_abs_q) ? b_v_abs_i : b_v_abs_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       a_in_q  <= {AIN_W{1'b0}};
       a_out_q <= {AOUT_W{1'b0}};
     end else if (clear) begin
-      u_i_q   <= {U_W{1'b0}};
-      u_q_q   <= {U_W{1'b0}};
-      norm_q  <= {N_W{1'b0}};
       a_in_q  <= {AIN_W{1'b0}};
       a_out_q <= {AOUT_W{1'b0}};
+    end else if (b_valid & b_update) begin
+      a_in_q  <= a_in_q - (a_in_q >> A_SHIFT) + {{(AIN_W - KG_SMP_W - 1) {1'b0}}, b_x_mag};
+      a_out_q <= a_out_q - (a_out_q >> A_SHIFT) + {{(AOUT_W - Y_W - 1) {1'b0}}, b_y_mag};
+    end
+  end
+
+  // stage c2: step normalization average and magnitude logarithms
+  reg c2_valid;
+  reg c2_update;
+  reg [SHIFT_W-1:0] c2_shift;
+  reg [LG_W-1:0] c2_lg_in;
+  reg [LG_W-1:0] c2_lg_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2_valid  <= 1'b0;
+      c2_update <= 1'b0;
+      c2_shift  <= {SHIFT_W{1'b0}};
+      c2_lg_in  <= {LG_W{1'b0}};
+      c2_lg_out <= {LG_W{1'b0}};
     end else begin
-      if (a_valid) begin
-        u_i_q <= a_v_i;
-        u_q_q <= a_v_q;
-      end
-      if (a_step_state) begin
-        norm_q  <= norm_q - (norm_q >> N_SHIFT) + {{(N_W - U_W) {1'b0}}, v_max};
-        a_in_q  <= a_in_q - (a_in_q >> A_SHIFT) + {{(AIN_W - KG_SMP_W - 1) {1'b0}}, a_mag};
-        a_out_q <= a_out_q - (a_out_q >> A_SHIFT) + {{(AOUT_W - Y_W - 1) {1'b0}}, y_mag};
+      c2_valid <= c1_valid & ~clear;
+      if (c1_valid) begin
+        c2_update <= c1_update;
+        c2_shift  <= c1_shift;
+        c2_lg_in  <= magnitude_log({{(AOUT_W - AIN_W) {1'b0}}, a_in_q});
+        c2_lg_out <= magnitude_log(a_out_q);
       end
     end
   end
 
-  // stage c: gradient sums and magnitude logarithms
-  wire signed [G_W-1:0] g_ii = {{(G_W - G_PART_W - HALF_W) {b_ii_high[G_PART_W-1]}}, b_ii_high,
-                               {HALF_W{1'b0}}} + {{(G_W - G_PART_W) {b_ii_low[G_PART_W-1]}}, b_ii_low};
-  wire signed [G_W-1:0] g_qq = {{(G_W - G_PART_W - HALF_W) {b_qq_high[G_PART_W-1]}}, b_qq_high,
-                               {HALF_W{1'b0}}} + {{(G_W - G_PART_W) {b_qq_low[G_PART_W-1]}}, b_qq_low};
-  wire signed [G_W-1:0] g_qi = {{(G_W - G_PART_W - HALF_W) {b_qi_high[G_PART_W-1]}}, b_qi_high,
-                               {HALF_W{1'b0}}} + {{(G_W - G_PART_W) {b_qi_low[G_PART_W-1]}}, b_qi_low};
-  wire signed [G_W-1:0] g_iq = {{(G_W - G_PART_W - HALF_W) {b_iq_high[G_PART_W-1]}}, b_iq_high,
-                               {HALF_W{1'b0}}} + {{(G_W - G_PART_W) {b_iq_low[G_PART_W-1]}}, b_iq_low};
-
-  reg c_valid;
-  reg c_update;
-  reg [SHIFT_W-1:0] c_shift;
-  reg signed [G_W-1:0] c_g_i;
-  reg signed [G_W-1:0] c_g_q;
-  reg [LG_W-1:0] c_lg_in;
-  reg [LG_W-1:0] c_lg_out;
-
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid  <= 1'b0;
-      c_update <= 1'b0;
-      c_shift  <= {SHIFT_W{1'b0}};
-      c_g_i    <= {G_W{1'b0}};
-      c_g_q    <= {G_W{1'b0}};
-      c_lg_in  <= {LG_W{1'b0}};
-      c_lg_out <= {LG_W{1'b0}};
-    end else begin
-      c_valid <= b_valid & ~clear;
-      if (b_valid) begin
-        c_update <= b_update;
-        c_shift  <= b_shift;
-        c_g_i    <= g_ii + g_qq;
-        c_g_q    <= g_qi - g_iq;
-        c_lg_in  <= magnitude_log({{(AOUT_W - AIN_W) {1'b0}}, a_in_q});
-        c_lg_out <= magnitude_log(a_out_q);
-      end
+    if (!rst_n) norm_q <= {N_W{1'b0}};
+    else if (clear) norm_q <= {N_W{1'b0}};
+    else if (c1_valid & c1_update) begin
+      norm_q <= norm_q - (norm_q >> N_SHIFT) + {{(N_W - U_W) {1'b0}}, c1_v_max};
     end
   end
 
   // stage d: normalized step, saturated where the coefficient would clamp anyway
-  wire signed [G_WIDE_W-1:0] g_i_up = {c_g_i, {G_UP{1'b0}}};
-  wire signed [G_WIDE_W-1:0] g_q_up = {c_g_q, {G_UP{1'b0}}};
-  wire signed [G_WIDE_W-1:0] g_i_wide = g_i_up >>> c_shift;
-  wire signed [G_WIDE_W-1:0] g_q_wide = g_q_up >>> c_shift;
+  wire signed [G_W-1:0] g_i = g_i_sum;
+  wire signed [G_W-1:0] g_q = g_q_sum;
+  wire signed [G_WIDE_W-1:0] g_i_up = {g_i, {G_UP{1'b0}}};
+  wire signed [G_WIDE_W-1:0] g_q_up = {g_q, {G_UP{1'b0}}};
+  wire signed [G_WIDE_W-1:0] g_i_wide = g_i_up >>> c2_shift;
+  wire signed [G_WIDE_W-1:0] g_q_wide = g_q_up >>> c2_shift;
   wire g_i_fits = (g_i_wide[G_WIDE_W-1:DELTA_W-1] == {(G_WIDE_W - DELTA_W + 1) {1'b0}}) |
       (g_i_wide[G_WIDE_W-1:DELTA_W-1] == {(G_WIDE_W - DELTA_W + 1) {1'b1}});
   wire g_q_fits = (g_q_wide[G_WIDE_W-1:DELTA_W-1] == {(G_WIDE_W - DELTA_W + 1) {1'b0}}) |
       (g_q_wide[G_WIDE_W-1:DELTA_W-1] == {(G_WIDE_W - DELTA_W + 1) {1'b1}});
   wire [DELTA_W-1:0] delta_top = {1'b0, {(DELTA_W - 1) {1'b1}}};
   wire [DELTA_W-1:0] delta_bottom = {1'b1, {(DELTA_W - 1) {1'b0}}};
-  wire signed [LEVEL_W:0] depth_diff = {2'b00, c_lg_in} - {2'b00, c_lg_out};
+  wire signed [LEVEL_W:0] depth_diff = {2'b00, c2_lg_in} - {2'b00, c2_lg_out};
   wire unused_depth_sign = depth_diff[LEVEL_W];
 
   reg d_valid;
@@ -440,9 +614,9 @@ module kg_ic_notch (
       d_delta_i <= {DELTA_W{1'b0}};
       d_delta_q <= {DELTA_W{1'b0}};
     end else begin
-      d_valid <= c_valid & ~clear;
-      if (c_valid) begin
-        d_update <= c_update;
+      d_valid <= g_valid & ~clear;
+      if (g_valid) begin
+        d_update <= c2_update;
         d_delta_i <= g_i_fits ? g_i_wide[DELTA_W-1:0] :
             (g_i_wide[G_WIDE_W-1] ? delta_bottom : delta_top);
         d_delta_q <= g_q_fits ? g_q_wide[DELTA_W-1:0] :
@@ -454,18 +628,10 @@ module kg_ic_notch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) depth <= {LEVEL_W{1'b0}};
     else if (clear) depth <= {LEVEL_W{1'b0}};
-    else if (c_valid & c_update) depth <= depth_diff[LEVEL_W-1:0];
+    else if (c2_valid & c2_update) depth <= depth_diff[LEVEL_W-1:0];
   end
 
-  // stage e: coefficient, rounded half up, and hysteresis
-  wire signed [ZSUM_W-1:0] z_i_sum = {{(ZSUM_W - Z_W - 1) {z_i_q[Z_W-1]}}, z_i_q, 1'b1} +
-      {d_delta_i[DELTA_W-1], d_delta_i};
-  wire signed [ZSUM_W-1:0] z_q_sum = {{(ZSUM_W - Z_W - 1) {z_q_q[Z_W-1]}}, z_q_q, 1'b1} +
-      {d_delta_q[DELTA_W-1], d_delta_q};
-  wire signed [ZSUM_W-2:0] z_i_next = z_i_sum[ZSUM_W-1:1];
-  wire signed [ZSUM_W-2:0] z_q_next = z_q_sum[ZSUM_W-1:1];
-  wire [1:0] unused_half = {z_i_sum[0], z_q_sum[0]};
-
+  // stage e1: hysteresis, and the low half of the coefficient sum {Z, 1} + delta
   wire e_step = d_valid & d_update & ~clear;
   wire signed [LEVEL_W-1:0] depth_now = depth;
   wire signed [LEVEL_W-1:0] engage_signed = engage_level;
@@ -475,24 +641,9 @@ module kg_ic_notch (
   wire [COUNT_W-1:0] count_next = count + 1'b1;
   wire [COUNT_W-1:0] hold_used = (hold == {COUNT_W{1'b0}}) ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : hold;
   wire hold_reached = (count_next >= hold_used);
+  wire release_now = e_step & engaged & shallow & hold_reached;
 
-  assign b_engage = e_step & ~engaged & deep & hold_reached;
-  wire b_release = e_step & engaged & shallow & hold_reached;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      z_i_q <= {Z_W{1'b0}};
-      z_q_q <= {Z_W{1'b0}};
-    end else if (clear) begin
-      z_i_q <= {Z_W{1'b0}};
-      z_q_q <= {Z_W{1'b0}};
-    end else if (e_step) begin
-      z_i_q <= (z_i_next > Z_MAX) ? Z_MAX[Z_W-1:0] :
-          (z_i_next < Z_MIN) ? Z_MIN[Z_W-1:0] : z_i_next[Z_W-1:0];
-      z_q_q <= (z_q_next > Z_MAX) ? Z_MAX[Z_W-1:0] :
-          (z_q_next < Z_MIN) ? Z_MIN[Z_W-1:0] : z_q_next[Z_W-1:0];
-    end
-  end
+  assign engage_now = e_step & ~engaged & deep & hold_reached;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,16 +652,16 @@ module kg_ic_notch (
       evt_engage  <= 1'b0;
       evt_release <= 1'b0;
     end else begin
-      evt_engage  <= b_engage;
-      evt_release <= b_release;
+      evt_engage  <= engage_now;
+      evt_release <= release_now;
       if (clear) begin
         engaged <= 1'b0;
         count   <= {COUNT_W{1'b0}};
       end else if (e_step) begin
-        if (b_engage) begin
+        if (engage_now) begin
           engaged <= 1'b1;
           count   <= {COUNT_W{1'b0}};
-        end else if (b_release) begin
+        end else if (release_now) begin
           engaged <= 1'b0;
           count   <= {COUNT_W{1'b0}};
         end else if (engaged ? shallow : deep) begin
@@ -522,89 +673,85 @@ module kg_ic_notch (
     end
   end
 
-  // the products for the next sample start once the coefficient is written
   reg e_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e_valid <= 1'b0;
-    else e_valid <= d_valid & ~clear;
-  end
-
-  // stage f: coefficient products with the new filter state
-  assign coef_i = z_i_q[Z_W-1:Z_DROP];
-  assign coef_q = z_q_q[Z_W-1:Z_DROP];
-
-  wire signed [W_W-1:0] w_i = coef_i;
-  wire signed [W_W-1:0] w_q = coef_q;
-
-  reg f_valid;
-  reg signed [P_PART_W-1:0] f_ii_high;
-  reg signed [P_PART_W-1:0] f_ii_low;
-  reg signed [P_PART_W-1:0] f_qq_high;
-  reg signed [P_PART_W-1:0] f_qq_low;
-  reg signed [P_PART_W-1:0] f_iq_high;
-  reg signed [P_PART_W-1:0] f_iq_low;
-  reg signed [P_PART_W-1:0] f_qi_high;
-  reg signed [P_PART_W-1:0] f_qi_low;
+  reg e_update;
+  reg [Z_LOW_W:0] e_low_i;
+  reg [Z_LOW_W:0] e_low_q;
+  reg signed [Z_HIGH_W-1:0] e_z_high_i;
+  reg signed [Z_HIGH_W-1:0] e_z_high_q;
+  reg signed [Z_HIGH_W-1:0] e_delta_high_i;
+  reg signed [Z_HIGH_W-1:0] e_delta_high_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f_valid    <= 1'b0;
-      coef_valid <= 1'b0;
-      f_ii_high  <= {P_PART_W{1'b0}};
-      f_ii_low   <= {P_PART_W{1'b0}};
-      f_qq_high  <= {P_PART_W{1'b0}};
-      f_qq_low   <= {P_PART_W{1'b0}};
-      f_iq_high  <= {P_PART_W{1'b0}};
-      f_iq_low   <= {P_PART_W{1'b0}};
-      f_qi_high  <= {P_PART_W{1'b0}};
-      f_qi_low   <= {P_PART_W{1'b0}};
+      e_valid        <= 1'b0;
+      e_update       <= 1'b0;
+      e_low_i        <= {(Z_LOW_W + 1) {1'b0}};
+      e_low_q        <= {(Z_LOW_W + 1) {1'b0}};
+      e_z_high_i     <= {Z_HIGH_W{1'b0}};
+      e_z_high_q     <= {Z_HIGH_W{1'b0}};
+      e_delta_high_i <= {Z_HIGH_W{1'b0}};
+      e_delta_high_q <= {Z_HIGH_W{1'b0}};
     end else begin
-      f_valid    <= e_valid & ~clear;
-      coef_valid <= e_valid & ~clear;
-      if (clear) begin
-        f_ii_high <= {P_PART_W{1'b0}};
-        f_ii_low  <= {P_PART_W{1'b0}};
-        f_qq_high <= {P_PART_W{1'b0}};
-        f_qq_low  <= {P_PART_W{1'b0}};
-        f_iq_high <= {P_PART_W{1'b0}};
-        f_iq_low  <= {P_PART_W{1'b0}};
-        f_qi_high <= {P_PART_W{1'b0}};
-        f_qi_low  <= {P_PART_W{1'b0}};
-      end else if (e_valid) begin
-        f_ii_high <= w_i * u_i_high;
-        f_ii_low  <= w_i * u_i_low;
-        f_qq_high <= w_q * u_q_high;
-        f_qq_low  <= w_q * u_q_low;
-        f_iq_high <= w_i * u_q_high;
-        f_iq_low  <= w_i * u_q_low;
-        f_qi_high <= w_q * u_i_high;
-        f_qi_low  <= w_q * u_i_low;
+      e_valid <= d_valid & ~clear;
+      if (d_valid) begin
+        e_update <= d_update;
+        e_low_i <= {1'b0, z_i_q[Z_LOW_W-2:0], 1'b1} + {1'b0, d_delta_i[Z_LOW_W-1:0]};
+        e_low_q <= {1'b0, z_q_q[Z_LOW_W-2:0], 1'b1} + {1'b0, d_delta_q[Z_LOW_W-1:0]};
+        e_z_high_i <= {{(Z_HIGH_W - Z_W + Z_LOW_W - 1) {z_i_q[Z_W-1]}}, z_i_q[Z_W-1:Z_LOW_W-1]};
+        e_z_high_q <= {{(Z_HIGH_W - Z_W + Z_LOW_W - 1) {z_q_q[Z_W-1]}}, z_q_q[Z_W-1:Z_LOW_W-1]};
+        e_delta_high_i <= {d_delta_i[DELTA_W-1], d_delta_i[DELTA_W-1:Z_LOW_W]};
+        e_delta_high_q <= {d_delta_q[DELTA_W-1], d_delta_q[DELTA_W-1:Z_LOW_W]};
       end
     end
   end
 
-  // stage g: coefficient product sums, ready for stage h one cycle before the next sample
-  wire signed [P_W-1:0] p_ii = {{(P_W - P_PART_W - HALF_W) {f_ii_high[P_PART_W-1]}}, f_ii_high,
-                               {HALF_W{1'b0}}} + {{(P_W - P_PART_W) {f_ii_low[P_PART_W-1]}}, f_ii_low};
-  wire signed [P_W-1:0] p_qq = {{(P_W - P_PART_W - HALF_W) {f_qq_high[P_PART_W-1]}}, f_qq_high,
-                               {HALF_W{1'b0}}} + {{(P_W - P_PART_W) {f_qq_low[P_PART_W-1]}}, f_qq_low};
-  wire signed [P_W-1:0] p_iq = {{(P_W - P_PART_W - HALF_W) {f_iq_high[P_PART_W-1]}}, f_iq_high,
-                               {HALF_W{1'b0}}} + {{(P_W - P_PART_W) {f_iq_low[P_PART_W-1]}}, f_iq_low};
-  wire signed [P_W-1:0] p_qi = {{(P_W - P_PART_W - HALF_W) {f_qi_high[P_PART_W-1]}}, f_qi_high,
-                               {HALF_W{1'b0}}} + {{(P_W - P_PART_W) {f_qi_low[P_PART_W-1]}}, f_qi_low};
+  // stage e2: high half, halved (rounding the step half up) and clamped
+  wire signed [Z_HIGH_W-1:0] z_i_high = e_z_high_i + e_delta_high_i +
+      {{(Z_HIGH_W - 1) {1'b0}}, e_low_i[Z_LOW_W]};
+  wire signed [Z_HIGH_W-1:0] z_q_high = e_z_high_q + e_delta_high_q +
+      {{(Z_HIGH_W - 1) {1'b0}}, e_low_q[Z_LOW_W]};
+  wire [Z_W-1:0] z_i_next = {z_i_high[Z_W-Z_LOW_W:0], e_low_i[Z_LOW_W-1:1]};
+  wire [Z_W-1:0] z_q_next = {z_q_high[Z_W-Z_LOW_W:0], e_low_q[Z_LOW_W-1:1]};
+  wire [1:0] unused_round = {e_low_i[0], e_low_q[0]};
+
+  wire [Z_W-1:0] z_i_clamp = (z_i_high > Z_HIGH_MAX) ? Z_MAX :
+      (z_i_high < Z_HIGH_MIN) ? Z_MIN : z_i_next;
+  wire [Z_W-1:0] z_q_clamp = (z_q_high > Z_HIGH_MAX) ? Z_MAX :
+      (z_q_high < Z_HIGH_MIN) ? Z_MIN : z_q_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p_i_q <= {P_W{1'b0}};
-      p_q_q <= {P_W{1'b0}};
+      z_i_q <= {Z_W{1'b0}};
+      z_q_q <= {Z_W{1'b0}};
+      w_ii  <= {W_W{1'b0}};
+      w_iq  <= {W_W{1'b0}};
+      w_qq  <= {W_W{1'b0}};
+      w_qi  <= {W_W{1'b0}};
     end else if (clear) begin
-      p_i_q <= {P_W{1'b0}};
-      p_q_q <= {P_W{1'b0}};
-    end else if (f_valid) begin
-      p_i_q <= p_ii - p_qq;
-      p_q_q <= p_iq + p_qi;
+      z_i_q <= {Z_W{1'b0}};
+      z_q_q <= {Z_W{1'b0}};
+      w_ii  <= {W_W{1'b0}};
+      w_iq  <= {W_W{1'b0}};
+      w_qq  <= {W_W{1'b0}};
+      w_qi  <= {W_W{1'b0}};
+    end else if (e_valid & e_update) begin
+      z_i_q <= z_i_clamp;
+      z_q_q <= z_q_clamp;
+      w_ii  <= z_i_clamp[Z_W-1:Z_DROP];
+      w_iq  <= z_i_clamp[Z_W-1:Z_DROP];
+      w_qq  <= z_q_clamp[Z_W-1:Z_DROP];
+      w_qi  <= z_q_clamp[Z_W-1:Z_DROP];
     end
+  end
+
+  // the coefficient report follows every sample, held or not
+  assign coef_i = z_i_q[Z_W-1:Z_DROP];
+  assign coef_q = z_q_q[Z_W-1:Z_DROP];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) coef_valid <= 1'b0;
+    else coef_valid <= e_valid & ~clear;
   end
 
 endmodule

@@ -1,5 +1,7 @@
 """Canceller model of the interface specification: two notches and the requantizer."""
 
+import math
+
 GAP, SAT, BLANK, SETTLE = 1, 2, 4, 8
 HELD = GAP | SAT | BLANK
 
@@ -28,35 +30,38 @@ def magnitude_log(value):
     return 16 * lead + (((value << 4) >> lead) & 15)
 
 
+ANGLE_W = 24
+ANGLE_MASK = (1 << ANGLE_W) - 1
+
+
 def atan_step(i):
-    import math
-    return round((1 << 32) * math.atan(2.0 ** -i) / (2 * math.pi)) & 0xFFFFFFFF
+    return round((1 << ANGLE_W) * math.atan(2.0 ** -i) / (2 * math.pi))
 
 
 ATAN = [atan_step(i) for i in range(CORDIC_ITER)]
 
 
 def cordic_angle(x, y):
-    """vectoring of the shared CORDIC with DW bits and ITER iterations, angle in 2^-32 turns"""
+    """vectoring CORDIC of the frequency report, angle in 2^-24 turns"""
     def wrap(v):
         v &= (1 << CORDIC_DW) - 1
         return v - (1 << CORDIC_DW) if v >> (CORDIC_DW - 1) else v
     flip = x < 0
-    z = (1 << 31) if flip else 0
+    z = (1 << (ANGLE_W - 1)) if flip else 0
     x, y = (wrap(-x), wrap(-y)) if flip else (x, y)
     for i in range(CORDIC_ITER):
         xs, ys = x >> i, y >> i
         if y < 0:
-            x, y, z = wrap(x - ys), wrap(y + xs), (z - ATAN[i]) & 0xFFFFFFFF
+            x, y, z = wrap(x - ys), wrap(y + xs), (z - ATAN[i]) & ANGLE_MASK
         else:
-            x, y, z = wrap(x + ys), wrap(y - xs), (z + ATAN[i]) & 0xFFFFFFFF
+            x, y, z = wrap(x + ys), wrap(y - xs), (z + ATAN[i]) & ANGLE_MASK
     return z
 
 
 def frequency_hz(wi, wq):
     if wi == 0 and wq == 0:
         return 0
-    angle = cordic_angle(wi, wq) >> 12
+    angle = cordic_angle(wi, wq) >> (ANGLE_W - 20)
     if angle >> 19:
         angle -= 1 << 20
     return (angle * BAND_HZ) >> 20
@@ -81,6 +86,7 @@ class Notch:
 
     def clear(self):
         self.zi = self.zq = 0
+        self.lag_i = self.lag_q = 0
         self.ui = self.uq = 0
         self.norm = 0
         self.a_in = 0
@@ -114,7 +120,8 @@ class Notch:
             self.clear()
             return xi, xq, flags, (0, 0)
         k = clamp(self.pole, 3, 10)
-        wi, wq = self.zi >> 7, self.zq >> 7
+        wi, wq = self.lag_i >> 7, self.lag_q >> 7
+        self.lag_i, self.lag_q = self.zi, self.zq
         pi = wi * self.ui - wq * self.uq
         pq = wi * self.uq + wq * self.ui
         ri, rq = pi >> 17, pq >> 17

@@ -23,7 +23,7 @@ RW_OFFSETS = (REQ_CTRL, REQ_TARGET, REQ_SCALE, NOTCH_ENGAGE, NOTCH_RELEASE, NOTC
 GAP, SAT, BLANK, SETTLE = m.GAP, m.SAT, m.BLANK, m.SETTLE
 RATE = 40.92e6
 # reads of FREQ wait this long after the last sample
-FREQ_WAIT = 40
+FREQ_WAIT = 48
 
 
 def to_signed(value, bits):
@@ -114,11 +114,11 @@ class Canceller:
         first, second = self.notches
         xi, xq, flags, ev = first.step_sample(xi, xq, flags, self.shared)
         if any(ev):
-            events.append((ev[0] | ev[1] << 1, 1))
+            events.append((ev[0] | ev[1] << 1, 2))
         allowed = first.engaged or first.bypass or not first.enable
         xi, xq, flags, ev = second.step_sample(xi, xq, flags, self.shared, allowed)
         if any(ev):
-            events.append((ev[0] | ev[1] << 1, 2))
+            events.append((ev[0] | ev[1] << 1, 3))
         codes = self.requant.step(xi, xq, flags)
         return xi, xq, flags, codes, events
 
