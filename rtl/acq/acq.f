@@ -13,6 +13,7 @@ kg_acq_accum.v
 kg_acq_dwell.v
 kg_acq_chirp_front.v
 kg_acq_chirp_flip.v
+kg_acq_chirp_cordic.v
 kg_acq_chirp_mul.v
 kg_acq_chirp_peak.v
 kg_acq_chirp.v

@@ -214,13 +214,19 @@ module kg_acq_accum (
     end
   endfunction
 
-  function signed [SPEC_W-1:0] negate16;
-    input signed [SPEC_W-1:0] value;
+  // the negated rounding in one step: -floor((v + 32) / 64) = floor((31 - v) / 64), held to
+  // plus or minus 32,767 as the negation of the saturated rounding is
+  function signed [SPEC_W-1:0] round16_negated;
+    input signed [DW-1:0] value;
+    reg signed [DW:0] shifted;
     begin
-      if (value == -16'sd32768) begin
-        negate16 = 16'sd32767;
+      shifted = ($signed(~{value[DW-1], value}) + 23'sd32) >>> 6;
+      if (shifted > 23'sd32767) begin
+        round16_negated = 16'sd32767;
+      end else if (shifted < -23'sd32767) begin
+        round16_negated = -16'sd32767;
       end else begin
-        negate16 = -value;
+        round16_negated = shifted[SPEC_W-1:0];
       end
     end
   endfunction
@@ -248,7 +254,7 @@ module kg_acq_accum (
       index2[l] <= index1[l*LOG2_MAX+:LOG2_MAX];
       re2[l] <= round16(data1[l*2*DW+:DW]);
       if (kind1 == KIND_CODE) begin
-        im2[l] <= negate16(round16(data1[l*2*DW+DW+:DW]));
+        im2[l] <= round16_negated(data1[l*2*DW+DW+:DW]);
       end else begin
         im2[l] <= round16(data1[l*2*DW+DW+:DW]);
       end
@@ -325,15 +331,15 @@ module kg_acq_accum (
   reg signed [PART_W-1:0] re_low3[0:LANES-1];
   reg signed [PART_W-1:0] im_high3[0:LANES-1];
   reg signed [PART_W-1:0] im_low3[0:LANES-1];
-  reg [2*SPEC_W-1:0] sq_re4[0:LANES-1];
-  reg [2*SPEC_W-1:0] sq_im4[0:LANES-1];
+  reg [PART_W-2:0] high_sum4[0:LANES-1];
+  reg signed [PART_W:0] low_sum4[0:LANES-1];
   reg [MAG_W-1:0] mag5[0:LANES-1];
   reg [WIDE_W-1:0] wide6[0:LANES-1];
   reg [LANES-1:0] zero6;
   reg beyond6;
   reg [MAG_W-1:0] aligned7[0:LANES-1];
   reg signed [SHIFT_W-1:0] shift_q[3:5];
-  wire [2*SPEC_W:0] mag_w[0:LANES-1];
+  wire [PART_W-2:0] mag_high_w[0:LANES-1];
   wire signed [8:0] re_high_w[0:LANES-1];
   wire signed [8:0] re_low_w[0:LANES-1];
   wire signed [8:0] im_high_w[0:LANES-1];
@@ -345,7 +351,9 @@ module kg_acq_accum (
       assign re_low_w[g] = {1'b0, re2[g][7:0]};
       assign im_high_w[g] = {im2[g][SPEC_W-1], im2[g][SPEC_W-1:8]};
       assign im_low_w[g] = {1'b0, im2[g][7:0]};
-      assign mag_w[g] = sq_re4[g] + sq_im4[g];
+      assign mag_high_w[g] = high_sum4[g] + {
+        {(PART_W - 1 - (PART_W - 7)) {low_sum4[g][PART_W]}}, low_sum4[g][PART_W:8]
+      };
     end
   endgenerate
 
@@ -378,9 +386,11 @@ module kg_acq_accum (
       re_low3[l] <= re2[l] * re_low_w[l];
       im_high3[l] <= im2[l] * im_high_w[l];
       im_low3[l] <= im2[l] * im_low_w[l];
-      sq_re4[l] <= {re_high3[l][PART_W-2:0], 8'd0} + {{(2 * SPEC_W - PART_W) {re_low3[l][PART_W-1]}}, re_low3[l]};
-      sq_im4[l] <= {im_high3[l][PART_W-2:0], 8'd0} + {{(2 * SPEC_W - PART_W) {im_low3[l][PART_W-1]}}, im_low3[l]};
-      mag5[l] <= mag_w[l][2*SPEC_W-1:4];
+      // the upper and the lower partial products of both squares are summed apart, so the
+      // magnitude needs only a 24-bit add in the next stage
+      high_sum4[l] <= re_high3[l][PART_W-2:0] + im_high3[l][PART_W-2:0];
+      low_sum4[l] <= {re_low3[l][PART_W-1], re_low3[l]} + {im_low3[l][PART_W-1], im_low3[l]};
+      mag5[l] <= {mag_high_w[l], low_sum4[l][7:4]};
       zero6[l] <= (mag5[l] == {MAG_W{1'b0}});
       if (!shift_q[5][SHIFT_W-1]) begin
         wide6[l] <= {{MAG_W{1'b0}}, mag5[l]} << shift_q[5][4:0];

@@ -336,30 +336,22 @@ module kg_acq_chirp (
   wire cordic_valid;
   wire [DW-1:0] cordic_x;
   wire [DW-1:0] cordic_y;
-  wire [31:0] cordic_angle;
-  wire cordic_tag;
 
-  kg_lib_cordic #(
+  kg_acq_chirp_cordic #(
       .DW  (DW),
-      .ITER(KG_CHIRP_CORDIC_ITER),
-      .TW  (1)
+      .ITER(KG_CHIRP_CORDIC_ITER)
   ) u_cordic (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(v2),
-      .in_rotate(1'b1),
       .in_x(x2),
       .in_y(y2),
       .in_angle(angle2),
-      .in_tag(1'b0),
       .out_valid(cordic_valid),
       .out_x(cordic_x),
-      .out_y(cordic_y),
-      .out_angle(cordic_angle),
-      .out_tag(cordic_tag)
+      .out_y(cordic_y)
   );
 
-  wire unused_cordic = &{1'b0, cordic_angle, cordic_tag, 1'b0};
 
   // four rotated samples make a beat; the filter transform comes first, then the data
   reg [LOG2_L:0] pack_count;
@@ -455,7 +447,6 @@ module kg_acq_chirp (
   reg out_valid_r;
   reg out_last_r;
   reg [1:0] out_kind_r;
-  reg [BEATS_W-1:0] out_beat_r;
   reg [LANES*SAMPLE_W-1:0] out_data_r;
   reg [LANES*LOG2_L-1:0] out_index_r;
   wire filter_wr = out_valid_r && (out_kind_r == 2'd0);
@@ -469,7 +460,6 @@ module kg_acq_chirp (
       out_valid_r <= 1'b0;
       out_last_r  <= 1'b0;
       out_kind_r  <= 2'd0;
-      out_beat_r  <= {BEATS_W{1'b0}};
     end else begin
       out_valid_r <= active && fft_out_valid;
       out_last_r  <= fft_out_last;
@@ -479,9 +469,6 @@ module kg_acq_chirp (
         if (fft_out_first) begin
           out_count  <= out_count + 1'b1;
           out_kind_r <= out_count;
-          out_beat_r <= {BEATS_W{1'b0}};
-        end else begin
-          out_beat_r <= out_beat_r + 1'b1;
         end
       end
     end
@@ -496,19 +483,36 @@ module kg_acq_chirp (
 
   wire unused_index = &{1'b0, fft_out_index, 1'b0};
 
-  kg_lib_ram_1r1w #(
-      .WIDTH(LANES * SAMPLE_W),
-      .DEPTH(1 << BEATS_W),
-      .AW(BEATS_W)
-  ) u_filter (
-      .clk(clk),
-      .wr_en(filter_wr),
-      .wr_addr(out_beat_r),
-      .wr_data(out_data_r),
-      .rd_en(data_out),
-      .rd_addr(out_beat_r),
-      .rd_data(filter_rd_data)
-  );
+  // the filter spectrum in engine output order, one memory per lane, each with its own copy of
+  // the beat number, so that no address bit drives the tiles of all four
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_filter
+      (* keep *) reg [BEATS_W-1:0] address;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          address <= {BEATS_W{1'b0}};
+        end else if (active && fft_out_valid) begin
+          address <= fft_out_first ? {BEATS_W{1'b0}} : address + 1'b1;
+        end
+      end
+
+      kg_lib_ram_1r1w #(
+          .WIDTH(SAMPLE_W),
+          .DEPTH(1 << BEATS_W),
+          .AW(BEATS_W)
+      ) u_filter (
+          .clk(clk),
+          .wr_en(filter_wr),
+          .wr_addr(address),
+          .wr_data(out_data_r[lane*SAMPLE_W+:SAMPLE_W]),
+          .rd_en(data_out),
+          .rd_addr(address),
+          .rd_data(filter_rd_data[lane*SAMPLE_W+:SAMPLE_W])
+      );
+    end
+  endgenerate
 
   // product with the filter spectrum
   wire product_wr;

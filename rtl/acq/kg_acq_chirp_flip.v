@@ -14,52 +14,69 @@ module kg_acq_chirp_flip #(
 
   localparam integer A_W = 15;
   localparam integer W_W = 2 * A_W;
-  localparam integer W_LOW_W = 15;
-  localparam integer SUM_W = W_W + 4;
-  localparam integer SUM_LOW_W = 17;
+  localparam integer OP_A_W = 16;
+  localparam integer OP_B_W = 9;
+  localparam integer PROD_W = OP_A_W + OP_B_W;
+  localparam integer ACC_W = 34;
+  localparam integer HALF_W = ACC_W / 2;
   localparam integer Q_W = 16;
-  localparam integer T_W = 2 * Q_W + 1;
-  localparam integer T_LOW_W = 17;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SCAN = 3'd1;
   localparam [2:0] ST_STEP = 3'd2;
-  localparam [2:0] ST_SUM = 3'd3;
-  localparam [2:0] ST_TEST = 3'd4;
-  localparam [2:0] ST_END = 3'd5;
+  localparam [2:0] ST_TEST = 3'd3;
+  localparam [2:0] ST_END = 3'd4;
 
-  integer i;
-
+  // The products run through one multiply of 16 by 9 bits: each 15- or 16-bit product is two
+  // terms, one operand times the upper and the lower byte of the other. A term is added to
+  // the accumulators in two cycles, the lower 17 bits and then the upper 17 with the carry,
+  // so the loop holds no wide carry chain; it runs once per job.
   reg [2:0] state;
   reg [3:0] item;
-  reg [2:0] phase;
+  reg [4:0] term;
+  reg [HALF_W-1:0] term_high_q;
   reg [Z_W-1:0] z_or;
   reg [4:0] shift;
-  reg signed [W_W-1:0] w_re[1:MS_MAX-1];
-  reg signed [W_W-1:0] w_im[1:MS_MAX-1];
-  reg [SUM_LOW_W:0] total_re_low;
-  reg [SUM_LOW_W:0] total_im_low;
-  reg signed [SUM_W-SUM_LOW_W-1:0] total_re_high;
-  reg signed [SUM_W-SUM_LOW_W-1:0] total_im_high;
   reg signed [A_W-1:0] a_re;
   reg signed [A_W-1:0] a_im;
   reg signed [A_W-1:0] b_re;
   reg signed [A_W-1:0] b_im;
-  reg signed [A_W+7:0] part_high[0:3];
-  reg signed [A_W+8:0] part_low[0:3];
-  reg signed [W_W-1:0] prod[0:3];
-  reg [W_LOW_W:0] w_re_low;
-  reg [W_LOW_W:0] w_im_low;
+  reg signed [W_W-1:0] w_re[1:MS_MAX-1];
+  reg signed [W_W-1:0] w_im[1:MS_MAX-1];
+  reg signed [Q_W-1:0] total_re_q;
+  reg signed [Q_W-1:0] total_im_q;
   reg signed [Q_W-1:0] wq_re;
   reg signed [Q_W-1:0] wq_im;
-  reg signed [Q_W+7:0] test_high[0:1];
-  reg signed [Q_W+8:0] test_low[0:1];
-  reg signed [2*Q_W-1:0] test_prod[0:1];
-  reg [T_LOW_W:0] test_low_sum;
-  reg signed [T_W-1:0] test;
-  reg signed [T_W-1:0] lowest;
+  reg signed [ACC_W-1:0] lowest;
+
+  // multiply and accumulate
+  wire [4:0] term_less_two = term - 5'd2;
+  wire [2:0] slot = term_less_two[3:1];
+  wire step_issue = (state == ST_STEP) && (term >= 5'd2) && (term <= 5'd16) && !term[0];
+  wire test_issue = (state == ST_TEST) && (term >= 5'd2) && (term <= 5'd8) && !term[0];
+  reg signed [OP_A_W-1:0] op_a;
+  reg signed [OP_B_W-1:0] op_b;
+  reg op_upper;
+  reg op_imaginary;
+  reg op_valid;
+  reg signed [OP_A_W+3:0] part_high;
+  reg signed [OP_A_W+5:0] part_low;
+  reg part_upper;
+  reg part_imaginary;
+  reg part_valid;
+  reg signed [PROD_W-1:0] product;
+  reg product_upper;
+  reg product_imaginary;
+  reg product_valid;
+  reg [HALF_W:0] sum_low[0:1];
+  reg sum_imaginary;
+  reg sum_valid;
+  reg [ACC_W-1:0] acc[0:1];
+  reg [ACC_W-1:0] total[0:1];
 
   wire [3:0] item_back = item - 1'b1;
+  wire signed [OP_A_W+5:0] part_low_shifted = part_low >>> 5;
+  wire signed [OP_A_W+3:0] part_product_upper = part_high + part_low_shifted[OP_A_W+3:0];
   wire signed [Z_W-1:0] z_re_now = z_sums[2*item*Z_W+:Z_W];
   wire signed [Z_W-1:0] z_im_now = z_sums[(2*item+1)*Z_W+:Z_W];
   wire signed [Z_W-1:0] z_re_back = z_sums[2*item_back*Z_W+:Z_W];
@@ -70,54 +87,33 @@ module kg_acq_chirp_flip #(
   wire signed [Z_W-1:0] shifted_im_back = z_im_back >>> shift;
   wire [Z_W-1:0] abs_re = z_re_now[Z_W-1] ? -z_re_now : z_re_now;
   wire [Z_W-1:0] abs_im = z_im_now[Z_W-1] ? -z_im_now : z_im_now;
-  wire signed [SUM_W-1:0] total_re = {total_re_high, total_re_low[SUM_LOW_W-1:0]};
-  wire signed [SUM_W-1:0] total_im = {total_im_high, total_im_low[SUM_LOW_W-1:0]};
-  wire signed [SUM_W-1:0] total_re_q = total_re >>> 18;
-  wire signed [SUM_W-1:0] total_im_q = total_im >>> 18;
-  wire signed [Q_W-1:0] total_re_word = total_re_q[Q_W-1:0];
-  wire signed [Q_W-1:0] total_im_word = total_im_q[Q_W-1:0];
   wire signed [W_W-1:0] w_re_q = w_re[item] >>> 14;
   wire signed [W_W-1:0] w_im_q = w_im[item] >>> 14;
-  wire signed [SUM_W-1:0] w_re_wide = {{(SUM_W - W_W) {w_re[item][W_W-1]}}, w_re[item]};
-  wire signed [SUM_W-1:0] w_im_wide = {{(SUM_W - W_W) {w_im[item][W_W-1]}}, w_im[item]};
-  wire signed [T_W-1:0] test_first = {test_prod[0][2*Q_W-1], test_prod[0]};
-  wire signed [T_W-1:0] test_second = {test_prod[1][2*Q_W-1], test_prod[1]};
+  wire signed [ACC_W-1:0] total_re_shifted = $signed(total[0]) >>> 18;
+  wire signed [ACC_W-1:0] total_im_shifted = $signed(total[1]) >>> 18;
+  wire signed [ACC_W-1:0] product_term = product_upper ?
+      {{(ACC_W - PROD_W - 8) {product[PROD_W-1]}}, product, 8'd0} :
+      {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
+  wire signed [ACC_W-1:0] test = $signed(acc[0]);
   wire test_below = ($signed(
-      test[T_W-1:T_LOW_W]
+      test[ACC_W-1:HALF_W]
   ) < $signed(
-      lowest[T_W-1:T_LOW_W]
+      lowest[ACC_W-1:HALF_W]
   )) ||
-      ((test[T_W-1:T_LOW_W] == lowest[T_W-1:T_LOW_W]) && (test[T_LOW_W-1:0] < lowest[T_LOW_W-1:0]));
-
-  // upper parts of the split products
-  wire signed [A_W+8:0] prod_upper[0:3];
-  wire signed [Q_W+8:0] test_upper[0:1];
-
-  genvar g;
-  generate
-    for (g = 0; g < 4; g = g + 1) begin : g_prod
-      assign prod_upper[g] = part_high[g] + (part_low[g] >>> 8);
-    end
-    for (g = 0; g < 2; g = g + 1) begin : g_test
-      assign test_upper[g] = test_high[g] + (test_low[g] >>> 8);
-    end
-  endgenerate
+      ((test[ACC_W-1:HALF_W] == lowest[ACC_W-1:HALF_W]) && (test[HALF_W-1:0] < lowest[HALF_W-1:0]));
 
   // the kept parts are narrow by construction
   wire unused_bits = &{
-    prod_upper[0][A_W+8:W_W-8],
-    prod_upper[1][A_W+8:W_W-8],
-    prod_upper[2][A_W+8:W_W-8],
-    prod_upper[3][A_W+8:W_W-8],
-    test_upper[0][Q_W+8],
-    test_upper[1][Q_W+8],
     1'b0,
     shifted_re_now[Z_W-1:A_W],
     shifted_im_now[Z_W-1:A_W],
     shifted_re_back[Z_W-1:A_W],
     shifted_im_back[Z_W-1:A_W],
-    total_re_q[SUM_W-1:Q_W],
-    total_im_q[SUM_W-1:Q_W],
+    total_re_shifted[ACC_W-1:Q_W],
+    total_im_shifted[ACC_W-1:Q_W],
+    term_less_two[4],
+    part_low_shifted[OP_A_W+5:OP_A_W+4],
+    term_less_two[0],
     w_re_q[W_W-1:Q_W],
     w_im_q[W_W-1:Q_W],
     1'b0
@@ -137,77 +133,54 @@ module kg_acq_chirp_flip #(
     end
   endfunction
 
-  // a 15-bit value times the upper and lower byte of another
-  function signed [A_W+7:0] times_high;
-    input signed [A_W-1:0] value;
-    input signed [A_W-9:0] other_high;
+  // terms of a boundary: slots 0 to 3 of the real part a_re b_re + a_im b_im, 4 to 7 of the
+  // imaginary part a_im b_re - a_re b_im; the upper byte of the second operand first
+  function signed [OP_A_W-1:0] step_a;
+    input [1:0] index;
+    input signed [A_W-1:0] a_re_in;
+    input signed [A_W-1:0] a_im_in;
     begin
-      times_high = value * other_high;
+      case (index)
+        2'd0: step_a = {a_re_in[A_W-1], a_re_in};
+        2'd1: step_a = {a_im_in[A_W-1], a_im_in};
+        2'd2: step_a = {a_im_in[A_W-1], a_im_in};
+        default: step_a = -$signed({a_re_in[A_W-1], a_re_in});
+      endcase
     end
   endfunction
 
-  function signed [A_W+8:0] times_low;
-    input signed [A_W-1:0] value;
-    input [7:0] other_low;
+  function signed [OP_B_W-1:0] byte_of;
+    input signed [Q_W-1:0] value;
+    input upper;
     begin
-      times_low = value * $signed({1'b0, other_low});
+      byte_of = upper ? {{(OP_B_W - 8) {value[Q_W-1]}}, value[Q_W-1:8]} : {1'b0, value[7:0]};
     end
   endfunction
 
-  // Every multiply is split at bit 8 of one operand and every sum wider than 17 bits is taken
-  // in two halves, so that the loop holds no wide carry chain; it runs once per job.
+  function signed [Q_W-1:0] widen;
+    input signed [A_W-1:0] value;
+    begin
+      widen = {value[A_W-1], value};
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       item <= 4'd0;
-      phase <= 3'd0;
-      z_or <= {Z_W{1'b0}};
-      shift <= 5'd0;
-      total_re_low <= {(SUM_LOW_W + 1) {1'b0}};
-      total_im_low <= {(SUM_LOW_W + 1) {1'b0}};
-      total_re_high <= {(SUM_W - SUM_LOW_W) {1'b0}};
-      total_im_high <= {(SUM_W - SUM_LOW_W) {1'b0}};
-      a_re <= {A_W{1'b0}};
-      a_im <= {A_W{1'b0}};
-      b_re <= {A_W{1'b0}};
-      b_im <= {A_W{1'b0}};
-      w_re_low <= {(W_LOW_W + 1) {1'b0}};
-      w_im_low <= {(W_LOW_W + 1) {1'b0}};
-      wq_re <= {Q_W{1'b0}};
-      wq_im <= {Q_W{1'b0}};
-      test_low_sum <= {(T_LOW_W + 1) {1'b0}};
-      test <= {T_W{1'b0}};
-      lowest <= {T_W{1'b0}};
+      term <= 5'd0;
+      op_valid <= 1'b0;
       done <= 1'b0;
       flip <= 1'b0;
       boundary <= 4'd0;
-      for (i = 0; i < 4; i = i + 1) begin
-        part_high[i] <= {(A_W + 8) {1'b0}};
-        part_low[i] <= {(A_W + 9) {1'b0}};
-        prod[i] <= {W_W{1'b0}};
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        test_high[i] <= {(Q_W + 8) {1'b0}};
-        test_low[i]  <= {(Q_W + 9) {1'b0}};
-        test_prod[i] <= {(2 * Q_W) {1'b0}};
-      end
-      for (i = 1; i < MS_MAX; i = i + 1) begin
-        w_re[i] <= {W_W{1'b0}};
-        w_im[i] <= {W_W{1'b0}};
-      end
     end else begin
       done <= 1'b0;
+      op_valid <= step_issue || test_issue;
       case (state)
         ST_IDLE: begin
           if (start) begin
             state <= ST_SCAN;
             item <= 4'd0;
-            z_or <= {Z_W{1'b0}};
-            total_re_low <= {(SUM_LOW_W + 1) {1'b0}};
-            total_im_low <= {(SUM_LOW_W + 1) {1'b0}};
-            total_re_high <= {(SUM_W - SUM_LOW_W) {1'b0}};
-            total_im_high <= {(SUM_W - SUM_LOW_W) {1'b0}};
-            lowest <= {T_W{1'b0}};
             flip <= 1'b0;
             boundary <= 4'd0;
           end
@@ -215,82 +188,22 @@ module kg_acq_chirp_flip #(
 
         // magnitude bits of the millisecond sums
         ST_SCAN: begin
-          z_or <= z_or | abs_re | abs_im;
           item <= item + 1'b1;
           if (item == ms_count - 1'b1) begin
             state <= ST_STEP;
             item  <= 4'd1;
-            phase <= 3'd0;
+            term  <= 5'd0;
           end
         end
 
-        // phase step of each boundary, the millisecond times the conjugate of the one before
+        // phase step of each boundary, the millisecond times the conjugate of the one before;
+        // the eight terms issue every other cycle from count 2, so that each finds the
+        // accumulator written, and the step is stored at count 21
         ST_STEP: begin
-          phase <= phase + 1'b1;
-          case (phase)
-            3'd0: begin
-              shift <= shift_of(z_or);
-            end
-            3'd1: begin
-              a_re <= shifted_re_now[A_W-1:0];
-              a_im <= shifted_im_now[A_W-1:0];
-              b_re <= shifted_re_back[A_W-1:0];
-              b_im <= shifted_im_back[A_W-1:0];
-            end
-            3'd2: begin
-              part_high[0] <= times_high(a_re, b_re[A_W-1:8]);
-              part_low[0]  <= times_low(a_re, b_re[7:0]);
-              part_high[1] <= times_high(a_im, b_im[A_W-1:8]);
-              part_low[1]  <= times_low(a_im, b_im[7:0]);
-              part_high[2] <= times_high(a_im, b_re[A_W-1:8]);
-              part_low[2]  <= times_low(a_im, b_re[7:0]);
-              part_high[3] <= times_high(a_re, b_im[A_W-1:8]);
-              part_low[3]  <= times_low(a_re, b_im[7:0]);
-            end
-            3'd3: begin
-              for (i = 0; i < 4; i = i + 1) begin
-                prod[i] <= {prod_upper[i][W_W-9:0], part_low[i][7:0]};
-              end
-            end
-            3'd4: begin
-              w_re_low <= {1'b0, prod[0][W_LOW_W-1:0]} + {1'b0, prod[1][W_LOW_W-1:0]};
-              w_im_low <= {1'b0, prod[2][W_LOW_W-1:0]} + {1'b0, ~prod[3][W_LOW_W-1:0]} + 1'b1;
-            end
-            default: begin
-              w_re[item] <= {
-                prod[0][W_W-1:W_LOW_W] + prod[1][W_W-1:W_LOW_W] + w_re_low[W_LOW_W],
-                w_re_low[W_LOW_W-1:0]
-              };
-              w_im[item] <= {
-                prod[2][W_W-1:W_LOW_W] + ~prod[3][W_W-1:W_LOW_W] + w_im_low[W_LOW_W],
-                w_im_low[W_LOW_W-1:0]
-              };
-              item <= item + 1'b1;
-              phase <= 3'd1;
-              if (item == ms_count - 1'b1) begin
-                state <= ST_SUM;
-                item  <= 4'd1;
-                phase <= 3'd0;
-              end
-            end
-          endcase
-        end
-
-        // summed step over all boundaries, low half then high half
-        ST_SUM: begin
-          phase <= phase + 1'b1;
-          if (phase == 3'd0) begin
-            total_re_low <= {1'b0, total_re_low[SUM_LOW_W-1:0]} + {1'b0, w_re_wide[SUM_LOW_W-1:0]};
-            total_im_low <= {1'b0, total_im_low[SUM_LOW_W-1:0]} + {1'b0, w_im_wide[SUM_LOW_W-1:0]};
-          end else begin
-            total_re_high <= total_re_high + w_re_wide[SUM_W-1:SUM_LOW_W] +
-                {{(SUM_W - SUM_LOW_W - 1) {1'b0}}, total_re_low[SUM_LOW_W]};
-            total_im_high <= total_im_high + w_im_wide[SUM_W-1:SUM_LOW_W] +
-                {{(SUM_W - SUM_LOW_W - 1) {1'b0}}, total_im_low[SUM_LOW_W]};
-            total_re_low[SUM_LOW_W] <= 1'b0;
-            total_im_low[SUM_LOW_W] <= 1'b0;
+          term <= term + 1'b1;
+          if (term == 5'd21) begin
+            term <= 5'd0;
             item <= item + 1'b1;
-            phase <= 3'd0;
             if (item == ms_count - 1'b1) begin
               state <= ST_TEST;
               item  <= 4'd1;
@@ -298,48 +211,20 @@ module kg_acq_chirp_flip #(
           end
         end
 
-        // boundary tests against the summed step
+        // boundary tests against the summed step: four terms, then the comparison at count 13
         ST_TEST: begin
-          phase <= phase + 1'b1;
-          case (phase)
-            3'd0: begin
-              wq_re <= w_re_q[Q_W-1:0];
-              wq_im <= w_im_q[Q_W-1:0];
+          term <= term + 1'b1;
+          if (term == 5'd13) begin
+            if (test_below) begin
+              boundary <= item;
+              flip <= 1'b1;
             end
-            3'd1: begin
-              test_high[0] <= wq_re * $signed(total_re_word[Q_W-1:8]);
-              test_low[0]  <= wq_re * $signed({1'b0, total_re_word[7:0]});
-              test_high[1] <= wq_im * $signed(total_im_word[Q_W-1:8]);
-              test_low[1]  <= wq_im * $signed({1'b0, total_im_word[7:0]});
+            term <= 5'd0;
+            item <= item + 1'b1;
+            if (item == ms_count - 1'b1) begin
+              state <= ST_END;
             end
-            3'd2: begin
-              for (i = 0; i < 2; i = i + 1) begin
-                test_prod[i] <= {test_upper[i][2*Q_W-9:0], test_low[i][7:0]};
-              end
-            end
-            3'd3: begin
-              test_low_sum <= {1'b0, test_first[T_LOW_W-1:0]} + {1'b0, test_second[T_LOW_W-1:0]};
-            end
-            3'd4: begin
-              test <= {
-                test_first[T_W-1:T_LOW_W] + test_second[T_W-1:T_LOW_W] +
-                    {{(T_W - T_LOW_W - 1) {1'b0}}, test_low_sum[T_LOW_W]},
-                test_low_sum[T_LOW_W-1:0]
-              };
-            end
-            default: begin
-              if (test_below) begin
-                lowest <= test;
-                boundary <= item;
-                flip <= 1'b1;
-              end
-              item  <= item + 1'b1;
-              phase <= 3'd0;
-              if (item == ms_count - 1'b1) begin
-                state <= ST_END;
-              end
-            end
-          endcase
+          end
         end
         ST_END: begin
           done  <= 1'b1;
@@ -347,6 +232,97 @@ module kg_acq_chirp_flip #(
         end
         default: state <= ST_IDLE;
       endcase
+    end
+  end
+
+  // operands, products and accumulators
+  always @(posedge clk) begin
+    if (state == ST_IDLE && start) begin
+      z_or <= {Z_W{1'b0}};
+      total[0] <= {ACC_W{1'b0}};
+      total[1] <= {ACC_W{1'b0}};
+      lowest <= {ACC_W{1'b0}};
+    end
+    if (state == ST_SCAN) begin
+      z_or <= z_or | abs_re | abs_im;
+    end
+    if (state == ST_STEP && term == 5'd0) begin
+      shift  <= shift_of(z_or);
+      acc[0] <= {ACC_W{1'b0}};
+      acc[1] <= {ACC_W{1'b0}};
+    end
+    if (state == ST_STEP && term == 5'd1) begin
+      a_re <= shifted_re_now[A_W-1:0];
+      a_im <= shifted_im_now[A_W-1:0];
+      b_re <= shifted_re_back[A_W-1:0];
+      b_im <= shifted_im_back[A_W-1:0];
+    end
+    if (state == ST_STEP && term == 5'd21) begin
+      w_re[item] <= acc[0][W_W-1:0];
+      w_im[item] <= acc[1][W_W-1:0];
+    end
+    if (state == ST_TEST && term == 5'd0) begin
+      wq_re <= w_re_q[Q_W-1:0];
+      wq_im <= w_im_q[Q_W-1:0];
+      total_re_q <= total_re_shifted[Q_W-1:0];
+      total_im_q <= total_im_shifted[Q_W-1:0];
+      acc[0] <= {ACC_W{1'b0}};
+    end
+    if (state == ST_TEST && term == 5'd13 && test_below) begin
+      lowest <= test;
+    end
+
+    // operands of a term
+    if (step_issue) begin
+      op_a <= step_a(slot[2:1], a_re, a_im);
+      op_b <= byte_of(widen(slot[1] ? b_im : b_re), !slot[0]);
+      op_upper <= !slot[0];
+      op_imaginary <= slot[2];
+    end else if (test_issue) begin
+      op_a <= slot[1] ? wq_im : wq_re;
+      op_b <= byte_of(slot[1] ? total_im_q : total_re_q, !slot[0]);
+      op_upper <= !slot[0];
+      op_imaginary <= 1'b0;
+    end
+
+    // the 9-bit operand in a signed upper 4 and an unsigned lower 5 bits
+    part_high <= op_a * $signed(op_b[OP_B_W-1:5]);
+    part_low <= op_a * $signed({1'b0, op_b[4:0]});
+    part_upper <= op_upper;
+    part_imaginary <= op_imaginary;
+    product <= {part_product_upper[PROD_W-6:0], part_low[4:0]};
+    product_upper <= part_upper;
+    product_imaginary <= part_imaginary;
+
+    // lower half, then the upper half with the carry; the step terms also go into the total
+    sum_low[0] <= {1'b0, acc[product_imaginary][HALF_W-1:0]} + {1'b0, product_term[HALF_W-1:0]};
+    sum_low[1] <= {1'b0, total[product_imaginary][HALF_W-1:0]} + {1'b0, product_term[HALF_W-1:0]};
+    sum_imaginary <= product_imaginary;
+    if (sum_valid) begin
+      acc[sum_imaginary] <= {
+        acc[sum_imaginary][ACC_W-1:HALF_W] + term_high_q + {{(HALF_W - 1) {1'b0}}, sum_low[0][HALF_W]},
+        sum_low[0][HALF_W-1:0]
+      };
+      if (state == ST_STEP) begin
+        total[sum_imaginary] <= {
+          total[sum_imaginary][ACC_W-1:HALF_W] + term_high_q +
+              {{(HALF_W - 1) {1'b0}}, sum_low[1][HALF_W]},
+          sum_low[1][HALF_W-1:0]
+        };
+      end
+    end
+    term_high_q <= product_term[ACC_W-1:HALF_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_valid <= 1'b0;
+      product_valid <= 1'b0;
+      sum_valid <= 1'b0;
+    end else begin
+      part_valid <= op_valid;
+      product_valid <= part_valid;
+      sum_valid <= product_valid;
     end
   end
 

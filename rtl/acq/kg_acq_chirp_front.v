@@ -26,6 +26,7 @@ module kg_acq_chirp_front #(
   localparam integer TERM_W = WIPE_W + 1;
   localparam integer BEAT_W = WIPE_W + 3;
   localparam integer ACC_W = Y_W + 2;
+  localparam integer HALF_Z_W = 13;
 
   integer l;
   integer m;
@@ -156,8 +157,14 @@ module kg_acq_chirp_front #(
   reg [AW-1:0] sample;
   reg signed [Z_W-1:0] z_acc_re;
   reg signed [Z_W-1:0] z_acc_im;
-  reg z_open;
   reg z_store6;
+  reg z_high;
+  reg z_end;
+  reg z_last;
+  reg [HALF_Z_W:0] z_low_re;
+  reg [HALF_Z_W:0] z_low_im;
+  reg [Z_W-HALF_Z_W-1:0] y_high_re;
+  reg [Z_W-HALF_Z_W-1:0] y_high_im;
   reg [3:0] z_ms6;
   reg last6;
   reg abs_v6;
@@ -174,8 +181,10 @@ module kg_acq_chirp_front #(
       sample <= {AW{1'b0}};
       z_acc_re <= {Z_W{1'b0}};
       z_acc_im <= {Z_W{1'b0}};
-      z_open <= 1'b1;
       z_store6 <= 1'b0;
+      z_high <= 1'b0;
+      z_end <= 1'b0;
+      z_last <= 1'b0;
       z_ms6 <= 4'd0;
       last6 <= 1'b0;
       abs_v6 <= 1'b0;
@@ -183,21 +192,42 @@ module kg_acq_chirp_front #(
       y_or <= {Y_W{1'b0}};
     end else begin
       z_store6 <= 1'b0;
+      z_high <= 1'b0;
       last6 <= 1'b0;
       abs_v6 <= y_v5;
       done <= last6;
+      // A sample is added to its millisecond sum in two cycles, the lower 13 bits and then the
+      // upper 12 with the carry, and the sum is cleared in the cycle it is stored; decimated
+      // samples come at least 16 cycles apart.
       if (first1) begin
         sample <= {AW{1'b0}};
-        y_or   <= {Y_W{1'b0}};
-        z_open <= 1'b1;
+        y_or <= {Y_W{1'b0}};
+        z_acc_re <= {Z_W{1'b0}};
+        z_acc_im <= {Z_W{1'b0}};
+      end else if (z_store6) begin
+        z_acc_re <= {Z_W{1'b0}};
+        z_acc_im <= {Z_W{1'b0}};
+      end else if (z_high) begin
+        z_acc_re <= {
+          z_acc_re[Z_W-1:HALF_Z_W] + y_high_re + {{(Z_W - HALF_Z_W - 1) {1'b0}}, z_low_re[HALF_Z_W]},
+          z_low_re[HALF_Z_W-1:0]
+        };
+        z_acc_im <= {
+          z_acc_im[Z_W-1:HALF_Z_W] + y_high_im + {{(Z_W - HALF_Z_W - 1) {1'b0}}, z_low_im[HALF_Z_W]},
+          z_low_im[HALF_Z_W-1:0]
+        };
+        z_store6 <= z_end;
+        last6 <= z_last;
       end else if (y_v5) begin
         sample <= sample + 1'b1;
-        z_acc_re <= (z_open ? {Z_W{1'b0}} : z_acc_re) + y_re_wide;
-        z_acc_im <= (z_open ? {Z_W{1'b0}} : z_acc_im) + y_im_wide;
-        z_open <= (sample[5:0] == 6'd63);
-        z_store6 <= (sample[5:0] == 6'd63);
+        z_low_re <= {1'b0, z_acc_re[HALF_Z_W-1:0]} + {1'b0, y_re_wide[HALF_Z_W-1:0]};
+        z_low_im <= {1'b0, z_acc_im[HALF_Z_W-1:0]} + {1'b0, y_im_wide[HALF_Z_W-1:0]};
+        y_high_re <= y_re_wide[Z_W-1:HALF_Z_W];
+        y_high_im <= y_im_wide[Z_W-1:HALF_Z_W];
+        z_high <= 1'b1;
+        z_end <= (sample[5:0] == 6'd63);
         z_ms6 <= sample[9:6];
-        last6 <= (sample == sample_last);
+        z_last <= (sample == sample_last);
       end
       if (abs_v6) begin
         y_or <= y_or | abs_re6 | abs_im6;

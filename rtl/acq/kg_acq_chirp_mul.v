@@ -25,6 +25,7 @@ module kg_acq_chirp_mul #(
   localparam signed [SUM_W-1:0] ROUND = 26'sd262144;
 
   integer l;
+  integer c;
 
   // valid, last and index travel with the data
   reg [DEPTH:1] valid_q;
@@ -53,14 +54,13 @@ module kg_acq_chirp_mul #(
   assign out_index = index_q[DEPTH];
 
   // Both values are split into an 11-bit upper and lower part, so that no multiply is wider
-  // than 12 by 12 bits. The data spectrum is registered twice, the filter spectrum once, since
-  // it is read a cycle later; each has a register copy for the upper and one for the lower
-  // parts of the other, which synthesis would otherwise merge.
+  // than 12 by 12 bits. Each part feeds four multiplies, and each of those has a register copy
+  // of its own, so that a bit drives about twelve loads; the copies are marked keep because
+  // synthesis merges equal registers. The data spectrum is registered twice, the filter
+  // spectrum once, since it is read a cycle later.
   reg [4*SAMPLE_W-1:0] data1;
-  (* keep *) reg [4*SAMPLE_W-1:0] data_high2;
-  (* keep *) reg [4*SAMPLE_W-1:0] data_low2;
-  (* keep *) reg [4*SAMPLE_W-1:0] filter_high2;
-  (* keep *) reg [4*SAMPLE_W-1:0] filter_low2;
+  (* keep *) reg [4*SAMPLE_W-1:0] data_copy2[0:3];
+  (* keep *) reg [4*SAMPLE_W-1:0] filter_copy2[0:3];
 
   // parts of a product: upper times upper, the two cross terms, lower times lower
   reg signed [SUM_W-1:0] re_hh3[0:LANES-1][0:1];
@@ -88,69 +88,49 @@ module kg_acq_chirp_mul #(
   reg signed [OUT_W-1:0] re_sum7[0:LANES-1];
   reg signed [OUT_W-1:0] im_sum7[0:LANES-1];
 
-  wire signed [HIGH_W-1:0] g_re_high[0:LANES-1];
-  wire signed [LOW_W:0] g_re_low[0:LANES-1];
-  wire signed [HIGH_W-1:0] g_im_high[0:LANES-1];
-  wire signed [LOW_W:0] g_im_low[0:LANES-1];
-  wire signed [HIGH_W-1:0] g_re_high_b[0:LANES-1];
-  wire signed [LOW_W:0] g_re_low_b[0:LANES-1];
-  wire signed [HIGH_W-1:0] g_im_high_b[0:LANES-1];
-  wire signed [LOW_W:0] g_im_low_b[0:LANES-1];
-  wire signed [HIGH_W-1:0] h_re_high[0:LANES-1];
-  wire signed [LOW_W:0] h_re_low[0:LANES-1];
-  wire signed [HIGH_W-1:0] h_im_high[0:LANES-1];
-  wire signed [LOW_W:0] h_im_low[0:LANES-1];
-  wire signed [HIGH_W-1:0] h_re_high_b[0:LANES-1];
-  wire signed [LOW_W:0] h_re_low_b[0:LANES-1];
-  wire signed [HIGH_W-1:0] h_im_high_b[0:LANES-1];
-  wire signed [LOW_W:0] h_im_low_b[0:LANES-1];
-
-  genvar g;
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign g_re_high[g] = data_high2[g*SAMPLE_W+LOW_W+:HIGH_W];
-      assign g_im_high[g] = data_high2[g*SAMPLE_W+DW+LOW_W+:HIGH_W];
-      assign g_re_low[g] = {1'b0, data_low2[g*SAMPLE_W+:LOW_W]};
-      assign g_im_low[g] = {1'b0, data_low2[g*SAMPLE_W+DW+:LOW_W]};
-      assign g_re_high_b[g] = data_low2[g*SAMPLE_W+LOW_W+:HIGH_W];
-      assign g_im_high_b[g] = data_low2[g*SAMPLE_W+DW+LOW_W+:HIGH_W];
-      assign g_re_low_b[g] = {1'b0, data_high2[g*SAMPLE_W+:LOW_W]};
-      assign g_im_low_b[g] = {1'b0, data_high2[g*SAMPLE_W+DW+:LOW_W]};
-      assign h_re_high[g] = filter_high2[g*SAMPLE_W+LOW_W+:HIGH_W];
-      assign h_im_high[g] = filter_high2[g*SAMPLE_W+DW+LOW_W+:HIGH_W];
-      assign h_re_low[g] = {1'b0, filter_low2[g*SAMPLE_W+:LOW_W]};
-      assign h_im_low[g] = {1'b0, filter_low2[g*SAMPLE_W+DW+:LOW_W]};
-      assign h_re_high_b[g] = filter_low2[g*SAMPLE_W+LOW_W+:HIGH_W];
-      assign h_im_high_b[g] = filter_low2[g*SAMPLE_W+DW+LOW_W+:HIGH_W];
-      assign h_re_low_b[g] = {1'b0, filter_high2[g*SAMPLE_W+:LOW_W]};
-      assign h_im_low_b[g] = {1'b0, filter_high2[g*SAMPLE_W+DW+:LOW_W]};
+  // upper and lower parts of the real or imaginary value of a lane in a copy
+  function signed [HIGH_W-1:0] high_part;
+    input [4*SAMPLE_W-1:0] copy;
+    input integer lane;
+    input imaginary;
+    begin
+      high_part = copy[lane*SAMPLE_W+(imaginary?DW : 0)+LOW_W+:HIGH_W];
     end
-  endgenerate
+  endfunction
+
+  function signed [LOW_W:0] low_part;
+    input [4*SAMPLE_W-1:0] copy;
+    input integer lane;
+    input imaginary;
+    begin
+      low_part = {1'b0, copy[lane*SAMPLE_W+(imaginary?DW : 0)+:LOW_W]};
+    end
+  endfunction
 
   // floor((S + 2^18) / 2^19) of S = high 2^22 + cross 2^11 + low, taken 11 bits at a time
   always @(posedge clk) begin
     data1 <= in_data;
-    data_high2 <= data1;
-    data_low2 <= data1;
-    filter_high2 <= filter_data;
-    filter_low2 <= filter_data;
+    for (c = 0; c < 4; c = c + 1) begin
+      data_copy2[c]   <= data1;
+      filter_copy2[c] <= filter_data;
+    end
     for (l = 0; l < LANES; l = l + 1) begin
-      re_hh3[l][0] <= g_re_high[l] * h_re_high[l];
-      re_hh3[l][1] <= g_im_high[l] * h_im_high[l];
-      re_hl3[l][0] <= g_re_high_b[l] * h_re_low[l];
-      re_hl3[l][1] <= g_re_low[l] * h_re_high_b[l];
-      re_hl3[l][2] <= g_im_high_b[l] * h_im_low[l];
-      re_hl3[l][3] <= g_im_low[l] * h_im_high_b[l];
-      re_ll3[l][0] <= g_re_low_b[l] * h_re_low_b[l];
-      re_ll3[l][1] <= g_im_low_b[l] * h_im_low_b[l];
-      im_hh3[l][0] <= g_re_high[l] * h_im_high[l];
-      im_hh3[l][1] <= g_im_high[l] * h_re_high[l];
-      im_hl3[l][0] <= g_re_high_b[l] * h_im_low[l];
-      im_hl3[l][1] <= g_re_low[l] * h_im_high_b[l];
-      im_hl3[l][2] <= g_im_high_b[l] * h_re_low[l];
-      im_hl3[l][3] <= g_im_low[l] * h_re_high_b[l];
-      im_ll3[l][0] <= g_re_low_b[l] * h_im_low_b[l];
-      im_ll3[l][1] <= g_im_low_b[l] * h_re_low_b[l];
+      re_hh3[l][0] <= high_part(data_copy2[0], l, 1'b0) * high_part(filter_copy2[0], l, 1'b0);
+      re_hh3[l][1] <= high_part(data_copy2[0], l, 1'b1) * high_part(filter_copy2[0], l, 1'b1);
+      re_hl3[l][0] <= high_part(data_copy2[1], l, 1'b0) * low_part(filter_copy2[0], l, 1'b0);
+      re_hl3[l][1] <= low_part(data_copy2[0], l, 1'b0) * high_part(filter_copy2[1], l, 1'b0);
+      re_hl3[l][2] <= high_part(data_copy2[1], l, 1'b1) * low_part(filter_copy2[0], l, 1'b1);
+      re_hl3[l][3] <= low_part(data_copy2[0], l, 1'b1) * high_part(filter_copy2[1], l, 1'b1);
+      re_ll3[l][0] <= low_part(data_copy2[1], l, 1'b0) * low_part(filter_copy2[1], l, 1'b0);
+      re_ll3[l][1] <= low_part(data_copy2[1], l, 1'b1) * low_part(filter_copy2[1], l, 1'b1);
+      im_hh3[l][0] <= high_part(data_copy2[2], l, 1'b0) * high_part(filter_copy2[2], l, 1'b1);
+      im_hh3[l][1] <= high_part(data_copy2[2], l, 1'b1) * high_part(filter_copy2[2], l, 1'b0);
+      im_hl3[l][0] <= high_part(data_copy2[3], l, 1'b0) * low_part(filter_copy2[2], l, 1'b1);
+      im_hl3[l][1] <= low_part(data_copy2[2], l, 1'b0) * high_part(filter_copy2[3], l, 1'b1);
+      im_hl3[l][2] <= high_part(data_copy2[3], l, 1'b1) * low_part(filter_copy2[2], l, 1'b0);
+      im_hl3[l][3] <= low_part(data_copy2[2], l, 1'b1) * high_part(filter_copy2[3], l, 1'b0);
+      im_ll3[l][0] <= low_part(data_copy2[3], l, 1'b0) * low_part(filter_copy2[3], l, 1'b1);
+      im_ll3[l][1] <= low_part(data_copy2[3], l, 1'b1) * low_part(filter_copy2[3], l, 1'b0);
 
       re_high4[l] <= re_hh3[l][0] - re_hh3[l][1];
       re_cross4[l][0] <= re_hl3[l][0] + re_hl3[l][1];

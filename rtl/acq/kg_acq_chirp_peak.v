@@ -94,22 +94,25 @@ module kg_acq_chirp_peak (
   wire signed [DW:0] im_round = ($signed({im1[DW-1], im1}) + 23'sd32) >>> 6;
   wire unused_round = &{1'b0, re_round[DW:R_W], im_round[DW:R_W], 1'b0};
 
-  reg [4:2] v_q;
-  reg [4:2] last_q;
-  reg [J_W-1:0] j_q[2:4];
+  reg [5:2] v_q;
+  reg [5:2] last_q;
+  reg [J_W-1:0] j_q[2:5];
   reg signed [R_W-1:0] re2;
   reg signed [R_W-1:0] im2;
   reg [2*R_W-1:0] sq_re3;
   reg [2*R_W-1:0] sq_im3;
-  reg [POWER_W-1:0] power4;
+  reg [R_W:0] power_low4;
+  reg [R_W-1:0] sq_re_high4;
+  reg [R_W-1:0] sq_im_high4;
+  reg [POWER_W-1:0] power5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_q <= 3'd0;
-      last_q <= 3'd0;
+      v_q <= 4'd0;
+      last_q <= 4'd0;
     end else begin
-      v_q <= {v_q[3:2], v1};
-      last_q <= {last_q[3:2], last1};
+      v_q <= {v_q[4:2], v1};
+      last_q <= {last_q[4:2], last1};
     end
   end
 
@@ -117,56 +120,136 @@ module kg_acq_chirp_peak (
     j_q[2] <= j1;
     j_q[3] <= j_q[2];
     j_q[4] <= j_q[3];
+    j_q[5] <= j_q[4];
     re2 <= (re1 > ROUND_TOP) ? 16'sd32767 : re_round[R_W-1:0];
     im2 <= (im1 > ROUND_TOP) ? 16'sd32767 : im_round[R_W-1:0];
     sq_re3 <= re2 * re2;
     sq_im3 <= im2 * im2;
-    power4 <= sq_re3 + sq_im3;
+    power_low4 <= {1'b0, sq_re3[R_W-1:0]} + {1'b0, sq_im3[R_W-1:0]};
+    sq_re_high4 <= sq_re3[2*R_W-1:R_W];
+    sq_im_high4 <= sq_im3[2*R_W-1:R_W];
+    power5 <= {
+      sq_re_high4 + sq_im_high4 + {{(R_W - 1) {1'b0}}, power_low4[R_W]}, power_low4[R_W-1:0]
+    };
   end
 
   // largest power, ties to the lowest output
   reg [POWER_W-1:0] best;
   reg best_any;
-  reg [2:0] state;
-  reg [1:0] step;
-  reg [3:0] bit_count;
-  reg [POWER_W-1:0] left;
-  reg [POWER_W-1:0] right;
-  reg signed [POWER_W+2:0] span;
-  reg signed [POWER_W+1:0] slope;
-  reg [REM_W-1:0] remainder;
-  reg [7:0] quotient;
-  reg edge_peak;
-  reg signed [31:0] peak_term;
-  reg signed [31:0] delta_term;
-  reg signed [31:0] delta_round;
-  reg mag_rd_en;
-  reg [J_W-1:0] mag_rd_addr;
-  wire [POWER_W-1:0] mag_rd_data;
-  wire [REM_W-1:0] span_wide = {{(REM_W - POWER_W - 3) {1'b0}}, span};
-  wire [REM_W-1:0] trial = remainder - span_wide;
-  wire signed [J_W:0] peak_centred = $signed({1'b0, peak}) - CENTRE;
-  wire signed [31:0] peak_wide = {{(32 - J_W - 1) {peak_centred[J_W]}}, peak_centred};
-  wire signed [31:0] delta_wide = {{(32 - J_W) {delta[J_W-1]}}, delta};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best <= {POWER_W{1'b0}};
       best_any <= 1'b0;
       peak <= {J_W{1'b0}};
+    end else if (start) begin
+      best_any <= 1'b0;
+      best <= {POWER_W{1'b0}};
+      peak <= {J_W{1'b0}};
+    end else if (v_q[5]) begin
+      if (!best_any || power5 > best || (power5 == best && j_q[5] < peak)) begin
+        best <= power5;
+        peak <= j_q[5];
+        best_any <= 1'b1;
+      end
+    end
+  end
+
+  // Interpolation and the fine Doppler, once per job. Every wide sum goes through one
+  // subtractor that takes two cycles, the lower 18 bits and then the upper 18 with the borrow.
+  localparam integer HALF_W = REM_W / 2;
+  localparam integer TERM_W = 21;
+  localparam [3:0] OP_TWICE_LESS_LEFT = 4'd0;
+  localparam [3:0] OP_SPAN = 4'd1;
+  localparam [3:0] OP_SLOPE = 4'd2;
+  localparam [3:0] OP_SLOPE_BACK = 4'd3;
+  localparam [3:0] OP_DIVIDE = 4'd4;
+  localparam [3:0] OP_FINE = 4'd5;
+  localparam [3:0] OP_FINE_DELTA = 4'd6;
+
+  reg [2:0] state;
+  reg [1:0] step;
+  reg [3:0] op;
+  reg [3:0] bit_count;
+  reg [POWER_W-1:0] left;
+  reg [POWER_W-1:0] right;
+  reg [REM_W-1:0] span;
+  reg slope_negative;
+  reg [7:0] quotient;
+  reg edge_peak;
+  reg sub_run;
+  reg sub_high;
+  reg sub_done;
+  reg [REM_W-1:0] sub_x;
+  reg [REM_W-1:0] sub_y;
+  reg [HALF_W:0] sub_low;
+  reg [REM_W-1:0] sub_out;
+  reg signed [TERM_W-1:0] peak_term;
+  reg signed [TERM_W-1:0] delta_term;
+  reg signed [TERM_W-1:0] delta_round;
+  reg mag_rd_en;
+  reg [J_W-1:0] mag_rd_addr;
+  wire [POWER_W-1:0] mag_rd_data;
+  wire signed [J_W:0] peak_centred = $signed({1'b0, peak}) - CENTRE;
+  wire signed [TERM_W-1:0] peak_narrow = {{(TERM_W - J_W - 1) {peak_centred[J_W]}}, peak_centred};
+  wire signed [TERM_W-1:0] delta_narrow = {{(TERM_W - J_W) {delta[J_W-1]}}, delta};
+  wire [HALF_W:0] low_diff = {1'b0, sub_x[HALF_W-1:0]} - {1'b0, sub_y[HALF_W-1:0]};
+  wire [HALF_W-1:0] high_diff = sub_x[REM_W-1:HALF_W] - sub_y[REM_W-1:HALF_W] -
+      {{(HALF_W - 1) {1'b0}}, sub_low[HALF_W]};
+  wire sub_negative = sub_out[REM_W-1];
+
+  // operands widened to the subtractor, powers as unsigned, terms and the coarse word signed
+  function [REM_W-1:0] power_wide;
+    input [POWER_W:0] value;
+    begin
+      power_wide = {{(REM_W - POWER_W - 1) {1'b0}}, value};
+    end
+  endfunction
+
+  function [REM_W-1:0] term_wide;
+    input signed [TERM_W-1:0] value;
+    begin
+      term_wide = {{(REM_W - TERM_W) {value[TERM_W-1]}}, value};
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_high <= 1'b0;
+      sub_done <= 1'b0;
+      sub_low  <= {(HALF_W + 1) {1'b0}};
+      sub_out  <= {REM_W{1'b0}};
+    end else begin
+      sub_done <= 1'b0;
+      sub_high <= sub_run;
+      if (sub_run) begin
+        sub_low <= low_diff;
+      end
+      if (sub_high) begin
+        sub_out  <= {high_diff, sub_low[HALF_W-1:0]};
+        sub_done <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       state <= ST_IDLE;
       step <= 2'd0;
+      op <= OP_TWICE_LESS_LEFT;
       bit_count <= 4'd0;
       left <= {POWER_W{1'b0}};
       right <= {POWER_W{1'b0}};
-      span <= {(POWER_W + 3) {1'b0}};
-      slope <= {(POWER_W + 2) {1'b0}};
-      remainder <= {REM_W{1'b0}};
+      span <= {REM_W{1'b0}};
+      slope_negative <= 1'b0;
       quotient <= 8'd0;
       edge_peak <= 1'b0;
-      peak_term <= 32'sd0;
-      delta_term <= 32'sd0;
-      delta_round <= 32'sd0;
+      sub_run <= 1'b0;
+      sub_x <= {REM_W{1'b0}};
+      sub_y <= {REM_W{1'b0}};
+      peak_term <= {TERM_W{1'b0}};
+      delta_term <= {TERM_W{1'b0}};
+      delta_round <= {TERM_W{1'b0}};
       delta <= {J_W{1'b0}};
       fine <= 32'd0;
       done <= 1'b0;
@@ -175,21 +258,10 @@ module kg_acq_chirp_peak (
     end else begin
       done <= 1'b0;
       mag_rd_en <= 1'b0;
-      if (start) begin
-        best_any <= 1'b0;
-        best <= {POWER_W{1'b0}};
-        peak <= {J_W{1'b0}};
-      end else if (v_q[4]) begin
-        if (!best_any || power4 > best || (power4 == best && j_q[4] < peak)) begin
-          best <= power4;
-          peak <= j_q[4];
-          best_any <= 1'b1;
-        end
-      end
-
+      sub_run <= 1'b0;
       case (state)
         ST_IDLE: begin
-          if (last_q[4]) begin
+          if (last_q[5]) begin
             state <= ST_READ;
             step  <= 2'd0;
           end
@@ -214,45 +286,78 @@ module kg_acq_chirp_peak (
             default: begin
               right <= mag_rd_data;
               state <= ST_SPAN;
-              step  <= 2'd0;
+              op <= OP_TWICE_LESS_LEFT;
+              sub_run <= 1'b1;
+              sub_x <= power_wide({best, 1'b0});
+              sub_y <= power_wide({1'b0, left});
             end
           endcase
         end
 
-        // 2B - A - C and C - A
+        // 2B - A - C and |C - A|, then one quotient bit per subtraction; the slope never
+        // exceeds the span
         ST_SPAN: begin
-          step <= step + 1'b1;
-          if (step == 2'd0) begin
-            span  <= {2'b00, best, 1'b0} - {3'b000, left};
-            slope <= {2'b00, right} - {2'b00, left};
-          end else begin
-            span <= span - {3'b000, right};
-            remainder <= slope[POWER_W+1] ? -{{(REM_W - POWER_W - 2) {slope[POWER_W+1]}}, slope} :
-                {{(REM_W - POWER_W - 2) {1'b0}}, slope};
-            quotient <= 8'd0;
-            bit_count <= 4'd0;
-            state <= ST_DIVIDE;
+          if (sub_done) begin
+            sub_run <= 1'b1;
+            case (op)
+              OP_TWICE_LESS_LEFT: begin
+                op <= OP_SPAN;
+                sub_x <= sub_out;
+                sub_y <= power_wide({1'b0, right});
+              end
+              OP_SPAN: begin
+                op <= OP_SLOPE;
+                span <= sub_out;
+                sub_x <= power_wide({1'b0, right});
+                sub_y <= power_wide({1'b0, left});
+              end
+              OP_SLOPE: begin
+                slope_negative <= sub_negative;
+                if (sub_negative) begin
+                  op <= OP_SLOPE_BACK;
+                  sub_x <= power_wide({1'b0, left});
+                  sub_y <= power_wide({1'b0, right});
+                end else begin
+                  op <= OP_DIVIDE;
+                  quotient <= 8'd0;
+                  bit_count <= 4'd0;
+                  sub_x <= sub_out;
+                  sub_y <= span;
+                  state <= ST_DIVIDE;
+                end
+              end
+              default: begin
+                op <= OP_DIVIDE;
+                quotient <= 8'd0;
+                bit_count <= 4'd0;
+                sub_x <= sub_out;
+                sub_y <= span;
+                state <= ST_DIVIDE;
+              end
+            endcase
           end
         end
-
-        // one quotient bit a cycle; the slope never exceeds the span
         ST_DIVIDE: begin
-          bit_count <= bit_count + 1'b1;
-          if (!trial[REM_W-1]) begin
-            remainder <= {trial[REM_W-2:0], 1'b0};
-            quotient  <= {quotient[6:0], 1'b1};
-          end else begin
-            remainder <= {remainder[REM_W-2:0], 1'b0};
-            quotient  <= {quotient[6:0], 1'b0};
-          end
-          if (bit_count == 4'd7) begin
-            state <= ST_SCALE;
+          if (sub_done) begin
+            bit_count <= bit_count + 1'b1;
+            if (!sub_negative) begin
+              sub_x <= {2'b00, sub_out[REM_W-4:0], 1'b0};
+              quotient <= {quotient[6:0], 1'b1};
+            end else begin
+              sub_x <= {sub_x[REM_W-2:0], 1'b0};
+              quotient <= {quotient[6:0], 1'b0};
+            end
+            if (bit_count == 4'd7) begin
+              state <= ST_SCALE;
+            end else begin
+              sub_run <= 1'b1;
+            end
           end
         end
         ST_SCALE: begin
-          if (edge_peak || span == {(POWER_W + 3) {1'b0}}) begin
+          if (edge_peak || span == {REM_W{1'b0}}) begin
             delta <= {J_W{1'b0}};
-          end else if (slope[POWER_W+1]) begin
+          end else if (slope_negative) begin
             delta <= -$signed({1'b0, quotient});
           end else begin
             delta <= $signed({1'b0, quotient});
@@ -261,25 +366,39 @@ module kg_acq_chirp_peak (
           step  <= 2'd0;
         end
 
-        // coarse Doppler plus 1,000 per output and 125/32 per 1/256 output, one add a step
+        // coarse Doppler plus 1,000 per output and 125/32 per 1/256 output, the terms negated
+        // for the subtractor
         ST_SUM: begin
           step <= step + 1'b1;
           case (step)
             2'd0: begin
-              peak_term  <= (peak_wide <<< 10) - (peak_wide <<< 4);
-              delta_term <= (delta_wide <<< 7) - (delta_wide <<< 1);
+              peak_term  <= (peak_narrow <<< 3) + (peak_narrow <<< 4);
+              delta_term <= (delta_narrow <<< 7) - (delta_narrow <<< 1);
             end
             2'd1: begin
-              peak_term  <= peak_term - (peak_wide <<< 3);
-              delta_term <= delta_term - delta_wide;
+              peak_term  <= peak_term - (peak_narrow <<< 10);
+              delta_term <= delta_term - delta_narrow;
             end
             2'd2: begin
-              fine <= coarse + peak_term;
-              delta_round <= (delta_term + 32'sd16) >>> 5;
+              delta_round <= -((delta_term + 21'sd16) >>> 5);
+              op <= OP_FINE;
+              sub_run <= 1'b1;
+              sub_x <= {{(REM_W - 32) {coarse[31]}}, coarse};
+              sub_y <= term_wide(peak_term);
             end
             default: begin
-              fine  <= fine + delta_round;
-              state <= ST_END;
+              step <= step;
+              if (sub_done) begin
+                if (op == OP_FINE) begin
+                  op <= OP_FINE_DELTA;
+                  sub_run <= 1'b1;
+                  sub_x <= sub_out;
+                  sub_y <= term_wide(delta_round);
+                end else begin
+                  fine  <= sub_out[31:0];
+                  state <= ST_END;
+                end
+              end
             end
           endcase
         end
@@ -298,9 +417,9 @@ module kg_acq_chirp_peak (
       .AW(J_W)
   ) u_powers (
       .clk(clk),
-      .wr_en(v_q[4]),
-      .wr_addr(j_q[4]),
-      .wr_data(power4),
+      .wr_en(v_q[5]),
+      .wr_addr(j_q[5]),
+      .wr_data(power5),
       .rd_en(mag_rd_en),
       .rd_addr(mag_rd_addr),
       .rd_data(mag_rd_data)

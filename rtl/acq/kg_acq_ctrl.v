@@ -328,7 +328,7 @@ module kg_acq_ctrl (
   reg chirp_flagged;
   reg [31:0] fine_doppler;
   reg [1:0] dwell_lag;
-  wire [31:0] handoff_doppler;
+  reg [31:0] handoff_doppler;
   wire [31:0] doppler;
   reg [KG_ORIGIN_W-1:0] origin;
   reg origin_valid;
@@ -350,7 +350,13 @@ module kg_acq_ctrl (
   assign busy = (state != ST_IDLE);
   assign chirp_lag = dwell_lag;
   assign chirp_coarse = doppler;
-  assign handoff_doppler = chirp_ran ? fine_doppler : doppler;
+
+  // the handoff takes the fine Doppler when the chirp stage ran; it starts a cycle after either
+  // is set
+  always @(posedge clk) begin
+    handoff_doppler <= chirp_ran ? fine_doppler : doppler;
+  end
+
   assign flushed_in_flight = busy && job_flushed;
 
   // reserved job bits and the parts of wide results that never matter
