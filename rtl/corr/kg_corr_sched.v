@@ -362,13 +362,17 @@ module kg_corr_sched (
   reg [KG_CHGEN_W-1:0] r1_gen_inc_q;
 
 
-  wire r1_live = r1_valid & ~broken_of[r1_band];
+  wire r1_valid_band = r1_valid & ~broken_of[r1_band];
   wire [1:0] r1_op = cmd_op[r1_chan*2+:2];
   // a command taken while the rams are read finds the channel in its lane and is refused as
   // passed, so the read data always hold the pending command
   wire r1_cmd_hit = cmd_pend[r1_chan] & r1_cmd_match;
   wire r1_start = r1_cmd_hit & (r1_op == OP_START[1:0]);
   wire r1_cmd_stop = r1_cmd_hit & (r1_op == OP_STOP[1:0]);
+  // a start taken in the cycle of its channel's grant has no prepared state yet, so the
+  // service is handed back and the channel waits for the preparation
+  wire r1_wait = r1_start & prep_pend[r1_chan];
+  wire r1_live = r1_valid_band & ~r1_wait;
   wire r1_recfg = r1_cmd_hit & (r1_op == OP_RECONFIG[1:0]);
   wire [KG_CHGEN_W-1:0] r1_gen = r1_gen_q;
   wire [KG_CHGEN_W-1:0] r1_gen_inc = r1_gen_inc_q;
@@ -500,7 +504,7 @@ module kg_corr_sched (
       chan_stop_chan <= {KG_CH_W{1'b0}};
     end else begin
       changed_q <= {NCH{1'b0}};
-      deadline_count <= late_count + {{(LANE_CNT_W - 1) {1'b0}}, r1_valid & r1_dry};
+      deadline_count <= late_count + {{(LANE_CNT_W - 1) {1'b0}}, r1_valid & ~r1_wait & r1_dry};
       desc_stop_ev <= 1'b0;
 
       // grant
@@ -541,6 +545,10 @@ module kg_corr_sched (
       end
 
       // restore outcome
+      if (r1_valid_band & r1_wait) begin
+        in_lane_q[r1_chan]   <= 1'b0;
+        lane_busy_q[r1_lane] <= 1'b0;
+      end
       if (r1_live) begin
         if (r1_stop) begin
           // a start pending for a later block keeps the channel scheduled for it
@@ -588,7 +596,7 @@ module kg_corr_sched (
       end
 
       // sticky status
-      if (r1_valid & r1_dry) begin
+      if (r1_valid & ~r1_wait & r1_dry) begin
         sticky_q[r1_chan][ST_DEADLINE] <= 1'b1;
       end
       for (l = 0; l < NLANE; l = l + 1) begin

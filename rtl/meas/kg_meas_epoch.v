@@ -40,9 +40,24 @@ module kg_meas_epoch (
   output reg mark_event;
   output reg [NB*KG_CNT_W-1:0] mark_index;
 
-  // next sample index of each band
+  // next sample index of each band; the count arrives late in the cycle, so the increment
+  // is split in three 16-bit parts whose carries are formed side by side
   reg [NB*KG_CNT_W-1:0] next_index;
+  reg [NB*KG_CNT_W-1:0] count_inc;
+  reg [KG_CNT_W-1:0] count_of;
   integer b;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      count_of = band_count[b*KG_CNT_W+:KG_CNT_W];
+      count_inc[b*KG_CNT_W+:KG_CNT_W] = {
+        count_of[47:32] + {15'd0, &count_of[31:0]},
+        count_of[31:16] + {15'd0, &count_of[15:0]},
+        count_of[15:0] + 16'd1
+      };
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_index <= {NB * KG_CNT_W{1'b0}};
@@ -51,7 +66,7 @@ module kg_meas_epoch (
         if (band_rst[b]) begin
           next_index[b*KG_CNT_W+:KG_CNT_W] <= {KG_CNT_W{1'b0}};
         end else if (band_valid[b]) begin
-          next_index[b*KG_CNT_W+:KG_CNT_W] <= band_count[b*KG_CNT_W+:KG_CNT_W] + 1'b1;
+          next_index[b*KG_CNT_W+:KG_CNT_W] <= count_inc[b*KG_CNT_W+:KG_CNT_W];
         end
       end
     end

@@ -214,6 +214,7 @@ class Case:
             "vague_count": getattr(self, "vague_count", None),
             "band_events": getattr(self, "band_events", None),
             "no_deadline": getattr(self, "no_deadline", False),
+            "restarts": getattr(self, "restarts", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -787,7 +788,35 @@ def case_overlay(c):
                 c.rng.getrandbits(20), chip=chip, ovl_phase=phase, mode=c.rng.choice([0, 2]))
 
 
-CASES = {"starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+def case_restart(c):
+    """Starts of running channels that arrive around the cycle in which the channel is
+    granted for the named block, one cycle apart from one attempt to the next: each is either
+    applied at that block, with a state prepared for it, or cleared as missed."""
+    blocks = 22
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 6)
+    for ch in range(6):
+        c.start(300 + 60 * ch, ch, 0, 1, 1 + ch, c.rates[1 + ch], 1000 * ch)
+    c.restarts = []
+    for n, blk in enumerate(range(4, blocks - 4)):
+        ch = n % 6
+        k = 10 + n
+        chip = c.rng.randrange(cm.Descriptor(c.descs[1 + ch]).period)
+        frac = c.rng.getrandbits(32)
+        carr_phase = c.rng.getrandbits(32)
+        code = c.rates[1 + ch] + 2000 + blk
+        carr = 40000 + blk
+        t = block_done_cycle(blk)
+        for a, v in [(0x000, frac), (0x004, chip), (0x008, code), (0x00C, carr_phase),
+                     (0x010, carr), (0x014, 0x1234), (0x018, blk), (0x01C, 0),
+                     (0x020, (1 + ch) | (8 << 16) | (16 << 24)), (0x024, 0)]:
+            c.ev(t - 400, "W", a, v)
+        c.ev(t - 8 + k, "W", 0x028, ch | (OP_START << 8))
+        c.restarts.append((ch, blk, frac, chip, code, carr_phase, carr))
+
+
+CASES = {"restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
@@ -908,6 +937,42 @@ def race_outcomes(scen, bands, log):
                                                enumerate(cmds) if found is not None and
                                                (found >> n) & 1],
                              (min(counts), max(counts)) if counts else (0, 0))
+    return chosen
+
+
+def restart_outcomes(scen, bands, log):
+    """For each channel of the restart case, the lives that its dumps match: one for each of
+    its starts that was applied, from the start's block on."""
+    descs = [cm.Descriptor(w) for w in scen["descs"]]
+    got = {}
+    for p in log["DUMP"]:
+        w = [int(x, 16) for x in p[1:17]]
+        got[((w[0] >> 8) & 63, (w[0] >> 16) & 255, w[1])] = w
+    chosen = {}
+    for ld in scen["lives"]:
+        first = cm.Life(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0)
+        first.__dict__.update(ld)
+        cmds = [r for r in scen["restarts"] if r[0] == first.chan]
+        band, _ = bands[first.band][first.timeline]
+        hz = len(band.i) // BLOCK * BLOCK
+        mine = {k: w for k, w in got.items() if k[0] == first.chan}
+        found = None
+        for mask in range(1 << len(cmds)):
+            lives = [first]
+            for n, (ch, blk, frac, chip, code, carr_phase, carr) in enumerate(cmds):
+                if (mask >> n) & 1:
+                    new = cm.Life(ch, first.band, (lives[-1].gen + 1) & 0xFF, blk, frac, chip,
+                                  code, carr_phase, carr, first.code_id, 8, 16)
+                    lives.append(new)
+            model = {}
+            for n, life in enumerate(lives):
+                life.stop_block = lives[n + 1].block if n + 1 < len(lives) else None
+                dumps, _, _ = cm.run_life(life, band, descs[life.code_id], scen["code_mem"], hz, [])
+                for d in dumps:
+                    model[(life.chan, life.gen, d[1])] = d
+            if mine and model.keys() >= mine.keys() and all(model[k] == w for k, w in mine.items()):
+                found = (mask, len(cmds))
+        chosen[first.chan] = found
     return chosen
 
 
@@ -1204,6 +1269,17 @@ def check(test, d):
         chk.ok(total - high > 0 and low > 0, "both outcomes seen")
         
         print("corr_%s: %d to %d of %d commands applied" % (chk.name, low, high, total))
+    if scen.get("restarts"):
+        chosen = restart_outcomes(scen, bands, log)
+        applied = 0
+        for chan, found in sorted(chosen.items()):
+            chk.ok(found is not None, "channel %d dumps match an outcome of its starts" % chan)
+            if found:
+                applied += bin(found[0]).count("1")
+        chk.ok(applied > 0, "%d of %d starts applied" % (applied, len(scen["restarts"])))
+        print("corr_%s: %d of %d starts applied" % (chk.name, applied, len(scen["restarts"])))
+        check_rb(chk, scen, log)
+        return chk.close()
     expect, latches, lives = model_dumps(scen, bands)
     vague = {k for life in lives for k in life.vague_keys}
     if scen.get("vague_count") is not None:

@@ -11,7 +11,7 @@ CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet
   basic-small-random overrun-large overrun-small epochign-large epochign-small gap-large \
   gap-small stresscg-large basiccg-small period-large period-small periodcg-large \
   startrst-large startrst-small startrst-large-random starts-large starts-small overlay-large \
-  overlay-small
+  overlay-small restart-large restart-small
 
 corr_test = $(word 1,$(subst -, ,$(1)))
 corr_build = $(word 2,$(subst -, ,$(1)))
@@ -84,3 +84,16 @@ test-corr-equiv-lat_hi test-corr-equiv-lat_hi_seen: test-corr-equiv-%:
 	@cat $(CORR_BUILD)/equiv_$*.txt
 
 UNIT_TESTS += test-corr test-corr-equiv
+
+# the same cases built in Verilator through the coverage runner, checked as in the simulator
+CORR_VERILATOR_CASES := basic-large stress-small epoch-large overload-small starts-large \
+  overlay-small
+CORR_VERILATOR_OUT = $(abspath $(BUILD))/corr-verilator
+
+.PHONY: test-corr-verilator
+
+test-corr-verilator:
+	$(MAKE) --no-print-directory BUILD=$(CORR_VERILATOR_OUT) SIM_FLAGS= \
+	  'SIM=$(PYTHON) $(abspath dv/coverage/cov_run.py) --work $(CORR_VERILATOR_OUT)/obj \
+	  --data $(CORR_VERILATOR_OUT)/data --verilator "$(VERILATOR)" --timeout 7200 --' \
+	  $(addprefix test-corr-,$(CORR_VERILATOR_CASES))
