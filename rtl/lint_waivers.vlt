@@ -30,6 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_reacq.v" -match "*'low_prod'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_reacq.v" -match "*'doppler_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_top.v" -match "*'vec_?'*"
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_loop.v" -match "*'m?_mean'*"
+// tracking: only the upper word of the aiding sum is the aiding
+lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_loop.v" -match "*'aid_sum'*"
 // tracking: the means are bounded (m2 below 2^16, m4 below 2^32) by the window length and the 16-bit amplitude
 // tracking: only some fields of the dump word, the configuration record and the job registers are used here
 lint_off -rule UNUSEDSIGNAL -file "*trk/kg_trk_intake.v" -match "*'dump_word0'*"

@@ -2,7 +2,8 @@ module kg_trk_add64 (
     input  wire        clk,
     input  wire [63:0] a,
     input  wire [63:0] b,
-    output wire [63:0] sum
+    output wire [63:0] sum,
+    output wire [63:0] sum_next
 );
 
   // two 32-bit halves added at once, the low carry goes in one register later
@@ -10,10 +11,12 @@ module kg_trk_add64 (
   reg [31:0] high_q;
   reg [63:0] sum_q;
 
+  assign sum_next = {high_q + {31'd0, low_q[32]}, low_q[31:0]};
+
   always @(posedge clk) begin
     low_q  <= {1'b0, a[31:0]} + {1'b0, b[31:0]};
     high_q <= a[63:32] + b[63:32];
-    sum_q  <= {high_q + {31'd0, low_q[32]}, low_q[31:0]};
+    sum_q  <= sum_next;
   end
 
   assign sum = sum_q;

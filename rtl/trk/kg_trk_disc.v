@@ -232,7 +232,8 @@ module kg_trk_disc (
   reg signed [25:0] newton_low;
   reg signed [25:0] newton_high;
   reg signed [15:0] dll_c;
-  reg signed [33:0] term_prod;
+  reg signed [25:0] term_low;
+  reg signed [25:0] term_high;
   reg signed [24:0] pli_diff_c;
 
   wire signed [15:0] err_p16 = err_p_c[31:16];
@@ -302,7 +303,14 @@ module kg_trk_disc (
   wire signed [15:0] dll_next = (dll_wide > 19'sd32767) ? 16'sd32767 :
       ((dll_wide < -19'sd32768) ? -16'sd32768 : dll_wide[15:0]);
 
-  // loop term products, one multiply per cycle, operands registered as above
+  // loop term products, one multiply per cycle from operands registered as above, as two
+  // partial products added up in the cycle that takes the product
+  reg signed [16:0] term_a_q;
+  reg signed [16:0] term_b_q;
+  wire signed [25:0] term_low_mul = term_a_q * $signed({1'b0, term_b_q[7:0]});
+  wire signed [25:0] term_high_mul = term_a_q * $signed(term_b_q[16:8]);
+  wire signed [33:0] term_prod = {{8{term_low[25]}}, term_low} + {term_high, 8'd0};
+
   reg signed  [16:0] term_a;
   reg signed  [16:0] term_b;
   always @(*) begin
@@ -342,10 +350,6 @@ module kg_trk_disc (
     end
   end
 
-  reg signed [16:0] term_a_q;
-  reg signed [16:0] term_b_q;
-  wire signed [33:0] term_mul = term_a_q * term_b_q;
-
   // sra(product 2^16, h) on 64 bits
   reg [4:0] term_shift;
   always @(*) begin
@@ -381,7 +385,8 @@ module kg_trk_disc (
     newton_high <= newton_high_mul;
     term_a_q    <= term_a;
     term_b_q    <= term_b;
-    term_prod   <= term_mul;
+    term_low    <= term_low_mul;
+    term_high   <= term_high_mul;
     if (ph == TRK_PH_LAST) begin
       gen_c   <= gen_b;
       tag_c   <= count_b[KG_EPOCH_TAG_W-1:0];

@@ -89,11 +89,9 @@ module kg_trk_loop (
   reg trans_d;
   reg [63:0] term_k1_d;
   reg [63:0] term_k2_d;
-  reg [63:0] term_k3_d;
   reg [63:0] term_kf1_d;
   reg [63:0] term_kf2_d;
   reg [63:0] term_kd1_d;
-  reg [63:0] term_kd2_d;
   reg [31:0] power_d;
   reg [31:0] power_sq_d;
   reg [31:0] carr_rate_d;
@@ -113,15 +111,24 @@ module kg_trk_loop (
   wire [TRK_SUM_W-1:0] m2_mean = state_d[TRK_ST_M2+:TRK_SUM_W] >> (cn0_log2 + 5'd16);
   wire [TRK_SUM_W-1:0] m4_mean = state_d[TRK_ST_M4+:TRK_SUM_W] >> cn0_log2;
 
+  // adder operands, chosen and registered in the cycle before each add, so that the adders
+  // start from flops; a sum taken back is the one their output register is about to hold
   reg [63:0] carr_a;
   reg [63:0] carr_b;
   reg [63:0] code_a;
   reg [63:0] code_b;
+  reg [63:0] carr_a_q;
+  reg [63:0] carr_b_q;
+  reg [63:0] code_a_q;
+  reg [63:0] code_b_q;
   wire [63:0] carr_sum;
   wire [63:0] code_sum;
+  wire [63:0] carr_sum_next;
+  wire [63:0] code_sum_next;
 
   // phase flags a cycle ahead of the frame counter, which free-runs from 0 after reset; the
-  // operand choices in front of the multipliers read these instead of decoding the counter
+  // operand choices in front of the adders and multipliers read these instead of decoding
+  // the counter
   (* keep *) reg [15:0] at;
 
   always @(posedge clk or negedge rst_n) begin
@@ -133,50 +140,59 @@ module kg_trk_loop (
   end
 
   always @(*) begin
-    carr_a = carr_sum;
+    carr_a = carr_sum_next;
     carr_b = term_kf2_d;
-    if (at[0]) begin
-      carr_a = state_d[TRK_ST_C2+:64];
-      carr_b = term_k3_d;
+    if (at[15]) begin
+      carr_a = state_c[TRK_ST_C2+:64];
+      carr_b = term_k3_c;
     end
-    if (at[4]) begin
+    if (at[3]) begin
       carr_a = state_d[TRK_ST_C1+:64];
-      carr_b = carr_sum;
+      carr_b = carr_sum_next;
     end
-    if (at[6]) carr_b = term_k2_d;
-    if (at[8]) carr_b = term_kf1_d;
-    if (at[10]) carr_b = term_k1_d;
+    if (at[5]) carr_b = term_k2_d;
+    if (at[7]) carr_b = term_kf1_d;
+    if (at[9]) carr_b = term_k1_d;
   end
 
   always @(*) begin
-    code_a = code_sum;
+    code_a = code_sum_next;
     code_b = term_kd1_d;
-    if (at[0]) begin
-      code_a = state_d[TRK_ST_CD+:64];
-      code_b = term_kd2_d;
+    if (at[15]) begin
+      code_a = state_c[TRK_ST_CD+:64];
+      code_b = term_kd2_c;
     end
-    if (at[4]) begin
+    if (at[3]) begin
       code_a = m2_base;
       code_b = {32'd0, power_d};
     end
-    if (at[6]) begin
+    if (at[5]) begin
       code_a = m4_base;
       code_b = {32'd0, power_sq_d};
     end
   end
 
+  always @(posedge clk) begin
+    carr_a_q <= carr_a;
+    carr_b_q <= carr_b;
+    code_a_q <= code_a;
+    code_b_q <= code_b;
+  end
+
   kg_trk_add64 u_carr_add (
       .clk(clk),
-      .a  (carr_a),
-      .b  (carr_b),
-      .sum(carr_sum)
+      .a(carr_a_q),
+      .b(carr_b_q),
+      .sum(carr_sum),
+      .sum_next(carr_sum_next)
   );
 
   kg_trk_add64 u_code_add (
       .clk(clk),
-      .a  (code_a),
-      .b  (code_b),
-      .sum(code_sum)
+      .a(code_a_q),
+      .b(code_b_q),
+      .sum(code_sum),
+      .sum_next(code_sum_next)
   );
 
   wire signed [32:0] carr_delta = $signed(
@@ -206,11 +222,9 @@ module kg_trk_loop (
       trans_d    <= trans_c;
       term_k1_d  <= term_k1_c;
       term_k2_d  <= term_k2_c;
-      term_k3_d  <= term_k3_c;
       term_kf1_d <= term_kf1_c;
       term_kf2_d <= term_kf2_c;
       term_kd1_d <= term_kd1_c;
-      term_kd2_d <= term_kd2_c;
       power_d    <= power_c;
       power_sq_d <= power_sq_c;
     end
@@ -256,7 +270,6 @@ module kg_trk_loop (
   reg signed [25:0] aid_low;
   reg signed [25:0] aid_high;
   reg [31:0] part_ll;
-  reg [31:0] part_lh;
   reg signed [33:0] part_hl;
   reg signed [33:0] part_hh;
   reg [31:0] code_partial_e;
@@ -294,22 +307,31 @@ module kg_trk_loop (
 
   reg [63:0] aid_add_a;
   reg [63:0] aid_add_b;
+  reg [63:0] aid_add_a_q;
+  reg [63:0] aid_add_b_q;
   wire [63:0] aid_sum;
+  wire [63:0] aid_sum_next;
   always @(*) begin
-    aid_add_a = aid_sum;
+    aid_add_a = aid_sum_next;
     aid_add_b = {{30{part_hh[33]}}, part_hh} << 32;
-    if (at[3]) begin
+    if (at[2]) begin
       aid_add_a = {32'd0, part_ll};
-      aid_add_b = {16'd0, part_lh, 16'd0};
+      aid_add_b = {16'd0, aid_prod[31:0], 16'd0};
     end
-    if (at[5]) aid_add_b = {{14{part_hl[33]}}, part_hl, 16'd0};
+    if (at[4]) aid_add_b = {{14{part_hl[33]}}, part_hl, 16'd0};
+  end
+
+  always @(posedge clk) begin
+    aid_add_a_q <= aid_add_a;
+    aid_add_b_q <= aid_add_b;
   end
 
   kg_trk_add64 u_aid_add (
       .clk(clk),
-      .a  (aid_add_a),
-      .b  (aid_add_b),
-      .sum(aid_sum)
+      .a(aid_add_a_q),
+      .b(aid_add_b_q),
+      .sum(aid_sum),
+      .sum_next(aid_sum_next)
   );
 
   // digit-by-digit square root of the clamped moment difference
@@ -359,7 +381,6 @@ module kg_trk_loop (
     end
     case (ph)
       4'd1: part_ll <= aid_prod[31:0];
-      4'd2: part_lh <= aid_prod[31:0];
       4'd3: part_hl <= aid_prod;
       4'd4: part_hh <= aid_prod;
       4'd9: code_partial_e <= cfg_e[TRK_CFG_CODE_RATE+:32] + aid_sum[63:32];
