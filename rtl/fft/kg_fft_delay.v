@@ -10,7 +10,7 @@ module kg_fft_delay #(
 );
 
   generate
-    if (DELAY < 3) begin : g_shift
+    if (DELAY < 4) begin : g_shift
       reg [WIDTH-1:0] shift_q[0:DELAY-1];
       integer i;
 
@@ -33,10 +33,14 @@ module kg_fft_delay #(
       localparam integer DEPTH = 1 << AW;
       localparam integer READ_BACK = DELAY - 2;
       localparam integer RD_START = DEPTH - READ_BACK;
+      // the write side runs a tick behind through its input register
+      localparam integer WR_START = DEPTH - 1;
 
       // The pointers that address the memory are copies of the counters, kept apart from them
       // and from the pointers of the other stages, which count alike. The counters then do not
-      // read back through the wide address nets, and each pointer drives its own memory.
+      // read back through the wide address nets, and each pointer drives its own memory. A
+      // pointer holds by taking its counter, which equals it, so it never reads itself back
+      // either.
       (* keep *) reg [AW-1:0] wr_count;
       (* keep *) reg [AW-1:0] rd_count;
       (* keep *) reg [AW-1:0] wr_addr;
@@ -44,23 +48,35 @@ module kg_fft_delay #(
       wire [AW-1:0] wr_count_next = wr_count + 1'b1;
       wire [AW-1:0] rd_count_next = rd_count + 1'b1;
       wire [WIDTH-1:0] ram_data;
+      reg [WIDTH-1:0] in_q;
       reg [WIDTH-1:0] out_q;
+
+      // the word in from the butterfly is registered before the memory, which then writes it
+      // a tick later at the address it would have had without the register
+      always @(posedge clk) begin
+        if (ce) begin
+          in_q <= din;
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_count <= {AW{1'b0}};
+          wr_count <= WR_START[AW-1:0];
           rd_count <= RD_START[AW-1:0];
-          wr_addr  <= {AW{1'b0}};
+          wr_addr  <= WR_START[AW-1:0];
           rd_addr  <= RD_START[AW-1:0];
         end else if (ce) begin
           wr_count <= wr_count_next;
           rd_count <= rd_count_next;
           wr_addr  <= wr_count_next;
           rd_addr  <= rd_count_next;
+        end else begin
+          wr_addr  <= wr_count;
+          rd_addr  <= rd_count;
         end
       end
 
-      // the word read now was written DELAY - 2 ticks ago, and the output register adds one
+      // the word read now came in DELAY - 2 ticks ago, and the output register adds one
       kg_lib_ram_1r1w #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH),
@@ -69,7 +85,7 @@ module kg_fft_delay #(
           .clk(clk),
           .wr_en(ce),
           .wr_addr(wr_addr),
-          .wr_data(din),
+          .wr_data(in_q),
           .rd_en(ce),
           .rd_addr(rd_addr),
           .rd_data(ram_data)
