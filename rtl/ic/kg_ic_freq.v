@@ -87,7 +87,7 @@ module kg_ic_freq (
     turns_wide << 4,
     ~turns_wide
   };
-  localparam [2:0] NEGATED = 3'd3;
+  localparam [3:0] NEGATED = 4'd3;
 
   wire product_valid;
   wire [PROD_W-1:0] product;

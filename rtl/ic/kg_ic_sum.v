@@ -16,7 +16,7 @@ module kg_ic_sum (
   localparam integer HIGH_W = W - LOW_W;
   localparam integer GROW_W = $clog2(N + 1) + 1;
   localparam integer LOW_SUM_W = LOW_W + GROW_W;
-  localparam integer CARRY_W = 3;
+  localparam integer CARRY_W = 4;
 
   input wire clk;
   input wire rst_n;
