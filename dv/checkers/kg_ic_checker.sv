@@ -92,8 +92,8 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
       g_notch[1].u_notch.d_valid |
       g_notch[1].u_notch.e_valid |
       g_notch[1].u_notch.coef_valid |
-      g_notch[1].u_notch.u_p_i.low_valid |
-      g_notch[1].u_notch.u_p_i.out_valid,
+      g_notch[1].u_notch.u_products.u_p_i.low_valid |
+      g_notch[1].u_notch.u_products.u_p_i.out_valid,
       g_notch[0].u_notch.a_valid |
       g_notch[0].u_notch.b_valid |
       g_notch[0].u_notch.c1_valid |
@@ -101,8 +101,8 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
       g_notch[0].u_notch.d_valid |
       g_notch[0].u_notch.e_valid |
       g_notch[0].u_notch.coef_valid |
-      g_notch[0].u_notch.u_p_i.low_valid |
-      g_notch[0].u_notch.u_p_i.out_valid
+      g_notch[0].u_notch.u_products.u_p_i.low_valid |
+      g_notch[0].u_notch.u_products.u_p_i.out_valid
     }),
     .coef_valid(coef_valid)
 );
