@@ -40,7 +40,6 @@ module kg_ic_band (
   localparam integer CTRL_ENABLE = 0;
   localparam integer CTRL_FREEZE = 1;
   localparam integer CTRL_BYPASS = 2;
-  localparam integer CTRL_POLE = 4;
   localparam integer CTRL_STEP = 8;
   localparam integer FIELD_W = 4;
 
@@ -77,6 +76,7 @@ module kg_ic_band (
   wire [SCALE_W-1:0] scale_wdata;
   wire [SCALE_W-1:0] scale;
   wire [NOTCHES*CTRL_W-1:0] notch_ctrl;
+  wire [NOTCHES*FIELD_W-1:0] notch_pole;
   wire [LEVEL_W-1:0] engage_level;
   wire [LEVEL_W-1:0] release_level;
   wire [COUNT_W-1:0] hold;
@@ -107,6 +107,7 @@ module kg_ic_band (
       .scale_wdata(scale_wdata),
       .scale(scale),
       .notch_ctrl(notch_ctrl),
+      .notch_pole(notch_pole),
       .engage_level(engage_level),
       .release_level(release_level),
       .hold(hold),
@@ -156,7 +157,7 @@ module kg_ic_band (
           .enable(ctrl[CTRL_ENABLE]),
           .freeze(ctrl[CTRL_FREEZE]),
           .bypass(ctrl[CTRL_BYPASS]),
-          .pole(ctrl[CTRL_POLE+:FIELD_W]),
+          .pole(notch_pole[n*FIELD_W+:FIELD_W]),
           .step(ctrl[CTRL_STEP+:FIELD_W]),
           .engage_level(engage_level),
           .release_level(release_level),

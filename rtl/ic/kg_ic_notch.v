@@ -63,8 +63,6 @@ module kg_ic_notch (
   localparam integer A_SHIFT = 10;
   localparam integer LG_W = 9;
   localparam integer MANT_W = 4;
-  localparam [CTRL_W-1:0] POLE_MIN = 3;
-  localparam [CTRL_W-1:0] POLE_MAX = 10;
   localparam [LEAD_W-1:0] LEAD_MIN = 6;
 
   localparam signed [Y_W-1:0] OUT_MAX = 127;
@@ -167,18 +165,18 @@ module kg_ic_notch (
 
   assign settling = (settle_q != {SETTLE_W{1'b0}});
 
-  // stage h: filter terms of the next sample, kept up to date with the pole in every cycle
-  wire [CTRL_W-1:0] pole_used = (pole < POLE_MIN) ? POLE_MIN : (pole > POLE_MAX) ? POLE_MAX : pole;
-  wire [SHIFT_W-1:0] pole_shift = P_FRAC[SHIFT_W-1:0] + {{(SHIFT_W - CTRL_W) {1'b0}}, pole_used};
-  wire signed [P_W-1:0] d_i_full = p_i >>> pole_shift;
-  wire signed [P_W-1:0] d_q_full = p_q >>> pole_shift;
+  // stage h: filter terms of the next sample, kept up to date with the pole in every cycle;
+  // the pole arrives clamped to 3 to 10
   wire signed [R_W-1:0] r_i = p_i[P_W-1:P_FRAC];
   wire signed [R_W-1:0] r_q = p_q[P_W-1:P_FRAC];
+  wire signed [R_W-1:0] d_i_full = r_i >>> pole;
+  wire signed [R_W-1:0] d_q_full = r_q >>> pole;
   wire signed [T_W-1:0] r_i_wide = {r_i[R_W-1], r_i};
   wire signed [T_W-1:0] r_q_wide = {r_q[R_W-1], r_q};
   wire signed [T_W-1:0] t_i = r_i_wide - {{(T_W - Y_W) {d_i_full[Y_W-1]}}, d_i_full[Y_W-1:0]};
   wire signed [T_W-1:0] t_q = r_q_wide - {{(T_W - Y_W) {d_q_full[Y_W-1]}}, d_q_full[Y_W-1:0]};
-  wire [2*(P_W-Y_W)-1:0] unused_shift = {d_i_full[P_W-1:Y_W], d_q_full[P_W-1:Y_W]};
+  wire [2*(R_W-Y_W)-1:0] unused_shift = {d_i_full[R_W-1:Y_W], d_q_full[R_W-1:Y_W]};
+  wire [2*P_FRAC-1:0] unused_fraction = {p_i[P_FRAC-1:0], p_q[P_FRAC-1:0]};
 
   reg signed [Y_W-1:0] h_d_i;
   reg signed [Y_W-1:0] h_d_q;

@@ -16,6 +16,7 @@ module kg_ic_regs (
     scale_wdata,
     scale,
     notch_ctrl,
+    notch_pole,
     engage_level,
     release_level,
     hold,
@@ -47,6 +48,10 @@ module kg_ic_regs (
   localparam integer CTRL_ENABLE = 0;
   localparam integer CTRL_FREEZE = 1;
   localparam integer CTRL_BYPASS = 2;
+  localparam integer CTRL_POLE = 4;
+  localparam integer POLE_W = 4;
+  localparam [POLE_W-1:0] POLE_MIN = 3;
+  localparam [POLE_W-1:0] POLE_MAX = 10;
 
   localparam [OFF_W-1:0] OFF_REQ_CTRL = 10'h000;
   localparam [OFF_W-1:0] OFF_REQ_TARGET = 10'h004;
@@ -88,6 +93,7 @@ module kg_ic_regs (
   output reg [SCALE_W-1:0] scale_wdata;
   input wire [SCALE_W-1:0] scale;
   output wire [NOTCHES*CTRL_W-1:0] notch_ctrl;
+  output wire [NOTCHES*POLE_W-1:0] notch_pole;
   output reg [LEVEL_W-1:0] engage_level;
   output reg [LEVEL_W-1:0] release_level;
   output reg [COUNT_W-1:0] hold;
@@ -139,6 +145,12 @@ module kg_ic_regs (
   wire do_read = req_q & ~write_q & ~bad;
 
   reg [CTRL_W-1:0] ctrl_q[0:NOTCHES-1];
+  reg [POLE_W-1:0] pole_q[0:NOTCHES-1];
+
+  // the pole is kept clamped beside the control word, to keep the clamp off the notch's path
+  wire [POLE_W-1:0] pole_written = wdata_q[CTRL_POLE+:POLE_W];
+  wire [POLE_W-1:0] pole_clamped = (pole_written < POLE_MIN) ? POLE_MIN :
+      (pole_written > POLE_MAX) ? POLE_MAX : pole_written;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,6 +165,8 @@ module kg_ic_regs (
       settle        <= SETTLE_RESET;
       ctrl_q[0]     <= NOTCH_CTRL_RESET;
       ctrl_q[1]     <= NOTCH_CTRL_RESET;
+      pole_q[0]     <= POLE_MIN;
+      pole_q[1]     <= POLE_MIN;
     end else begin
       scale_wr <= 1'b0;
       if (do_write) begin
@@ -170,8 +184,14 @@ module kg_ic_regs (
           OFF_RELEASE: release_level <= wdata_q[LEVEL_W-1:0];
           OFF_HOLD: hold <= wdata_q[COUNT_W-1:0];
           OFF_SETTLE: settle <= wdata_q[SETTLE_W-1:0];
-          OFF_NOTCH0: ctrl_q[0] <= wdata_q[CTRL_W-1:0] & CTRL_MASK;
-          OFF_NOTCH1: ctrl_q[1] <= wdata_q[CTRL_W-1:0] & CTRL_MASK;
+          OFF_NOTCH0: begin
+            ctrl_q[0] <= wdata_q[CTRL_W-1:0] & CTRL_MASK;
+            pole_q[0] <= pole_clamped;
+          end
+          OFF_NOTCH1: begin
+            ctrl_q[1] <= wdata_q[CTRL_W-1:0] & CTRL_MASK;
+            pole_q[1] <= pole_clamped;
+          end
           default: ;
         endcase
       end
@@ -179,6 +199,7 @@ module kg_ic_regs (
   end
 
   assign notch_ctrl = {ctrl_q[1], ctrl_q[0]};
+  assign notch_pole = {pole_q[1], pole_q[0]};
 
   // notch reports
   wire [CTRL_W-1:0] sel_ctrl = notch_sel ? ctrl_q[1] : ctrl_q[0];
