@@ -47,15 +47,8 @@ module kg_ic_notch (
   localparam integer P_W = 35;
   localparam integer P_FRAC = 17;
   localparam integer R_W = P_W - P_FRAC;
-  localparam integer CHUNKS = 4;
-  localparam integer CHUNK_W = 4;
-  localparam integer G_PART_W = Y_W + CHUNK_W + 1;
   localparam integer G_W = Y_W + U_W + 1;
-  localparam integer P_PART_W = W_W + CHUNK_W + 1;
-  localparam integer TERMS = 2 * CHUNKS;
   localparam integer T_W = R_W + 1;
-  localparam integer G_LOW_W = 16;
-  localparam integer P_LOW_W = 17;
   localparam integer G_UP = 17;
   localparam integer G_WIDE_W = G_W + G_UP;
   localparam integer DELTA_W = 28;
@@ -70,8 +63,6 @@ module kg_ic_notch (
   localparam integer A_SHIFT = 10;
   localparam integer LG_W = 9;
   localparam integer MANT_W = 4;
-  localparam [CTRL_W-1:0] POLE_MIN = 3;
-  localparam [CTRL_W-1:0] POLE_MAX = 10;
   localparam [LEAD_W-1:0] LEAD_MIN = 6;
 
   localparam signed [Y_W-1:0] OUT_MAX = 127;
@@ -174,18 +165,18 @@ module kg_ic_notch (
 
   assign settling = (settle_q != {SETTLE_W{1'b0}});
 
-  // stage h: filter terms of the next sample, kept up to date with the pole in every cycle
-  wire [CTRL_W-1:0] pole_used = (pole < POLE_MIN) ? POLE_MIN : (pole > POLE_MAX) ? POLE_MAX : pole;
-  wire [SHIFT_W-1:0] pole_shift = P_FRAC[SHIFT_W-1:0] + {{(SHIFT_W - CTRL_W) {1'b0}}, pole_used};
-  wire signed [P_W-1:0] d_i_full = p_i >>> pole_shift;
-  wire signed [P_W-1:0] d_q_full = p_q >>> pole_shift;
+  // stage h: filter terms of the next sample, kept up to date with the pole in every cycle;
+  // the pole arrives clamped to 3 to 10
   wire signed [R_W-1:0] r_i = p_i[P_W-1:P_FRAC];
   wire signed [R_W-1:0] r_q = p_q[P_W-1:P_FRAC];
+  wire signed [R_W-1:0] d_i_full = r_i >>> pole;
+  wire signed [R_W-1:0] d_q_full = r_q >>> pole;
   wire signed [T_W-1:0] r_i_wide = {r_i[R_W-1], r_i};
   wire signed [T_W-1:0] r_q_wide = {r_q[R_W-1], r_q};
   wire signed [T_W-1:0] t_i = r_i_wide - {{(T_W - Y_W) {d_i_full[Y_W-1]}}, d_i_full[Y_W-1:0]};
   wire signed [T_W-1:0] t_q = r_q_wide - {{(T_W - Y_W) {d_q_full[Y_W-1]}}, d_q_full[Y_W-1:0]};
-  wire [2*(P_W-Y_W)-1:0] unused_shift = {d_i_full[P_W-1:Y_W], d_q_full[P_W-1:Y_W]};
+  wire [2*(R_W-Y_W)-1:0] unused_shift = {d_i_full[R_W-1:Y_W], d_q_full[R_W-1:Y_W]};
+  wire [2*P_FRAC-1:0] unused_fraction = {p_i[P_FRAC-1:0], p_q[P_FRAC-1:0]};
 
   reg signed [Y_W-1:0] h_d_i;
   reg signed [Y_W-1:0] h_d_q;
@@ -308,17 +299,7 @@ module kg_ic_notch (
     else if (in_valid & settling) settle_q <= settle_q - 1'b1;
   end
 
-  // stage b: gradient and coefficient partial products, magnitudes, filter state
-  // the filter state is cut into four-bit pieces, so a stage holds one 18 x 5 multiply
-  function signed [CHUNK_W:0] piece;
-    input [U_W-1:0] value;
-    input integer k;
-    begin
-      if (k == CHUNKS - 1) piece = {value[U_W-1], value[U_W-1-:CHUNK_W]};
-      else piece = {1'b0, value[k*CHUNK_W+:CHUNK_W]};
-    end
-  endfunction
-
+  // stage b: magnitudes, step normalization and filter state
   // the coefficient and the filter state have a copy for each product they enter, to keep
   // the fanout of each register low
   reg signed [W_W-1:0] w_ii;
@@ -340,15 +321,6 @@ module kg_ic_notch (
   reg [U_W-1:0] b_v_abs_i;
   reg [U_W-1:0] b_v_abs_q;
   reg [KG_SMP_W:0] b_x_mag;
-  reg [CHUNKS*G_PART_W-1:0] b_ii;
-  reg [CHUNKS*G_PART_W-1:0] b_qq;
-  reg [CHUNKS*G_PART_W-1:0] b_qi;
-  reg [CHUNKS*G_PART_W-1:0] b_iq;
-  reg [CHUNKS*P_PART_W-1:0] f_ii;
-  reg [CHUNKS*P_PART_W-1:0] f_qq;
-  reg [CHUNKS*P_PART_W-1:0] f_iq;
-  reg [CHUNKS*P_PART_W-1:0] f_qi;
-  integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,14 +331,6 @@ module kg_ic_notch (
       b_v_abs_i <= {U_W{1'b0}};
       b_v_abs_q <= {U_W{1'b0}};
       b_x_mag   <= {(KG_SMP_W + 1) {1'b0}};
-      b_ii      <= {(CHUNKS * G_PART_W) {1'b0}};
-      b_qq      <= {(CHUNKS * G_PART_W) {1'b0}};
-      b_qi      <= {(CHUNKS * G_PART_W) {1'b0}};
-      b_iq      <= {(CHUNKS * G_PART_W) {1'b0}};
-      f_ii      <= {(CHUNKS * P_PART_W) {1'b0}};
-      f_qq      <= {(CHUNKS * P_PART_W) {1'b0}};
-      f_iq      <= {(CHUNKS * P_PART_W) {1'b0}};
-      f_qi      <= {(CHUNKS * P_PART_W) {1'b0}};
     end else begin
       b_valid <= a_valid & ~clear;
       if (a_valid) begin
@@ -376,16 +340,6 @@ module kg_ic_notch (
         b_v_abs_i <= a_v_i[U_W-1] ? -a_v_i : a_v_i;
         b_v_abs_q <= a_v_q[U_W-1] ? -a_v_q : a_v_q;
         b_x_mag   <= a_mag;
-        for (k = 0; k < CHUNKS; k = k + 1) begin
-          b_ii[k*G_PART_W+:G_PART_W] <= a_y_i * piece(u_i_q, k);
-          b_qq[k*G_PART_W+:G_PART_W] <= a_y_q * piece(u_q_q, k);
-          b_qi[k*G_PART_W+:G_PART_W] <= a_y_q * piece(u_i_q, k);
-          b_iq[k*G_PART_W+:G_PART_W] <= a_y_i * piece(u_q_q, k);
-          f_ii[k*P_PART_W+:P_PART_W] <= w_ii * piece(a_v_ii, k);
-          f_qq[k*P_PART_W+:P_PART_W] <= w_qq * piece(a_v_qq, k);
-          f_iq[k*P_PART_W+:P_PART_W] <= w_iq * piece(a_v_iq, k);
-          f_qi[k*P_PART_W+:P_PART_W] <= w_qi * piece(a_v_qi, k);
-        end
       end
     end
   end
@@ -403,119 +357,33 @@ module kg_ic_notch (
     end
   end
 
-  // stages c and g: each sum of partial products over two cycles; a difference adds the
-  // complement of each term and one per term
-  wire [TERMS*G_W-1:0] g_i_terms;
-  wire [TERMS*G_W-1:0] g_q_terms;
-  wire [TERMS*P_W-1:0] p_i_terms;
-  wire [TERMS*P_W-1:0] p_q_terms;
-
-  genvar c;
-  generate
-    for (c = 0; c < CHUNKS; c = c + 1) begin : g_terms
-      wire signed [G_PART_W-1:0] ii = b_ii[c*G_PART_W+:G_PART_W];
-      wire signed [G_PART_W-1:0] qq = b_qq[c*G_PART_W+:G_PART_W];
-      wire signed [G_PART_W-1:0] qi = b_qi[c*G_PART_W+:G_PART_W];
-      wire signed [G_PART_W-1:0] iq = b_iq[c*G_PART_W+:G_PART_W];
-      wire signed [P_PART_W-1:0] pii = f_ii[c*P_PART_W+:P_PART_W];
-      wire signed [P_PART_W-1:0] pqq = f_qq[c*P_PART_W+:P_PART_W];
-      wire signed [P_PART_W-1:0] piq = f_iq[c*P_PART_W+:P_PART_W];
-      wire signed [P_PART_W-1:0] pqi = f_qi[c*P_PART_W+:P_PART_W];
-      wire [G_W-1:0] ii_wide = {{(G_W - G_PART_W) {ii[G_PART_W-1]}}, ii};
-      wire [G_W-1:0] qq_wide = {{(G_W - G_PART_W) {qq[G_PART_W-1]}}, qq};
-      wire [G_W-1:0] qi_wide = {{(G_W - G_PART_W) {qi[G_PART_W-1]}}, qi};
-      wire [G_W-1:0] iq_wide = {{(G_W - G_PART_W) {iq[G_PART_W-1]}}, iq};
-      wire [P_W-1:0] pii_wide = {{(P_W - P_PART_W) {pii[P_PART_W-1]}}, pii};
-      wire [P_W-1:0] pqq_wide = {{(P_W - P_PART_W) {pqq[P_PART_W-1]}}, pqq};
-      wire [P_W-1:0] piq_wide = {{(P_W - P_PART_W) {piq[P_PART_W-1]}}, piq};
-      wire [P_W-1:0] pqi_wide = {{(P_W - P_PART_W) {pqi[P_PART_W-1]}}, pqi};
-      wire [G_W-1:0] ii_term = ii_wide << (c * CHUNK_W);
-      wire [G_W-1:0] qq_term = qq_wide << (c * CHUNK_W);
-      wire [G_W-1:0] qi_term = qi_wide << (c * CHUNK_W);
-      wire [G_W-1:0] iq_term = iq_wide << (c * CHUNK_W);
-      wire [P_W-1:0] pii_term = pii_wide << (c * CHUNK_W);
-      wire [P_W-1:0] pqq_term = pqq_wide << (c * CHUNK_W);
-      wire [P_W-1:0] piq_term = piq_wide << (c * CHUNK_W);
-      wire [P_W-1:0] pqi_term = pqi_wide << (c * CHUNK_W);
-
-      assign g_i_terms[c*G_W+:G_W] = ii_term;
-      assign g_i_terms[(c+CHUNKS)*G_W+:G_W] = qq_term;
-      assign g_q_terms[c*G_W+:G_W] = qi_term;
-      assign g_q_terms[(c+CHUNKS)*G_W+:G_W] = ~iq_term;
-      assign p_i_terms[c*P_W+:P_W] = pii_term;
-      assign p_i_terms[(c+CHUNKS)*P_W+:P_W] = ~pqq_term;
-      assign p_q_terms[c*P_W+:P_W] = piq_term;
-      assign p_q_terms[(c+CHUNKS)*P_W+:P_W] = pqi_term;
-    end
-  endgenerate
-
+  // products and their sums
   wire g_valid;
-  wire unused_g_q_valid;
-  wire unused_p_i_valid;
-  wire unused_p_q_valid;
   wire [G_W-1:0] g_i_sum;
   wire [G_W-1:0] g_q_sum;
-  localparam [2:0] NO_CARRY = 3'd0;
-  localparam [2:0] NEGATED = CHUNKS[2:0];
 
-  kg_ic_sum #(
-      .N(TERMS),
-      .W(G_W),
-      .LOW_W(G_LOW_W)
-  ) u_g_i (
+  kg_ic_products u_products (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .in_valid(b_valid),
-      .in_terms(g_i_terms),
-      .in_carry(NO_CARRY),
-      .out_valid(g_valid),
-      .out_sum(g_i_sum)
-  );
-
-  kg_ic_sum #(
-      .N(TERMS),
-      .W(G_W),
-      .LOW_W(G_LOW_W)
-  ) u_g_q (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in_valid(b_valid),
-      .in_terms(g_q_terms),
-      .in_carry(NEGATED),
-      .out_valid(unused_g_q_valid),
-      .out_sum(g_q_sum)
-  );
-
-  kg_ic_sum #(
-      .N(TERMS),
-      .W(P_W),
-      .LOW_W(P_LOW_W)
-  ) u_p_i (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in_valid(b_valid),
-      .in_terms(p_i_terms),
-      .in_carry(NEGATED),
-      .out_valid(unused_p_i_valid),
-      .out_sum(p_i_sum)
-  );
-
-  kg_ic_sum #(
-      .N(TERMS),
-      .W(P_W),
-      .LOW_W(P_LOW_W)
-  ) u_p_q (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .in_valid(b_valid),
-      .in_terms(p_q_terms),
-      .in_carry(NO_CARRY),
-      .out_valid(unused_p_q_valid),
-      .out_sum(p_q_sum)
+      .in_valid(a_valid),
+      .y_i(a_y_i),
+      .y_q(a_y_q),
+      .u_i(u_i_q),
+      .u_q(u_q_q),
+      .v_ii(a_v_ii),
+      .v_qi(a_v_qi),
+      .v_qq(a_v_qq),
+      .v_iq(a_v_iq),
+      .w_ii(w_ii),
+      .w_iq(w_iq),
+      .w_qq(w_qq),
+      .w_qi(w_qi),
+      .g_valid(g_valid),
+      .g_i(g_i_sum),
+      .g_q(g_q_sum),
+      .p_i(p_i_sum),
+      .p_q(p_q_sum)
   );
 
   // stage c1: magnitude averages
