@@ -340,10 +340,10 @@ zero-padded data keep their dynamic range. No input can saturate the data transf
 product. A full-scale sinusoid at the peak of an output frequency reaches about 85% of full
 scale at the inverse output.
 
-The rotations use ``kg_lib_cordic`` in rotation mode with 22-bit data and 20 iterations, as
-specified with the tracking unit. Let c be the bit length of the OR of |Re y(n)| and |Im y(n)|
-over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c) (so every part lies
-within plus or minus 2^19). The data input is
+The rotations are computed as by ``kg_lib_cordic`` in rotation mode with 22-bit data and 20
+iterations, as specified with the tracking unit. Let c be the bit length of the OR of
+|Re y(n)| and |Im y(n)| over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c)
+(so every part lies within plus or minus 2^19). The data input is
 
   g(n) = CORDIC(y'(n), theta_g(n)) for n < Q, zero for n >= Q,
   theta_g(n) = (2^26 n - 2^17 n^2) mod 2^32,
@@ -498,8 +498,9 @@ Target 1 is measured by ``make test-acq-target1`` (20 trials) and ``make
 test-acq-target1-100`` (100 trials). Each trial loads a 4.096 Msps snapshot written by the
 NumPy generator (C/A code of satellite 1 at 40 dB-Hz, 3,200 Hz and a code phase of 1,000
 samples, or noise alone) and runs one job of 77 bins spaced 263 Hz, four non-coherent
-milliseconds, CFAR factor 6.0 and the dwell at its reset factor of 3.0, with the FFT engine
-and the code generator of this block.
+milliseconds, CFAR factor 6.0, the dwell at its reset factor of 3.0 and the chirp stage, with
+the FFT engine and the code generator of this block. The same trials measure target 2, the
+fine Doppler of every detected signal against the true 3,200 Hz.
 
 The second-chance dwell was chosen from the NumPy model of the search and the dwell, on
 1,100 signal and 844 noise snapshots from seeds other than those of the trials, and 6,844
@@ -510,7 +511,8 @@ the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass r
 6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
 false-alarm rate of 0.2 %.
 
-The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
+The 100-trial run (``make test-acq-target1-100``), made before the chirp stage was built,
+detected 99 of 100 signals, all within
 one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. Every
 job took 642,111 to 645,657 cycles. The same run without the second-chance dwell detected
 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
@@ -518,3 +520,21 @@ their full factors (16 Q / W of 52.4). One signal trial was rescued by the secon
 dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), which no
 dwell at the peak can recover. The margin on the detection target is therefore one trial,
 and the false-alarm count is at its limit of 1 in 100.
+
+The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
+all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
+error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
+flagged a data-bit flip. Every job took 645,658 to 674,936 cycles, the longer ones with the
+chirp stage.
+
+The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
+FFT engine with 13 decimated sequences and checks every chirp output, exponent, flip flag
+and fine Doppler against the model. Its outputs are compared with SciPy's czt of the
+sequence after the flip correction. The sequences are, for both window lengths, full-scale
+uniform noise, full-scale values at the corners of the square, Gaussian noise of standard
+deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and a tone in
+noise whose sign flips 4.27 ms into a 10 ms window. The lowest SQNR of the three passes
+together was 75.0 dB with the 10 ms window (Gaussian noise) and 82.6 dB with the 4 ms
+window, whose data fill a sixteenth of the transform. The chirp stage took 28,200 to 28,203
+cycles from its start to its fine Doppler with the 10 ms window and 34,122 to 34,125 with
+the 4 ms window in that bench, where the window arrives at one beat a cycle.
