@@ -534,7 +534,7 @@ sequence after the flip correction. The sequences are, for both window lengths, 
 uniform noise, full-scale values at the corners of the square, Gaussian noise of standard
 deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and a tone in
 noise whose sign flips 4.27 ms into a 10 ms window. The lowest SQNR of the three passes
-together was 75.0 dB with the 10 ms window (Gaussian noise) and 82.6 dB with the 4 ms
+together was 75.0 dB with the 10 ms window (Gaussian noise) and 82.8 dB with the 4 ms
 window, whose data fill a sixteenth of the transform. The chirp stage took 28,200 to 28,203
 cycles from its start to its fine Doppler with the 10 ms window and 34,122 to 34,125 with
 the 4 ms window in that bench, where the window arrives at one beat a cycle.

@@ -54,8 +54,17 @@ def cases(seed):
     re = np.round(t_re * flip + rng.standard_normal(640) * 6000)
     im = np.round(t_im * flip + rng.standard_normal(640) * 6000)
     out.append(("flip_10ms", 0, re, im))
-    return [(name, rate, np.asarray(re, dtype=np.int64), np.asarray(im, dtype=np.int64))
-            for name, rate, re, im in out]
+    # the sums of the 16,384 rate carry a remainder of 0 to 3 below four times the sample, so
+    # that the rounding is seen; the sample stays within full scale
+    result = []
+    for name, rate, re, im in out:
+        re = np.asarray(re, dtype=np.int64)
+        im = np.asarray(im, dtype=np.int64)
+        if rate:
+            re = 4 * np.clip(re // 4, -(FULL - 1), FULL - 1) + rng.integers(0, 4, len(re))
+            im = 4 * np.clip(im // 4, -(FULL - 1), FULL - 1) + rng.integers(0, 4, len(im))
+        result.append((name, rate, re, im))
+    return result
 
 
 def decimated(rate, sums_re, sums_im):
