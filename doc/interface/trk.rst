@@ -305,9 +305,7 @@ dumps hands over with frequency errors of 20 to 45 Hz, the PLL then pulls in slo
 C2 winds up to tens of Hz/s, the ringing of that pole pair drops the phase-lock
 indicator below PLI_OFF, and the channel goes back to FLL mode, where C2 still drives C1.
 Those seeds were not locked at all in the measurement window. The narrow FLL and the
-well damped PLL remove that sequence. The remaining misses at 35 dB-Hz are seeds whose
-FLL handover error is still large enough that the PLL locks only near the end of the
-first second.
+well damped PLL remove that sequence.
 
 ``make test-trk-jitter`` runs 20 seeds in parallel and requires every seed to be within
 25% of the formula at every level. ``make test-trk-jitter-all`` runs the 100 seeds of
@@ -326,7 +324,20 @@ target                        C/N0      ratio over the seeds  pooled  seeds with
 ``make test-trk-jitter-all``  45 dB-Hz  0.79 to 1.24          1.01    100 of 100
 ============================  ========  ====================  ======  ================
 
-The target is not met on every seed at 35 dB-Hz. The C/N0 check of the same runs (the
-last 128-dump window within 2 dB of the level) missed on 2 of the 100 seeds at 35 dB-Hz.
-The design and the fixed-point model
-agree bit for bit on these runs.
+The target is not met on every seed at 35 dB-Hz. ``make trk-jitter-study`` runs the same
+dumps through the fixed-point model alone, with two other discriminators in place of the
+design's. An exact arctangent instead of the CORDIC gives the same figures as the design
+(1.072 pooled at 35 dB-Hz, 0.89 to 1.47, seed 19 at 1.349). A linear discriminator, which adds
+Gaussian noise of the formula's variance to the true phase, gives 0.999 pooled at 35 dB-Hz
+with every seed within 25%. The excess at 35 dB-Hz thus comes from the two-quadrant
+arctangent at a dump signal-to-noise ratio of 5 dB, not from the fixed-point arithmetic. In
+seed 19 it lies mostly between 2 and 5 Hz (4.11 degrees RMS there, 1.66 with the linear
+discriminator), near the loop's poles at 2.1 Hz, where a 2 s window holds few independent
+samples.
+
+The C/N0 check of the same runs (the last 128-dump window within 2 dB of the level) missed
+on 2 of the 100 seeds at 35 dB-Hz. In seed 19 the dumps of that window give 32.59 dB-Hz by
+the moments in double precision, and the estimate of step 13 reads 32.14 dB-Hz. The
+truncations of a and a^2 in step 13 lower the estimate by 0.22 dB on average over the 100
+seeds at 35 dB-Hz, 0.16 dB at 40 and 0.13 dB at 45 dB-Hz. The design and the fixed-point
+model agree bit for bit on these runs.

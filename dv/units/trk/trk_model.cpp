@@ -110,10 +110,17 @@ struct RefChan {
   uint32_t win = 0, sref = 0;
   uint64_t m2 = 0, m4 = 0;
   uint32_t cn0 = 0, loss = 0;
+  double em2 = 0, em4 = 0, cn0_exact = 0;
   uint32_t hist[20] = {};
   uint32_t edge = 0;
   bool fll = true, plock = false, clock = false, bsync = false, cn0v = false;
 };
+
+// discriminator of the jitter study (make trk-jitter-study): 0 the design's, 1 an exact
+// arctangent of the normalized prompt, 2 the true mean phase plus Gaussian noise of the
+// variance of the thermal-noise formula
+int g_study_disc = 0;
+uint32_t g_study_theta = 0;
 
 struct RefOut {
   uint32_t carr, code;
@@ -151,6 +158,11 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
   CordicOut ce = cordic(false, n[0], n[1], 0);
   CordicOut cl = cordic(false, n[4], n[5], 0);
   uint32_t theta = cp.z;
+  if (g_study_disc == 1) {
+    theta = static_cast<uint32_t>(std::llround(std::atan2(n[3], n[2]) / (2 * kPi) * 4294967296.0));
+  } else if (g_study_disc == 2) {
+    theta = g_study_theta;
+  }
   int64_t mp = cp.x & 0x7FFFFF, me = ce.x & 0x7FFFFF, ml = cl.x & 0x7FFFFF;
 
   bool pll4 = (r.ctrl >> (c.band & 1)) & 1;
@@ -229,6 +241,11 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
   uint64_t p4 = (p2 >> 16) * (p2 >> 16);
   c.m2 = (first ? 0 : c.m2) + p2;
   c.m4 = (first ? 0 : c.m4) + p4;
+  {
+    double m = static_cast<double>(mp) * std::ldexp(1.0, s);
+    c.em2 = (first ? 0 : c.em2) + m * m;
+    c.em4 = (first ? 0 : c.em4) + m * m * m * m;
+  }
   uint32_t wn = c.win + 1;
   bool win_end = (wn == (1u << r.cn0_log2));
   c.win = win_end ? 0 : wn;
@@ -248,6 +265,10 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
   }
   bool stop = false;
   if (win_end) {
+    double n2 = c.em2 / (1u << r.cn0_log2), n4 = c.em4 / (1u << r.cn0_log2);
+    double z2 = 2 * n2 * n2 - n4;
+    double pc2 = z2 > 0 ? std::sqrt(z2) : 0;
+    c.cn0_exact = (pc2 > 0 && n2 > pc2) ? 10 * std::log10(pc2 / (n2 - pc2) / 1e-3) : 0;
     c.cn0 = cn;
     bool low = cn < r.cn0_loss;
     c.loss = low ? (c.loss == 255 ? 255 : c.loss + 1) : 0;
@@ -310,6 +331,7 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
 // dump-level signal model of one channel
 struct SigChan {
   std::mt19937_64 rng;
+  std::mt19937_64 study_rng;
   double cn0_dbhz = 45;
   double doppler = 0;       // Hz
   double doppler_rate = 0;  // Hz/s
@@ -372,6 +394,7 @@ void model_start(int ch, int gen, int seed, double cn0_dbhz, double doppler, dou
   SigChan& s = g_sig[ch];
   s = SigChan();
   s.rng.seed(static_cast<uint64_t>(seed) * 7919 + ch);
+  s.study_rng.seed(static_cast<uint64_t>(seed) * 104729 + ch);
   s.cn0_dbhz = cn0_dbhz;
   s.doppler = doppler;
   s.code_err = code_err;
@@ -484,6 +507,12 @@ void model_dump(int ch, int* w) {
   s.nco_phase -= shift;
   uint32_t uw[16];
   for (int i = 0; i < 16; ++i) uw[i] = static_cast<uint32_t>(w[i]);
+  if (g_study_disc == 2) {
+    std::normal_distribution<double> gs(0, 1);
+    double snr = cn0 * T;
+    double sd = std::sqrt(1.0 / (2 * snr) * (1 + 1 / (2 * snr))) / (2 * kPi);
+    g_study_theta = static_cast<uint32_t>(std::llround((mean_err + sd * gs(s.study_rng)) * 4294967296.0));
+  }
   if (((uw[0] >> 16) & 0xFF) == (g_sig[ch].gen & 0xFF)) {
     g_expect[ch] = ref_step(g_regs, g_ref[ch], uw);
     g_expect_valid[ch] = true;

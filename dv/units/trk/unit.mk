@@ -71,3 +71,11 @@ test-trk-jitter:
 # the hundred seeds of the coverage stage, about five times as long
 test-trk-jitter-all:
 	$(call trk_jitter,jitter_all,100)
+
+# target 3 on the fixed-point model alone: the design's discriminator against an exact
+# arctangent and a linear one, pooled over 100 seeds, and seed 19 in detail (figures only)
+.PHONY: trk-jitter-study
+trk-jitter-study:
+	mkdir -p $(BUILD)/trk/study
+	$(CXX) -O2 -std=c++17 -o $(BUILD)/trk/study/jitter_study dv/units/trk/jitter_study.cpp
+	$(BUILD)/trk/study/jitter_study 100 19 | tee $(BUILD)/trk/study/study.log
