@@ -261,11 +261,11 @@ module tb_trk;
           counted[i] = counted[i] + 1;
         end
       end
-      // every update of this round back prior the next dumps
+      // every update of this round comes back before the next dumps
       for (i = 0; i < channels.size(); i = i + 1) begin
         ch = channels[i];
         wait_cycles = 0;
-        while (updates_seen[ch] < n + 1 + 0 && wait_cycles < 400 && stops_seen[ch] == 0) begin
+        while (updates_seen[ch] < n + 1 && wait_cycles < 400 && stops_seen[ch] == 0) begin
           @(posedge clk);
           wait_cycles = wait_cycles + 1;
         end
