@@ -2,6 +2,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 namespace kgm {
@@ -230,5 +231,277 @@ class ChannelModel {
   ChannelStart start_;
   std::vector<uint8_t> chips_;
 };
+
+}  // namespace kgm
+
+namespace kgm {
+
+// front-end settings as the band's registers hold them
+struct FeSettings {
+  bool dc_enable = true;
+  unsigned dc_shift = 16;
+  bool blank_enable = false;
+  unsigned blank_threshold = 30;
+  unsigned blank_holdoff = 0;
+  bool agc_enable = false;
+  unsigned agc_window = 16;
+  uint32_t agc_setpoint = 12;
+  unsigned agc_gain = 16;
+  unsigned agc_level = 13;
+  unsigned agc_manual = 32;
+  unsigned hist_window = 16;
+};
+
+// one sample of the 8-bit band stream with its flags
+struct BandSample {
+  int i = 0;
+  int q = 0;
+  unsigned flags = 0;
+};
+
+// the core side of one band's front end, fed with every delivered sample in order
+class FrontEndModel {
+ public:
+  explicit FrontEndModel(const FeSettings& settings);
+
+  // a sample entry with I in bits [3:0] and Q in bits [7:4], and one gap sample
+  BandSample sample(uint8_t codes);
+  BandSample gap();
+
+  // the histogram window starts with the next non-gap sample
+  void start_histogram();
+
+  int32_t dc_i = 0;
+  int32_t dc_q = 0;
+  unsigned hold = 0;
+  uint32_t agc_acc = 32u << 8;
+  uint32_t agc_count = 0;
+  uint32_t sats = 0;
+  uint32_t blanks = 0;
+  uint32_t hist_i[16] = {};
+  uint32_t hist_q[16] = {};
+  bool hist_busy = false;
+  bool hist_done = false;
+  uint64_t samples = 0;
+
+  unsigned gain_word() const { return agc_acc >> 8; }
+
+ private:
+  FeSettings settings_;
+  uint32_t agc_window_samples_ = 0;
+  uint32_t agc_window_count_ = 0;
+  uint64_t hist_left_ = 0;
+
+  BandSample process(int level_i, int level_q, bool is_gap, bool saturated);
+};
+
+struct ReqSettings {
+  unsigned shift = 8;
+  bool freeze = false;
+  unsigned target = 128;
+};
+
+// the canceller's requantizer from the 8-bit stream to 4-bit ring codes
+class RequantizerModel {
+ public:
+  explicit RequantizerModel(const ReqSettings& settings) : settings_(settings) {}
+
+  // ring code byte, I in bits [3:0] and Q in bits [7:4]
+  uint8_t code(const BandSample& sample);
+  void set_scale(unsigned scale) { acc = (scale & 0xFFF) << 12; }
+  unsigned scale() const { return acc >> 12; }
+
+  uint32_t acc = 32u << 12;
+
+ private:
+  ReqSettings settings_;
+};
+
+// the 8-bit stream and the ring codes of a band from its delivered sample bytes
+struct BandStream {
+  std::vector<BandSample> stream;
+  std::vector<uint8_t> codes;
+  std::vector<uint8_t> flags;
+};
+BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe, RequantizerModel& requantizer);
+
+// the resampler's capture of 65,536 snapshot samples from band sample first on
+struct Capture {
+  std::vector<uint8_t> snapshot;
+  std::vector<uint8_t> flags;
+  uint64_t origin = 0;  // band sample index in [63:16], fraction in [15:0]
+  uint32_t ms_flags_lo = 0;
+  uint32_t ms_flags_hi = 0;
+  uint32_t clip_count = 0;
+};
+
+// carrier rate word of a capture job's centre Doppler in Hz
+uint32_t centre_rate_word(int32_t hz);
+
+// band samples a capture at the rate reads from its first sample on
+size_t capture_span(unsigned rate);
+
+Capture capture(const std::vector<BandSample>& stream, uint64_t first, unsigned rate, uint32_t freq, uint32_t scale);
+
+// the resampler's stages, exposed for the model's own check
+void mixer(int i, int q, uint32_t phase, int& mi, int& mq);
+int farrow(int a, int b, int c, int d, unsigned mu);
+
+}  // namespace kgm
+
+namespace kgm {
+
+// the tracking unit's registers
+struct TrkSettings {
+  uint32_t ctrl = 0x8;
+  uint32_t mode = 0x01F40064;
+  unsigned pli_shift = 5;
+  int32_t pli_on = 0x80000;
+  int32_t pli_off = 0x40000;
+  uint32_t cn0_ctrl = 0x307;
+  int32_t cn0_offset = 7680;
+  uint32_t cn0_thresh = 0x1E002000;
+  uint32_t bitsync = 0x30A;
+  // K1, K2, K3, KF1, KF2, KD1, KD2
+  uint32_t coef[7] = {};
+};
+
+// the configuration record of a start
+struct TrkConfig {
+  unsigned band = 0;
+  uint32_t code_rate = 0;
+  uint32_t carr_rate = 0;
+  uint32_t aiding = 0;
+};
+
+struct CordicOut {
+  int64_t x = 0;
+  int64_t y = 0;
+  uint32_t z = 0;
+};
+
+CordicOut cordic_vector(int64_t x, int64_t y);
+CordicOut cordic_rotate(int64_t x, int64_t y, uint32_t angle);
+
+// normalized early minus late in 2^-15, the log of step 14 and the loop term of step 6
+int32_t early_minus_late(int64_t early, int64_t late);
+int64_t trk_log(uint64_t x);
+int64_t loop_term(int32_t x, uint32_t coef);
+
+// the values one dump produced, for the model's own check
+struct TrkTrace {
+  unsigned shift = 0;
+  uint32_t theta = 0;
+  int64_t mag_p = 0, mag_e = 0, mag_l = 0;
+  int32_t ep16 = 0, ef16 = 0, d16 = 0;
+  bool fll_valid = false;
+  int32_t pli = 0;
+  bool window_end = false;
+  uint32_t cn0 = 0;
+};
+
+// one channel's loops from its start, fed with every dump taken
+class TrackingChannel {
+ public:
+  TrackingChannel(const TrkSettings& settings, const TrkConfig& config);
+
+  struct Update {
+    uint32_t code_rate = 0;
+    uint32_t carr_rate = 0;
+    uint16_t tag = 0;
+    bool stop = false;
+  };
+  Update dump(const Record& dump);
+
+  // lock flags byte and C/N0 of the channel status
+  unsigned lock_flags() const;
+  unsigned cn0() const { return cn0_; }
+  bool tracking() const { return tracking_; }
+
+  TrkTrace trace;
+
+ private:
+  TrkSettings settings_;
+  TrkConfig config_;
+  uint64_t c1_, c2_ = 0, cd_ = 0;
+  uint32_t theta_prev_ = 0;
+  uint32_t k_prev_ = 0;
+  bool has_prev_ = false;
+  int32_t pli_ = 0;
+  bool pll_mode_ = false;
+  unsigned mode_count_ = 0;
+  bool phase_lock_ = false;
+  bool slip_ = true;
+  unsigned bins_[20] = {};
+  bool bit_sync_ = false;
+  unsigned window_count_ = 0;
+  unsigned s_ref_ = 0;
+  uint64_t m2_ = 0, m4_ = 0;
+  unsigned cn0_ = 0;
+  bool cn0_valid_ = false;
+  bool code_lock_ = false;
+  unsigned loss_count_ = 0;
+  bool lost_ = false;
+  bool tracking_ = true;
+};
+
+// a correlator channel as its lanes serve it, with the tracking unit's updates applied at
+// epoch k + 1 of a dump with count k
+struct LaneStart {
+  unsigned channel = 0;
+  unsigned band = 0;
+  unsigned generation = 1;
+  uint64_t block = 0;
+  uint64_t code_phase = 0;  // whole chips [47:32], fraction [31:0]
+  uint32_t code_rate = 0;
+  uint32_t carr_phase = 0;
+  uint32_t carr_rate = 0;
+  unsigned early = 8;
+  unsigned very_early = 16;
+};
+
+struct Latch {
+  uint64_t sample = 0;
+  uint64_t code_phase = 0;
+  uint64_t carr_phase = 0;
+  uint32_t code_rate = 0;
+  uint32_t carr_rate = 0;
+  // dumps closed at or before the epoch sample, and the sample of the last one
+  size_t dumps_before = 0;
+  uint64_t last_dump_sample = 0;
+};
+
+struct LaneRun {
+  std::vector<Record> dumps;
+  std::vector<Latch> latches;
+};
+
+// lock flags and C/N0 after each dump
+struct TrackingLog {
+  std::vector<unsigned> lock_after;
+  std::vector<unsigned> cn0_after;
+};
+
+// an NCO update for the dump just formed: the rates and the tag of the update slot
+struct LaneUpdate {
+  uint32_t code_rate = 0;
+  uint32_t carr_rate = 0;
+  uint16_t tag = 0;
+};
+
+// called with every dump as it is formed; returns true when it writes the update slot
+using DumpHandler = std::function<bool(const Record& dump, LaneUpdate& update)>;
+
+// codes and flags are indexed by band sample; dumps close before sample end
+LaneRun lane_run(const LaneStart& start, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
+                 const std::vector<uint8_t>& codes, const std::vector<uint8_t>& flags, uint64_t end,
+                 const std::vector<uint64_t>& latch_samples, const DumpHandler& handler);
+
+// a handler that runs the tracking unit's arithmetic and keeps its flags after each dump
+DumpHandler tracking_handler(TrackingChannel& tracking, TrackingLog& log);
+
+// the measurement record of a latched report
+Record measurement(const LaneStart& start, const Latch& latch, uint32_t epoch_count, bool time_mark, unsigned cn0,
+                   unsigned lock);
 
 }  // namespace kgm

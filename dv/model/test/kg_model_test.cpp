@@ -5,6 +5,7 @@
 #include <fstream>
 #include <iterator>
 #include <set>
+#include <sstream>
 #include <string>
 
 #include "kg_model.h"
@@ -207,6 +208,279 @@ void search_on_snapshot(const char* path, unsigned delay, unsigned bin) {
   expect(record[0] & (1u << 19), "search model detects", record[0]);
 }
 
+
+// whitespace-separated integers of every line of a vector file
+std::vector<std::vector<long long>> read_lines(const std::string& path) {
+  std::vector<std::vector<long long>> lines;
+  std::ifstream file(path);
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream words(line);
+    std::vector<long long> values;
+    long long v;
+    while (words >> v) values.push_back(v);
+    lines.push_back(values);
+  }
+  return lines;
+}
+
+std::vector<uint8_t> read_bytes(const std::string& path) {
+  std::ifstream file(path, std::ios::binary);
+  return std::vector<uint8_t>((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+}
+
+// the front end and the requantizer sample by sample, with the final register values
+void fe_vectors(const std::string& folder) {
+  for (int index = 0; index < 4; index++) {
+    std::string name = folder + "/fe_" + std::to_string(index) + ".txt";
+    std::vector<std::vector<long long>> lines = read_lines(name);
+    if (lines.size() < 3 || lines[0].size() != 15) {
+      expect(false, "front-end vector file", index);
+      continue;
+    }
+    const std::vector<long long>& st = lines[0];
+    kgm::FeSettings fe_settings;
+    fe_settings.dc_enable = st[0];
+    fe_settings.dc_shift = static_cast<unsigned>(st[1]);
+    fe_settings.blank_enable = st[2];
+    fe_settings.blank_threshold = static_cast<unsigned>(st[3]);
+    fe_settings.blank_holdoff = static_cast<unsigned>(st[4]);
+    fe_settings.agc_enable = st[5];
+    fe_settings.agc_window = static_cast<unsigned>(st[6]);
+    fe_settings.agc_setpoint = static_cast<uint32_t>(st[7]);
+    fe_settings.agc_gain = static_cast<unsigned>(st[8]);
+    fe_settings.agc_level = static_cast<unsigned>(st[9]);
+    fe_settings.agc_manual = static_cast<unsigned>(st[10]);
+    fe_settings.hist_window = static_cast<unsigned>(st[11]);
+    kgm::ReqSettings req_settings;
+    req_settings.shift = static_cast<unsigned>(st[12]);
+    req_settings.freeze = st[13];
+    req_settings.target = static_cast<unsigned>(st[14]);
+    kgm::FrontEndModel fe(fe_settings);
+    kgm::RequantizerModel requantizer(req_settings);
+    fe.start_histogram();
+    size_t count = static_cast<size_t>(lines[1][0]);
+    long mismatches = 0;
+    for (size_t n = 0; n < count && n + 2 < lines.size(); n++) {
+      const std::vector<long long>& v = lines[n + 2];
+      kgm::BandSample out = v[0] ? fe.gap() : fe.sample(static_cast<uint8_t>(v[1]));
+      uint8_t code = requantizer.code(out);
+      if (out.i != v[2] || out.q != v[3] || static_cast<long long>(out.flags) != v[4] || code != v[5]) {
+        if (mismatches++ < 3)
+          std::printf("fe case %d sample %zu: model %d %d %u %u, reference %lld %lld %lld %lld\n", index, n, out.i, out.q,
+                      out.flags, code, v[2], v[3], v[4], v[5]);
+      }
+    }
+    expect(mismatches == 0, "front end and requantizer against the reference, sample by sample", mismatches);
+    const std::vector<long long>& fin = lines[count + 2];
+    bool final_ok = fin.size() == 40 && fe.dc_i == fin[0] && fe.dc_q == fin[1] && fe.agc_acc == fin[2] &&
+                    fe.agc_count == fin[3] && fe.sats == fin[4] && fe.blanks == fin[5] && requantizer.acc == fin[38] &&
+                    fe.hist_done == (fin[39] != 0);
+    for (unsigned k = 0; k < 16 && fin.size() == 40; k++)
+      final_ok = final_ok && fe.hist_i[k] == fin[6 + k] && fe.hist_q[k] == fin[22 + k];
+    expect(final_ok, "DC estimates, AGC, counters, histogram and scale at the end", index);
+  }
+}
+
+// the capture from the 8-bit stream to the snapshot, its flags, origin and clip count
+void rs_vectors(const std::string& folder) {
+  for (int index = 0; index < 3; index++) {
+    std::string base = folder + "/rs_" + std::to_string(index);
+    std::vector<std::vector<long long>> lines = read_lines(base + ".txt");
+    std::vector<uint8_t> input = read_bytes(base + "_in.bin");
+    std::vector<uint8_t> output = read_bytes(base + "_out.bin");
+    if (lines.empty() || lines[0].size() != 10 || output.size() != 2 * 65536) {
+      expect(false, "resampler vector files", index);
+      continue;
+    }
+    const std::vector<long long>& h = lines[0];
+    unsigned rate = static_cast<unsigned>(h[0]);
+    uint64_t first = static_cast<uint64_t>(h[4]);
+    size_t total = static_cast<size_t>(h[5]);
+    expect(input.size() == 3 * total, "resampler input size", index);
+    std::vector<kgm::BandSample> stream(total);
+    for (size_t n = 0; n < total && 3 * n + 2 < input.size(); n++) {
+      stream[n].i = static_cast<int8_t>(input[3 * n]);
+      stream[n].q = static_cast<int8_t>(input[3 * n + 1]);
+      stream[n].flags = input[3 * n + 2];
+    }
+    expect(kgm::centre_rate_word(static_cast<int32_t>(h[1])) == static_cast<uint32_t>(h[2]), "centre rate word", index);
+    expect(kgm::capture_span(rate) == static_cast<size_t>(h[9]), "band samples of a capture", index);
+    kgm::Capture cap = kgm::capture(stream, first, rate, static_cast<uint32_t>(h[2]), static_cast<uint32_t>(h[3]));
+    long mismatches = 0;
+    for (size_t j = 0; j < 65536; j++)
+      if (cap.snapshot[j] != output[2 * j] || cap.flags[j] != output[2 * j + 1]) {
+        if (mismatches++ < 3)
+          std::printf("rs case %d sample %zu: model %02x flags %x, reference %02x flags %x\n", index, j, cap.snapshot[j],
+                      cap.flags[j], output[2 * j], output[2 * j + 1]);
+      }
+    expect(mismatches == 0, "snapshot samples and flags against the reference", mismatches);
+    expect(cap.ms_flags_lo == static_cast<uint32_t>(h[6]) && cap.ms_flags_hi == static_cast<uint32_t>(h[7]),
+           "millisecond flags", index);
+    expect(cap.clip_count == static_cast<uint32_t>(h[8]), "clip count", static_cast<long>(cap.clip_count));
+    uint64_t origin = (first << 16) + (rate ? (2u << 16) + 0x8000u : (9u << 16) + 0x8000u);
+    expect(cap.origin == origin, "origin S + 9.5 or S + 2.5", index);
+  }
+
+  // a constant input through the mixer at phase zero comes out scaled by 127/128, and a
+  // linear ramp through the interpolator is reproduced exactly
+  int mi = 0, mq = 0;
+  kgm::mixer(100, -50, 0, mi, mq);
+  expect(std::abs(mi - 99) <= 1 && std::abs(mq + 50) <= 2, "mixer near phase zero", mi);
+  bool ramp = true;
+  for (unsigned mu = 0; mu < 65536; mu += 4099)
+    ramp = ramp && kgm::farrow(10, 20, 30, 40, mu) == 6 * 20 + ((60 * static_cast<int>(mu)) >> 16);
+  expect(ramp, "interpolator on a ramp");
+}
+
+// a channel's dumps and latches, with scripted NCO updates at chosen tags
+void lane_vectors(const std::string& folder) {
+  for (int index = 0; index < 3; index++) {
+    std::string base = folder + "/lane_" + std::to_string(index);
+    std::vector<std::vector<long long>> lines = read_lines(base + ".txt");
+    std::vector<uint8_t> input = read_bytes(base + "_in.bin");
+    if (lines.empty() || lines[0].size() != 15) {
+      expect(false, "lane vector file", index);
+      continue;
+    }
+    const std::vector<long long>& h = lines[0];
+    kgm::LaneStart start;
+    start.channel = static_cast<unsigned>(h[0]);
+    start.band = static_cast<unsigned>(h[1]);
+    start.generation = static_cast<unsigned>(h[2]);
+    start.block = static_cast<uint64_t>(h[3]);
+    start.code_phase = static_cast<uint64_t>(h[4]);
+    start.code_rate = static_cast<uint32_t>(h[5]);
+    start.carr_phase = static_cast<uint32_t>(h[6]);
+    start.carr_rate = static_cast<uint32_t>(h[7]);
+    start.early = static_cast<unsigned>(h[8]);
+    start.very_early = static_cast<unsigned>(h[9]);
+    kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(5);
+    if (h[10]) desc.word[0] |= 2;
+    desc.word[6] = static_cast<uint32_t>(h[11]) | (static_cast<uint32_t>(h[12]) << 20);
+    size_t total = static_cast<size_t>(h[13]);
+    std::vector<uint8_t> codes(total), flags(total);
+    for (size_t n = 0; n < total && 2 * n + 1 < input.size(); n++) {
+      codes[n] = input[2 * n];
+      flags[n] = input[2 * n + 1];
+    }
+    size_t at = 1;
+    size_t updates = static_cast<size_t>(lines[at++][0]);
+    std::vector<std::vector<long long>> script(lines.begin() + at, lines.begin() + at + updates);
+    at += updates;
+    size_t latch_count = static_cast<size_t>(lines[at++][0]);
+    std::vector<std::vector<long long>> latches(lines.begin() + at, lines.begin() + at + latch_count);
+    at += latch_count;
+    size_t dump_count = static_cast<size_t>(lines[at++][0]);
+    std::vector<uint64_t> latch_samples;
+    for (const auto& l : latches) latch_samples.push_back(static_cast<uint64_t>(l[0]));
+
+    kgm::DumpHandler handler = [&script](const kgm::Record& dump, kgm::LaneUpdate& update) {
+      for (const auto& s : script)
+        if (static_cast<uint32_t>(s[0]) == dump[1]) {
+          update.tag = static_cast<uint16_t>(dump[1] + s[1]);
+          update.code_rate = static_cast<uint32_t>(s[2]);
+          update.carr_rate = static_cast<uint32_t>(s[3]);
+          return true;
+        }
+      return false;
+    };
+    kgm::LaneRun run = kgm::lane_run(start, desc, {}, codes, flags, static_cast<uint64_t>(h[14]), latch_samples, handler);
+    expect(run.dumps.size() == dump_count, "dump count", static_cast<long>(run.dumps.size()));
+    long mismatches = 0;
+    for (size_t d = 0; d < dump_count && d < run.dumps.size() && at + d < lines.size(); d++)
+      for (unsigned w = 0; w < 16; w++)
+        if (static_cast<long long>(run.dumps[d][w]) != lines[at + d][w]) {
+          if (mismatches++ < 3)
+            std::printf("lane case %d dump %zu word %u: model 0x%08x, reference 0x%08llx\n", index, d, w,
+                        run.dumps[d][w], lines[at + d][w]);
+        }
+    expect(mismatches == 0, "dump words against the reference", mismatches);
+    bool latches_ok = run.latches.size() == latch_count;
+    for (size_t l = 0; latches_ok && l < latch_count; l++) {
+      const kgm::Latch& m = run.latches[l];
+      const std::vector<long long>& r = latches[l];
+      latches_ok = m.sample == static_cast<uint64_t>(r[0]) && m.code_phase == static_cast<uint64_t>(r[1]) &&
+                   m.carr_phase == static_cast<uint64_t>(r[2]) && m.code_rate == static_cast<uint32_t>(r[3]) &&
+                   m.carr_rate == static_cast<uint32_t>(r[4]) && m.dumps_before == static_cast<size_t>(r[5]);
+    }
+    expect(latches_ok, "latched phases and rates against the reference", index);
+  }
+}
+
+// the tracking arithmetic dump by dump
+void trk_vectors(const std::string& folder) {
+  for (int index = 0; index < 2; index++) {
+    std::vector<std::vector<long long>> lines = read_lines(folder + "/trk_" + std::to_string(index) + ".txt");
+    if (lines.size() < 3 || lines[0].size() != 20) {
+      expect(false, "tracking vector file", index);
+      continue;
+    }
+    const std::vector<long long>& h = lines[0];
+    kgm::TrkSettings settings;
+    settings.ctrl = static_cast<uint32_t>(h[0]);
+    settings.mode = static_cast<uint32_t>(h[1]);
+    settings.pli_shift = static_cast<unsigned>(h[2]);
+    settings.pli_on = static_cast<int32_t>(h[3]);
+    settings.pli_off = static_cast<int32_t>(h[4]);
+    settings.cn0_ctrl = static_cast<uint32_t>(h[5]);
+    settings.cn0_offset = static_cast<int32_t>(h[6]);
+    settings.cn0_thresh = static_cast<uint32_t>(h[7]);
+    settings.bitsync = static_cast<uint32_t>(h[8]);
+    for (int c = 0; c < 7; c++) settings.coef[c] = static_cast<uint32_t>(h[9 + c]);
+    kgm::TrkConfig config;
+    config.band = static_cast<unsigned>(h[16]);
+    config.code_rate = static_cast<uint32_t>(h[17]);
+    config.carr_rate = static_cast<uint32_t>(h[18]);
+    config.aiding = static_cast<uint32_t>(h[19]);
+    kgm::TrackingChannel channel(settings, config);
+    size_t count = static_cast<size_t>(lines[1][0]);
+    long mismatches = 0;
+    unsigned seen_flags = 0;
+    for (size_t d = 0; d < count && d + 2 < lines.size(); d++) {
+      const std::vector<long long>& v = lines[d + 2];
+      kgm::Record dump{};
+      for (unsigned w = 0; w < 16; w++) dump[w] = static_cast<uint32_t>(v[w]);
+      kgm::TrackingChannel::Update update = channel.dump(dump);
+      const kgm::TrkTrace& t = channel.trace;
+      long long model[14] = {update.code_rate, update.carr_rate, update.stop, channel.lock_flags(), channel.cn0(),
+                             t.shift, t.theta, t.mag_p, t.mag_e, t.mag_l, t.ep16, t.ef16, t.d16, t.pli};
+      seen_flags |= channel.lock_flags();
+      for (unsigned k = 0; k < 14; k++)
+        if (model[k] != v[16 + k]) {
+          if (mismatches++ < 5)
+            std::printf("trk case %d dump %zu field %u: model %lld, reference %lld\n", index, d, k, model[k], v[16 + k]);
+        }
+    }
+    expect(mismatches == 0, "tracking rates, flags, C/N0 and intermediate values against the reference", mismatches);
+    expect((seen_flags & 0xBF) == 0xBF || index == 1, "lock, mode, slip, bit sync and C/N0 flags all seen", seen_flags);
+  }
+}
+
+// the CORDIC against atan2 and the magnitude within the bounds of the tracking section
+void cordic_bounds() {
+  std::mt19937 random(11);
+  std::uniform_int_distribution<int> value(-(1 << 21), 1 << 21);
+  double gain = 1.0;
+  for (int i = 0; i < 20; i++) gain *= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
+  double e = std::sqrt(2.0) * 20 * gain + 1;
+  double rest = std::atan(std::ldexp(1.0, -19));
+  bool ok = true;
+  for (int n = 0; n < 2000; n++) {
+    int x = value(random), y = value(random);
+    double magnitude = std::hypot(x, y);
+    kgm::CordicOut out = kgm::cordic_vector(x, y);
+    ok = ok && std::fabs(out.x - gain * magnitude) <= e + gain * magnitude * rest;
+    if (gain * magnitude > 4 * e) {
+      double bound = (rest + std::asin(e / (gain * magnitude - e))) * 4294967296.0 / (2 * M_PI) + 10;
+      double error = std::fmod(out.z - std::atan2(y, x) * 4294967296.0 / (2 * M_PI) + 3.0 * 4294967296.0, 4294967296.0);
+      error = std::min(error, 4294967296.0 - error);
+      ok = ok && error <= bound;
+    }
+  }
+  expect(ok, "CORDIC vectoring within its bounds");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -220,6 +494,17 @@ int main(int argc, char** argv) {
   job_rules();
   fft_accuracy();
   if (argc >= 3) search_on_snapshot(argv[2], 1000, 2);
+
+  // the vectors of model_vectors.py sit beside the generator's chips
+  std::string chips_path = argv[1];
+  std::string folder = chips_path.substr(0, chips_path.find_last_of('/') + 1) + "vectors";
+  std::ifstream done(folder + "/done");
+  expect(done.good(), "model vectors present");
+  fe_vectors(folder);
+  rs_vectors(folder);
+  lane_vectors(folder);
+  trk_vectors(folder);
+  cordic_bounds();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
