@@ -57,13 +57,15 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   const unsigned bins = job.bins();
   const int64_t spacing = job.spacing();
   const int64_t rate_word = job.rate() ? 2199023256ll : 8796093022ll;
+  // at the 16,384 rate the engine takes {schedule[11:0], 11}, so the two extra stages halve
+  auto schedule = [&job](uint32_t value) { return job.rate() ? ((value & 0xFFFu) << 2) | 3u : value; };
 
   // code spectrum, stored conjugated
   std::vector<uint8_t> code = acq_code_samples(desc, code_memory, size, 0, size);
   std::vector<Complex> code_in(size);
   for (unsigned k = 0; k < size; k++) code_in[k] = {code[k] ? -524288 : 524288, 0};
   unsigned e_c = 0;
-  std::vector<Complex> code_spectrum = fft_engine(code_in, false, settings.sched_code, e_c);
+  std::vector<Complex> code_spectrum = fft_engine(code_in, false, schedule(settings.sched_code), e_c);
   for (Complex& v : code_spectrum) v = {round16(v.re), clamp(-round16(v.im), -32768, 32767)};
 
   uint32_t d0 = static_cast<uint32_t>(
@@ -82,7 +84,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
       for (unsigned j = 0; j < size; j++)
         wiped[j] = wipe(snapshot, static_cast<size_t>(m) * size + j, static_cast<uint32_t>(j * d));
       unsigned e_f = 0, e_i = 0;
-      std::vector<Complex> spectrum = fft_engine(wiped, false, settings.sched_fwd, e_f);
+      std::vector<Complex> spectrum = fft_engine(wiped, false, schedule(settings.sched_fwd), e_f);
       std::vector<Complex> product(size);
       for (unsigned k = 0; k < size; k++) {
         int64_t a = round16(spectrum[k].re), bb = round16(spectrum[k].im);
@@ -90,7 +92,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
         product[k] = {clamp(floor_div(a * c - bb * dd + (1 << 10), 1 << 11), -(1 << 21), (1 << 21) - 1),
                       clamp(floor_div(a * dd + bb * c + (1 << 10), 1 << 11), -(1 << 21), (1 << 21) - 1)};
       }
-      std::vector<Complex> correlation = fft_engine(product, true, settings.sched_inv, e_i);
+      std::vector<Complex> correlation = fft_engine(product, true, schedule(settings.sched_inv), e_i);
       int sp = static_cast<int>(e_f + e_i);
       if (b == 0 && m == 0) s0 = sp;
       int shift = 2 * (sp - s0);

@@ -209,6 +209,19 @@ void search_on_snapshot(const char* path, unsigned delay, unsigned bin) {
 }
 
 
+// at the 16,384 rate the engine takes {schedule[11:0], 11}: SCHED_CODE 0x7F halves nine stages
+void search_schedule() {
+  kgm::Job job = kgm::Job::make(1, 0, 1, KG_JOB_SRC_LOAD, 3, 1, 1, 500, 0);
+  std::vector<uint8_t> snapshot(16384, 0x11);
+  kgm::AcqSettings settings;
+  settings.sched_code = 0x7F;
+  kgm::Record record = kgm::search_result(job, kgm::CodeDescriptor::ca(3), {}, snapshot, settings);
+  expect(((record[14] >> 24) & 0x3F) == 9, "code transform exponent at the 16,384 rate", (record[14] >> 24) & 0x3F);
+  job = kgm::Job::make(1, 0, 0, KG_JOB_SRC_LOAD, 3, 1, 1, 500, 0);
+  record = kgm::search_result(job, kgm::CodeDescriptor::ca(3), {}, snapshot, settings);
+  expect(((record[14] >> 24) & 0x3F) == 7, "code transform exponent at the 4,096 rate", (record[14] >> 24) & 0x3F);
+}
+
 // whitespace-separated integers of every line of a vector file
 std::vector<std::vector<long long>> read_lines(const std::string& path) {
   std::vector<std::vector<long long>> lines;
@@ -494,6 +507,7 @@ int main(int argc, char** argv) {
   job_rules();
   fft_accuracy();
   if (argc >= 3) search_on_snapshot(argv[2], 1000, 2);
+  search_schedule();
 
   // the vectors of model_vectors.py sit beside the generator's chips
   std::string chips_path = argv[1];
