@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus and expected values for the reference model's own test.
-
-Each part of the model is computed here a second time from the interface specification,
-in NumPy where the arithmetic allows it and with Python integers elsewhere, and written
-with its stimulus into the output folder. The C++ test reads the files and compares the
-model with them. Closed forms (atan2, log2, the early-minus-late ratio, the C/N0 formula)
-are checked here against the integer arithmetic.
-"""
+"""Stimulus and expected values for the reference model's own test, computed in NumPy."""
 
 import argparse
 import math
