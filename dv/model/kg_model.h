@@ -317,13 +317,53 @@ class RequantizerModel {
   ReqSettings settings_;
 };
 
+// the canceller's registers shared by both notches
+struct NotchShared {
+  int engage = 6;
+  int release = 3;
+  unsigned hold = 256;
+  unsigned settle = 2048;
+};
+
+// one adaptive notch of the canceller, fed with every sample in order
+class NotchModel {
+ public:
+  NotchModel(uint32_t ctrl, const NotchShared& shared) : ctrl_(ctrl), shared_(shared) {}
+
+  // previous_open: for notch 1, notch 0 is engaged, disabled or bypassed after the same sample
+  BandSample sample(const BandSample& in, bool previous_open = true);
+
+  bool enabled() const { return ctrl_ & 1; }
+  bool open_for_next() const { return engaged || !enabled() || (ctrl_ & 4); }
+  uint32_t status() const;
+  int32_t frequency() const;
+
+  int64_t z_i = 0, z_q = 0;
+  int64_t u_i = 0, u_q = 0;
+  uint32_t n = 0;
+  uint32_t a_in = 0;
+  uint32_t a_out = 0;
+  unsigned count = 0;
+  bool engaged = false;
+  uint32_t settle = 0;
+  int depth = 0;
+  unsigned engages = 0;
+  unsigned releases = 0;
+
+ private:
+  uint32_t ctrl_;
+  NotchShared shared_;
+};
+
 // the 8-bit stream and the ring codes of a band from its delivered sample bytes
 struct BandStream {
   std::vector<BandSample> stream;
   std::vector<uint8_t> codes;
   std::vector<uint8_t> flags;
 };
-BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe, RequantizerModel& requantizer);
+// with notches, the stream and the requantizer take the output of notch 1
+BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe, RequantizerModel& requantizer,
+                       NotchModel* notch0 = nullptr, NotchModel* notch1 = nullptr);
 
 // the resampler's capture of 65,536 snapshot samples from band sample first on
 struct Capture {
@@ -380,7 +420,7 @@ struct CordicOut {
   uint32_t z = 0;
 };
 
-CordicOut cordic_vector(int64_t x, int64_t y);
+CordicOut cordic_vector(int64_t x, int64_t y, unsigned iterations = 20);
 CordicOut cordic_rotate(int64_t x, int64_t y, uint32_t angle);
 
 // normalized early minus late in 2^-15, the log of step 14 and the loop term of step 6

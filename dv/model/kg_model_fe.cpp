@@ -125,13 +125,16 @@ uint8_t RequantizerModel::code(const BandSample& sample) {
   return static_cast<uint8_t>((c[0] & 0xF) | ((c[1] & 0xF) << 4));
 }
 
-BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe, RequantizerModel& requantizer) {
+BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe, RequantizerModel& requantizer,
+                       NotchModel* notch0, NotchModel* notch1) {
   BandStream out;
   out.stream.reserve(delivered.size());
   out.codes.reserve(delivered.size());
   out.flags.reserve(delivered.size());
   for (uint8_t byte : delivered) {
     BandSample sample = fe.sample(byte);
+    if (notch0) sample = notch0->sample(sample);
+    if (notch1) sample = notch1->sample(sample, notch0 ? notch0->open_for_next() : true);
     out.stream.push_back(sample);
     out.codes.push_back(requantizer.code(sample));
     out.flags.push_back(static_cast<uint8_t>(sample.flags));

@@ -39,9 +39,9 @@ struct LogTable {
   }
 };
 
-CordicOut cordic_iterate(int64_t x, int64_t y, uint32_t z, bool vectoring) {
+CordicOut cordic_iterate(int64_t x, int64_t y, uint32_t z, bool vectoring, unsigned iterations = kIterations) {
   static const AtanTable atan;
-  for (unsigned i = 0; i < kIterations; i++) {
+  for (unsigned i = 0; i < iterations && i < kIterations; i++) {
     bool plus = vectoring ? (y < 0) : (static_cast<int32_t>(z) >= 0);
     int64_t dx = sra(y, i), dy = sra(x, i);
     if (plus) {
@@ -65,14 +65,14 @@ int32_t wrap_h(uint32_t a) {
 
 }  // namespace
 
-CordicOut cordic_vector(int64_t x, int64_t y) {
+CordicOut cordic_vector(int64_t x, int64_t y, unsigned iterations) {
   uint32_t z = 0;
   if (x < 0) {
     x = -x;
     y = -y;
     z = 0x80000000u;
   }
-  return cordic_iterate(x, y, z, true);
+  return cordic_iterate(x, y, z, true, iterations);
 }
 
 CordicOut cordic_rotate(int64_t x, int64_t y, uint32_t angle) {

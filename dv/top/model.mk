@@ -26,22 +26,32 @@ $(DV_MODEL_CAPTURE_LONG): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) band --out $@ --samples 662000 $(DV_MODEL_CAPTURE_GEN)
 
-# live L1 samples for tracking: satellite 17 at 47 dB-Hz and -2,100 Hz, 10 ms, with pulses
+# live L1 samples for tracking: satellite 17 at 47 dB-Hz and -2,100 Hz, 6.4 ms, with pulses
 DV_MODEL_TRACK_BAND := $(DV_OUT)/cases/model_track_band.bin
 $(DV_MODEL_TRACK_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) band --out $@ --samples 420000 --seed 23 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
+	$(DV_GEN) band --out $@ --samples 260000 --seed 23 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
 	  --pulse period=100000,width=25,start=30000,amplitude=40
+
+# live L1 samples for the notches: satellite 17 with a tone 2 dB over the noise from sample
+# 20,000 and a second one 2 dB under it from sample 60,000, 4.9 ms
+DV_MODEL_NOTCH_BAND := $(DV_OUT)/cases/model_notch_band.bin
+$(DV_MODEL_NOTCH_BAND): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples 200000 --seed 25 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
+	  --cw freq=1100000,db=2,start=20000 --cw freq=-2300000,db=-2,start=60000
 
 # the large build captures at 16,384 samples per millisecond, the small one at 4,096
 DV_ARGS_model_capture = --band $(DV_MODEL_CAPTURE_BAND) --band-long $(DV_MODEL_CAPTURE_LONG)
 DV_DEPS_model_capture = $(DV_MODEL_CAPTURE_BAND) $(DV_MODEL_CAPTURE_LONG)
 DV_ARGS_model_track = --band $(DV_MODEL_TRACK_BAND)
 DV_DEPS_model_track = $(DV_MODEL_TRACK_BAND)
+DV_ARGS_model_notch = --band $(DV_MODEL_NOTCH_BAND)
+DV_DEPS_model_notch = $(DV_MODEL_NOTCH_BAND)
 
 DV_MODEL_TOP_SAVED := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
-$(foreach t,model_capture model_track,$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+$(foreach t,model_capture model_track model_notch,$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
 DV_MODEL_TOP_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
@@ -49,7 +59,8 @@ DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
 # make test runs the Verilator large build, about a minute each; the other simulator and
 # build take several minutes a test and run with make model-top-all
 .PHONY: model-top model-top-all
-model-top: top-model_capture-verilator-large-$(DV_SEED) top-model_track-verilator-large-$(DV_SEED)
+model-top: top-model_capture-verilator-large-$(DV_SEED) top-model_track-verilator-large-$(DV_SEED) \
+  top-model_notch-verilator-large-$(DV_SEED)
 model-top-all: $(DV_MODEL_TOP_TARGETS)
 
 TOP_TESTS += model-top

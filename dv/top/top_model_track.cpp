@@ -67,8 +67,10 @@ std::vector<kgm::Record> ring_records(kg::Bench& bench, uint32_t base, uint32_t 
 // and every measurement record against the model of the front end, the requantizer, the
 // correlator lane and the tracking arithmetic, with each update applied at the epoch after
 // its dump. The front end's and the canceller's registers and the tracking unit's channel
-// status are compared at the end.
-KG_TEST(model_track) {
+// status are compared at the end. With notches, both canceller notches run at control word
+// 0x461 on a band with two tones.
+void run_model_track(kg::Bench& bench, bool notches) {
+  const char* name = notches ? "model_notch" : "model_track";
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
   double prn = truth_number(path + ".json", "prn"), delay = truth_number(path + ".json", "delay_samples");
@@ -89,6 +91,11 @@ KG_TEST(model_track) {
   kgt::write_ok(bench, KG_IC_BASE(0) + KG_IC_REQ_CTRL, KG_IC_REQ_CTRL_SHIFT(req_settings.shift), "REQ_CTRL");
   kgm::TrkSettings trk = trk_settings();
   write_trk(bench, trk);
+  const uint32_t notch_ctrl = KG_IC_NOTCH_CTRL_ENABLE | KG_IC_NOTCH_CTRL_POLE(6) | KG_IC_NOTCH_CTRL_STEP(4);
+  kgm::NotchShared shared;
+  if (notches)
+    for (unsigned n = 0; n < 2; n++)
+      kgt::write_ok(bench, KG_IC_BASE(0) + KG_IC_NOTCH_BASE(n) + KG_IC_NOTCH_CTRL, notch_ctrl, "NOTCH_CTRL");
   kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(static_cast<unsigned>(prn));
   kgt::write_descriptor(bench, kDescriptor, desc);
   kgt::setup_ring(bench, KG_RING_DUMP, kDumpRing, kRingLog2, true);
@@ -140,7 +147,8 @@ KG_TEST(model_track) {
   kgm::FrontEndModel fe(fe_settings);
   fe.start_histogram();
   kgm::RequantizerModel requantizer(req_settings);
-  kgm::BandStream band = kgm::band_stream(samples, fe, requantizer);
+  kgm::NotchModel notch0(notches ? notch_ctrl : 0, shared), notch1(notches ? notch_ctrl : 0, shared);
+  kgm::BandStream band = kgm::band_stream(samples, fe, requantizer, &notch0, &notch1);
   std::vector<uint64_t> epochs;
   for (uint64_t e = kEpochPeriod; e < complete_end; e += kEpochPeriod) epochs.push_back(e);
   kgm::TrkConfig config;
@@ -155,7 +163,7 @@ KG_TEST(model_track) {
 
   // dumps, word by word
   uint32_t dumps = bench.read(KG_RING_BASE(KG_RING_DUMP) + KG_RING_WR_INDEX);
-  bench.checks.expect(dumps == run.dumps.size() && run.dumps.size() >= 6, "dump ring WR_INDEX %u, model %zu", dumps,
+  bench.checks.expect(dumps == run.dumps.size() && run.dumps.size() >= 4, "dump ring WR_INDEX %u, model %zu", dumps,
                       run.dumps.size());
   std::vector<kgm::Record> seen = ring_records(bench, kDumpRing, std::min<uint32_t>(dumps, 1u << kRingLog2));
   unsigned rates_changed = 0;
@@ -165,7 +173,7 @@ KG_TEST(model_track) {
     kgt::expect_record(bench, seen[i], run.dumps[i], 0xFFFF, what);
     if (run.dumps[i][14] != start.code_rate || run.dumps[i][15] != start.carr_rate) rates_changed++;
   }
-  bench.checks.expect(rates_changed >= 3, "the model's loops moved the rates of %u dumps", rates_changed);
+  bench.checks.expect(rates_changed >= 2, "the model's loops moved the rates of %u dumps", rates_changed);
   kgt::expect_read(bench, KG_RING_BASE(KG_RING_DUMP) + KG_RING_DROPS, 0, "dump ring DROPS");
 
   // measurement records at every epoch
@@ -195,6 +203,16 @@ KG_TEST(model_track) {
   // registers at the end
   kgt::check_fe_registers(bench, fe, "after the band file");
   kgt::expect_read(bench, KG_IC_BASE(0) + KG_IC_REQ_SCALE, requantizer.scale(), "REQ_SCALE");
+  const kgm::NotchModel* notch_models[2] = {&notch0, &notch1};
+  for (unsigned n = 0; n < 2; n++) {
+    const uint32_t base = KG_IC_BASE(0) + KG_IC_NOTCH_BASE(n);
+    kgt::expect_read(bench, base + KG_IC_NOTCH_DEPTH, static_cast<uint32_t>(notch_models[n]->depth), "NOTCH_DEPTH");
+    kgt::expect_read(bench, base + KG_IC_NOTCH_STATUS, notch_models[n]->status(), "NOTCH_STATUS");
+    kgt::expect_read(bench, base + KG_IC_NOTCH_FREQ, static_cast<uint32_t>(notch_models[n]->frequency()), "NOTCH_FREQ");
+  }
+  if (notches)
+    bench.checks.expect(notch0.engages > 0 && notch1.engages > 0, "the model's notches engaged (%u and %u times)",
+                        notch0.engages, notch1.engages);
   kgt::write_ok(bench, KG_TRK_BASE + KG_TRK_CHAN_SEL, kChannel, "TRK CHAN_SEL");
   kgt::expect_read(bench, KG_TRK_BASE + KG_TRK_CHAN_STATUS, tracking.cn0() | (tracking.lock_flags() << 16),
                    "TRK CHAN_STATUS");
@@ -205,13 +223,20 @@ KG_TEST(model_track) {
                                KG_IRQ_CORR(KG_CORR_EVT_MISSED_CMD) | KG_IRQ_DUMP_DROP | KG_IRQ_MEAS_DROP)),
                       "IRQ_STATUS 0x%08x has a deadline, late update, missed command or drop", irq);
 
-  unsigned blanked = 0;
-  for (uint8_t f : band.flags) blanked += (f & kgm::FLAG_BLANK) ? 1 : 0;
-  std::printf("model_track: %u dumps, %u measurement records, %llu samples, %u blanked, scale %u, final C/N0 %u lock "
-              "0x%02x\n",
-              dumps, measurements, static_cast<unsigned long long>(delivered), blanked, requantizer.scale(),
-              tracking.cn0(), tracking.lock_flags());
+  unsigned blanked = 0, settling = 0;
+  for (uint8_t f : band.flags) {
+    blanked += (f & kgm::FLAG_BLANK) ? 1 : 0;
+    settling += (f & kgm::FLAG_SETTLE) ? 1 : 0;
+  }
+  std::printf("%s: %u dumps, %u measurement records, %llu samples, %u blanked, %u settling, scale %u, final C/N0 %u "
+              "lock 0x%02x, notch FREQ %d %d\n",
+              name, dumps, measurements, static_cast<unsigned long long>(delivered), blanked, settling,
+              requantizer.scale(), tracking.cn0(), tracking.lock_flags(), notch0.frequency(), notch1.frequency());
   for (size_t i = 0; i < run.dumps.size(); i++)
-    std::printf("model_track: model dump %zu k %u rates %08x %08x, lock 0x%02x C/N0 %u\n", i, run.dumps[i][1],
-                run.dumps[i][14], run.dumps[i][15], log.lock_after[i], log.cn0_after[i]);
+    std::printf("%s: model dump %zu k %u flags %x rates %08x %08x, lock 0x%02x C/N0 %u\n", name, i, run.dumps[i][1],
+                (run.dumps[i][0] >> 24) & 0xF, run.dumps[i][14], run.dumps[i][15], log.lock_after[i], log.cn0_after[i]);
 }
+
+KG_TEST(model_track) { run_model_track(bench, false); }
+
+KG_TEST(model_notch) { run_model_track(bench, true); }

@@ -295,6 +295,54 @@ void fe_vectors(const std::string& folder) {
   }
 }
 
+// both notches sample by sample into the requantizer's input, and their state at the end
+void notch_vectors(const std::string& folder) {
+  for (int index = 0; index < 4; index++) {
+    std::vector<std::vector<long long>> lines = read_lines(folder + "/notch_" + std::to_string(index) + ".txt");
+    if (lines.size() < 4 || lines[0].size() != 6) {
+      expect(false, "notch vector file", index);
+      continue;
+    }
+    const std::vector<long long>& h = lines[0];
+    kgm::NotchShared shared;
+    shared.engage = static_cast<int>(h[2]);
+    shared.release = static_cast<int>(h[3]);
+    shared.hold = static_cast<unsigned>(h[4]);
+    shared.settle = static_cast<unsigned>(h[5]);
+    kgm::NotchModel notch0(static_cast<uint32_t>(h[0]), shared), notch1(static_cast<uint32_t>(h[1]), shared);
+    size_t count = static_cast<size_t>(lines[1][0]);
+    long mismatches = 0;
+    unsigned settled = 0;
+    for (size_t n = 0; n < count && n + 2 < lines.size(); n++) {
+      const std::vector<long long>& v = lines[n + 2];
+      kgm::BandSample in;
+      in.i = static_cast<int>(v[0]);
+      in.q = static_cast<int>(v[1]);
+      in.flags = static_cast<unsigned>(v[2]);
+      kgm::BandSample middle = notch0.sample(in);
+      kgm::BandSample out = notch1.sample(middle, notch0.open_for_next());
+      settled += (out.flags & kgm::FLAG_SETTLE) ? 1 : 0;
+      if (out.i != v[3] || out.q != v[4] || static_cast<long long>(out.flags) != v[5]) {
+        if (mismatches++ < 3)
+          std::printf("notch case %d sample %zu: model %d %d %u, reference %lld %lld %lld\n", index, n, out.i, out.q,
+                      out.flags, v[3], v[4], v[5]);
+      }
+    }
+    expect(mismatches == 0, "notch outputs and flags against the reference", mismatches);
+    bool state_ok = lines.size() >= count + 4;
+    const kgm::NotchModel* notches[2] = {&notch0, &notch1};
+    for (int k = 0; k < 2 && state_ok; k++) {
+      const std::vector<long long>& s = lines[count + 2 + k];
+      const kgm::NotchModel& m = *notches[k];
+      state_ok = s.size() == 13 && m.z_i == s[0] && m.z_q == s[1] && m.u_i == s[2] && m.u_q == s[3] && m.n == s[4] &&
+                 m.a_in == s[5] && m.a_out == s[6] && m.count == s[7] && m.engaged == (s[8] != 0) && m.settle == s[9] &&
+                 m.depth == s[10] && m.frequency() == s[11] && m.status() == s[12];
+    }
+    expect(state_ok, "notch state, FREQ and STATUS at the end", index);
+    if (index == 0) expect(settled > 0 && notch0.engages > 0, "a notch engaged and flagged settling samples", settled);
+  }
+}
+
 // the capture from the 8-bit stream to the snapshot, its flags, origin and clip count
 void rs_vectors(const std::string& folder) {
   for (int index = 0; index < 3; index++) {
@@ -515,6 +563,7 @@ int main(int argc, char** argv) {
   std::ifstream done(folder + "/done");
   expect(done.good(), "model vectors present");
   fe_vectors(folder);
+  notch_vectors(folder);
   rs_vectors(folder);
   lane_vectors(folder);
   trk_vectors(folder);

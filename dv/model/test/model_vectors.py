@@ -142,6 +142,131 @@ def fe_cases(rng, folder):
         check(all(abs(v) < 2 ** 21 for v in final[:2]), f"fe case {index}: DC estimate in 22 bits")
 
 
+# canceller notches
+
+
+class Notch:
+    def __init__(self, ctrl, shared):
+        self.ctrl, self.shared = ctrl, shared
+        self.z = [0, 0]
+        self.u = [0, 0]
+        self.n = self.a_in = self.a_out = self.c = self.t = self.depth = 0
+        self.e = False
+
+    def open_for_next(self):
+        return self.e or not self.ctrl & 1 or bool(self.ctrl & 4)
+
+    @staticmethod
+    def lg(v):
+        if v == 0:
+            return 0
+        m = v.bit_length() - 1
+        return 16 * m + ((v << 4) >> m & 15)
+
+    def step(self, x, flags, previous_open):
+        if not self.ctrl & 1:
+            self.__init__(self.ctrl, self.shared)
+            return x, flags
+        k = min(max((self.ctrl >> 4) & 15, 3), 10)
+        st = (self.ctrl >> 8) & 15
+        w = complex_floor(self.z, 7)
+        p = (w[0] * self.u[0] - w[1] * self.u[1], w[0] * self.u[1] + w[1] * self.u[0])
+        r = [v // 2 ** 17 for v in p]
+        y = [x[i] - p[i] // 2 ** (17 + k) for i in range(2)]
+        held = bool(flags & 7)
+        v = [min(max((r[i] if held else y[i] + r[i]), -32768), 32767) for i in range(2)]
+        out = x if (held or not self.e or self.ctrl & 4) else [min(max(y[i], -127), 127) for i in range(2)]
+        oflags = flags | (8 if self.t else 0)
+        self.t = max(self.t - 1, 0)
+        if not held and not self.ctrl & 2:
+            g = (y[0] * self.u[0] + y[1] * self.u[1], y[1] * self.u[0] - y[0] * self.u[1])
+            level = self.n.bit_length() - 1 if self.n else 0
+            s = st + 2 * max(level, 6) - 12
+            self.z = [min(max(self.z[i] + ((g[i] * 2 ** 17 // 2 ** s) + 1) // 2, -2 ** 24), 2 ** 24 - 1)
+                      for i in range(2)]
+            self.n += max(abs(v[0]), abs(v[1])) - self.n // 16
+            self.a_in += abs(x[0]) + abs(x[1]) - self.a_in // 1024
+            self.a_out += abs(y[0]) + abs(y[1]) - self.a_out // 1024
+            self.depth = self.lg(self.a_in) - self.lg(self.a_out)
+            hold = max(self.shared["hold"], 1)
+            if not self.e:
+                self.c = self.c + 1 if self.depth >= self.shared["engage"] and previous_open else 0
+                if self.c == hold:
+                    self.e, self.c, self.t = True, 0, self.shared["settle"]
+            else:
+                self.c = self.c + 1 if self.depth < self.shared["release"] else 0
+                if self.c == hold:
+                    self.e, self.c = False, 0
+        self.u = v
+        return list(out), oflags
+
+    def freq(self):
+        w = complex_floor(self.z, 7)
+        if w == [0, 0]:
+            return 0
+        _, _, a = cordic(w[0], w[1], 0, True, 16)
+        return (sext(a >> 12, 20) * 40920000) >> 20
+
+    def status(self):
+        en, fr, by = self.ctrl & 1, self.ctrl & 2, self.ctrl & 4
+        return (int(self.e) | int(self.t != 0) << 1 | int(bool(fr and en)) << 2
+                | int(bool(en and (not self.e or by))) << 3 | self.c << 16)
+
+
+def complex_floor(v, n):
+    return [v[0] >> n, v[1] >> n]
+
+
+def notch_cases(rng, folder):
+    cases = [
+        (0x461, 0x461, dict(engage=6, release=3, hold=64, settle=300), [(1.2e6, 40.0, 0, 30000)]),
+        (0x461, 0x461, dict(engage=4, release=2, hold=32, settle=100), [(-3.1e6, 45.0, 0, 30000),
+                                                                         (2.2e6, 25.0, 5000, 30000)]),
+        (0x465, 0x463, dict(engage=6, release=3, hold=0, settle=50), [(0.4e6, 40.0, 0, 15000)]),
+        (0x0F1, 0x0E1, dict(engage=-3, release=-5, hold=10, settle=5), [(9.0e6, 35.0, 2000, 20000)]),
+    ]
+    for index, (ctrl0, ctrl1, shared, tones) in enumerate(cases):
+        count = 30000
+        t = np.arange(count)
+        xi = rng.normal(0, 20, count)
+        xq = rng.normal(0, 20, count)
+        for freq, amp, start, stop in tones:
+            on = (t >= start) & (t < stop)
+            xi += on * amp * np.cos(2 * np.pi * freq * t / 40.92e6)
+            xq += on * amp * np.sin(2 * np.pi * freq * t / 40.92e6)
+        xi = np.clip(np.round(xi), -127, 127).astype(int)
+        xq = np.clip(np.round(xq), -127, 127).astype(int)
+        flags = np.zeros(count, dtype=int)
+        for _ in range(40):
+            at = int(rng.integers(0, count))
+            flags[at] = 1 << int(rng.integers(0, 3))
+            if flags[at] & 5:
+                xi[at] = xq[at] = 0
+        n0, n1 = Notch(ctrl0, shared), Notch(ctrl1, shared)
+        rows = []
+        engaged_seen = 0
+        for k in range(count):
+            o0, f0 = n0.step([int(xi[k]), int(xq[k])], int(flags[k]), True)
+            o1, f1 = n1.step(o0, f0, n0.open_for_next())
+            engaged_seen |= int(n0.e) | int(n1.e) << 1
+            rows.append((int(xi[k]), int(xq[k]), int(flags[k]), o1[0], o1[1], f1))
+        # the notch is about 200 kHz wide at POLE 6; its frequency lies within a tenth of that
+        if index < 2:
+            check(engaged_seen & 1, f"notch case {index}: notch 0 engaged")
+            check(abs(n0.freq() - tones[0][0]) < 20e3, f"notch case {index}: FREQ {n0.freq()} near {tones[0][0]}")
+        if index == 1:
+            check(engaged_seen & 2 and abs(n1.freq() - tones[1][0]) < 20e3,
+                  f"notch case 1: notch 1 on the second tone, FREQ {n1.freq()}")
+        with open(os.path.join(folder, f"notch_{index}.txt"), "w") as f:
+            f.write(f"{ctrl0} {ctrl1} {shared['engage']} {shared['release']} {shared['hold']} {shared['settle']}\n")
+            f.write(f"{count}\n")
+            for row in rows:
+                f.write(" ".join(str(v) for v in row) + "\n")
+            for nt in (n0, n1):
+                f.write(" ".join(str(v) for v in [nt.z[0], nt.z[1], nt.u[0], nt.u[1], nt.n, nt.a_in, nt.a_out, nt.c,
+                                                  int(nt.e), nt.t, nt.depth, nt.freq(), nt.status()]) + "\n")
+
+
 # resampler
 
 
@@ -403,13 +528,13 @@ ATAN = [int(round(2 ** 32 * math.atan(2.0 ** -i) / (2 * math.pi))) for i in rang
 LT = [int(round(2 ** 16 * (math.log2(1 + (i + 0.5) / 32) - (i + 0.5) / 32))) for i in range(32)]
 
 
-def cordic(x, y, z, vectoring):
+def cordic(x, y, z, vectoring, iterations=ITER):
     if vectoring:
         if x < 0:
             x, y, z = -x, -y, 2 ** 31
     elif (z >> 31) != ((z >> 30) & 1):
         z, x, y = (z + 2 ** 31) % 2 ** 32, -x, -y
-    for i in range(ITER):
+    for i in range(iterations):
         d = (1 if y < 0 else -1) if vectoring else (1 if signed32(z) >= 0 else -1)
         x, y, z = x - d * (y >> i), y + d * (x >> i), (z - d * ATAN[i]) % 2 ** 32
     return x, y, z
@@ -626,11 +751,11 @@ def trk_cases(rng, folder):
         phase = rng.random()
         freq = 0.05
         for n in range(160):
-            k = (k + (2 if rng.random() < 0.05 else 1)) % 2 ** 32
+            k = (k + (2 if n >= 100 and rng.random() < 0.1 else 1)) % 2 ** 32
             amp = 10 ** rng.uniform(1, 9.3) if n % 37 == 5 else (2e6 if n < 100 else 2e4)
             if n == 140:
                 amp = 0
-            phase += freq + (0.5 if (n // 20) % 2 and n % 20 == 0 else 0)
+            phase += freq + (0.5 if n % 20 == 0 and n > 0 else 0)
             noise = 2e6 * 0.15 if n < 100 else amp * 2.0
             ip = amp * math.cos(2 * math.pi * phase) + rng.normal(0, noise)
             qp = amp * math.sin(2 * math.pi * phase) + rng.normal(0, noise)
@@ -671,6 +796,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     fe_cases(rng, args.out)
+    notch_cases(rng, args.out)
     rs_cases(rng, args.out)
     lane_cases(rng, args.out)
     closed_forms(rng)

@@ -1,0 +1,115 @@
+#include <algorithm>
+#include <cstdlib>
+
+#include "kg_model.h"
+
+namespace kgm {
+
+namespace {
+
+int64_t clamp64(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : (v > hi ? hi : v); }
+
+int msb(uint64_t v) {
+  int m = -1;
+  while (v) {
+    m++;
+    v >>= 1;
+  }
+  return m;
+}
+
+// 16 m plus the four bits below the leading one at bit m
+int lg(uint32_t v) {
+  if (v == 0) return 0;
+  int m = msb(v);
+  uint32_t below = m >= 4 ? (v >> (m - 4)) & 0xF : (v << (4 - m)) & 0xF;
+  return 16 * m + static_cast<int>(below);
+}
+
+}  // namespace
+
+BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
+  if (!enabled()) {
+    z_i = z_q = u_i = u_q = 0;
+    n = a_in = a_out = 0;
+    count = 0;
+    engaged = false;
+    settle = 0;
+    depth = 0;
+    return in;
+  }
+  const bool freeze = ctrl_ & 2, bypass = ctrl_ & 4;
+  const unsigned pole = static_cast<unsigned>(clamp64((ctrl_ >> 4) & 0xF, 3, 10));
+  const unsigned step = (ctrl_ >> 8) & 0xF;
+
+  // filter
+  int64_t w_i = z_i >> 7, w_q = z_q >> 7;
+  int64_t p_i = w_i * u_i - w_q * u_q;
+  int64_t p_q = w_i * u_q + w_q * u_i;
+  int64_t r_i = p_i >> 17, r_q = p_q >> 17;
+  int64_t y_i = in.i - (p_i >> (17 + pole)), y_q = in.q - (p_q >> (17 + pole));
+  bool held = in.flags & (FLAG_GAP | FLAG_SAT | FLAG_BLANK);
+  int64_t v_i = clamp64(held ? r_i : y_i + r_i, -32768, 32767);
+  int64_t v_q = clamp64(held ? r_q : y_q + r_q, -32768, 32767);
+
+  // output
+  BandSample out = in;
+  if (!held && engaged && !bypass) {
+    out.i = static_cast<int>(clamp64(y_i, -127, 127));
+    out.q = static_cast<int>(clamp64(y_q, -127, 127));
+  }
+  if (settle != 0) {
+    out.flags |= FLAG_SETTLE;
+    settle--;
+  }
+
+  // adaptation and hysteresis
+  if (!held && !freeze) {
+    int64_t g_i = y_i * u_i + y_q * u_q;
+    int64_t g_q = y_q * u_i - y_i * u_q;
+    int level = n > 0 ? msb(n) : 0;
+    int shift = static_cast<int>(step) + 2 * std::max(level, 6) - 12;
+    z_i = clamp64(z_i + ((((g_i * (1ll << 17)) >> shift) + 1) >> 1), -(1ll << 24), (1ll << 24) - 1);
+    z_q = clamp64(z_q + ((((g_q * (1ll << 17)) >> shift) + 1) >> 1), -(1ll << 24), (1ll << 24) - 1);
+    n = n - (n >> 4) + static_cast<uint32_t>(std::max(std::llabs(v_i), std::llabs(v_q)));
+    a_in = a_in - (a_in >> 10) + static_cast<uint32_t>(std::abs(in.i) + std::abs(in.q));
+    a_out = a_out - (a_out >> 10) + static_cast<uint32_t>(std::llabs(y_i) + std::llabs(y_q));
+    depth = lg(a_in) - lg(a_out);
+    unsigned hold = std::max(shared_.hold & 0xFFFF, 1u);
+    if (!engaged) {
+      count = (depth >= shared_.engage && previous_open) ? count + 1 : 0;
+      if (count == hold) {
+        engaged = true;
+        count = 0;
+        settle = shared_.settle & 0xFFFFF;
+        engages++;
+      }
+    } else {
+      count = depth < shared_.release ? count + 1 : 0;
+      if (count == hold) {
+        engaged = false;
+        count = 0;
+        releases++;
+      }
+    }
+  }
+  u_i = v_i;
+  u_q = v_q;
+  return out;
+}
+
+uint32_t NotchModel::status() const {
+  bool enable = ctrl_ & 1, freeze = ctrl_ & 2, bypass = ctrl_ & 4;
+  return (engaged ? 1u : 0) | (settle ? 2u : 0) | (freeze && enable ? 4u : 0) | (enable && (!engaged || bypass) ? 8u : 0) |
+         ((count & 0xFFFF) << 16);
+}
+
+int32_t NotchModel::frequency() const {
+  int64_t w_i = z_i >> 7, w_q = z_q >> 7;
+  if (w_i == 0 && w_q == 0) return 0;
+  uint32_t angle = cordic_vector(w_i, w_q, 16).z;
+  int64_t top = static_cast<int32_t>(angle) >> 12;
+  return static_cast<int32_t>((top * 40920000) >> 20);
+}
+
+}  // namespace kgm
