@@ -339,6 +339,7 @@ class NotchModel {
   int32_t frequency() const;
 
   int64_t z_i = 0, z_q = 0;
+  int64_t z1_i = 0, z1_q = 0;
   int64_t u_i = 0, u_q = 0;
   uint32_t n = 0;
   uint32_t a_in = 0;
@@ -498,6 +499,7 @@ struct LaneStart {
   uint32_t carr_rate = 0;
   unsigned early = 8;
   unsigned very_early = 16;
+  unsigned overlay_phase = 0;
 };
 
 struct Latch {
@@ -506,6 +508,7 @@ struct Latch {
   uint64_t carr_phase = 0;
   uint32_t code_rate = 0;
   uint32_t carr_rate = 0;
+  uint32_t periods = 0;
   // dumps closed at or before the epoch sample, and the sample of the last one
   size_t dumps_before = 0;
   uint64_t last_dump_sample = 0;

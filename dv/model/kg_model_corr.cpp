@@ -133,6 +133,10 @@ Record ChannelModel::latch(uint64_t epoch_sample, uint32_t epoch_count, bool tim
   record[8] = start_.carr_rate;
   record[9] = start_.code_rate;
   record[10] = (cn0 & 0xFFFF) | ((lock & 0xFF) << 16);
+  uint64_t period_units = static_cast<uint64_t>(start_.period) << 32;
+  unsigned __int128 unwrapped = static_cast<unsigned __int128>(epoch_sample - start_sample()) *
+                                    (start_.code_rate & 0x7FFFFFFFu) + start_.code_phase;
+  record[11] = static_cast<uint32_t>(unwrapped / period_units);
   return record;
 }
 

@@ -51,7 +51,7 @@ BandSample FrontEndModel::sample(uint8_t codes) {
     unsigned window = std::min(std::max(settings_.agc_window, 4u), 20u);
     if (++agc_window_samples_ == (1u << window)) {
       int64_t error = clamp64(static_cast<int64_t>(agc_window_count_) - settings_.agc_setpoint, -32768, 32767);
-      int64_t step = clamp64(error * settings_.agc_gain, -4096, 4096);
+      int64_t step = clamp64(error * settings_.agc_gain, -256, 256);
       agc_acc = static_cast<uint32_t>(clamp64(static_cast<int64_t>(agc_acc) - step, 0, 16383));
       agc_count = agc_window_count_;
       agc_window_count_ = 0;

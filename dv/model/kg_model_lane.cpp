@@ -31,7 +31,7 @@ struct CarrierTable {
 };
 
 // chip value of a tap along the continuous sequence; period index 0 holds the start phase
-unsigned tap_value(const std::vector<uint8_t>& chips, const CodeDescriptor& desc, int64_t tap, uint32_t periods) {
+unsigned tap_value(const std::vector<uint8_t>& chips, const CodeDescriptor& desc, int64_t tap, uint64_t periods) {
   const int64_t period = static_cast<int64_t>(chips.size());
   int64_t whole = tap >> 32;
   int64_t index = whole - floor_div(whole, period) * period;
@@ -73,6 +73,9 @@ LaneRun lane_run(const LaneStart& start, const CodeDescriptor& desc, const std::
   const uint64_t first_sample = start.block << 11;
   uint64_t opened = first_sample;
   size_t next_latch = 0;
+  // the start's overlay phase, 0 when at or above the overlay length
+  const unsigned overlay_length = desc.overlay_length();
+  const uint64_t overlay_start = overlay_length && start.overlay_phase < overlay_length ? start.overlay_phase : 0;
   uint64_t last_dump = 0;
 
   for (uint64_t n = first_sample; n < end && n < codes.size(); n++) {
@@ -119,6 +122,7 @@ LaneRun lane_run(const LaneStart& start, const CodeDescriptor& desc, const std::
       latch.carr_phase = carrier;
       latch.code_rate = code_rate;
       latch.carr_rate = carr_rate;
+      latch.periods = periods;
       latch.dumps_before = out.dumps.size();
       latch.last_dump_sample = last_dump;
       out.latches.push_back(latch);
@@ -131,7 +135,7 @@ LaneRun lane_run(const LaneStart& start, const CodeDescriptor& desc, const std::
     int wiped_q = q * table.c[entry] - i * table.s[entry];
     for (int t = 0; t < 5; t++) {
       int64_t tap = static_cast<int64_t>(phase) + static_cast<int64_t>(offsets[t]) * (1ll << 28);
-      bool negative = tap_value(chips, desc, tap, periods) != 0;
+      bool negative = tap_value(chips, desc, tap, overlay_start + periods) != 0;
       acc[2 * t] = static_cast<int32_t>(static_cast<uint32_t>(acc[2 * t]) +
                                         static_cast<uint32_t>(negative ? -wiped_i : wiped_i));
       acc[2 * t + 1] = static_cast<int32_t>(static_cast<uint32_t>(acc[2 * t + 1]) +
@@ -167,6 +171,7 @@ Record measurement(const LaneStart& start, const Latch& latch, uint32_t epoch_co
   record[8] = latch.carr_rate;
   record[9] = latch.code_rate;
   record[10] = (cn0 & 0xFFFF) | ((lock & 0xFF) << 16);
+  record[11] = latch.periods;
   return record;
 }
 

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdlib>
 
 #include "kg_model.h"
@@ -30,7 +31,7 @@ int lg(uint32_t v) {
 
 BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
   if (!enabled()) {
-    z_i = z_q = u_i = u_q = 0;
+    z_i = z_q = z1_i = z1_q = u_i = u_q = 0;
     n = a_in = a_out = 0;
     count = 0;
     engaged = false;
@@ -43,7 +44,8 @@ BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
   const unsigned step = (ctrl_ >> 8) & 0xF;
 
   // filter
-  int64_t w_i = z_i >> 7, w_q = z_q >> 7;
+  // the products use the coefficient before the last sample
+  int64_t w_i = z1_i >> 7, w_q = z1_q >> 7;
   int64_t p_i = w_i * u_i - w_q * u_q;
   int64_t p_q = w_i * u_q + w_q * u_i;
   int64_t r_i = p_i >> 17, r_q = p_q >> 17;
@@ -64,6 +66,8 @@ BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
   }
 
   // adaptation and hysteresis
+  z1_i = z_i;
+  z1_q = z_q;
   if (!held && !freeze) {
     int64_t g_i = y_i * u_i + y_q * u_q;
     int64_t g_q = y_q * u_i - y_i * u_q;
@@ -104,11 +108,33 @@ uint32_t NotchModel::status() const {
          ((count & 0xFFFF) << 16);
 }
 
+// a vectoring CORDIC of 16 iterations with a 24-bit angle
 int32_t NotchModel::frequency() const {
-  int64_t w_i = z_i >> 7, w_q = z_q >> 7;
-  if (w_i == 0 && w_q == 0) return 0;
-  uint32_t angle = cordic_vector(w_i, w_q, 16).z;
-  int64_t top = static_cast<int32_t>(angle) >> 12;
+  int64_t x = z_i >> 7, y = z_q >> 7;
+  if (x == 0 && y == 0) return 0;
+  uint32_t angle = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    angle = 1u << 23;
+  }
+  for (int i = 0; i < 16; i++) {
+    uint32_t step = static_cast<uint32_t>(
+        std::llround(16777216.0L * std::atan(std::ldexp(1.0L, -i)) / (2.0L * 3.14159265358979323846264338327950288L)));
+    int64_t dx = y >> i, dy = x >> i;
+    if (y < 0) {
+      x -= dx;
+      y += dy;
+      angle -= step;
+    } else {
+      x += dx;
+      y -= dy;
+      angle += step;
+    }
+    angle &= 0xFFFFFF;
+  }
+  int64_t top = static_cast<int64_t>(angle >> 4);
+  if (top & 0x80000) top -= 0x100000;
   return static_cast<int32_t>((top * 40920000) >> 20);
 }
 

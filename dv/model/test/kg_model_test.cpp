@@ -400,7 +400,7 @@ void lane_vectors(const std::string& folder) {
     std::string base = folder + "/lane_" + std::to_string(index);
     std::vector<std::vector<long long>> lines = read_lines(base + ".txt");
     std::vector<uint8_t> input = read_bytes(base + "_in.bin");
-    if (lines.empty() || lines[0].size() != 15) {
+    if (lines.empty() || lines[0].size() != 16) {
       expect(false, "lane vector file", index);
       continue;
     }
@@ -416,6 +416,7 @@ void lane_vectors(const std::string& folder) {
     start.carr_rate = static_cast<uint32_t>(h[7]);
     start.early = static_cast<unsigned>(h[8]);
     start.very_early = static_cast<unsigned>(h[9]);
+    start.overlay_phase = static_cast<unsigned>(h[15]);
     kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(5);
     if (h[10]) desc.word[0] |= 2;
     desc.word[6] = static_cast<uint32_t>(h[11]) | (static_cast<uint32_t>(h[12]) << 20);
@@ -463,7 +464,8 @@ void lane_vectors(const std::string& folder) {
       const std::vector<long long>& r = latches[l];
       latches_ok = m.sample == static_cast<uint64_t>(r[0]) && m.code_phase == static_cast<uint64_t>(r[1]) &&
                    m.carr_phase == static_cast<uint64_t>(r[2]) && m.code_rate == static_cast<uint32_t>(r[3]) &&
-                   m.carr_rate == static_cast<uint32_t>(r[4]) && m.dumps_before == static_cast<size_t>(r[5]);
+                   m.carr_rate == static_cast<uint32_t>(r[4]) && m.dumps_before == static_cast<size_t>(r[5]) &&
+                   m.periods == static_cast<uint32_t>(r[6]);
     }
     expect(latches_ok, "latched phases and rates against the reference", index);
   }

@@ -60,7 +60,7 @@ def fe_reference(entries, st):
                 window_n += 1
                 if window_n == 2 ** min(max(st["agc_window"], 4), 20):
                     e = min(max(window_count - st["agc_setpoint"], -32768), 32767)
-                    p = min(max(e * st["agc_gain"], -4096), 4096)
+                    p = min(max(e * st["agc_gain"], -256), 256)
                     acc = min(max(acc - p, 0), 16383)
                     agc_count = window_count
                     window_n = window_count = 0
@@ -149,6 +149,7 @@ class Notch:
     def __init__(self, ctrl, shared):
         self.ctrl, self.shared = ctrl, shared
         self.z = [0, 0]
+        self.z1 = [0, 0]
         self.u = [0, 0]
         self.n = self.a_in = self.a_out = self.c = self.t = self.depth = 0
         self.e = False
@@ -169,7 +170,7 @@ class Notch:
             return x, flags
         k = min(max((self.ctrl >> 4) & 15, 3), 10)
         st = (self.ctrl >> 8) & 15
-        w = complex_floor(self.z, 7)
+        w = complex_floor(self.z1, 7)
         p = (w[0] * self.u[0] - w[1] * self.u[1], w[0] * self.u[1] + w[1] * self.u[0])
         r = [v // 2 ** 17 for v in p]
         y = [x[i] - p[i] // 2 ** (17 + k) for i in range(2)]
@@ -178,6 +179,7 @@ class Notch:
         out = x if (held or not self.e or self.ctrl & 4) else [min(max(y[i], -127), 127) for i in range(2)]
         oflags = flags | (8 if self.t else 0)
         self.t = max(self.t - 1, 0)
+        self.z1 = list(self.z)
         if not held and not self.ctrl & 2:
             g = (y[0] * self.u[0] + y[1] * self.u[1], y[1] * self.u[0] - y[0] * self.u[1])
             level = self.n.bit_length() - 1 if self.n else 0
@@ -201,11 +203,17 @@ class Notch:
         return list(out), oflags
 
     def freq(self):
-        w = complex_floor(self.z, 7)
-        if w == [0, 0]:
+        x, y = complex_floor(self.z, 7)
+        if x == 0 and y == 0:
             return 0
-        _, _, a = cordic(w[0], w[1], 0, True, 16)
-        return (sext(a >> 12, 20) * 40920000) >> 20
+        a = 0
+        if x < 0:
+            x, y, a = -x, -y, 2 ** 23
+        for i in range(16):
+            d = 1 if y < 0 else -1
+            step = int(round(2 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi)))
+            x, y, a = x - d * (y >> i), y + d * (x >> i), (a - d * step) % 2 ** 24
+        return (sext(a >> 4, 20) * 40920000) >> 20
 
     def status(self):
         en, fr, by = self.ctrl & 1, self.ctrl & 2, self.ctrl & 4
@@ -421,7 +429,7 @@ def lane_reference(codes, flags, start, chips, boc, overlay, overlay_len, end, l
         car = (np.uint64(carrier) + (n - a).astype(np.uint64) * cr)
         for s in latch_samples:
             if a <= s < b:
-                latches[s] = (int(ph[s - a]), int(car[s - a]), code_rate, carr_rate, len(dumps))
+                latches[s] = (int(ph[s - a]), int(car[s - a]), code_rate, carr_rate, len(dumps), periods)
         low = (car & np.uint64(0xFFFFFFFF)).astype(np.int64)
         k = ((low + 2 ** 25) >> 26) & 63
         wi = li[a:b] * ctab[k] + lq[a:b] * stab[k]
@@ -433,7 +441,8 @@ def lane_reference(codes, flags, start, chips, boc, overlay, overlay_len, end, l
             whole = tap >> 32
             value = chips[np.mod(whole, period)]
             if overlay_len:
-                pidx = periods + np.floor_divide(whole, period)
+                q = start["overlay_phase"] if start["overlay_phase"] < overlay_len else 0
+                pidx = q + periods + np.floor_divide(whole, period)
                 bit = np.mod(pidx, overlay_len)
                 value = value ^ np.where(bit < 20, (overlay >> np.minimum(bit, 31)) & 1, 0)
             if boc:
@@ -482,7 +491,7 @@ def lane_cases(rng, folder):
                      block=int(rng.integers(1, 4)), code_phase=(int(rng.integers(0, 1023)) << 32) |
                      int(rng.integers(0, 2 ** 32)), code_rate=0, carr_phase=int(rng.integers(0, 2 ** 32)),
                      carr_rate=int(rng.integers(0, 2 ** 32)), early=int(rng.integers(0, 30)),
-                     very_early=int(rng.integers(0, 30)))
+                     very_early=int(rng.integers(0, 30)), overlay_phase=[0, 3, 21][index])
         # code rates near 1.023 Mchip/s give epochs about every 40,920 samples; the script
         # issues an update at some dumps, with the tag ahead of the dump by the delay
         start["code_rate"] = (107374182 + int(rng.integers(-3000000, 3000000))) | (2 ** 31 if index == 2 else 0)
@@ -506,15 +515,15 @@ def lane_cases(rng, folder):
             f.write(" ".join(str(x) for x in [start["channel"], start["band"], start["generation"], start["block"],
                                               start["code_phase"], start["code_rate"], start["carr_phase"],
                                               start["carr_rate"], start["early"], start["very_early"], int(boc),
-                                              overlay, overlay_len, total, end]) + "\n")
+                                              overlay, overlay_len, total, end, start["overlay_phase"]]) + "\n")
             f.write(f"{len(script)}\n")
             for k, (delay, cr, car) in sorted(script.items()):
                 f.write(f"{k} {delay} {cr} {car}\n")
             f.write(f"{len(latch_samples)}\n")
             for s in latch_samples:
-                ph, car, cr, carr, before = latches[s]
+                ph, car, cr, carr, before, periods = latches[s]
                 # the 64-bit carrier phase is written signed, as the test reads 64-bit signed numbers
-                f.write(f"{s} {ph} {car - 2 ** 64 if car >= 2 ** 63 else car} {cr} {carr} {before}\n")
+                f.write(f"{s} {ph} {car - 2 ** 64 if car >= 2 ** 63 else car} {cr} {carr} {before} {periods}\n")
             f.write(f"{len(dumps)}\n")
             for rec in dumps:
                 f.write(" ".join(str(w) for w in rec) + "\n")
