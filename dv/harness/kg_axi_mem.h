@@ -61,6 +61,16 @@ class AxiMem {
   std::vector<MemFault> faults;
   std::vector<WriteRecord> writes;
   std::vector<ReadRecord> reads;
+  // beats taken since time zero, and limits at which WREADY or new read data stop (-1 for none)
+  uint64_t w_beats = 0;
+  uint64_t r_beats = 0;
+  int64_t w_beat_stop = -1;
+  int64_t r_beat_stop = -1;
+  // handshake cycles of every write response and read beat
+  std::vector<uint64_t> b_handshakes;
+  std::vector<uint64_t> r_handshakes;
+  std::vector<uint64_t> aw_handshakes;
+  std::vector<uint64_t> ar_handshakes;
 
   AxiMem(Checks& checks, Random& random) : checks_(checks), random_(random) {}
 
@@ -106,6 +116,8 @@ class AxiMem {
   }
 
   bool idle() const { return aw_.empty() && b_.empty() && ar_.empty() && !w_open_; }
+  size_t writes_open() const { return aw_.size() + b_.size(); }
+  size_t reads_open() const { return ar_.size(); }
 
   template <class Top>
   void pre_edge(Top* top) {
@@ -129,6 +141,15 @@ class AxiMem {
     ar_fire_ = arvalid && arready_;
     b_fire_ = bvalid_ && top->m_axi_bready;
     r_fire_ = rvalid_ && top->m_axi_rready;
+
+    if (aw_fire_) aw_handshakes.push_back(checks_.cycle + 1);
+    if (ar_fire_) ar_handshakes.push_back(checks_.cycle + 1);
+    if (w_fire_) w_beats++;
+    if (b_fire_) b_handshakes.push_back(checks_.cycle + 1);
+    if (r_fire_) {
+      r_beats++;
+      r_handshakes.push_back(checks_.cycle + 1);
+    }
 
     if (aw_fire_) {
       Burst burst;
@@ -180,7 +201,8 @@ class AxiMem {
     aw_fire_ = w_fire_ = ar_fire_ = b_fire_ = r_fire_ = false;
 
     awready_ = !in_reset && random_.chance(awready_chance);
-    wready_ = !in_reset && random_.chance(wready_chance);
+    wready_ = !in_reset && random_.chance(wready_chance) &&
+              (w_beat_stop < 0 || w_beats < static_cast<uint64_t>(w_beat_stop));
     arready_ = !in_reset && random_.chance(arready_chance);
 
     // write response: the one offered stays until taken, one ID answers in order
@@ -209,7 +231,8 @@ class AxiMem {
           if (pick < 0 || random_.chance(0.5)) pick = static_cast<int>(i);
         }
       }
-      r_sel_ = pick >= 0 && random_.chance(rbeat_chance) ? pick : -1;
+      bool r_open = r_beat_stop < 0 || r_beats < static_cast<uint64_t>(r_beat_stop);
+      r_sel_ = pick >= 0 && r_open && random_.chance(rbeat_chance) ? pick : -1;
     }
     rvalid_ = !in_reset && r_sel_ >= 0;
     if (rvalid_) {
