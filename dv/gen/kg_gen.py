@@ -100,6 +100,12 @@ def satellite_signal(sat, count, rate, noise_sigma, rng):
         sign = sign * (1.0 - 2.0 * bits[bit_index - first])
         bits = {"first_index": first, "values": bits.tolist(), "bit_offset_periods": bit_offset}
 
+    # one sign change at the start of code period flip, counted from the code's first period
+    flip = sat.get("flip")
+    if flip is not None:
+        periods = np.floor_divide(chip_index, CA_LENGTH)
+        sign = sign * np.where(periods >= int(flip), -1.0, 1.0)
+
     carrier = np.exp(1j * (2.0 * np.pi * doppler * k / rate + phase))
     truth = {
         "prn": prn,
@@ -112,6 +118,9 @@ def satellite_signal(sat, count, rate, noise_sigma, rng):
     }
     if bits is not None:
         truth["data_bits"] = bits
+    if flip is not None:
+        truth["flip_period"] = int(flip)
+        truth["flip_sample"] = delay + int(flip) * CA_LENGTH * rate / code_rate
     return amplitude * sign * carrier, truth
 
 
@@ -226,7 +235,7 @@ def main():
         p.add_argument("--out", required=True)
         p.add_argument("--seed", type=int, default=1)
         p.add_argument("--sat", action="append",
-                       help="prn=N,cn0=DBHZ,doppler=HZ,delay=SAMPLES[,phase=RAD][,data=1][,bit_offset=P]")
+                       help="prn=N,cn0=DBHZ,doppler=HZ,delay=SAMPLES[,phase=RAD][,data=1][,bit_offset=P][,flip=P]")
         p.add_argument("--cw", action="append", help="freq=HZ,db=DB[,phase=RAD][,start=S][,stop=S]")
         p.add_argument("--pulse", action="append", help="period=S,width=S[,start=S][,amplitude=LEVELS]")
 

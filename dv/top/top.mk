@@ -173,11 +173,11 @@ DV_T1_FULL_BUILD ?= large
 
 $(DV_OUT)/cases/t1-signal-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $* --sat prn=1,cn0=40,doppler=3200,delay=1000
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 16 --seed $* --sat prn=1,cn0=40,doppler=3200,delay=1000
 
 $(DV_OUT)/cases/t1-noise-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed $$((100000 + $*))
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 16 --seed $$((100000 + $*))
 
 DV_T1_ARGS_signal :=
 DV_T1_ARGS_noise := --noise-only 1

@@ -102,13 +102,14 @@ KG_TEST(host_results) {
 
   // each failed write is followed on the ring by the same record at the same address
   std::vector<const kg::WriteRecord*> writes = kgt::ring_writes(bench, kBase, kLog2);
-  unsigned okay = 0, failed = 0;
+  unsigned okay = 0, failed = 0, slverr = 0;
   for (size_t i = 0; i < writes.size(); i++) {
     if (writes[i]->resp == kg::RESP_OKAY) {
       okay++;
       continue;
     }
     failed++;
+    slverr += writes[i]->resp == kg::RESP_SLVERR ? 1 : 0;
     if (!bench.checks.expect(i + 1 < writes.size(), "a failed record was never written again")) continue;
     bench.checks.expect(writes[i + 1]->addr == writes[i]->addr && writes[i + 1]->data == writes[i]->data,
                         "record after the failed write at 0x%llx: written at 0x%llx, same data %d",
@@ -118,6 +119,7 @@ KG_TEST(host_results) {
   bench.checks.expect(okay == kJobs, "%u records written with OKAY, expected %u", okay, kJobs);
   bench.checks.expect(failed == stops && failed >= 2, "%u error responses and %u stops (at least two needed)", failed,
                       stops);
+  bench.checks.expect(slverr > 0 && slverr < failed, "both SLVERR (%u) and DECERR (%u) met", slverr, failed - slverr);
   bench.checks.expect(full_seen > 0, "the ring was seen full");
   std::printf("host_results: %u jobs, %u error responses, full seen %u times\n", kJobs, failed, full_seen);
 }

@@ -19,17 +19,22 @@ double truth_number(const std::string& json_path, const char* key) {
 }  // namespace
 
 // One trial of the worked case: 77 bins of 263 Hz (20 kHz), four non-coherent milliseconds,
-// CFAR factor 6.0 and the dwell at its reset factor, on a snapshot loaded by DMA. A noise-only
-// trial searches for satellite 1 in noise alone. The result is checked against the model word
-// by word and against the truth; the summary of make target1 counts the trials.
+// CFAR factor 6.0, the dwell at its reset factor and the chirp stage, on a 16 ms snapshot
+// loaded by DMA. A noise-only trial searches for satellite 1 in noise alone. The result is
+// checked against the model word by word and against the truth; the summaries of make target1
+// and make target2 count the trials. The model has no chirp stage, so word 4 and word 0
+// bits 21 and 22 are left out of the model comparison, and the fine Doppler is judged against
+// the truth by the target 2 summary.
 KG_TEST(target1) {
   std::string path = kgt::option("--snapshot");
   std::vector<uint8_t> snapshot = kgt::read_file(path);
   bool noise_only = kgt::option("--noise-only") == "1";
   double delay = truth_number(path + ".json", "delay_samples");
+  double doppler = noise_only ? 0.0 : truth_number(path + ".json", "doppler_hz");
   double prn = noise_only ? 1.0 : truth_number(path + ".json", "prn");
-  if (!bench.checks.expect(snapshot.size() >= 6 * 4096 && (noise_only || (!std::isnan(delay) && !std::isnan(prn))),
-                           "snapshot '%s' with its truth", path.c_str()))
+  if (!bench.checks.expect(snapshot.size() >= 16 * 4096 &&
+                               (noise_only || (!std::isnan(delay) && !std::isnan(prn) && !std::isnan(doppler))),
+                           "16 ms snapshot '%s' with its truth", path.c_str()))
     return;
 
   bench.power_on();
@@ -42,10 +47,10 @@ KG_TEST(target1) {
 
   const unsigned bins = 77, spacing = 263, ms = 4;
   kgm::Job job = kgm::Job::make(0x51, 0, 0, KG_JOB_SRC_LOAD, 3, ms, bins, spacing, 0);
-  job.word[0] |= 1u << 22;
+  job.word[0] |= (1u << 22) | (1u << 23);
   job.word[1] = (job.word[1] & 0x00FFFFFFu) | (0x60u << 24);
   job.word[4] = kSnapshotBase;
-  job.word[5] = 6 * 4096 / 16;
+  job.word[5] = 16 * 4096 / 16;
   bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "job push");
   bench.run_until([&] { return bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX) >= 1; }, 1200000, "the result");
   bench.run(5000);
@@ -58,18 +63,31 @@ KG_TEST(target1) {
   settings.sched_fwd = 0;
   settings.sched_inv = 0x1;
   kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings);
-  kgt::expect_record(bench, record, expected, kgm::search_result_mask(), "result against the model");
+  uint16_t mask = kgm::search_result_mask() & ~((1u << 0) | (1u << 4));
+  kgt::expect_record(bench, record, expected, mask, "result against the model");
+  const uint32_t chirp_bits0 = 3u << 21;
+  bench.checks.expect((record[0] & ~chirp_bits0) == (expected[0] & ~chirp_bits0),
+                      "result against the model word 0 without bits 21 and 22: expected 0x%08x, seen 0x%08x",
+                      expected[0] & ~chirp_bits0, record[0] & ~chirp_bits0);
 
   bool detected = record[0] & (1u << 19);
+  bool fine_valid = record[0] & (1u << 21);
+  bool flip = record[0] & (1u << 22);
+  double fine = static_cast<int32_t>(record[4]) / 256.0;
   unsigned phase = record[2] & 0xFFFF;
   double error = noise_only ? 0.0 : std::fabs(phase - delay);
   error = std::fmin(error, 4096.0 - error);
   std::printf("target1: %s, detected %d, code phase %u, truth %.1f, error %.1f, coarse Doppler %.1f Hz, "
-              "CFAR %d, dwell %d, %u cycles, other failures %d\n",
+              "CFAR %d, dwell %d, %u cycles, other failures %d, fine Doppler valid %d, flip %d, "
+              "fine Doppler %.3f Hz, truth Doppler %.1f Hz\n",
               noise_only ? "noise" : "signal", detected ? 1 : 0, phase, noise_only ? -1.0 : delay, error,
               static_cast<int32_t>(record[3]) / 256.0, (record[14] >> 16) & 1, (record[0] >> 20) & 1, record[9],
-              bench.checks.failed);
+              bench.checks.failed, fine_valid ? 1 : 0, flip ? 1 : 0, fine, doppler);
   bench.checks.expect(record[9] > 0 && record[9] < 800000, "job done in %u cycles, target under 800,000", record[9]);
+
+  // whether the chirp stage ran is judged by the target 2 summary, so that target 1 stands alone
+  bench.checks.expect(fine_valid || (record[4] == 0 && !flip), "word 4 0x%08x and flip %d without fine Doppler",
+                      record[4], flip);
   if (noise_only) {
     bench.checks.expect(!detected, "no detection on noise");
     return;

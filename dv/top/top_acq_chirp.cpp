@@ -1,0 +1,126 @@
+#include <cmath>
+#include <cstdlib>
+
+#include "kg_top_util.h"
+
+namespace {
+
+constexpr uint32_t kRingBase = 0x00440000;
+constexpr uint32_t kSnapshotBase[2] = {0x01000000, 0x01100000};
+constexpr double kFineLimitHz = 25.0;
+
+double truth_number(const std::string& json_path, const char* key) {
+  std::vector<uint8_t> bytes = kgt::read_file(json_path);
+  std::string text(bytes.begin(), bytes.end());
+  size_t at = text.find(std::string("\"") + key + "\"");
+  if (at == std::string::npos) return NAN;
+  return std::strtod(text.c_str() + text.find(':', at) + 1, nullptr);
+}
+
+struct Corner {
+  unsigned bins = 77;
+  unsigned spacing = 263;
+  bool flip_expected = false;
+};
+
+// Searches each snapshot of --snapshot and --snapshot-b with a load job that has the dwell and
+// the chirp stage enabled, at CFAR 6.0 and the reset schedules, and checks the result against
+// the model on the words it predicts and against the truth: detected, code phase within one
+// sample (circularly), coarse bin within one bin of the truth, fine Doppler valid within 25 Hz
+// of the truth and the data-bit flip flag as expected.
+void run_corner(kg::Bench& bench, const char* name, const Corner& corner) {
+  std::vector<std::string> paths;
+  for (const char* option : {"--snapshot", "--snapshot-b"})
+    if (!kgt::option(option).empty()) paths.push_back(kgt::option(option));
+  if (!bench.checks.expect(!paths.empty(), "%s: a snapshot on the command line", name)) return;
+
+  bench.power_on();
+  bench.mem.set_latency(2, 30);
+  bench.mem.set_backpressure(0.8);
+  kgt::setup_ring(bench, KG_RING_RESULT, kRingBase, 3, true);
+  kgm::AcqSettings settings;
+  settings.sched_code = KG_ACQ_SCHED_CODE_RESET;
+  settings.sched_fwd = KG_ACQ_SCHED_FWD_RESET;
+  settings.sched_inv = KG_ACQ_SCHED_INV_RESET;
+
+  for (size_t n = 0; n < paths.size(); n++) {
+    const std::string& path = paths[n];
+    std::vector<uint8_t> snapshot = kgt::read_file(path);
+    double prn = truth_number(path + ".json", "prn"), delay = truth_number(path + ".json", "delay_samples");
+    double doppler = truth_number(path + ".json", "doppler_hz");
+    if (!bench.checks.expect(snapshot.size() >= 16 * 4096 && !std::isnan(prn) && !std::isnan(delay) &&
+                                 !std::isnan(doppler),
+                             "%s: 16 ms snapshot '%s' with its truth", name, path.c_str()))
+      continue;
+    bench.mem.load(kSnapshotBase[n], snapshot);
+    kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(static_cast<unsigned>(prn));
+    kgt::write_descriptor(bench, 4, desc);
+
+    kgm::Job job = kgm::Job::make(0x70 + n, 0, 0, KG_JOB_SRC_LOAD, 4, 4, corner.bins, corner.spacing, 0);
+    job.word[0] |= (1u << 22) | (1u << 23);
+    job.word[1] = (job.word[1] & 0x00FFFFFFu) | (0x60u << 24);
+    job.word[4] = kSnapshotBase[n];
+    job.word[5] = 16 * 4096 / 16;
+    bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "%s: job push", name);
+    bench.run_until([&] { return bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX) >= n + 1; }, 1500000, "the result");
+    bench.run(2000);
+    kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, n + 1, "exactly one result per job");
+    kgm::Record record = kgt::read_record(bench, kRingBase + 64 * n);
+
+    // the model has no chirp stage, so its words and bits are left out here
+    kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings);
+    uint16_t mask = kgm::search_result_mask() & ~((1u << 0) | (1u << 4));
+    kgt::expect_record(bench, record, expected, mask, "result against the model");
+    const uint32_t chirp_bits0 = 3u << 21;
+    bench.checks.expect((record[0] & ~chirp_bits0) == (expected[0] & ~chirp_bits0),
+                        "%s: word 0 without bits 21 and 22: model 0x%08x, seen 0x%08x", name, expected[0] & ~chirp_bits0,
+                        record[0] & ~chirp_bits0);
+
+    // against the truth
+    bool detected = record[0] & (1u << 19), fine_valid = record[0] & (1u << 21), flip = record[0] & (1u << 22);
+    unsigned phase = record[2] & 0xFFFF, bin = record[1] >> 24;
+    double phase_error = std::fmod(std::fabs(phase - delay), 4096.0);
+    phase_error = std::fmin(phase_error, 4096.0 - phase_error);
+    double first_bin = -(static_cast<double>(corner.bins) - 1.0) / 2.0 * corner.spacing;
+    long nearest = std::lround((doppler - first_bin) / corner.spacing);
+    nearest = std::max(0L, std::min(static_cast<long>(corner.bins) - 1, nearest));
+    double fine = static_cast<int32_t>(record[4]) / 256.0;
+    std::printf("%s: %s: word 0 0x%08x, code phase %u (truth %.2f), bin %u (nearest %ld), coarse %.1f Hz, fine %.3f Hz "
+                "(truth %.1f), flip %d, %u cycles\n",
+                name, path.c_str(), record[0], phase, delay, bin, nearest, static_cast<int32_t>(record[3]) / 256.0, fine,
+                doppler, flip ? 1 : 0, record[9]);
+    bench.checks.expect(((record[0] >> 16) & 7) == KG_RES_DONE && detected, "%s: done and detected, word 0 0x%08x",
+                        name, record[0]);
+    bench.checks.expect(phase_error <= 1.0, "%s: code phase %u within one sample of %.2f, circularly", name, phase,
+                        delay);
+    // a Doppler near the middle between two bins may peak in either
+    double coarse_hz = first_bin + static_cast<double>(bin) * corner.spacing;
+    bench.checks.expect(bin < corner.bins && std::fabs(coarse_hz - doppler) <= corner.spacing,
+                        "%s: coarse bin %u (%.1f Hz) within one bin of the truth, nearest bin %ld", name, bin,
+                        coarse_hz, nearest);
+    bench.checks.expect(fine_valid, "%s: fine Doppler valid (word 0 bit 21)", name);
+    bench.checks.expect(std::fabs(fine - doppler) <= kFineLimitHz, "%s: fine Doppler %.3f Hz within %.0f Hz of %.1f Hz",
+                        name, fine, kFineLimitHz, doppler);
+    bench.checks.expect(flip == corner.flip_expected, "%s: data-bit flip flag %d, expected %d", name, flip,
+                        corner.flip_expected);
+    bench.checks.expect(record[9] > 0 && record[9] < 800000, "%s: job done in %u cycles, target under 800,000", name,
+                        record[9]);
+  }
+}
+
+}  // namespace
+
+// fine Doppler about 900 Hz above and below a 2,000 Hz bin, near both ends of the chirp span
+KG_TEST(acq_chirp_span) { run_corner(bench, "acq_chirp_span", {3, 2000, false}); }
+
+// Doppler beyond the outermost bin centres of the 20 kHz window of target 1
+KG_TEST(acq_window_edge) { run_corner(bench, "acq_window_edge", {77, 263, false}); }
+
+// a data-bit flip in the middle of the chirp window
+KG_TEST(acq_flip_chirp) { run_corner(bench, "acq_flip_chirp", {77, 263, true}); }
+
+// a data-bit flip inside a coherent millisecond of the coarse search, none in the chirp window
+KG_TEST(acq_flip_coarse) { run_corner(bench, "acq_flip_coarse", {77, 263, false}); }
+
+// a peak across the circular code-phase wrap with the chirp stage on
+KG_TEST(acq_wrap) { run_corner(bench, "acq_wrap", {77, 263, false}); }
