@@ -121,5 +121,19 @@ KG_TEST(host_results) {
                       stops);
   bench.checks.expect(slverr > 0 && slverr < failed, "both SLVERR (%u) and DECERR (%u) met", slverr, failed - slverr);
   bench.checks.expect(full_seen > 0, "the ring was seen full");
+  // an RD_INDEX ahead of WR_INDEX leaves the occupancy as it stands, so the ring is seen full
+  kgt::write_ok(bench, ring + KG_RING_RD_INDEX, kJobs + 5, "RD_INDEX ahead of WR_INDEX");
+  bench.run(20);
+  uint32_t status = bench.read(ring + KG_RING_STATUS);
+  bench.checks.expect(status == KG_RING_STATUS_FULL, "STATUS 0x%08x with RD_INDEX ahead of WR_INDEX, expected FULL",
+                      status);
+  kgt::push_job(bench, invalid_job(0x20 + kJobs));
+  bench.run(3000);
+  kgt::expect_read(bench, ring + KG_RING_WR_INDEX, kJobs, "no record while RD_INDEX is ahead");
+  kgt::write_ok(bench, ring + KG_RING_RD_INDEX, kJobs, "RD_INDEX back to WR_INDEX");
+  bench.run_until([&] { return bench.read(ring + KG_RING_WR_INDEX) == kJobs + 1; }, 20000, "the held record");
+  kgm::Record last = kgt::read_record(bench, kBase + 64ull * (kJobs & (entries - 1)));
+  kgt::expect_record(bench, last, kgm::early_result(invalid_job(0x20 + kJobs), KG_RES_BAD_JOB),
+                     kgm::early_result_mask(), "record held while RD_INDEX was ahead");
   std::printf("host_results: %u jobs, %u error responses, full seen %u times\n", kJobs, failed, full_seen);
 }
