@@ -198,6 +198,70 @@ def cmd_snapshot(args):
     write(args.out, packed, truth)
 
 
+def interference_free_cn0(levels_dbhz):
+    """Thermal C/N0 of each satellite so that, with the other satellites' power counted as
+    noise of density C Tc (C/A chip period Tc), each satellite sees its requested level."""
+    target = 10.0 ** (np.asarray(levels_dbhz, dtype=np.float64) / 10.0)
+    chip = 1.0 / CA_CHIP_RATE
+    thermal = target.copy()
+    for _ in range(50):
+        others = thermal.sum() - thermal
+        thermal = target * (1.0 + chip * others)
+    return 10.0 * np.log10(thermal)
+
+
+def overlay_signs(sat, count, rate):
+    """Overlay of the code periods counted from the first chip after the delay: period p is
+    inverted when bit (p mod length) of the overlay is one."""
+    length = int(sat.get("overlay_length", 0))
+    if length == 0:
+        return 1.0
+    bits = int(sat.get("overlay", 0))
+    code_rate = CA_CHIP_RATE * (1.0 + sat.get("doppler", 0.0) / L1_HZ)
+    k = np.arange(count, dtype=np.float64)
+    periods = np.floor_divide(np.floor((k - sat.get("delay", 0.0)) / rate * code_rate).astype(np.int64), CA_LENGTH)
+    return 1.0 - 2.0 * ((bits >> np.mod(periods, length)) & 1).astype(np.float64)
+
+
+def cmd_track(args):
+    """A band file whose satellites' C/N0 values count the other satellites as noise of density
+    C Tc, with an optional overlay per satellite; the truth also goes to a text table, one
+    satellite a line."""
+    sats = [parse_pairs(text) for text in args.sat or []]
+    thermal = interference_free_cn0([sat.get("cn0", 45.0) for sat in sats])
+    count = args.samples
+    rng = np.random.default_rng(args.seed)
+    noise = args.noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    total = noise.copy()
+    truths = []
+    for sat, cn0 in zip(sats, thermal):
+        signal, truth = satellite_signal(dict(sat, cn0=float(cn0)), count, BAND_RATE, args.noise, rng)
+        total += signal * overlay_signs(sat, count, BAND_RATE)
+        truth["cn0_with_others_dbhz"] = sat.get("cn0", 45.0)
+        if sat.get("overlay_length", 0):
+            truth["overlay_bits"] = int(sat.get("overlay", 0))
+            truth["overlay_length"] = int(sat["overlay_length"])
+        truths.append(truth)
+    extra, extra_truth = interference(args, count, BAND_RATE, args.noise)
+    total = (total + extra) * gain_law(args.gain)
+    i_codes = quantize(total.real)
+    q_codes = quantize(total.imag)
+    saturated = int(np.count_nonzero((i_codes == -8) | (i_codes == 7) | (q_codes == -8) | (q_codes == 7)))
+    truth = {
+        "kind": "band", "rate_sps": BAND_RATE, "samples": count, "seed": args.seed,
+        "gain_word": args.gain, "noise_sigma_levels": args.noise, "satellites": truths,
+        "interference": extra_truth, "saturated_samples": saturated,
+        "note": "cn0_with_others_dbhz counts the other satellites as noise of density C Tc; "
+                "the overlay index of a code period counts periods from the first chip after the delay",
+    }
+    write(args.out, pack(i_codes, q_codes), truth)
+    with open(args.out + ".sats", "w", encoding="ascii") as handle:
+        handle.write("# prn cn0_with_others_dbhz doppler_hz delay_samples code_rate_chips_per_s carrier_phase_rad\n")
+        for item in truths:
+            handle.write(f"{item['prn']} {item['cn0_with_others_dbhz']!r} {item['doppler_hz']!r} "
+                         f"{item['delay_samples']!r} {item['code_rate_chips_per_s']!r} "
+                         f"{item['carrier_phase_rad']!r}\n")
+
 def cmd_ca(args):
     chips = ca_chips(args.prn)
     sys.stdout.write("".join(str(int(c)) for c in chips) + "\n")
@@ -243,6 +307,13 @@ def main():
     snap.add_argument("--ms", type=int, default=16)
     snap.add_argument("--noise", type=float, default=5.0, help="noise sigma, level units")
     snap.set_defaults(run=cmd_snapshot)
+
+    track = sub.add_parser("track", help="40.92 Msps samples of several satellites for the tracking loops")
+    common(track)
+    track.add_argument("--samples", type=int, default=40920)
+    track.add_argument("--gain", type=int, default=32, help="6-bit gain word of the front end")
+    track.add_argument("--noise", type=float, default=3.07, help="noise sigma at gain 32, level units")
+    track.set_defaults(run=cmd_track)
 
     ca = sub.add_parser("ca", help="print the C/A chips of a satellite")
     ca.add_argument("--prn", type=int, required=True)

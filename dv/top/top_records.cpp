@@ -157,7 +157,8 @@ void run_records(kg::Bench& bench, bool hold_l5) {
     uint64_t epoch = static_cast<uint64_t>(kEpochPeriod) * (i + 1);
     char what[48];
     std::snprintf(what, sizeof what, "measurement %zu against the model", i);
-    kgt::expect_record(bench, records[i], model.latch(epoch, static_cast<uint32_t>(i + 1), false, 0, lock), 0xFFFF,
+    // word 11, the code period count, is compared with the count of code epochs in track_word11
+    kgt::expect_record(bench, records[i], model.latch(epoch, static_cast<uint32_t>(i + 1), false, 0, lock), 0xF7FF,
                        what);
     double latched = (records[i][5] & 0xFFFF) + records[i][4] / 4294967296.0;
     double error = std::fabs(latched - truth.chips_at(static_cast<double>(epoch)));
