@@ -59,8 +59,8 @@ KG_TEST(track_target3) {
   std::vector<uint8_t> samples = kgt::read_file(path);
   std::vector<Satellite> sats = read_table(path + ".sats");
   uint32_t epochs_expected = static_cast<uint32_t>(samples.size() / kEpochPeriod);
-  if (!bench.checks.expect(!sats.empty() && sats.size() <= kgt::build().channels && epochs_expected > kFirstCountedEpoch + 100,
-                           "band file '%s' with %zu satellites and %zu samples", path.c_str(), sats.size(),
+  bool usable = !sats.empty() && sats.size() <= kgt::build().channels && epochs_expected > kFirstCountedEpoch + 100;
+  if (!bench.checks.expect(usable, "band file '%s' with %zu satellites and %zu samples", path.c_str(), sats.size(),
                            samples.size()))
     return;
 
@@ -139,6 +139,13 @@ KG_TEST(track_target3) {
       continue;
     }
     by_epoch[{channel, record[1]}] = record;
+  }
+
+  // the latched words of every record, so that the figures can be recomputed from the log
+  for (const auto& entry : by_epoch) {
+    const kgm::Record& record = entry.second;
+    std::printf("track_target3: record %u %u %08x %08x %08x %08x %08x %08x %08x\n", entry.first.first,
+                entry.first.second, record[4], record[5], record[6], record[7], record[8], record[9], record[10]);
   }
   bench.checks.expect(bad_status == 0, "%u measurement records not latched or with wrong fields", bad_status);
 
