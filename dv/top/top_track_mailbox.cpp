@@ -13,14 +13,14 @@ constexpr unsigned kRingLog2 = 7;
 constexpr unsigned kChannel = 5;
 constexpr unsigned kDescriptor = 3;
 constexpr unsigned kOtherDescriptor = 17;
-constexpr uint64_t kLeadBlocks = 300;
+constexpr uint64_t kLeadBlocks = 600;
 constexpr double kReconfigureOffsetHz = 40.0;
 
 }  // namespace
 
 // A host command, a handoff and a tracking update meeting on one channel. Channel 5 tracks
 // PRN 3 with the loops closed, so an NCO update reaches its update slot after every dump. The
-// host then writes a reconfigure for block F, the block of a code epoch about 15 ms ahead,
+// host then writes a reconfigure for block F, the block of a code epoch about 30 ms ahead,
 // with the carrier rate 40 Hz off and other spacings; it stays pending in the command slot. A
 // stop and a second reconfigure for the busy slot are refused with SLVERR, and a capture job
 // whose handoff names the channel finds the slot pending and is refused busy. In block F the
@@ -31,7 +31,7 @@ KG_TEST(track_mailbox) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
   std::vector<Satellite> sats = read_truth(path + ".json");
-  if (!bench.checks.expect(samples.size() >= 900000 && sats.size() == 2 && sats[0].prn == kDescriptor &&
+  if (!bench.checks.expect(samples.size() >= 1600000 && sats.size() == 2 && sats[0].prn == kDescriptor &&
                                sats[1].prn == kOtherDescriptor,
                            "band file '%s' with PRN 3 and PRN 17", path.c_str()))
     return;

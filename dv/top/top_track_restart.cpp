@@ -31,7 +31,7 @@ KG_TEST(track_restart) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
   std::vector<Satellite> sats = read_truth(path + ".json");
-  if (!bench.checks.expect(samples.size() >= 900000 && sats.size() == 2 && sats[0].prn == kOldDescriptor &&
+  if (!bench.checks.expect(samples.size() >= 1600000 && sats.size() == 2 && sats[0].prn == kOldDescriptor &&
                                sats[1].prn == kNewDescriptor,
                            "band file '%s' with PRN 3 and PRN 17", path.c_str()))
     return;
@@ -58,14 +58,17 @@ KG_TEST(track_restart) {
   kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_CTRL, KG_MEAS_CTRL_PERIODIC, "MEAS CTRL");
   bench.fe_start(0, samples, false);
 
-  // three milliseconds on PRN 3, then the restart two blocks ahead and the capture job at once
+  // three milliseconds on PRN 3 and the capture job; the restart follows the end of the
+  // capture, so that the handoff comes about a millisecond after it
   bench.run_until([&] { return bench.fe[0].delivered >= 3 * kEpochPeriod; }, 2000000, "three milliseconds");
+  kgm::Job job = capture_job(0x71, kNewDescriptor, static_cast<int32_t>(std::lround(new_sat.doppler)), kChannel, true, 2);
+  bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "capture job push");
+  if (!bench.run_until([&] { return bench.read(KG_RS_BASE + KG_RS_CAP_DONE_COUNT) >= 1; }, 9000000, "the capture"))
+    return;
   uint64_t restart_block = (bench.fe[0].delivered >> 11) + 2;
   kgm::ChannelStart second = start_from_truth(old_sat, kChannel, restart_block);
   bench.checks.expect(host_command(bench, second, KG_CORR_OP_START, kOldDescriptor, aiding, timeline) == kg::RESP_OKAY,
                       "restart for block %llu", static_cast<unsigned long long>(restart_block));
-  kgm::Job job = capture_job(0x71, kNewDescriptor, static_cast<int32_t>(std::lround(new_sat.doppler)), kChannel, true, 2);
-  bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "capture job push");
   if (!bench.run_until([&] { return ring_index(bench, KG_RING_RESULT) >= 1; }, 12000000, "the capture job's result"))
     return;
   kgm::Record result = kgt::read_record(bench, kResultRing);

@@ -64,10 +64,10 @@ $(DV_TRACK_EPOCHS_BAND): dv/gen/kg_gen.py
 	$(DV_GEN) band --out $@ --samples 160000 --seed 43 --sat prn=5,cn0=45,doppler=1200,delay=5000,phase=0.4 \
 	  --sat prn=12,cn0=42,doppler=-2300,delay=21000,phase=2.0
 
-# 24 ms of PRN 3 at +2,750 Hz and PRN 17 at -1,500 Hz, both at 45 dB-Hz
+# 40 ms of PRN 3 at +2,750 Hz and PRN 17 at -1,500 Hz, both at 45 dB-Hz
 $(DV_TRACK_HANDOFF_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) band --out $@ --samples 982080 --seed 44 --sat prn=3,cn0=45,doppler=2750,delay=7000,phase=0.9 \
+	$(DV_GEN) band --out $@ --samples 1636800 --seed 44 --sat prn=3,cn0=45,doppler=2750,delay=7000,phase=0.9 \
 	  --sat prn=17,cn0=45,doppler=-1500,delay=23000,phase=2.2
 
 # one satellite at 50 dB-Hz with a 10-bit overlay, in its period with overlay index 6 at block 4
@@ -96,8 +96,8 @@ DV_TRACK_TOP_BEFORE := $(DV_TOP_TARGETS)
 $(foreach t,$(DV_TRACK_SHORT),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
 
-# the handoff tests run a capture job and about nine million core cycles each, so they have
-# their own target
+# the handoff tests run a capture job of 16 ms and up to 18 million core cycles each, so they
+# have their own target
 DV_TRACK_LONG := track_restart track_mailbox
 $(foreach t,$(DV_TRACK_LONG),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
