@@ -23,7 +23,7 @@ constexpr unsigned kStarted = 3;
 // throughout, channel 2 is stopped by a host command for the epoch's block and channel 3 is
 // started by a host command for the block after it. The first epoch's record set is complete:
 // records for 0 and 1 (latched, against the model) and for 2 (stopped before the epoch, zero
-// phases and rates), none for 3. The second epoch latches 0, 1 and 3, and none for 2. A time
+// phases and rates), none for 3. Every later epoch latches 0, 1 and 3, and none for 2. A time
 // mark raised while the first collection is open is refused and counted, gives no record and
 // no epoch, and its sample index is still stored in TM_LO.
 KG_TEST(track_epochs) {
@@ -113,14 +113,17 @@ KG_TEST(track_epochs) {
                         record_channel(record), record[1]);
     by_epoch[{record[1], record_channel(record)}] = record;
   }
+  // three records at every epoch after the first
   uint32_t epochs = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
-  bench.checks.expect(epochs == 2 && count == 6, "EPOCH_COUNT %u and %u records, expected 2 epochs and 6 records",
-                      epochs, count);
+  uint32_t expected_epochs = static_cast<uint32_t>(samples.size() / kEpochPeriod);
+  bench.checks.expect(epochs == expected_epochs && count == 3 * epochs,
+                      "EPOCH_COUNT %u and %u records, expected %u epochs and %u records", epochs, count, expected_epochs,
+                      3 * expected_epochs);
   const unsigned lock = KG_LOCK_FLL | KG_LOCK_SLIP | KG_LOCK_TRACKING;
-  for (uint32_t epoch = 1; epoch <= 2; epoch++) {
+  for (uint32_t epoch = 1; epoch <= epochs; epoch++) {
     uint64_t n = static_cast<uint64_t>(kEpochPeriod) * epoch;
     for (unsigned c = 0; c < 4; c++) {
-      bool owed = c == kRunning[0] || c == kRunning[1] || (c == kStopped && epoch == 1) || (c == kStarted && epoch == 2);
+      bool owed = c == kRunning[0] || c == kRunning[1] || (c == kStopped && epoch == 1) || (c == kStarted && epoch >= 2);
       auto found = by_epoch.find({epoch, c});
       if (!bench.checks.expect(owed == (found != by_epoch.end()), "epoch %u: channel %u %s a record", epoch, c,
                                owed ? "has no" : "has"))

@@ -121,8 +121,16 @@ KG_TEST(track_starts) {
                         "channel %u CHAN_STATUS 0x%08x: scheduled, running, generation 1, band %u, no sticky bit", c,
                         status, start.band);
   }
-  std::printf("track_starts: %u channels, %u dumps, %u first dumps equal to the model\n", build.channels, dumps,
-              first_dumps_checked);
+  unsigned channels_marked = 0;
+  for (unsigned c = 0; c < build.channels; c++) {
+    unsigned count = 0;
+    for (const kgm::Record& dump : by_channel[c]) count += (dump[0] >> 28) & 1;
+    if (count) channels_marked++;
+  }
+  std::printf("track_starts: %u channels, %u dumps, %u first dumps equal to the model, %u dumps in %u channels with the "
+              "deadline bit, CNT_DEADLINE %u\n",
+              build.channels, dumps, first_dumps_checked, marked, channels_marked,
+              bench.read(KG_CORR_BASE + KG_CORR_CNT_DEADLINE));
   kgt::expect_read(bench, KG_CORR_BASE + KG_CORR_CNT_DEADLINE, 0, "CNT_DEADLINE");
   kgt::expect_read(bench, KG_CORR_BASE + KG_CORR_CNT_MISSED, 0, "CNT_MISSED");
   kgt::expect_read(bench, KG_CORR_BASE + KG_CORR_CNT_LATE, 0, "CNT_LATE");
