@@ -20,9 +20,9 @@ constexpr unsigned kDumps = 6;
 // An L5 channel (L1 on the small build) started in the middle of an overlay: the band file
 // holds one satellite at 50 dB-Hz whose code periods carry a 10-bit overlay, and the start
 // block lies in the period with overlay index 6. The channel is started by the host with the
-// truth's code phase, carrier phase and rates and a descriptor with the same overlay. When
-// the replica's overlay follows the signal's, the prompt of every dump, the first one and
-// those across the overlay's wrap, is positive in I and well above Q.
+// truth's code phase, overlay phase, carrier phase and rates and a descriptor with the same
+// overlay. When the replica's overlay follows the signal's, the prompt of every dump, the
+// first one and those across the overlay's wrap, is positive in I and well above Q.
 KG_TEST(track_overlay) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
@@ -50,7 +50,7 @@ KG_TEST(track_overlay) {
   double start_chips = (static_cast<double>(kStartBlock << 11) - sat.delay) / kBandRate * sat.code_rate;
   unsigned start_index = static_cast<unsigned>(std::floor(start_chips / 1023.0)) % static_cast<unsigned>(length);
   uint32_t timeline = bench.read(KG_FE_BASE(band) + KG_FE_TIMELINE) & 0xFF;
-  uint8_t resp = host_command(bench, start, KG_CORR_OP_START, kDescriptor, 0, timeline);
+  uint8_t resp = host_command(bench, start, KG_CORR_OP_START, kDescriptor, 0, timeline, start_index);
   bench.checks.expect(resp == kg::RESP_OKAY, "start answered %u", resp);
   bench.fe_start(band, samples, false);
   bench.run_until([&] { return ring_index(bench, KG_RING_DUMP) >= kDumps; }, 16 * samples.size(), "six dumps");

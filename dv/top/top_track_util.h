@@ -84,7 +84,7 @@ inline kgm::ChannelStart start_from_truth(const Satellite& sat, unsigned channel
 
 // the command staging registers and CMD; returns the response of the CMD write
 inline uint8_t host_command(kg::Bench& bench, const kgm::ChannelStart& start, unsigned operation, unsigned descriptor,
-                            uint32_t aiding, uint32_t timeline) {
+                            uint32_t aiding, uint32_t timeline, unsigned overlay_phase = 0) {
   const uint32_t corr = KG_CORR_BASE;
   kgt::write_ok(bench, corr + KG_CORR_CMD_CODE_FRAC, static_cast<uint32_t>(start.code_phase), "CMD_CODE_FRAC");
   kgt::write_ok(bench, corr + KG_CORR_CMD_CODE_CHIP, static_cast<uint32_t>(start.code_phase >> 32), "CMD_CODE_CHIP");
@@ -95,7 +95,8 @@ inline uint8_t host_command(kg::Bench& bench, const kgm::ChannelStart& start, un
   kgt::write_ok(bench, corr + KG_CORR_CMD_BLOCK_LO, static_cast<uint32_t>(start.block), "CMD_BLOCK_LO");
   kgt::write_ok(bench, corr + KG_CORR_CMD_BLOCK_HI, static_cast<uint32_t>(start.block >> 32), "CMD_BLOCK_HI");
   kgt::write_ok(bench, corr + KG_CORR_CMD_CONFIG,
-                descriptor | (start.band << 8) | (start.early << 16) | (start.very_early << 24), "CMD_CONFIG");
+                KG_CORR_CMD_CONFIG_VALUE(descriptor, start.band, overlay_phase, start.early, start.very_early),
+                "CMD_CONFIG");
   kgt::write_ok(bench, corr + KG_CORR_CMD_TIMELINE, timeline, "CMD_TIMELINE");
   return bench.write(corr + KG_CORR_CMD, start.channel | (operation << 8));
 }

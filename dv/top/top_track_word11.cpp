@@ -34,7 +34,8 @@ bool on_code_epoch(const kgm::ChannelStart& start, uint64_t n) {
 // the satellites of the band file) are latched at periodic epochs on the first sample of a
 // block (period 16,384), then on the last sample of a block and the ones before it (period
 // 16,383), and then at time-mark epochs raised in the cycles in which a lane has just released
-// channel 0, so that the epoch reaches the correlator during a context switch. Every latched
+// channel 0, so that the epoch reaches the correlator during a context switch. The second
+// epoch falls on a code epoch of channel 5, whose count includes it. Every latched
 // record is compared with the correlator model, and word 11 with the count of code epochs
 // since the start. The loop coefficients stay zero, so the rates stay those of the start.
 KG_TEST(track_word11) {
@@ -63,6 +64,12 @@ KG_TEST(track_word11) {
       start.code_phase = phase_word(100.0 * c + 0.3);
       start.code_rate = rate_word(1.023e6 * (1.0 + 300.0 * c / kL1Hz));
       start.carr_rate = rate_word(300.0 * c);
+    }
+    // the last channel runs 32 samples a chip from chip 447 of block 7, so that its code epoch
+    // falls on sample 32,768, the second epoch
+    if (c == kChannels - 1) {
+      start.code_phase = static_cast<uint64_t>(447) << 32;
+      start.code_rate = 1u << 27;
     }
     kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(c < 2 ? sats[c].prn : 20 + c);
     kgt::write_descriptor(bench, c, desc);
@@ -102,7 +109,7 @@ KG_TEST(track_word11) {
   uint32_t count = ring_index(bench, KG_RING_MEAS);
   std::vector<kgm::Record> records = ring_records(bench, kMeasRing, kMeasRingLog2, count);
   bench.checks.expect(epochs == 5 + kTimeMarks, "EPOCH_COUNT %u, expected %u", epochs, 5 + kTimeMarks);
-  unsigned checked = 0, boundary = 0, last_sample = 0, marked = 0;
+  unsigned checked = 0, boundary = 0, last_sample = 0, marked = 0, on_epoch = 0;
   const unsigned lock = KG_LOCK_FLL | KG_LOCK_SLIP | KG_LOCK_TRACKING;
   for (const kgm::Record& record : records) {
     unsigned c = record_channel(record);
@@ -115,8 +122,7 @@ KG_TEST(track_word11) {
     char what[64];
     std::snprintf(what, sizeof what, "channel %u epoch %u against the model", c, record[1]);
     kgt::expect_record(bench, record, model.latch(n, record[1], time_mark, 0, lock), 0xF7FF, what);
-    bench.checks.expect(!on_code_epoch(starts[c], n), "channel %u epoch %u: the epoch sample is no code epoch", c,
-                        record[1]);
+    if (on_code_epoch(starts[c], n)) on_epoch++;
     uint32_t expected = period_count(starts[c], n);
     bench.checks.expect(record[11] == expected,
                         "channel %u epoch %u at sample %llu (block offset %llu%s): word 11 %u, code period count %u", c,
@@ -136,8 +142,9 @@ KG_TEST(track_word11) {
     else if ((n & 2047) >= 2045) last_sample++;
   }
   std::printf("track_word11: %zu records, %u latched and checked: %u on a block's first sample, %u on one of its last three, %u "
-              "at time marks\n",
-              records.size(), checked, boundary, last_sample, marked);
+              "at time marks, %u on a code epoch sample\n",
+              records.size(), checked, boundary, last_sample, marked, on_epoch);
+  bench.checks.expect(on_epoch == 1, "one record on a code epoch sample (%u)", on_epoch);
   bench.checks.expect(boundary >= 2 * kChannels && last_sample >= 3 * kChannels && marked >= kChannels * (kTimeMarks - 1),
                       "records at block boundaries (%u), last samples (%u) and time marks (%u)", boundary, last_sample,
                       marked);
