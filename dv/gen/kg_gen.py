@@ -198,6 +198,59 @@ def cmd_snapshot(args):
     write(args.out, packed, truth)
 
 
+def sweep_signal(args, count, rate, noise_sigma):
+    """Tones whose frequency moves linearly from f0 to f1 between start and stop, then vanish."""
+    k = np.arange(count, dtype=np.float64)
+    signal = np.zeros(count, dtype=np.complex128)
+    truth = []
+    for text in args.sweep or []:
+        sweep = parse_pairs(text)
+        amplitude = np.sqrt(2.0 * noise_sigma ** 2 * 10.0 ** (sweep.get("db", 0.0) / 10.0))
+        start = int(sweep.get("start", 0))
+        stop = int(sweep.get("stop", count))
+        f0 = sweep["f0"]
+        f1 = sweep["f1"]
+        span = max(stop - start, 1)
+        t = np.clip(k - start, 0, span)
+        # phase is the integral of the linear frequency law
+        cycles = (f0 * t + 0.5 * (f1 - f0) * t * t / span) / rate
+        tone = amplitude * np.exp(1j * 2.0 * np.pi * cycles)
+        tone[:start] = 0
+        tone[stop:] = 0
+        signal += tone
+        truth.append({"kind": "sweep", "f0_hz": f0, "f1_hz": f1, "db_over_noise": sweep.get("db", 0.0),
+                      "amplitude_levels": amplitude, "start": start, "stop": stop})
+    return signal, truth
+
+
+def cmd_analog(args):
+    """Band samples before quantization, float32 I and Q levels at gain 32, interleaved."""
+    count = args.samples
+    rate = BAND_RATE
+    rng = np.random.default_rng(args.seed)
+    noise = args.noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    total = noise.copy()
+    sats = []
+    for text in args.sat or []:
+        signal, truth = satellite_signal(parse_pairs(text), count, rate, args.noise, rng)
+        total += signal
+        sats.append(truth)
+    tones, tone_truth = interference(args, count, rate, args.noise)
+    total += tones
+    swept, sweep_truth = sweep_signal(args, count, rate, args.noise)
+    total += swept
+    data = np.empty(2 * count, dtype=np.float32)
+    data[0::2] = total.real
+    data[1::2] = total.imag
+    truth = {
+        "kind": "analog", "rate_sps": rate, "samples": count, "seed": args.seed,
+        "format": "float32 I and Q levels at gain word 32, interleaved",
+        "noise_sigma_levels": args.noise, "satellites": sats,
+        "interference": tone_truth + sweep_truth,
+    }
+    write(args.out, data, truth)
+
+
 def cmd_ca(args):
     chips = ca_chips(args.prn)
     sys.stdout.write("".join(str(int(c)) for c in chips) + "\n")
@@ -243,6 +296,13 @@ def main():
     snap.add_argument("--ms", type=int, default=16)
     snap.add_argument("--noise", type=float, default=5.0, help="noise sigma, level units")
     snap.set_defaults(run=cmd_snapshot)
+
+    analog = sub.add_parser("analog", help="40.92 Msps band samples before quantization, for a closed gain loop")
+    common(analog)
+    analog.add_argument("--samples", type=int, default=40920)
+    analog.add_argument("--noise", type=float, default=3.07, help="noise sigma at gain 32, level units")
+    analog.add_argument("--sweep", action="append", help="f0=HZ,f1=HZ,db=DB[,start=S][,stop=S]")
+    analog.set_defaults(run=cmd_analog)
 
     ca = sub.add_parser("ca", help="print the C/A chips of a satellite")
     ca.add_argument("--prn", type=int, required=True)

@@ -1,5 +1,8 @@
 #pragma once
+#include <cmath>
 #include <cstdint>
+#include <cstddef>
+#include <functional>
 #include <vector>
 
 #include "kg_check.h"
@@ -39,6 +42,16 @@ class FeDriver {
   uint64_t edges = 0;
   unsigned gain = 0;
   std::vector<GainChange> gain_log;
+  // analog I and Q levels at gain 32, interleaved; when set they replace samples and are
+  // quantized at the gain word the port drives, as the front end would
+  std::vector<float> analog;
+  // when set, gives the sample offered with fe_clk edge number edge, in place of the file
+  std::function<uint8_t(uint64_t edge)> source;
+  // no sample is offered at or past this position of the file
+  size_t end = SIZE_MAX;
+  // every sample the port took, in order, while record is set
+  bool record = false;
+  std::vector<uint8_t> taken;
 
   uint64_t half_period_fs() const {
     uint64_t half = static_cast<uint64_t>(kFemtoPerSecond / clock_hz / 2.0 + 0.5);
@@ -63,10 +76,12 @@ class FeDriver {
     if (valid_ && open) {
       delivered++;
       delivered_total++;
+      if (record) taken.push_back(offered_);
     }
     if (valid_) {
       position++;
-      if (position >= samples.size() && loop) position = 0;
+      size_t length = analog.empty() ? samples.size() : analog.size() / 2;
+      if (position >= length && loop) position = 0;
     }
     unsigned word = (static_cast<unsigned>(top->fe_gain) >> (6 * band)) & 0x3F;
     if (word != gain || gain_log.empty()) {
@@ -78,7 +93,8 @@ class FeDriver {
   template <class Top>
   void post_edge(Top* top) {
     credit_ += rate_scale * kSampleRate / clock_hz;
-    bool have = !samples.empty() && position < samples.size();
+    size_t length = analog.empty() ? samples.size() : analog.size() / 2;
+    bool have = (source ? true : (length > 0 && position < length)) && position < end;
     bool want;
     if (burst <= 1) {
       want = credit_ >= 1.0;
@@ -92,13 +108,32 @@ class FeDriver {
       if (run_ > 0) run_--;
     }
     if (credit_ > 4.0 * burst + 4.0) credit_ = 4.0 * burst + 4.0;
-    uint8_t sample = have ? samples[position] : 0;
+    uint8_t sample = 0;
+    if (source) sample = source(edges + 1);
+    else if (have && !analog.empty()) sample = quantize(analog[2 * position], analog[2 * position + 1], gain);
+    else if (have) sample = samples[position];
+    offered_ = sample;
     set_bits(top->fe_valid, band, 1, valid_ ? 1 : 0);
     set_bits(top->fe_i, band * 4, 4, sample & 0xF);
     set_bits(top->fe_q, band * 4, 4, sample >> 4);
   }
 
+  // amplitude gain of a gain word, 0.5 dB per step about 32
+  static double gain_law(unsigned word) { return std::pow(10.0, (static_cast<double>(word) - 32.0) * 0.5 / 20.0); }
+
+  // levels to a 4-bit code pair, saturating at -8 and +7 as the generator quantizes
+  static uint8_t quantize(float i, float q, unsigned word) {
+    double g = gain_law(word);
+    auto code = [g](float x) {
+      double c = std::floor(static_cast<double>(x) * g / 2.0);
+      c = c < -8.0 ? -8.0 : (c > 7.0 ? 7.0 : c);
+      return static_cast<unsigned>(static_cast<int>(c)) & 0xF;
+    };
+    return static_cast<uint8_t>(code(i) | (code(q) << 4));
+  }
+
  private:
+  uint8_t offered_ = 0;
   unsigned skip_ = 0;
   double credit_ = 0.0;
   unsigned run_ = 0;
