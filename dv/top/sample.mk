@@ -1,0 +1,171 @@
+# sample path and canceller at the top level
+
+DV_SAMPLE_UTIL := dv/top/top_sample_util.h
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_BIN,$(s),$(b)): $(DV_SAMPLE_UTIL))))
+
+# pulses of 30 saturating samples and of 50 strong samples every 20,000 samples, in noise
+DV_SAMPLE_PULSE_BAND := $(DV_OUT)/cases/sample_pulse_band.bin
+$(DV_SAMPLE_PULSE_BAND): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples 240000 --seed 21 --pulse period=20000,width=30,start=10000,amplitude=40 \
+	  --pulse period=20000,width=50,start=15000,amplitude=16
+
+# 18 ms of L1 samples, satellite 7 at 45 dB-Hz, and a saturating pulse in snapshot millisecond 9
+DV_SAMPLE_CAPTURE_BAND := $(DV_OUT)/cases/sample_capture_band.bin
+$(DV_SAMPLE_CAPTURE_BAND): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples 740000 --seed 31 --sat prn=7,cn0=45,doppler=1200,delay=23456,phase=0.4 \
+	  --pulse period=100000000,width=40,start=390740,amplitude=40
+
+DV_ARGS_sample_pulse = --band $(DV_SAMPLE_PULSE_BAND)
+DV_DEPS_sample_pulse = $(DV_SAMPLE_PULSE_BAND)
+DV_ARGS_sample_load = --snapshot $(DV_JOB_SNAPSHOT)
+DV_DEPS_sample_load = $(DV_JOB_SNAPSHOT)
+DV_ARGS_sample_capture = --band $(DV_SAMPLE_CAPTURE_BAND)
+DV_DEPS_sample_capture = $(DV_SAMPLE_CAPTURE_BAND)
+
+DV_SAMPLE_TARGETS :=
+DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
+DV_TOP_TARGETS :=
+
+# short tests on both simulators and both builds; the overflow and pulse tests (about 2.7
+# million core cycles each) on the large build in Verilator and the small build in the
+# simulator; the capture (about 8 million) in Verilator on the large build
+$(foreach t,sample_fe_reset sample_load,$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+  $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
+$(foreach t,sample_overflow sample_pulse,$(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED)))\
+  $(eval $(call DV_TOP_RULE,$(t),sim,small,$(DV_SEED))))
+$(eval $(call DV_TOP_RULE,sample_capture,verilator,large,$(DV_SEED)))
+
+# the AGC loop closed through the gain port from three starting gains, noise made for gain 36
+DV_SAMPLE_AGC_ANALOG := $(DV_OUT)/cases/sample_agc_analog.bin
+DV_SAMPLE_AGC_STARTS := 24 36 48
+$(DV_SAMPLE_AGC_ANALOG): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 360000 --seed 41 --noise 2.4386
+
+define DV_SAMPLE_AGC_RULE
+top-sample_agc$(1)-verilator-large-$(DV_SEED): $(call DV_BIN,verilator,large) $(DV_SAMPLE_AGC_ANALOG)
+	$$(call DV_CHECK_RUN,$(call DV_BIN,verilator,large) --test sample_agc --seed $(DV_SEED) \
+	  --analog $(DV_SAMPLE_AGC_ANALOG) --gain-start $(1) $(call DV_RANDOM_STATE,$(DV_SEED)),\
+	  $(DV_OUT)/logs/top-sample_agc$(1)-verilator-large-$(DV_SEED).log,sample_agc)
+.PHONY: top-sample_agc$(1)-verilator-large-$(DV_SEED)
+DV_TOP_TARGETS += top-sample_agc$(1)-verilator-large-$(DV_SEED)
+endef
+
+$(foreach g,$(DV_SAMPLE_AGC_STARTS),$(eval $(call DV_SAMPLE_AGC_RULE,$(g))))
+
+DV_SAMPLE_TARGETS := $(DV_TOP_TARGETS)
+DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_SAMPLE_TARGETS)
+
+.PHONY: sample
+sample: $(DV_SAMPLE_TARGETS)
+
+TOP_TESTS += $(DV_SAMPLE_TARGETS)
+
+# canceller runs, from analog band files quantized by the driver at the port's gain word
+
+# noise and satellites 2, 3, 4 and 6 at 50 dB-Hz
+DV_NOTCH_QUIET := $(DV_OUT)/cases/notch_quiet.bin
+$(DV_NOTCH_QUIET): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 250000 --seed 51 --sat prn=2,cn0=50,doppler=-1200,delay=3000 \
+	  --sat prn=3,cn0=50,doppler=700,delay=15000 --sat prn=4,cn0=50,doppler=2500,delay=27000 \
+	  --sat prn=6,cn0=50,doppler=-3100,delay=39000
+
+# a tone 40 dB above the noise at 1.3 MHz from the start, and blanking bursts of 300 samples
+DV_NOTCH_BLANK := $(DV_OUT)/cases/notch_blank.bin
+$(DV_NOTCH_BLANK): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 290000 --seed 52 --noise 0.0707 --cw freq=1300000,db=40 \
+	  --pulse period=80000,width=300,start=110000,amplitude=60
+
+# the same tone from 5 ms on
+DV_NOTCH_LATE := $(DV_OUT)/cases/notch_late.bin
+$(DV_NOTCH_LATE): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 380000 --seed 53 --noise 0.0707 --cw freq=1300000,db=40,start=204600
+
+# satellite 2 at 50 dB-Hz and a jammer 30 dB above the noise sweeping from -4 to +4 MHz from
+# 5 to 7 ms; the noise is set for a gain word near 54, so the AGC can hold both
+DV_NOTCH_SWEEP := $(DV_OUT)/cases/notch_sweep.bin
+$(DV_NOTCH_SWEEP): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 500000 --seed 54 --noise 0.865 \
+	  --sat prn=2,cn0=50,doppler=-800,delay=12345,phase=0.2 \
+	  --sweep f0=-4000000,f1=4000000,db=30,start=204600,stop=286440
+
+DV_ARGS_notch_quiet = --analog $(DV_NOTCH_QUIET)
+DV_DEPS_notch_quiet = $(DV_NOTCH_QUIET)
+DV_ARGS_notch_blank = --analog $(DV_NOTCH_BLANK)
+DV_DEPS_notch_blank = $(DV_NOTCH_BLANK)
+DV_ARGS_notch_late = --analog $(DV_NOTCH_LATE)
+DV_DEPS_notch_late = $(DV_NOTCH_LATE)
+DV_ARGS_notch_sweep = --analog $(DV_NOTCH_SWEEP)
+DV_DEPS_notch_sweep = $(DV_NOTCH_SWEEP)
+
+DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
+DV_TOP_TARGETS :=
+$(foreach t,notch_quiet notch_blank notch_late notch_sweep,$(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED))))
+DV_NOTCH_TARGETS := $(DV_TOP_TARGETS)
+DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_NOTCH_TARGETS)
+
+.PHONY: notch
+notch: $(DV_NOTCH_TARGETS)
+
+TOP_TESTS += $(DV_NOTCH_TARGETS)
+
+# target 4: each trial plays its own analog file (generator seed n) through the L1 port, with
+# the tone at 1.3 MHz, and runs one capture job of the target 1 worked case. A trial takes
+# about nine million core cycles. make test runs 20 trials, target4-full all 100.
+DV_T4_SIM ?= verilator
+DV_T4_BUILD ?= large
+DV_T4_FULL_SIM ?= verilator
+DV_T4_FULL_BUILD ?= large
+
+$(DV_OUT)/cases/t4-%.bin: dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 770000 --seed $* --noise 0.0707 \
+	  --sat prn=1,cn0=40,doppler=3200,delay=30459.7 --cw freq=1300000,db=40
+
+define DV_T4_TRIAL_RULES
+$(DV_OUT)/target4-$(1)-$(2)/trial-%.log: $(DV_OUT)/cases/t4-%.bin $(call DV_BIN,$(1),$(2))
+	@mkdir -p $$(dir $$@)
+	@$(call DV_BIN,$(1),$(2)) --test target4 --seed $$* --analog $$< $(call DV_RANDOM_STATE,$$*) > $$@.run 2>&1; \
+	  echo "exit $$$$?" >> $$@.run; mv $$@.run $$@; \
+	  grep -E '^target4: trial' $$@ || echo "target4 trial $$*: no result line"
+endef
+
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_T4_TRIAL_RULES,$(s),$(b)))))
+
+DV_T4_LOGS = $(foreach n,$(3),$(DV_OUT)/target4-$(1)-$(2)/trial-$(n).log)
+
+# detection at least 95 in 100, scaled to the trial count and rounded down, within one
+# sample; every trial's notch settled within 2 ms; a log without its result or exit line fails
+DV_T4_AWK = \
+  function close_log() { if (file != "" && (!result || !exited)) { broken++; print name ": " file ": no result or exit line" } } \
+  FNR == 1 { close_log(); file = FILENAME; result = 0; exited = 0; trials++ } \
+  /^target4: trial / { result = 1; split($$0, f, ", "); \
+    d = f[2]; sub(/^detected /, "", d); e = f[5]; sub(/^error /, "", e); \
+    s = f[6]; sub(/^settle /, "", s); sub(/ ms$$/, "", s); o = f[10]; sub(/^other failures /, "", o); \
+    if (d + 0 == 1) { detected++; if (e + 0 <= 1.0) within++ } \
+    if (s + 0 >= 0 && s + 0 <= 2.0) settled++; if (s + 0 > worst) worst = s + 0; if (o + 0 > 0) other++ } \
+  /^exit [0-9]+$$/ { exited = 1 } \
+  END { close_log(); allowed = int(5 * trials / 100); \
+    det_ok = trials - detected <= allowed && within == detected; set_ok = settled == trials; \
+    printf "%s detection: %d trials, %d detected, %d within one sample; target at least 95 in 100 (%d misses allowed): %s\n", \
+      name, trials, detected, within, allowed, det_ok ? "pass" : "FAIL"; \
+    printf "%s settle: %d of %d trials had a notch settled within 2 ms (worst %.3f ms, -1 for never): %s\n", \
+      name, settled, trials, worst, set_ok ? "pass" : "FAIL"; \
+    printf "%s other checks: %d trials failed another check, %d logs broken: %s\n", \
+      name, other, broken, other + broken == 0 ? "pass" : "FAIL"; \
+    exit (det_ok && set_ok && other + broken == 0) ? 0 : 1 }
+
+.PHONY: target4 target4-full
+target4: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),$(shell seq 1 20))
+	@awk -v name=target4 -v worst=-1 '$(DV_T4_AWK)' $^
+
+target4-full: $(call DV_T4_LOGS,$(DV_T4_FULL_SIM),$(DV_T4_FULL_BUILD),$(shell seq 1 100))
+	@awk -v name=target4-full -v worst=-1 '$(DV_T4_AWK)' $^
+
+TOP_TESTS += target4
