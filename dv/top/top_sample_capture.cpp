@@ -128,8 +128,10 @@ KG_TEST(sample_capture) {
   uint64_t whole = result[10] | (static_cast<uint64_t>(result[11] & 0xFFFF) << 32);
   unsigned fraction = result[11] >> 16;
   uint64_t first = whole - 9;
-  bench.checks.expect(fraction == 0x8000 && first >= before && first <= after + 4,
-                      "origin %llu + 0x%04x/2^16: S within the counts %llu and %llu around the push, fraction one half",
+  // the specification gives no latency from a push to cap_start, so S is only bounded loosely
+  bench.checks.expect(fraction == 0x8000 && first >= before && first <= after + 2000,
+                      "origin %llu + 0x%04x/2^16: S from the count %llu before the push to 2,000 samples after the "
+                      "count %llu after it, fraction one half",
                       static_cast<unsigned long long>(whole), fraction, static_cast<unsigned long long>(before),
                       static_cast<unsigned long long>(after));
   kgt::expect_read(bench, KG_RS_BASE + KG_RS_ORIGIN_LO, result[10], "ORIGIN_LO against result word 10");
@@ -150,10 +152,6 @@ KG_TEST(sample_capture) {
   bench.checks.expect(flags[9] & kgm::FLAG_SAT, "the band file's pulse falls in snapshot millisecond 9");
   kgt::expect_read(bench, KG_RS_BASE + KG_RS_SNAP_FLAGS_LO, lo, "SNAP_FLAGS_LO from the saturated samples");
   kgt::expect_read(bench, KG_RS_BASE + KG_RS_SNAP_FLAGS_HI, hi, "SNAP_FLAGS_HI from the saturated samples");
-  unsigned read_flags = 0;
-  for (unsigned m = 0; m < 6; m++) read_flags |= flags[m];
-  bench.checks.expect(((result[14] >> 20) & 0xF) == read_flags, "result word 14 flags of milliseconds 0 to 5: 0x%x, "
-                      "expected 0x%x", (result[14] >> 20) & 0xF, read_flags);
 
   // the snapshot from the resampler's arithmetic on the port's codes (DC removal off, so the
   // 8-bit stream is 16 c + 8), searched by the model
@@ -170,6 +168,11 @@ KG_TEST(sample_capture) {
   settings.sched_fwd = 0;
   settings.sched_inv = 0x1;
   kgm::Record expected = kgm::search_result(job, desc, {}, capture.snapshot, settings);
+
+  // the model searches codes alone, so word 14 takes the flags of milliseconds 0 to 5 from above
+  unsigned read_flags = 0;
+  for (unsigned m = 0; m < 6; m++) read_flags |= flags[m];
+  expected[14] = (expected[14] & ~0x00F00000u) | (read_flags << 20);
   kgt::expect_record(bench, result, expected, kgm::search_result_mask() & ~0x0C00u,
                      "result against the model on the modelled snapshot");
 

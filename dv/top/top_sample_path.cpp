@@ -85,6 +85,7 @@ KG_TEST(sample_overflow) {
                       "histogram counts the samples that were not dropped: I %u, Q %u, expected %llu", sum_i, sum_q,
                       static_cast<unsigned long long>(count - drops));
   kgt::expect_read(bench, KG_FE_BASE(band) + KG_FE_SATS, 0, "SATS");
+  kgt::expect_read(bench, KG_FE_BASE(band) + KG_FE_BLANKS, 0, "BLANKS");
   kgt::expect_read(bench, KG_FE_BASE(band) + KG_FE_TIMELINE, 0, "TIMELINE, no break");
   uint32_t irq = bench.read(KG_IRQ_STATUS);
   bench.checks.expect((irq & KG_IRQ_FE(band, KG_FE_EVT_GAP)) && !(irq & KG_IRQ_FE(band, KG_FE_EVT_BREAK)),
@@ -105,9 +106,10 @@ KG_TEST(sample_overflow) {
     kgt::expect_record(bench, seen[i], expected[i], 0xC00E, what);
     uint64_t closing = kgs::closing_sample(seen[i]);
     bool gap = (seen[i][0] >> 24) & kgm::FLAG_GAP;
-    // a marker can be taken up to a FIFO's depth of samples after the last drop
+    // every dropped sample still takes an output slot, so drops go on after the overrun until
+    // the reader has caught up; at most the overrun's own length at the nominal rate
     bool before = closing / kgs::kBlock < overrun_start / kgs::kBlock;
-    bool after = opening / kgs::kBlock > (overrun_start + overrun_length + 64) / kgs::kBlock;
+    bool after = opening / kgs::kBlock > (overrun_start + 2 * overrun_length) / kgs::kBlock;
     bool inside = opening + 2000 <= overrun_start + overrun_length && closing >= overrun_start + overrun_length;
     if (before || after)
       bench.checks.expect(!gap, "dump %zu (samples %llu to %llu) away from the overrun has the gap flag: word 0 0x%08x",
