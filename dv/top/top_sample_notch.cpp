@@ -10,8 +10,8 @@ constexpr unsigned kFlatDescriptor = 20;
 constexpr unsigned kToneChannel = 20;
 constexpr unsigned kFloorChannel = 21;
 constexpr double kTwoMs = 2.0e-3 * kgs::kBandRate;
-// the floor channel sits 5 kHz above the tone, where a 1 ms dump has a null
-constexpr double kFloorOffset = 5000.0;
+// the floor channel sits 500 kHz above the tone, outside the notch and on a null of a 1 ms dump
+constexpr double kFloorOffset = 500000.0;
 
 uint32_t notch_status(kg::Bench& bench, int band, unsigned notch) {
   return bench.read(KG_IC_BASE(band) + KG_IC_NOTCH_BASE(notch) + KG_IC_NOTCH_STATUS);
@@ -297,8 +297,11 @@ KG_TEST(notch_blank) {
     std::printf("notch_blank: dump %llu to %llu, flags 0x%x, tone %.1f dB over the floor\n",
                 static_cast<unsigned long long>(d.opening), static_cast<unsigned long long>(d.closing), d.flags,
                 decibels(d.tone / std::max(d.floor, 1.0)));
+  unsigned settling = 0;
+  for (const ProbeDump& d : dumps) settling += (d.flags & kgm::FLAG_SETTLE) != 0;
   bench.checks.expect(blanked >= 1 && clean >= 2, "the bursts are blanked (%u dumps) and %u dumps carry no flag", blanked,
                       clean);
+  bench.checks.expect(settling >= 1, "the samples after the engage carry the settle flag (%u dumps)", settling);
   bench.checks.expect(watch.first_settled() != ~0ull && watch.first_settled() <= kTwoMs,
                       "a notch reads settled within 2 ms of the tone (first at sample %lld)",
                       static_cast<long long>(watch.first_settled()));
@@ -330,8 +333,16 @@ KG_TEST(notch_late) {
   bench.run(40000);
 
   uint32_t irq = bench.read(KG_IRQ_STATUS);
-  unsigned clean = 0;
-  double worst = worst_residue(probe_dumps(bench), static_cast<uint64_t>(onset + kTwoMs), &clean);
+  unsigned clean = 0, settling = 0;
+  std::vector<ProbeDump> dumps = probe_dumps(bench);
+  for (const ProbeDump& d : dumps) {
+    bool flagged = d.flags & kgm::FLAG_SETTLE;
+    settling += flagged;
+    bench.checks.expect(!flagged || d.closing > onset, "settle flag before the tone, in samples %llu to %llu",
+                        static_cast<unsigned long long>(d.opening), static_cast<unsigned long long>(d.closing));
+  }
+  bench.checks.expect(settling >= 1, "the samples after the engage carry the settle flag (%u dumps)", settling);
+  double worst = worst_residue(dumps, static_cast<uint64_t>(onset + kTwoMs), &clean);
   std::printf("notch_late: tone at %.0f, first engaged %lld, first settled %lld, residue %.1f dB over %u dumps\n", onset,
               static_cast<long long>(watch.first_engaged), static_cast<long long>(watch.first_settled()), worst, clean);
   bench.checks.expect(!early && !(irq_before & KG_IRQ_IC(band, KG_IC_EVT_ENGAGE)), "no notch engaged on noise alone");
