@@ -226,6 +226,12 @@
 #define KG_ACQ_EVT_QUEUE_FULL 1u
 #define KG_ACQ_EVT_HANDOFF_REFUSED 2u
 #define KG_ACQ_EVT_FLUSH_DONE 3u
+#define KG_ACQ_JOB0_DWELL (1u << 22)
+#define KG_ACQ_JOB0_CHIRP (1u << 23)
+#define KG_ACQ_RES0_FINE_VALID (1u << 21)
+#define KG_ACQ_RES0_FLIP (1u << 22)
+#define KG_ACQ_RES0_REUSED (1u << 23)
+#define KG_ACQ_RES_FINE_WORD 4u
 
 /* correlator registers */
 #define KG_CORR_CMD_CODE_FRAC 0x000u
@@ -237,6 +243,9 @@
 #define KG_CORR_CMD_BLOCK_LO 0x018u
 #define KG_CORR_CMD_BLOCK_HI 0x01Cu
 #define KG_CORR_CMD_CONFIG 0x020u
+#define KG_CORR_CMD_CONFIG_VALUE(code, band, phase, e, v)                                   \
+  (((code) & 0x3Fu) | (((band) & 3u) << 8) | (((phase) & 0x1Fu) << 10) | (((e) & 0x1Fu) << 16) | \
+   (((v) & 0x1Fu) << 24))
 #define KG_CORR_CMD_TIMELINE 0x024u
 #define KG_CORR_CMD 0x028u
 #define KG_CORR_OP_START 1u
