@@ -21,7 +21,7 @@ struct AgcModel {
     count += (std::abs(li) >= static_cast<int>(kLevel)) + (std::abs(lq) >= static_cast<int>(kLevel));
     if (++in_window < (1u << kWindowLog2)) return;
     int64_t error = std::clamp<int64_t>(static_cast<int64_t>(count) - kSetpoint, -32768, 32767);
-    int64_t step = std::clamp<int64_t>(error * kLoopGain, -4096, 4096);
+    int64_t step = std::clamp<int64_t>(error * kLoopGain, -256, 256);
     accumulator = static_cast<int32_t>(std::clamp<int64_t>(accumulator - step, 0, 16383));
     last_count = count;
     count = 0;

@@ -107,6 +107,13 @@ double worst_residue(const std::vector<ProbeDump>& dumps, uint64_t from, unsigne
   return clean ? worst : NAN;
 }
 
+// both notches at the control word of the canceller section's figures: ENABLE, POLE 6, STEP 4
+void enable_notches(kg::Bench& bench, int band) {
+  for (unsigned notch = 0; notch < 2; notch++)
+    kgt::write_ok(bench, KG_IC_BASE(band) + KG_IC_NOTCH_BASE(notch) + KG_IC_NOTCH_CTRL,
+                  KG_IC_NOTCH_CTRL_ENABLE | KG_IC_NOTCH_CTRL_POLE(6) | KG_IC_NOTCH_CTRL_STEP(4), "NOTCH_CTRL");
+}
+
 // the AGC's faster set-up of the front-end section
 void fast_agc(kg::Bench& bench, int band) {
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_AGC_LOOP, KG_FE_AGC_LOOP_GAIN(16) | KG_FE_AGC_LOOP_LEVEL(11), "AGC_LOOP");
@@ -171,8 +178,8 @@ double analog_truth(const char* key) { return kgs::truth_number(kgt::option("--a
 
 // One trial of target 4: the worked case of target 1 (satellite 1 at 40 dB-Hz, 3,200 Hz, code
 // phase near 1,000 snapshot samples) with a CW tone 40 dB above the band noise, live through
-// the port, the AGC at its reset values, the canceller and a capture job pushed 2.5 ms after
-// the tone. The notch must read settled within 2 ms of the tone, and the job must detect the
+// the port, the AGC at its reset values, the notches at the canceller section's control word
+// and a capture job pushed 2.5 ms after the tone. The notch must read settled within 2 ms of the tone, and the job must detect the
 // satellite with its code phase within one sample. The summary of make target4 counts trials.
 KG_TEST(target4) {
   const int band = 0;
@@ -184,6 +191,7 @@ KG_TEST(target4) {
     return;
 
   bench.power_on();
+  enable_notches(bench, band);
   bench.mem.set_latency(2, 30);
   bench.mem.set_backpressure(0.8);
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_AGC_CTRL, 0x1000u | KG_FE_AGC_CTRL_ENABLE, "AGC_CTRL");
@@ -247,6 +255,7 @@ KG_TEST(notch_quiet) {
   const int band = 0;
   if (!load_analog(bench, band, "--analog", 250000)) return;
   bench.power_on();
+  enable_notches(bench, band);
   fast_agc(bench, band);
   bench.write(KG_IRQ_STATUS, 0xFFFFFFFF);
   bench.fe[band].enabled = true;
@@ -277,6 +286,7 @@ KG_TEST(notch_blank) {
   if (!load_analog(bench, band, "--analog", 290000)) return;
   double tone_hz = analog_truth("freq_hz");
   bench.power_on();
+  enable_notches(bench, band);
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_BLANK_CTRL, KG_FE_BLANK_CTRL_ENABLE | KG_FE_BLANK_CTRL_THRESHOLD(26),
                 "BLANK_CTRL");
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_BLANK_HOLDOFF, 20, "BLANK_HOLDOFF");
@@ -320,6 +330,7 @@ KG_TEST(notch_late) {
   double tone_hz = analog_truth("freq_hz"), onset = analog_truth("start");
   if (!bench.checks.expect(!std::isnan(onset) && onset > 0, "tone onset in the truth")) return;
   bench.power_on();
+  enable_notches(bench, band);
   fast_agc(bench, band);
   kgt::setup_ring(bench, KG_RING_DUMP, kDumpRing, kRingLog2, true);
   setup_probes(bench, tone_hz);
@@ -372,6 +383,7 @@ KG_TEST(notch_sweep) {
     return;
 
   bench.power_on();
+  enable_notches(bench, band);
   bench.mem.set_latency(2, 20);
   bench.mem.set_backpressure(0.8);
   fast_agc(bench, band);
