@@ -368,9 +368,9 @@ KG_TEST(notch_late) {
 }
 
 // A jammer 30 dB above the noise sweeps through the band while a channel tracks satellite 2 at
-// 50 dB-Hz, then vanishes: the channel keeps code lock or its dumps carry a flag, no notch
-// stays engaged, every engage is followed by a release, and the channel is on the satellite
-// at the end.
+// 50 dB-Hz, then vanishes: every measurement that claims code lock is on the satellite (the
+// others are marked by the lock flags), no notch stays engaged, every engage is followed by a
+// release, and the channel is locked on the satellite at the end.
 KG_TEST(notch_sweep) {
   const int band = 0;
   if (!load_analog(bench, band, "--analog", 500000)) return;
@@ -413,28 +413,32 @@ KG_TEST(notch_sweep) {
   uint32_t records = bench.read(KG_RING_BASE(KG_RING_MEAS) + KG_RING_WR_INDEX);
   std::vector<kgm::Record> meas = kgs::ring_records(bench, kMeasRing, kRingLog2, 0, std::min<uint32_t>(records, 64));
   bench.checks.expect(dumps >= 6 && records >= 6, "%u dumps and %u measurement records", dumps, records);
+  // a record that claims code lock must be on the satellite; one that is not carries no lock
+  auto chip_error = [&](const kgm::Record& m, uint64_t epoch) {
+    double latched = (m[5] & 0xFFFF) + m[4] / 4294967296.0;
+    double truth = std::fmod((static_cast<double>(epoch) - delay) / kgs::kBandRate * code_rate, 1023.0);
+    if (truth < 0) truth += 1023.0;
+    double error = std::fabs(latched - truth);
+    return std::fmin(error, 1023.0 - error);
+  };
+  unsigned flagged = 0;
+  for (const kgm::Record& d : seen) flagged += (d[0] >> 24) & 0xF ? 1 : 0;
+  unsigned unlocked = 0;
   for (const kgm::Record& m : meas) {
     uint64_t epoch = m[2] | (static_cast<uint64_t>(m[3] & 0xFFFF) << 32);
-    unsigned lock = (m[10] >> 16) & 0xFF;
-    unsigned flags = 0;
-    for (const kgm::Record& d : seen)
-      if (kgs::closing_sample(d) + 40920 >= epoch && kgs::closing_sample(d) <= epoch + 40920) flags |= d[0] >> 24;
-    bool locked = lock & KG_LOCK_CODE;
-    bench.checks.expect(locked || (flags & 0xF) || epoch < onset,
-                        "measurement at %llu: no code lock (flags 0x%02x) and no flag on its dumps",
-                        static_cast<unsigned long long>(epoch), lock);
+    bool locked = ((m[10] >> 16) & 0xFF) & KG_LOCK_CODE;
+    if (!locked && epoch >= onset) unlocked++;
+    double error = chip_error(m, epoch);
+    bench.checks.expect(!locked || error < 0.5, "measurement at %llu claims code lock %.4f chips from the truth",
+                        static_cast<unsigned long long>(epoch), error);
   }
   if (!meas.empty()) {
     const kgm::Record& last = meas.back();
     uint64_t epoch = last[2] | (static_cast<uint64_t>(last[3] & 0xFFFF) << 32);
-    double latched = (last[5] & 0xFFFF) + last[4] / 4294967296.0;
-    double truth = std::fmod((epoch - delay) / kgs::kBandRate * code_rate, 1023.0);
-    if (truth < 0) truth += 1023.0;
-    double error = std::fabs(latched - truth);
-    error = std::fmin(error, 1023.0 - error);
-    std::printf("notch_sweep: %u dumps, %u records, last at %llu: code phase %.4f chips (%.4f from the truth), lock "
-                "0x%02x, IRQ_STATUS 0x%08x, first engaged %lld\n",
-                dumps, records, static_cast<unsigned long long>(epoch), latched, error, (last[10] >> 16) & 0xFF, irq,
+    double error = chip_error(last, epoch);
+    std::printf("notch_sweep: %u dumps (%u with flags), %u records (%u without code lock from the jammer on), last "
+                "at %llu: %.4f chips from the truth, lock 0x%02x, IRQ_STATUS 0x%08x, first engaged %lld\n",
+                dumps, flagged, records, unlocked, static_cast<unsigned long long>(epoch), error, (last[10] >> 16) & 0xFF, irq,
                 static_cast<long long>(watch.first_engaged));
     bench.checks.expect(epoch > stop && error < 0.5 && ((last[10] >> 16) & KG_LOCK_CODE),
                         "after the jammer: code lock and the code phase within half a chip (%.4f)", error);
