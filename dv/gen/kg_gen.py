@@ -271,6 +271,7 @@ def cmd_track(args):
                          f"{item['delay_samples']!r} {item['code_rate_chips_per_s']!r} "
                          f"{item['carrier_phase_rad']!r}\n")
 
+
 def sweep_signal(args, count, rate, noise_sigma):
     """Tones whose frequency moves linearly from f0 to f1 between start and stop, then vanish."""
     k = np.arange(count, dtype=np.float64)
