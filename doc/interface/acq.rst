@@ -511,11 +511,12 @@ the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass r
 6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
 false-alarm rate of 0.2 %.
 
-The 100-trial run (``make test-acq-target1-100``), made before the chirp stage was built,
-detected 99 of 100 signals, all within
-one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. Every
-job took 642,111 to 645,657 cycles. The same run without the second-chance dwell detected
-98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
+The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
+one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
+the chirp stage every job took 642,112 to 674,936 cycles, and the fine Doppler RMS error was
+4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
+the same trials without the second-chance dwell, made before the chirp stage was built,
+detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
 their full factors (16 Q / W of 52.4). One signal trial was rescued by the second-chance
 dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), which no
 dwell at the peak can recover. The margin on the detection target is therefore one trial,
