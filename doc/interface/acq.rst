@@ -487,9 +487,9 @@ different banks. The engine delivers sample k of output beat p at the bit revers
 32-word memory of 257 bits (the descriptor and the reacquisition bit).
 
 The chirp stage has memories of its own in both builds: the decimated sequence (1,024 words
-of 38 bits), the chirp filter spectrum in engine output order (1,024 words of four 44-bit
-samples), the product spectrum in four banks like the search buffers (4,096 samples of 44
-bits) and the chirp output powers (512 words of 32 bits).
+of 38 bits), the chirp filter spectrum in engine output order (a memory of 1,024 words of 44
+bits per lane), the product spectrum in four banks like the search buffers (4,096 samples of
+44 bits) and the chirp output powers (512 words of 32 bits).
 
 Measured performance
 --------------------
