@@ -53,7 +53,14 @@ CHIRPS = {
     "chirp_flip": (1, 0, -310.0),
     "chirp_handoff": (0, 0, 730.0),
     "chirp_16k": (3, 1, 500.0),
+    "chirp_long": (0, 0, 730.0),
 }
+
+# search milliseconds other than MS
+CHIRP_MS = {"chirp_long": 8}
+
+# chirp runs for a code the snapshot does not hold
+CHIRP_ABSENT = ("chirp_absent",)
 
 # the flip of the chirp snapshot's second signal falls in millisecond 9, boundary 3 or 4 of
 # the window
@@ -229,7 +236,7 @@ def main():
     chirped = check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots,
                            chirp_levels)
     if chirp_levels is not None:
-        tally.check(chirped >= 4 + (1 if args.snap16 and args.large else 0),
+        tally.check(chirped >= 5 + (1 if args.snap16 and args.large else 0),
                     "chirp records found (%d)" % chirped)
     tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
                 "searched records found (%d)" % searched)
@@ -245,6 +252,11 @@ def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshot
     """Chirp records against the bit-exact model, and the chirp outputs against SciPy's czt."""
     chirped = 0
     for label, words, _ in records:
+        if label in CHIRP_ABSENT:
+            detected = (words[0] >> 19) & 1
+            tally.check(((words[0] >> 21) & 1) == detected and (detected or words[4] == 0),
+                        "%s: fine Doppler only with a detection" % label)
+            continue
         if label not in CHIRPS:
             continue
         code, rate, truth = CHIRPS[label]
@@ -289,7 +301,8 @@ def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshot
         error = signed32(words[4]) / 256.0 - truth
         tally.check(abs(error) <= CHIRP_ERROR_HZ,
                     "%s: fine Doppler %.2f Hz off the truth" % (label, error))
-        reused = (rate == 1) or (dwell_ran and MS > 4) or (MS > 6)
+        ms = CHIRP_MS.get(label, MS)
+        reused = (rate == 1) or (dwell_ran and ms > 4) or (ms > 6)
         tally.check(((words[0] >> 23) & 1) == int(reused), "%s: reused search data bit" % label)
         if len(got_z) == chirp_model.OUTPUTS and len(exps) == 3 and len(got_y) == len(y_re):
             measured = dict(result, re=got_z[:, 1], im=got_z[:, 2], exp=sum(exps))

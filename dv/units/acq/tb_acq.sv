@@ -833,17 +833,19 @@ module tb_acq;
     end
 
     // chirp stage on a snapshot of its own, with and without the dwell, with a data-bit flip in
-    // its window and from a capture with handoff; checked against the model afterwards
+    // its window, from a capture with handoff, after eight search milliseconds and for a code
+    // that is absent; checked against the model afterwards
     if ($value$plusargs("snapchirp=%s", snap_file)) begin
       $readmemh(snap_file, snap_mem);
       corr_status = 1;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 6; k++) begin
         label = (k == 0) ? "chirp_dwell" : (k == 1) ? "chirp_nodwell" : (k == 2) ? "chirp_flip" :
-            "chirp_handoff";
+            (k == 3) ? "chirp_handoff" : (k == 4) ? "chirp_long" : "chirp_absent";
         j = default_job(70 + k);
         j.chirp = 1;
-        j.code = (k == 2) ? 1 : 0;
+        j.code = (k == 2) ? 1 : (k == 5) ? 3 : 0;
         j.dwell = (k != 1);
+        j.ms = (k == 4) ? 8 : 2;
         if (k == 3) begin
           j.source  = 0;
           j.handoff = 1;
@@ -853,7 +855,9 @@ module tb_acq;
         wait_results(1, 400000);
         if (results.size() > 0) begin
           check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
-          check(field(results[0], 0, 21, 21) == 1, {label, ": fine Doppler valid"});
+          check(field(results[0], 0, 21, 21) == field(results[0], 0, 19, 19), {
+                label, ": fine Doppler valid exactly when detected"});
+          check(k == 5 || field(results[0], 0, 19, 19) == 1, {label, ": detected"});
           void'(results.pop_front());
         end
       end
