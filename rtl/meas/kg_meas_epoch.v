@@ -40,70 +40,81 @@ module kg_meas_epoch (
   output reg mark_event;
   output reg [NB*KG_CNT_W-1:0] mark_index;
 
-  // next sample index of each band; the count arrives late in the cycle, so the increment
-  // is split in three 16-bit parts whose carries are formed side by side
-  reg [NB*KG_CNT_W-1:0] next_index;
-  reg [NB*KG_CNT_W-1:0] count_inc;
-  reg [KG_CNT_W-1:0] count_of;
+  // next sample index of each band. The count port arrives late in the cycle, so the last
+  // count is registered as it is and the increment is formed from the register; a band reset
+  // loads all ones, whose increment is index 0.
+  reg [NB*KG_CNT_W-1:0] last_count;
+  wire [NB*KG_CNT_W-1:0] next_index;
   integer b;
-
-  always @(*) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      count_of = band_count[b*KG_CNT_W+:KG_CNT_W];
-      count_inc[b*KG_CNT_W+:KG_CNT_W] = {
-        count_of[47:32] + {15'd0, &count_of[31:0]},
-        count_of[31:16] + {15'd0, &count_of[15:0]},
-        count_of[15:0] + 16'd1
-      };
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_index <= {NB * KG_CNT_W{1'b0}};
+      last_count <= {NB * KG_CNT_W{1'b1}};
     end else begin
       for (b = 0; b < NB; b = b + 1) begin
         if (band_rst[b]) begin
-          next_index[b*KG_CNT_W+:KG_CNT_W] <= {KG_CNT_W{1'b0}};
+          last_count[b*KG_CNT_W+:KG_CNT_W] <= {KG_CNT_W{1'b1}};
         end else if (band_valid[b]) begin
-          next_index[b*KG_CNT_W+:KG_CNT_W] <= count_inc[b*KG_CNT_W+:KG_CNT_W];
+          last_count[b*KG_CNT_W+:KG_CNT_W] <= band_count[b*KG_CNT_W+:KG_CNT_W];
         end
       end
     end
   end
 
+  genvar g;
+  generate
+    for (g = 0; g < NB; g = g + 1) begin : g_next
+      assign next_index[g*KG_CNT_W+:KG_CNT_W] = last_count[g*KG_CNT_W+:KG_CNT_W] + 1'b1;
+    end
+  endgenerate
+
   // periodic schedule on the reference band
   wire ref_band = (NB > 1) ? ctrl[2] : 1'b0;
   wire [KG_CNT_W-1:0] ref_count = band_count[ref_band*KG_CNT_W+:KG_CNT_W];
-  wire [KG_CNT_W-1:0] ref_next = next_index[ref_band*KG_CNT_W+:KG_CNT_W];
+  wire [KG_CNT_W-1:0] ref_last = last_count[ref_band*KG_CNT_W+:KG_CNT_W];
   wire ref_valid = band_valid[ref_band];
   wire ref_rst = band_rst[ref_band];
 
   reg [KG_CNT_W-1:0] armed;
   reg add_busy;
+  reg add_sum_step;
+  reg [KG_CNT_W-1:0] add_base_q;
+  reg [31:0] add_period_q;
+  reg add_carry_q;
   reg [32:0] add_low;
   reg [HIGH_W-1:0] add_high;
 
   wire periodic_hit = ctrl[0] && !periodic_arm && !add_busy && ref_valid && !ref_rst &&
       (ref_count == armed);
-  wire [KG_CNT_W-1:0] add_base = periodic_arm ? ref_next : armed;
+  // arming adds the period to the next index, the last count plus one, as a carry in
+  wire [KG_CNT_W-1:0] add_base = periodic_arm ? ref_last : armed;
 
-  // the next armed index takes two cycles, low word then high carry, and samples are
-  // at least eight cycles apart, so no hit is missed while it settles
+  // the next armed index takes three cycles, operands, low word, then high carry, and samples
+  // are at least eight cycles apart, so no hit is missed while it settles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed    <= {KG_CNT_W{1'b0}};
-      add_busy <= 1'b0;
-      add_low  <= 33'd0;
-      add_high <= {HIGH_W{1'b0}};
+      armed        <= {KG_CNT_W{1'b0}};
+      add_busy     <= 1'b0;
+      add_sum_step <= 1'b0;
+      add_base_q   <= {KG_CNT_W{1'b0}};
+      add_period_q <= 32'd0;
+      add_carry_q  <= 1'b0;
+      add_low      <= 33'd0;
+      add_high     <= {HIGH_W{1'b0}};
     end else begin
+      add_sum_step <= 1'b0;
       if (ref_rst) begin
         armed    <= {{HIGH_W{1'b0}}, period};
         add_busy <= 1'b0;
       end else if (periodic_arm || periodic_hit) begin
-        add_busy <= 1'b1;
-        add_low  <= {1'b0, add_base[31:0]} + {1'b0, period};
-        add_high <= add_base[KG_CNT_W-1:32];
+        add_busy     <= 1'b1;
+        add_sum_step <= 1'b1;
+        add_base_q   <= add_base;
+        add_period_q <= period;
+        add_carry_q  <= periodic_arm;
+      end else if (add_sum_step) begin
+        add_low  <= {1'b0, add_base_q[31:0]} + {1'b0, add_period_q} + {32'd0, add_carry_q};
+        add_high <= add_base_q[KG_CNT_W-1:32];
       end else if (add_busy) begin
         add_busy <= 1'b0;
         armed    <= {add_high + {{(HIGH_W - 1) {1'b0}}, add_low[32]}, add_low[31:0]};
