@@ -95,7 +95,6 @@ module kg_corr_sched_checker #(
     input logic [1:0] broken_of,
     input logic g_valid_q,
     input logic [((NLANE > 1) ? $clog2(NLANE) : 1)-1:0] g_lane_q,
-    input logic [5:0] g_chan_q,
     input logic [NLANE-1:0] lane_abort,
     input logic sched_req,
     input logic [5:0] sched_chan,
@@ -146,12 +145,10 @@ module kg_corr_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       grant |-> !broken_of[band_q[pick_idx]]);
 
-  // in the cycle after a grant, only the granted channel's band aborts its lane
-  wire [IDX_W-1:0] g_idx = g_chan_q[IDX_W-1:0];
-
-  abort_by_own_band :
+  // a lane is idle in the cycle after its grant and is not aborted for its previous band
+  no_abort_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      g_valid_q && !broken_of[band_q[g_idx]] |-> !lane_abort[g_lane_q]);
+      g_valid_q |-> !lane_abort[g_lane_q]);
 
   // each channel is served for its blocks in order, none twice and none skipped
   logic [BLK_W-1:0] last_q  [NCH];
@@ -297,7 +294,6 @@ bind kg_corr_sched kg_corr_sched_checker #(
     .broken_of(broken_of),
     .g_valid_q(g_valid_q),
     .g_lane_q(g_lane_q),
-    .g_chan_q(g_chan_q),
     .lane_abort(lane_abort),
     .sched_req(sched_req),
     .sched_chan(sched_chan),

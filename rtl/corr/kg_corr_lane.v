@@ -65,7 +65,6 @@ module kg_corr_lane (
   localparam integer PAIR_W = KG_BLK_LOG2 - 1;
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer RATE_W = KG_NCO_W;
-  localparam integer WIDE_W = KG_NCO_W + 2;
   localparam integer PERIOD_MIN = 4;
   localparam integer RATE_LO_W = KG_NCO_W - KG_BLK_LOG2;
   localparam integer RATE_HI_W = RATE_W - 1 - RATE_LO_W;
@@ -278,15 +277,44 @@ module kg_corr_lane (
   wire carr_low_carry = (carr_a[24:0] > ~carr_lo_q[24:0]);
   wire [6:0] carr_top1 = carr_lo_q[31:25] + carr_a[31:25] + {6'd0, carr_low_carry};
   // the three pair steps are added in parallel, then chosen once the epoch is known
-  wire [WIDE_W-1:0] carr_wide_cc = {2'b00, carr_lo_q} + {carr_twice_q[RATE_W], carr_twice_q};
-  wire [WIDE_W-1:0] carr_wide_cn = {2'b00, carr_lo_q} + {carr_mixed_q[RATE_W], carr_mixed_q};
-  wire [WIDE_W-1:0] carr_wide_nn = {2'b00, carr_lo_q} +
-      {carr_twice_new_q[RATE_W], carr_twice_new_q};
-  wire [WIDE_W-1:0] carr_wide = apply0 ? carr_wide_nn : (apply1 ? carr_wide_cn : carr_wide_cc);
+  wire [KG_NCO_W:0] carr_sum_cc;
+  wire [KG_NCO_W:0] carr_sum_cn;
+  wire [KG_NCO_W:0] carr_sum_nn;
+
+  kg_corr_add32 u_add_carr_cc (
+      .a  (carr_lo_q),
+      .b  (carr_twice_q[RATE_W-1:0]),
+      .sum(carr_sum_cc)
+  );
+
+  kg_corr_add32 u_add_carr_cn (
+      .a  (carr_lo_q),
+      .b  (carr_mixed_q[RATE_W-1:0]),
+      .sum(carr_sum_cn)
+  );
+
+  kg_corr_add32 u_add_carr_nn (
+      .a  (carr_lo_q),
+      .b  (carr_twice_new_q[RATE_W-1:0]),
+      .sum(carr_sum_nn)
+  );
+
+  wire [KG_NCO_W-1:0] carr_lo2 = apply0 ? carr_sum_nn[KG_NCO_W-1:0] :
+      (apply1 ? carr_sum_cn[KG_NCO_W-1:0] : carr_sum_cc[KG_NCO_W-1:0]);
   wire [KG_NCO_W-1:0] carr_hi_up = carr_hi_q + 1'b1;
   wire [KG_NCO_W-1:0] carr_hi_down = carr_hi_q - 1'b1;
-  wire [KG_NCO_W-1:0] carr_hi2 = (carr_wide[WIDE_W-1:WIDE_W-2] == 2'b01) ? carr_hi_up :
-      ((carr_wide[WIDE_W-1:WIDE_W-2] == 2'b11) ? carr_hi_down : carr_hi_q);
+  // the high word of each of the three steps is chosen before the epoch is known: a positive
+  // step carries into it, a negative one borrows from it unless the low word carries
+  wire [KG_NCO_W-1:0] carr_hi_cc = carr_twice_q[RATE_W] ?
+      (carr_sum_cc[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_cc[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi_cn = carr_mixed_q[RATE_W] ?
+      (carr_sum_cn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_cn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi_nn = carr_twice_new_q[RATE_W] ?
+      (carr_sum_nn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_nn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi2 = apply0 ? carr_hi_nn : (apply1 ? carr_hi_cn : carr_hi_cc);
   wire [RATE_W-1:0] code_a = apply0 ? code_new_q : code_rate_q;
   wire [RATE_W-1:0] code_b = applied ? code_new_q : code_rate_q;
   wire [RATE_W-1:0] carr_b = applied ? carr_new_q : carr_rate_q;
@@ -304,14 +332,21 @@ module kg_corr_lane (
   // its deadline, so it is checked again when the first pair is due, and the block is then
   // served without samples
   wire run_enter = (st_prep & ~desc_bad & ~ctx_sync) | (st_sync & ~gen_sync_busy);
+
+  // the band's count is registered before the subtraction, for the clock; a count two cycles
+  // old is safe, because the first word of block N + 4 is written 176 cycles after block
+  // N + 3 completes
+  reg [31:0] count_q;
   reg [31:0] block_age_q;
   wire too_old = ~block_age_q[31] & (block_age_q > 32'd3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= 32'd0;
       block_age_q <= 32'd0;
     end else begin
-      block_age_q <= band_count - block_q;
+      count_q <= band_count;
+      block_age_q <= count_q - block_q;
     end
   end
 
@@ -485,7 +520,7 @@ module kg_corr_lane (
         frac_q <= f2[KG_CPH_FRAC_W-1:0];
         chip_q <= chip2;
         epoch0_q <= epoch2;
-        carr_lo_q <= carr_wide[KG_NCO_W-1:0];
+        carr_lo_q <= carr_lo2;
         carr_hi_q <= carr_hi2;
         into_code_q <= code_b;
         into_carr_q <= carr_b;

@@ -162,6 +162,10 @@ module kg_corr_latch (
   reg nl_pick_valid;
   reg nl_pick_band;
   reg [KG_CH_W-1:0] nl_pick_chan;
+  reg [KG_LATCH_ST_W-1:0] nl_pick_status;
+  reg [NB-1:0] band_any;
+  reg [KG_CH_W-1:0] band_first[0:NB-1];
+  reg [KG_LATCH_ST_W-1:0] band_status[0:NB-1];
   reg [KG_CH_W-1:0] l_chan;
   reg l_band;
 
@@ -174,18 +178,23 @@ module kg_corr_latch (
         lane_pick = l[LANE_W-1:0];
       end
     end
-    nl_pick_valid = 1'b0;
-    nl_pick_band  = 1'b0;
-    nl_pick_chan  = {KG_CH_W{1'b0}};
-    for (b = NB - 1; b >= 0; b = b - 1) begin
+    // lowest channel of each band, then band 0 first; the statuses are selected per band
+    // in parallel, for the clock
+    for (b = 0; b < NB; b = b + 1) begin
+      band_any[b]   = 1'b0;
+      band_first[b] = {KG_CH_W{1'b0}};
       for (c = NCH - 1; c >= 0; c = c - 1) begin
         if (nl_q[b][c]) begin
-          nl_pick_valid = 1'b1;
-          nl_pick_band  = b[0];
-          nl_pick_chan  = c[KG_CH_W-1:0];
+          band_any[b]   = 1'b1;
+          band_first[b] = c[KG_CH_W-1:0];
         end
       end
+      band_status[b] = nl_status_q[b][band_first[b]];
     end
+    nl_pick_valid = |band_any;
+    nl_pick_band = ~band_any[0] & (NB > 1);
+    nl_pick_chan = band_any[0] ? band_first[0] : band_first[NB-1];
+    nl_pick_status = band_any[0] ? band_status[0] : band_status[NB-1];
     lane_ack = {NLANE{1'b0}};
     lane_ack[lane_pick] = lane_pick_valid;
   end
@@ -241,7 +250,7 @@ module kg_corr_latch (
     end else begin
       latch_valid <= emit_lane | emit_nl;
       latch_chan <= emit_lane ? l_chan : nl_pick_chan;
-      latch_status <= emit_lane ? li_status : nl_status_q[nl_pick_band][nl_pick_chan];
+      latch_status <= emit_lane ? li_status : nl_pick_status;
       latch_code_phase <= emit_lane ? li_code_phase : {KG_CPH_W{1'b0}};
       latch_carr_phase <= emit_lane ? li_carr_phase : {(2 * KG_NCO_W) {1'b0}};
       latch_code_rate <= emit_lane ? li_code_rate : {KG_NCO_W{1'b0}};

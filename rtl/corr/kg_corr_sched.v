@@ -257,18 +257,18 @@ module kg_corr_sched (
 
   wire [1:0] broken_of = (NB > 1) ? {band_broken[NB-1], band_broken[0]} : {1'b0, band_broken[0]};
 
-  // a lane granted in the previous cycle already serves the band of its new channel
+  // a lane granted in the previous cycle is idle until its service arrives and still holds
+  // its previous band, so it is not aborted then; a break of the new channel's band is
+  // caught by the grant itself (g_live)
   reg g_valid_q;
   reg [LANE_W-1:0] g_lane_q;
   reg [KG_CH_W-1:0] g_chan_q;
-  wire g_band = band_q[g_chan_q];
 
   genvar g;
   generate
     for (g = 0; g < NLANE; g = g + 1) begin : g_abort
       wire lane_granted = g_valid_q & (g_lane_q == g);
-      wire lane_band_now = lane_granted ? g_band : lane_band_q[g];
-      assign lane_abort[g] = lane_busy_q[g] & broken_of[lane_band_now];
+      assign lane_abort[g] = lane_busy_q[g] & ~lane_granted & broken_of[lane_band_q[g]];
     end
   endgenerate
 
@@ -302,6 +302,33 @@ module kg_corr_sched (
       .free_lane(free_lane),
       .dry(dry_of)
   );
+
+  // the granted channel is also kept one-hot, so that its fields are selected by and-or
+  // rather than by a decode of g_chan_q, whose fan-out missed the clock
+  reg [NCH-1:0] g_sel_q;
+  reg [KG_BLK_W-1:0] g_next;
+  reg [KG_BLK_W-1:0] g_cmd_block;
+  reg [KG_CHGEN_W-1:0] g_gen;
+  reg g_band;
+  reg g_dry;
+  reg g_pend;
+
+  always @(*) begin
+    g_next = {KG_BLK_W{1'b0}};
+    g_cmd_block = {KG_BLK_W{1'b0}};
+    g_gen = {KG_CHGEN_W{1'b0}};
+    g_band = 1'b0;
+    g_dry = 1'b0;
+    g_pend = 1'b0;
+    for (c = 0; c < NCH; c = c + 1) begin
+      g_next = g_next | ({KG_BLK_W{g_sel_q[c]}} & next_q[c]);
+      g_cmd_block = g_cmd_block | ({KG_BLK_W{g_sel_q[c]}} & cmd_block[c*KG_BLK_W+:KG_BLK_W]);
+      g_gen = g_gen | ({KG_CHGEN_W{g_sel_q[c]}} & gen_q[c]);
+      g_band = g_band | (g_sel_q[c] & band_q[c]);
+      g_dry = g_dry | (g_sel_q[c] & dry_of[c]);
+      g_pend = g_pend | (g_sel_q[c] & cmd_pend[c]);
+    end
+  end
 
   wire g_live = g_valid_q & ~broken_of[g_band];
 
@@ -357,7 +384,11 @@ module kg_corr_sched (
 
   // channel fields for the restore, looked up while the rams are read; a command taken in
   // that cycle is for a later block, because the channel is already in its lane
-  reg r1_cmd_match;
+  // the block compare is registered in two halves and joined at the restore, for the clock
+  localparam integer MATCH_LO_W = KG_BLK_W / 2;
+  reg r1_match_lo;
+  reg r1_match_hi;
+  wire r1_cmd_match = r1_match_lo & r1_match_hi;
   reg [KG_CHGEN_W-1:0] r1_gen_q;
   reg [KG_CHGEN_W-1:0] r1_gen_inc_q;
 
@@ -488,7 +519,9 @@ module kg_corr_sched (
       end
       r1_valid <= 1'b0;
       g_valid_q <= 1'b0;
-      r1_cmd_match <= 1'b0;
+      g_sel_q <= {NCH{1'b0}};
+      r1_match_lo <= 1'b0;
+      r1_match_hi <= 1'b0;
       r1_gen_q <= {KG_CHGEN_W{1'b0}};
       r1_gen_inc_q <= {KG_CHGEN_W{1'b0}};
       g_lane_q <= {LANE_W{1'b0}};
@@ -510,6 +543,9 @@ module kg_corr_sched (
       // grant
       // grant, then the rams are read for the granted channel
       g_valid_q <= grant;
+      for (c = 0; c < NCH; c = c + 1) begin
+        g_sel_q[c] <= grant & (pick == c[KG_CH_W-1:0]);
+      end
       if (grant) begin
         g_lane_q <= free_lane;
         g_chan_q <= pick;
@@ -518,17 +554,17 @@ module kg_corr_sched (
       end
       r1_valid <= g_live;
       if (g_valid_q) begin
-        r1_cmd_match <= cmd_pend[g_chan_q] &
-            (cmd_block[g_chan_q*KG_BLK_W+:KG_BLK_W] == next_q[g_chan_q]);
-        r1_gen_q <= gen_q[g_chan_q];
-        r1_gen_inc_q <= gen_q[g_chan_q] + 1'b1;
+        r1_match_lo <= g_pend & (g_cmd_block[MATCH_LO_W-1:0] == g_next[MATCH_LO_W-1:0]);
+        r1_match_hi <= (g_cmd_block[KG_BLK_W-1:MATCH_LO_W] == g_next[KG_BLK_W-1:MATCH_LO_W]);
+        r1_gen_q <= g_gen;
+        r1_gen_inc_q <= g_gen + 1'b1;
         r1_lane <= g_lane_q;
         r1_chan <= g_chan_q;
-        r1_band <= band_q[g_chan_q];
-        r1_block <= next_q[g_chan_q];
-        r1_dry <= dry_of[g_chan_q];
-        lane_band_q[g_lane_q] <= band_q[g_chan_q];
-        lane_block_q[g_lane_q] <= next_q[g_chan_q];
+        r1_band <= g_band;
+        r1_block <= g_next;
+        r1_dry <= g_dry;
+        lane_band_q[g_lane_q] <= g_band;
+        lane_block_q[g_lane_q] <= g_next;
         lane_chan_q[g_lane_q] <= g_chan_q;
       end
       if (g_valid_q & ~g_live) begin

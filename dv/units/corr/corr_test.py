@@ -214,6 +214,7 @@ class Case:
             "vague_count": getattr(self, "vague_count", None),
             "band_events": getattr(self, "band_events", None),
             "no_deadline": getattr(self, "no_deadline", False),
+            "first_round": getattr(self, "first_round", None),
             "restarts": getattr(self, "restarts", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
@@ -767,6 +768,9 @@ def case_starts(c):
                 ovl_phase=c.rng.randrange(ovl_len) if ovl_len else 0, mode=0)
     c.expect_read(block_done_cycle(blocks - 1) + 1000, 0x060, 0)
     c.no_deadline = True
+    # the first services follow each other in every lane from the completion of the block,
+    # and no lane has served before, so every switch in that time is between two services
+    c.first_round = (block_done_cycle(block), block_done_cycle(block) + 17 * 1040)
 
 
 def case_overlay(c):
@@ -1310,6 +1314,19 @@ def check(test, d):
             firsts.setdefault(key[1], p)
         chk.ok(len(firsts) == BUILDS[scen["build"]][1], "a first dump of each of %d channels" % (
             len(firsts)))
+    if scen.get("first_round"):
+        lo, hi = scen["first_round"]
+        switches = []
+        for lane in range(BUILDS[scen["build"]][2]):
+            mine = sorted((int(p[0]), int(p[2])) for p in log["GAP"]
+                          if int(p[1]) == lane and lo < int(p[0]) < hi)
+            switches += [g for _, g in mine]
+        need = BUILDS[scen["build"]][1] - BUILDS[scen["build"]][2]
+        chk.ok(len(switches) >= need and max(switches or [99]) <= 16,
+               "first services back to back: %d switches of at most %s cycles, %d needed" % (
+                   len(switches), max(switches or [None]), need))
+        print("corr_%s: first services, lane switch %s cycles at most over %d switches" % (
+            chk.name, max(switches or [None]), len(switches)))
     gaps = sorted(int(p[2]) for p in log["GAP"])
     if scen.get("switch"):
         chk.ok(gaps and gaps[0] <= 16, "lane switch of %s cycles at least, at most 16 allowed" % (
