@@ -48,8 +48,8 @@ order, each exactly once. Its next block is incremented when the lane releases i
 A band reset wins over a start and a grant in the cycle in which it breaks the ring. A start
 that the mailbox took as the reset began reaches the scheduler in that cycle and is not
 scheduled (the mailbox clears its command as missed), and no channel of the band is granted
-in that cycle. A lane granted in the previous cycle is abandoned only when the band of its
-new channel breaks.
+in that cycle. A grant whose channel's band breaks in the next cycle is dropped before its
+service is sent, and the lane is not abandoned for the band it served before.
 
 A channel whose next block N has not been granted when block N + 3 completes has missed
 its deadline, because block N + 4 overwrites its slot. Such a block is still served, but
@@ -72,7 +72,8 @@ between two services (drain, context save, grant, context restore, descriptor re
 15 cycles, measured by make test-corr-loaded-large as the shortest gap between the last
 pair of one service and the first pair of the next. The first service after the start of
 an LFSR code takes the same switch, because its generator state is prepared before the
-grant (see Start preparation). A memory code fills its window at the first service and waits
+grant (see Start preparation). make test-corr-starts-large measures at most 15 cycles over
+the 60 switches into first services when every channel starts for the same block. A memory code fills its window at the first service and waits
 for its code memory words, at every service. The results of a channel do not depend on which
 lane serves it, or when.
 
@@ -131,7 +132,10 @@ its channel becomes pending when the descriptor port is free, and 64 starts take
 are all prepared within about 3,100 cycles, well inside one block.
 
 A scheduled channel whose preparation is pending is not granted, so the command is applied
-with a prepared state only. A start whose block would be due before its preparation ends
+with a prepared state only. A start taken for a running channel in the cycle in which the
+channel is granted for the start's block has no prepared state at the restore. That service
+is handed back before it reaches the lane, with no deadline counted, and the channel is
+granted again once its preparation ends. A start whose block would be due before its preparation ends
 waits for it, and is served without samples, as any late block, if block N + 3 has completed
 by its grant (see Scheduler). A start taken again for the same channel while its preparation
 runs is prepared once more. The state is prepared from the descriptor as the preparation
