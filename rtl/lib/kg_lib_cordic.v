@@ -92,7 +92,12 @@ module kg_lib_cordic #(
       wire signed [DW-1:0] x_shift = x_q[i] >>> i;
       wire signed [DW-1:0] y_shift = y_q[i] >>> i;
 
-      // both angle sums are formed before the direction is known, which only selects one
+      // both sums of each value are formed before the direction is known, which then only
+      // selects one of them
+      (* keep *) wire signed [DW-1:0] x_up = x_q[i] - y_shift;
+      (* keep *) wire signed [DW-1:0] x_down = x_q[i] + y_shift;
+      (* keep *) wire signed [DW-1:0] y_up = y_q[i] + x_shift;
+      (* keep *) wire signed [DW-1:0] y_down = y_q[i] - x_shift;
       (* keep *) wire [31:0] z_up = z_q[i] - atan_step(i);
       (* keep *) wire [31:0] z_down = z_q[i] + atan_step(i);
 
@@ -110,12 +115,12 @@ module kg_lib_cordic #(
 
       always @(posedge clk) begin
         if (up) begin
-          x_q[i+1] <= x_q[i] - y_shift;
-          y_q[i+1] <= y_q[i] + x_shift;
+          x_q[i+1] <= x_up;
+          y_q[i+1] <= y_up;
           z_q[i+1] <= z_up;
         end else begin
-          x_q[i+1] <= x_q[i] + y_shift;
-          y_q[i+1] <= y_q[i] - x_shift;
+          x_q[i+1] <= x_down;
+          y_q[i+1] <= y_down;
           z_q[i+1] <= z_down;
         end
       end
