@@ -94,6 +94,20 @@ module kg_trk_chan (
     end
   endfunction
 
+  // the channel of the write-back, one flag per channel, steady through its frame
+  reg [NCH-1:0] f_select;
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_select <= {NCH{1'b0}};
+    end else begin
+      for (s = 0; s < NCH; s = s + 1) begin
+        f_select[s] <= (chan_f == s[KG_CH_W-1:0]);
+      end
+    end
+  end
+
   // channel flags: a start wins over every other change of its channel
   integer c;
   always @(posedge clk or negedge rst_n) begin
@@ -131,7 +145,7 @@ module kg_trk_chan (
             tracking[c] <= 1'b0;
             slip[c] <= 1'b1;
           end
-          if (wb_ok && (chan_f == c[KG_CH_W-1:0])) begin
+          if (wb_ok && f_select[c]) begin
             fresh[c] <= 1'b0;
             code_lock[c] <= lock_f[0];
             phase_lock[c] <= lock_f[1];

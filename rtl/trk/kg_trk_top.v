@@ -217,11 +217,24 @@ module kg_trk_top (
   wire [31:0] code_rate_f;
 
   wire [CW-1:0] f_index = chan_f[CW-1:0];
+  // The write-back check of the last cycle is formed a cycle ahead from the channel's state
+  // and the notices of that cycle, which a start or stop changes in the last cycle exactly
+  // as this does; the notices of the last cycle itself are checked directly.
+  wire start_f = start_valid && (start_chan == chan_f);
+  wire stop_f = chan_stop_valid && (chan_stop_chan == chan_f);
+  reg wb_match;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_match <= 1'b0;
+    end else begin
+      wb_match <= start_f ? (start_gen == gen_f) : (tracking[f_index] && !stop_f &&
+          (chan_gen[f_index*KG_CHGEN_W+:KG_CHGEN_W] == gen_f));
+    end
+  end
+
   wire wb_fire = valid_f && (ph == TRK_PH_LAST);
-  wire wb_ok = wb_fire && tracking[f_index] &&
-      (chan_gen[f_index*KG_CHGEN_W+:KG_CHGEN_W] == gen_f) &&
-      !(start_valid && (start_chan == chan_f)) &&
-      !(chan_stop_valid && (chan_stop_chan == chan_f));
+  wire wb_ok = wb_fire && wb_match && !start_f && !stop_f;
 
   kg_lib_ram_1r1w #(
       .WIDTH(TRK_ST_W),
