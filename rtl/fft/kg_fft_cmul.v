@@ -63,11 +63,9 @@ module kg_fft_cmul (
 
         always @(posedge clk) begin
           if (ce) begin
-            x_part <= (X_UPPER != 0) ? product_x[p*DW+X_SPLIT+:X_SPLIT] :
-                product_x[p*DW+:X_SPLIT];
-            t_part <= (T_UPPER != 0) ? product_t[p*TW+T_SPLIT+:T_SPLIT] :
-                product_t[p*TW+:T_SPLIT];
-            flip <= product_flip[p];
+            x_part <= (X_UPPER != 0) ? product_x[p*DW+X_SPLIT+:X_SPLIT] : product_x[p*DW+:X_SPLIT];
+            t_part <= (T_UPPER != 0) ? product_t[p*TW+T_SPLIT+:T_SPLIT] : product_t[p*TW+:T_SPLIT];
+            flip   <= product_flip[p];
           end
         end
 
@@ -133,7 +131,9 @@ module kg_fft_cmul (
       wire [SUM_W-1:0] b3 = placed(piece_q[8*o+7], 0);
       wire [LOW_W-1:0] low_next = {4'd0, a1[FRAC-1:0]} + {4'd0, a2[FRAC-1:0]} +
           {4'd0, a3[FRAC-1:0]} + {4'd0, b1[FRAC-1:0]} + {4'd0, b2[FRAC-1:0]} +
-          {4'd0, b3[FRAC-1:0]} + low_const(flip_q[2*o], flip_q[2*o+1]);
+          {4'd0, b3[FRAC-1:0]} + low_const(
+          flip_q[2*o], flip_q[2*o+1]
+      );
       wire [OUT_W-1:0] high_next = a0[SUM_W-1:FRAC] + a1[SUM_W-1:FRAC] + a2[SUM_W-1:FRAC] +
           a3[SUM_W-1:FRAC] + b0[SUM_W-1:FRAC] + b1[SUM_W-1:FRAC] + b2[SUM_W-1:FRAC] +
           b3[SUM_W-1:FRAC];

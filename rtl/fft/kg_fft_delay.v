@@ -71,8 +71,8 @@ module kg_fft_delay #(
           wr_addr  <= wr_count_next;
           rd_addr  <= rd_count_next;
         end else begin
-          wr_addr  <= wr_count;
-          rd_addr  <= rd_count;
+          wr_addr <= wr_count;
+          rd_addr <= rd_count;
         end
       end
 

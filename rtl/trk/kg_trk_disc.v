@@ -311,8 +311,8 @@ module kg_trk_disc (
   wire signed [25:0] term_high_mul = term_a_q * $signed(term_b_q[16:8]);
   wire signed [33:0] term_prod = {{8{term_low[25]}}, term_low} + {term_high, 8'd0};
 
-  reg signed  [16:0] term_a;
-  reg signed  [16:0] term_b;
+  reg signed [16:0] term_a;
+  reg signed [16:0] term_b;
   always @(*) begin
     term_a = {err_p_b[31], err_p_b[31:16]};
     term_b = {1'b0, coef_k1[15:0]};

@@ -60,7 +60,7 @@ module kg_trk_log2 (
   end
 
   // exponent and mantissa, then the correction in the next cycle
-  reg [4:0] exponent_q;
+  reg [ 4:0] exponent_q;
   reg [15:0] fraction_q;
 
   always @(posedge clk) begin
