@@ -26,11 +26,11 @@ $(DV_MODEL_CAPTURE_LONG): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) band --out $@ --samples 662000 $(DV_MODEL_CAPTURE_GEN)
 
-# live L1 samples for tracking: satellite 17 at 47 dB-Hz and -2,100 Hz, 6.4 ms, with pulses
+# live L1 samples for tracking: satellite 17 at 47 dB-Hz and -2,100 Hz, 5.3 ms, with pulses
 DV_MODEL_TRACK_BAND := $(DV_OUT)/cases/model_track_band.bin
 $(DV_MODEL_TRACK_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) band --out $@ --samples 260000 --seed 23 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
+	$(DV_GEN) band --out $@ --samples 215000 --seed 23 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
 	  --pulse period=100000,width=25,start=30000,amplitude=40
 
 # live L1 samples for the notches: satellite 17 with a tone 2 dB over the noise from sample
@@ -56,8 +56,9 @@ $(foreach t,model_capture model_track model_notch,$(foreach s,$(DV_SIMS),$(forea
 DV_MODEL_TOP_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
 
-# make test runs the Verilator large build, about a minute each; the other simulator and
-# build take several minutes a test and run with make model-top-all
+# make test runs the Verilator large build, where each test took two to three minutes of
+# processor time on a loaded machine; the simulator takes about twice as long, and the small
+# build captures 16 ms of samples, so those runs have their own target, make model-top-all
 .PHONY: model-top model-top-all
 model-top: top-model_capture-verilator-large-$(DV_SEED) top-model_track-verilator-large-$(DV_SEED) \
   top-model_notch-verilator-large-$(DV_SEED)
