@@ -80,11 +80,11 @@ $(DV_NOTCH_BLANK): dv/gen/kg_gen.py
 	$(DV_GEN) analog --out $@ --samples 290000 --seed 52 --noise 0.0707 --cw freq=1300000,db=40 \
 	  --pulse period=80000,width=300,start=110000,amplitude=60
 
-# the same tone from 5 ms on
+# the same tone from 5 ms on, and 7 ms after it
 DV_NOTCH_LATE := $(DV_OUT)/cases/notch_late.bin
 $(DV_NOTCH_LATE): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) analog --out $@ --samples 380000 --seed 53 --noise 0.0707 --cw freq=1300000,db=40,start=204600
+	$(DV_GEN) analog --out $@ --samples 500000 --seed 53 --noise 0.0707 --cw freq=1300000,db=40,start=204600
 
 # satellite 2 at 50 dB-Hz and a jammer 30 dB above the noise sweeping from -4 to +4 MHz from
 # 5 to 7 ms; the noise is set for a gain word near 54, so the AGC can hold both

@@ -326,7 +326,7 @@ KG_TEST(notch_blank) {
 // 6): a notch engages and settles within 2 ms of its start, and the tone is removed after.
 KG_TEST(notch_late) {
   const int band = 0;
-  if (!load_analog(bench, band, "--analog", 380000)) return;
+  if (!load_analog(bench, band, "--analog", 500000)) return;
   double tone_hz = analog_truth("freq_hz"), onset = analog_truth("start");
   if (!bench.checks.expect(!std::isnan(onset) && onset > 0, "tone onset in the truth")) return;
   bench.power_on();
@@ -340,7 +340,7 @@ KG_TEST(notch_late) {
   watch.run_to(bench, band, static_cast<uint64_t>(onset));
   bool early = watch.first_engaged != ~0ull;
   uint32_t irq_before = bench.read(KG_IRQ_STATUS);
-  watch.run_to(bench, band, 376000);
+  watch.run_to(bench, band, 495000);
   bench.run(40000);
 
   uint32_t irq = bench.read(KG_IRQ_STATUS);
