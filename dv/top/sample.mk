@@ -73,11 +73,12 @@ $(DV_NOTCH_QUIET): dv/gen/kg_gen.py
 	  --sat prn=3,cn0=50,doppler=700,delay=15000 --sat prn=4,cn0=50,doppler=2500,delay=27000 \
 	  --sat prn=6,cn0=50,doppler=-3100,delay=39000
 
-# a tone 40 dB above the noise at 1.3 MHz from the start, and blanking bursts of 300 samples
+# a tone 40 dB above the noise at 1.3 MHz from 0.5 ms on, so that the settle flags fall in the
+# probes' first dump, and blanking bursts of 300 samples
 DV_NOTCH_BLANK := $(DV_OUT)/cases/notch_blank.bin
 $(DV_NOTCH_BLANK): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) analog --out $@ --samples 290000 --seed 52 --noise 0.0707 --cw freq=1300000,db=40 \
+	$(DV_GEN) analog --out $@ --samples 290000 --seed 52 --noise 0.0707 --cw freq=1300000,db=40,start=20460 \
 	  --pulse period=80000,width=300,start=110000,amplitude=60
 
 # the same tone from 5 ms on, and 7 ms after it

@@ -278,13 +278,14 @@ KG_TEST(notch_quiet) {
               static_cast<unsigned long long>(bench.fe[band].delivered), bench.fe[band].gain, irq);
 }
 
-// A tone 40 dB above the noise from the start and a settled notch, then blanking bursts (design
-// review finding 5): in every dump without a flag from 2 ms on, the tone stays removed. The
-// gain word stays at 32, so that the bursts do not move the AGC.
+// A tone 40 dB above the noise from 0.5 ms on and a settled notch, then blanking bursts (design
+// review finding 5): in every dump without a flag from 2 ms after the tone on, the tone stays
+// removed. The gain word stays at 32, so that the bursts do not move the AGC.
 KG_TEST(notch_blank) {
   const int band = 0;
   if (!load_analog(bench, band, "--analog", 290000)) return;
-  double tone_hz = analog_truth("freq_hz");
+  double tone_hz = analog_truth("freq_hz"), onset = analog_truth("start");
+  if (!bench.checks.expect(!std::isnan(onset), "tone onset in the truth")) return;
   bench.power_on();
   enable_notches(bench, band);
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_BLANK_CTRL, KG_FE_BLANK_CTRL_ENABLE | KG_FE_BLANK_CTRL_THRESHOLD(26),
@@ -302,7 +303,7 @@ KG_TEST(notch_blank) {
   unsigned blanked = 0;
   for (const ProbeDump& d : dumps) blanked += (d.flags & kgm::FLAG_BLANK) != 0;
   unsigned clean = 0;
-  double worst = worst_residue(dumps, static_cast<uint64_t>(kTwoMs), &clean);
+  double worst = worst_residue(dumps, static_cast<uint64_t>(onset + kTwoMs), &clean);
   for (const ProbeDump& d : dumps)
     std::printf("notch_blank: dump %llu to %llu, flags 0x%x, tone %.1f dB over the floor\n",
                 static_cast<unsigned long long>(d.opening), static_cast<unsigned long long>(d.closing), d.flags,
@@ -312,7 +313,7 @@ KG_TEST(notch_blank) {
   bench.checks.expect(blanked >= 1 && clean >= 2, "the bursts are blanked (%u dumps) and %u dumps carry no flag", blanked,
                       clean);
   bench.checks.expect(settling >= 1, "the samples after the engage carry the settle flag (%u dumps)", settling);
-  bench.checks.expect(watch.first_settled() != ~0ull && watch.first_settled() <= kTwoMs,
+  bench.checks.expect(watch.first_settled() != ~0ull && watch.first_settled() <= onset + kTwoMs,
                       "a notch reads settled within 2 ms of the tone (first at sample %lld)",
                       static_cast<long long>(watch.first_settled()));
   bench.checks.expect(!std::isnan(worst) && worst <= 10.0,
