@@ -186,8 +186,7 @@ KG_TEST(target4) {
   const uint64_t push_sample = 102300;
   if (!load_analog(bench, band, "--analog", 770000)) return;
   double delay = analog_truth("delay_samples"), tone_hz = analog_truth("freq_hz");
-  double sigma = analog_truth("noise_sigma_levels");
-  if (!bench.checks.expect(!std::isnan(delay) && !std::isnan(tone_hz) && !std::isnan(sigma), "truth of the trial"))
+  if (!bench.checks.expect(!std::isnan(delay) && !std::isnan(tone_hz), "truth of the trial"))
     return;
 
   bench.power_on();
@@ -195,11 +194,9 @@ KG_TEST(target4) {
   bench.mem.set_latency(2, 30);
   bench.mem.set_backpressure(0.8);
   kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_AGC_CTRL, 0x1000u | KG_FE_AGC_CTRL_ENABLE, "AGC_CTRL");
-  // the snapshot scale puts the residue left by the notch (the quantization noise of the tone,
-  // about 2/sqrt(12) levels, and the band noise) near the five levels of the reset scale
-  double residue = 8.0 * std::sqrt(4.0 / 12.0 + sigma * sigma);
-  uint32_t scale = static_cast<uint32_t>(std::lround(0x220 * 32.0 / residue));
-  kgt::write_ok(bench, KG_RS_BASE + KG_RS_SCALE0, scale, "SCALE0");
+  // a short requantizer time constant (about 0.2 ms), so that its scale measures the level
+  // left by the notch before the capture
+  kgt::write_ok(bench, KG_IC_BASE(band) + KG_IC_REQ_CTRL, KG_IC_REQ_CTRL_SHIFT(4), "REQ_CTRL");
   kgt::setup_ring(bench, KG_RING_RESULT, kResultRing, 3, true);
   kgt::setup_ring(bench, KG_RING_DUMP, kDumpRing, kRingLog2, true);
   kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(1);
@@ -209,6 +206,13 @@ KG_TEST(target4) {
 
   NotchWatch watch;
   watch.run_to(bench, band, push_sample);
+
+  // the requantizer holds Gaussian noise at 5 levels, which is 1,280 / S in 8-bit units; the
+  // snapshot scale then puts that level where the reset scale puts 32
+  uint32_t req_scale = bench.read(KG_IC_BASE(band) + KG_IC_REQ_SCALE) & 0xFFF;
+  double level = 1280.0 / std::max(req_scale, 1u);
+  uint32_t scale = static_cast<uint32_t>(std::min(std::lround(0x220 * 32.0 / level), 0xFFFFl));
+  kgt::write_ok(bench, KG_RS_BASE + KG_RS_SCALE0, scale, "SCALE0");
   const unsigned bins = 77, spacing = 263, ms = 4;
   kgm::Job job = kgm::Job::make(0x41, band, 0, KG_JOB_SRC_CAPTURE, 3, ms, bins, spacing, 0);
   job.word[0] |= 1u << 22;
@@ -238,10 +242,12 @@ KG_TEST(target4) {
   unsigned clean = 0;
   double residue_db = worst_residue(probe_dumps(bench), static_cast<uint64_t>(kTwoMs), &clean);
   int32_t freq = notch_freq(bench, band, watch);
+  uint32_t clipped = bench.read(KG_RS_BASE + KG_RS_CLIP_COUNT);
   std::printf("target4: trial %llu, detected %d, code phase %u, truth %.1f, error %.1f, settle %.3f ms, residue %.1f dB "
-              "over %u dumps, notch at %d Hz, %u cycles, other failures %d\n",
+              "over %u dumps, notch at %d Hz, %u cycles, other failures %d, REQ_SCALE %u, SCALE0 %u, %u parts "
+              "clipped\n",
               static_cast<unsigned long long>(bench.seed), detected ? 1 : 0, phase, truth_phase, error, settle_ms,
-              residue_db, clean, freq, record[9], other);
+              residue_db, clean, freq, record[9], other, req_scale, scale, clipped);
   bench.checks.expect(((record[0] >> 16) & 7) == KG_RES_DONE, "capture job done, word 0 0x%08x", record[0]);
   bench.checks.expect(watch.first_settled() != ~0ull && watch.first_settled() <= kTwoMs,
                       "a notch reads settled within 2 ms of the tone (first settled at sample %lld)",
