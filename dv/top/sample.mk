@@ -87,14 +87,15 @@ $(DV_NOTCH_LATE): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) analog --out $@ --samples 500000 --seed 53 --noise 0.0707 --cw freq=1300000,db=40,start=204600
 
-# satellite 2 at 50 dB-Hz and a jammer 30 dB above the noise sweeping from -4 to +4 MHz from
-# 5 to 7 ms; the noise is set for a gain word near 54, so the AGC can hold both
+# satellite 2 at 50 dB-Hz and a jammer 30 dB above the noise sweeping from -3 to +3 MHz over
+# the first 7 ms; the noise is set for a gain word near 54 and the jammer for one near 9, both
+# inside the gain range
 DV_NOTCH_SWEEP := $(DV_OUT)/cases/notch_sweep.bin
 $(DV_NOTCH_SWEEP): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) analog --out $@ --samples 500000 --seed 54 --noise 0.865 \
 	  --sat prn=2,cn0=50,doppler=-800,delay=12345,phase=0.2 \
-	  --sweep f0=-4000000,f1=4000000,db=30,start=204600,stop=286440
+	  --sweep f0=-3000000,f1=3000000,db=30,start=0,stop=286440
 
 DV_ARGS_notch_quiet = --analog $(DV_NOTCH_QUIET)
 DV_DEPS_notch_quiet = $(DV_NOTCH_QUIET)

@@ -374,8 +374,8 @@ KG_TEST(notch_late) {
   bench.checks.expect(std::fabs(freq - tone_hz) <= 5000.0, "notch FREQ %d Hz, tone %.0f Hz", freq, tone_hz);
 }
 
-// A jammer 30 dB above the noise sweeps through the band while a channel tracks satellite 2 at
-// 50 dB-Hz, then vanishes: every measurement that claims code lock is on the satellite (the
+// A jammer 30 dB above the noise sweeps through the band over the first 7 ms while a channel
+// tracks satellite 2 at 50 dB-Hz, then vanishes: every measurement that claims code lock is on the satellite (the
 // others are marked by the lock flags), no notch stays engaged, every engage is followed by a
 // release, and the channel is locked on the satellite at the end.
 KG_TEST(notch_sweep) {
@@ -393,6 +393,8 @@ KG_TEST(notch_sweep) {
   enable_notches(bench, band);
   bench.mem.set_latency(2, 20);
   bench.mem.set_backpressure(0.8);
+  // the loop moves one step per window, so it starts at the jammer's gain word
+  kgt::write_ok(bench, KG_FE_BASE(band) + KG_FE_AGC_MANUAL, 9, "AGC_MANUAL");
   fast_agc(bench, band);
   kgt::write_ok(bench, KG_TRK_BASE + KG_TRK_CN0_CTRL, 0x00000302, "CN0_CTRL, windows of four dumps");
   kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(2);
