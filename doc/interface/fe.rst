@@ -140,7 +140,10 @@ the mean over the tone phase theta of Q((12 - p cos theta) / sigma) + Q((12 + p 
 / sigma). For the reset values p* is 11.8 for a tone 40 dB above its noise and 10.4 for
 one 23 dB above it, below the saturation threshold at 14 in both cases. The limit of one
 gain step (0.5 dB) per window keeps the loop from cutting the gain far below p* each time
-the crests cross 12. The gain word then moves between the steps around p*.
+the crests cross 12. The gain word then moves between the steps around p*. The same limit
+makes the loop slow to leave an overload: a signal that appears 12 dB above the regulated
+level takes 24 windows to come back (4.8 ms with the faster set-up), and the canceller
+holds its notches on the saturated samples in the meantime.
 ``test-fe-agc_tone`` (23 dB) and ``test-fe-agc_tone40`` (40 dB) check the held peak within
 1 dB of p* and the absence of saturation. A band reset restarts the window and keeps A.
 
