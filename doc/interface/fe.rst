@@ -117,13 +117,21 @@ AGC_MANUAL << 8 and the window is held empty.
 
 While the loop is enabled, it counts over a window of 2^W non-gap samples (W is
 AGC_CTRL.WINDOW, 4 to 20, other values clamped) the number N of I and Q levels with
-\|L\| >= AGC_LOOP.LEVEL. Saturated and blanked samples are counted too. At the end of
-each window:
+\|L\| >= AGC_LOOP.LEVEL and the number S of I and Q levels with \|L\| = 15, which are
+the levels of the saturated codes -8 and +7. Saturated and blanked samples are counted in
+both. At the end of each window:
 
 * E = clamp(N - AGC_SETPOINT, -32768, 32767);
-* P = clamp(E x AGC_LOOP.GAIN, -256, 256), so A moves by at most one gain step per window;
+* the step limit m is 4096 (16 gain steps) when S >= 2^(W-3), one sixteenth of the
+  window's 2^(W+1) levels, and 256 (one gain step) otherwise;
+* P = clamp(E x AGC_LOOP.GAIN, -m, m);
 * A is replaced by clamp(A - P, 0, 16383);
 * AGC_COUNT takes N.
+
+The wider limit gives the loop a fast attack on overload. A band that saturates heavily is
+cut by up to 8 dB in one window, and the one-step limit holds everywhere else. Gaussian
+noise reaches the threshold 7.8 dB above the regulated level, so the 8 dB step brings it
+back close to that level rather than far below it.
 
 The reset values regulate on level 13, the largest level below full scale. They are
 chosen for Gaussian noise with a standard deviation of 3.07 level units, where one complex
@@ -138,14 +146,21 @@ p* where the crest count meets the set-point. With sigma the noise standard devi
 component and Q the Gaussian tail, p* solves 2^(W+1) r(p*) = AGC_SETPOINT, where r(p) is
 the mean over the tone phase theta of Q((12 - p cos theta) / sigma) + Q((12 + p cos theta)
 / sigma). For the reset values p* is 11.8 for a tone 40 dB above its noise and 10.4 for
-one 23 dB above it, below the saturation threshold at 14 in both cases. The limit of one
-gain step (0.5 dB) per window keeps the loop from cutting the gain far below p* each time
-the crests cross 12. The gain word then moves between the steps around p*. The same limit
-makes the loop slow to leave an overload: a signal that appears 12 dB above the regulated
-level takes 24 windows to come back (4.8 ms with the faster set-up), and the canceller
-holds its notches on the saturated samples in the meantime.
+one 23 dB above it, below the saturation threshold at 14 in both cases, so S stays below the
+threshold and the step limit is one gain step. That limit (0.5 dB per window) keeps the
+loop from cutting the gain far below p* each time the crests cross 12. The gain word then
+moves between the steps around p*.
 ``test-fe-agc_tone`` (23 dB) and ``test-fe-agc_tone40`` (40 dB) check the held peak within
-1 dB of p* and the absence of saturation. A band reset restarts the window and keeps A.
+1 dB of p* and the absence of saturation.
+
+Noise that appears 12 dB above the regulated level saturates about one level in four, so a
+window reaches the threshold once the noise fills a quarter of it. That window ends with a
+cut of 8 dB, after which fewer than one sample in a hundred saturates, and the one-step
+limit takes the remaining 4 dB in about 8 windows. With the faster set-up the overload
+thus ends within 0.4 ms of its start, where the one-step limit alone would take 24 windows
+(4.8 ms). ``test-fe-agc_overload`` checks this with the faster set-up, and
+``test-fe-agc_tone_arrival`` checks it for a tone 15 dB above the noise that joins the
+noise at the regulated level. A band reset restarts the window and keeps A.
 
 Gain word crossing
 ~~~~~~~~~~~~~~~~~~
