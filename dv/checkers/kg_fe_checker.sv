@@ -1,5 +1,6 @@
 module kg_fe_checker #(
-    parameter integer GAP_W = 12
+    parameter integer GAP_W = 12,
+    parameter integer ACC_W = 14
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -16,7 +17,10 @@ module kg_fe_checker #(
     input logic             marker_taken,
     input logic [GAP_W-1:0] marker_count,
     input logic             out_valid,
-    input logic [     47:0] out_count
+    input logic [     47:0] out_count,
+    input logic             agc_en,
+    input logic [ACC_W-1:0] agc_acc,
+    input logic             agc_overload
 );
 
   // a domain whose reset synchronizer powers up asserted sees no reset edge, and its flops keep
@@ -81,6 +85,31 @@ module kg_fe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || band_rst)
       (out_valid && seen_q) |-> (out_count == last_q + 1'b1));
 
+  // agc step limit: one gain step per window, sixteen after an overloaded window
+  localparam integer AGC_STEP = 256;
+  localparam integer AGC_FAST_STEP = 4096;
+  logic             agc_en_q;
+  logic [ACC_W-1:0] agc_acc_q;
+  logic             agc_overload_q;
+  logic [  ACC_W:0] agc_move;
+  assign agc_move = (agc_acc >= agc_acc_q) ? agc_acc - agc_acc_q : agc_acc_q - agc_acc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_en_q       <= 1'b0;
+      agc_acc_q      <= '0;
+      agc_overload_q <= 1'b0;
+    end else begin
+      agc_en_q       <= agc_en;
+      agc_acc_q      <= agc_acc;
+      agc_overload_q <= agc_overload;
+    end
+  end
+
+  agc_step_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (agc_en && agc_en_q) |-> (agc_move <= (agc_overload_q ? AGC_FAST_STEP : AGC_STEP)));
+
   // gap conservation at the writer: a marker carries exactly the drops since the last one
   logic [GAP_W+1:0] drops_q;
   logic             sample_written;
@@ -107,7 +136,8 @@ module kg_fe_checker #(
 endmodule
 
 bind kg_fe_band kg_fe_checker #(
-    .GAP_W(GAP_W)
+    .GAP_W(GAP_W),
+    .ACC_W(ACC_W)
 ) u_fe_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -124,5 +154,8 @@ bind kg_fe_band kg_fe_checker #(
     .marker_taken(marker_taken),
     .marker_count(marker_count),
     .out_valid(out_valid),
-    .out_count(out_count)
+    .out_count(out_count),
+    .agc_en(agc_en),
+    .agc_acc(agc_acc),
+    .agc_overload(u_agc.prod_overload_q)
 );

@@ -32,10 +32,15 @@ module kg_fe_agc (
   localparam integer ACC_W = KG_GAIN_W + FRAC_W;
   localparam integer LEVEL_W = 4;
   localparam integer MAG_W = KG_CODE_W + 1;
+  localparam integer SAT_MAG_INT = (1 << KG_CODE_W) - 1;
+  localparam [MAG_W-1:0] SAT_MAG = SAT_MAG_INT[MAG_W-1:0];
   localparam signed [HIT_W:0] ERR_MAX = (1 << (ERR_W - 1)) - 1;
   localparam signed [HIT_W:0] ERR_MIN = -(1 << (ERR_W - 1));
   localparam signed [PROD_W-1:0] STEP_MAX = 256;
   localparam signed [PROD_W-1:0] STEP_MIN = -256;
+  localparam signed [PROD_W-1:0] FAST_STEP_MAX = 4096;
+  localparam signed [PROD_W-1:0] FAST_STEP_MIN = -4096;
+  localparam integer OVERLOAD_SHIFT = 3;
   localparam signed [ACC_W+1:0] ACC_MAX = (1 << ACC_W) - 1;
   localparam integer GAIN_NOMINAL = 32;
   localparam integer ACC_RESET_INT = GAIN_NOMINAL << FRAC_W;
@@ -68,31 +73,44 @@ module kg_fe_agc (
   wire hit_q = (level_mag(in_q) >= {1'b0, level});
   wire [HIT_W-1:0] hits_now = {{(HIT_W - 1) {1'b0}}, hit_i} + {{(HIT_W - 1) {1'b0}}, hit_q};
 
+  // window count of saturated levels
+  wire sat_i = (level_mag(in_i) == SAT_MAG);
+  wire sat_q = (level_mag(in_q) == SAT_MAG);
+  wire [HIT_W-1:0] sats_now = {{(HIT_W - 1) {1'b0}}, sat_i} + {{(HIT_W - 1) {1'b0}}, sat_q};
+
   reg [SMP_CNT_W-1:0] seen_q;
   reg [HIT_W-1:0] hits_q;
   reg end_q;
   reg [HIT_W-1:0] total_q;
+  reg [HIT_W-1:0] sats_q;
+  reg [HIT_W-1:0] sat_total_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_q  <= {SMP_CNT_W{1'b0}};
-      hits_q  <= {HIT_W{1'b0}};
-      end_q   <= 1'b0;
+      seen_q <= {SMP_CNT_W{1'b0}};
+      hits_q <= {HIT_W{1'b0}};
+      end_q <= 1'b0;
       total_q <= {HIT_W{1'b0}};
+      sats_q <= {HIT_W{1'b0}};
+      sat_total_q <= {HIT_W{1'b0}};
     end else begin
       end_q <= 1'b0;
       if (!enable || band_rst) begin
         seen_q <= {SMP_CNT_W{1'b0}};
         hits_q <= {HIT_W{1'b0}};
+        sats_q <= {HIT_W{1'b0}};
       end else if (in_valid) begin
         if (seen_q == win_last) begin
-          seen_q  <= {SMP_CNT_W{1'b0}};
-          hits_q  <= {HIT_W{1'b0}};
-          end_q   <= 1'b1;
+          seen_q <= {SMP_CNT_W{1'b0}};
+          hits_q <= {HIT_W{1'b0}};
+          sats_q <= {HIT_W{1'b0}};
+          end_q <= 1'b1;
           total_q <= hits_q + hits_now;
+          sat_total_q <= sats_q + sats_now;
         end else begin
           seen_q <= seen_q + 1'b1;
           hits_q <= hits_q + hits_now;
+          sats_q <= sats_q + sats_now;
         end
       end
     end
@@ -103,18 +121,29 @@ module kg_fe_agc (
   reg [LOOP_W-1:0] loop_gain_q;
   reg err_valid_q;
   reg signed [ERR_W-1:0] err_q;
+  reg err_overload_q;
   reg part_valid_q;
+  reg part_overload_q;
   reg signed [PART_W-1:0] part_high_q;
   reg signed [PART_W-1:0] part_low_q;
   reg prod_valid_q;
   reg signed [PROD_W-1:0] prod_q;
+  reg prod_overload_q;
   wire signed [PROD_W-1:0] part_high_wide = {part_high_q, {HALF_W{1'b0}}};
   wire signed [PROD_W-1:0] part_low_wide = {{(PROD_W - PART_W) {part_low_q[PART_W-1]}}, part_low_q};
   wire signed [HIT_W:0] err_full = $signed({1'b0, total_q}) - $signed({1'b0, setpoint});
-  wire signed [ACC_W+1:0] step = (prod_q > STEP_MAX) ? $signed(
-      STEP_MAX[ACC_W+1:0]
-  ) : (prod_q < STEP_MIN) ? $signed(
-      STEP_MIN[ACC_W+1:0]
+
+  // overload: saturated levels at or above 2^(W-3), a bit set above the low mask
+  wire [SMP_CNT_W-1:0] overload_low = win_last >> OVERLOAD_SHIFT;
+  wire overload = |(sat_total_q & ~{1'b0, overload_low});
+
+  // step limit, wider after an overloaded window
+  wire signed [PROD_W-1:0] step_max = prod_overload_q ? FAST_STEP_MAX : STEP_MAX;
+  wire signed [PROD_W-1:0] step_min = prod_overload_q ? FAST_STEP_MIN : STEP_MIN;
+  wire signed [ACC_W+1:0] step = (prod_q > step_max) ? $signed(
+      step_max[ACC_W+1:0]
+  ) : (prod_q < step_min) ? $signed(
+      step_min[ACC_W+1:0]
   ) : $signed(
       prod_q[ACC_W+1:0]
   );
@@ -122,15 +151,18 @@ module kg_fe_agc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_gain_q  <= {LOOP_W{1'b0}};
-      err_valid_q  <= 1'b0;
-      err_q        <= {ERR_W{1'b0}};
-      part_valid_q <= 1'b0;
-      part_high_q  <= {PART_W{1'b0}};
-      part_low_q   <= {PART_W{1'b0}};
-      prod_valid_q <= 1'b0;
-      prod_q       <= {PROD_W{1'b0}};
-      last_count   <= {HIT_W{1'b0}};
+      loop_gain_q     <= {LOOP_W{1'b0}};
+      err_valid_q     <= 1'b0;
+      err_q           <= {ERR_W{1'b0}};
+      err_overload_q  <= 1'b0;
+      part_valid_q    <= 1'b0;
+      part_overload_q <= 1'b0;
+      part_high_q     <= {PART_W{1'b0}};
+      part_low_q      <= {PART_W{1'b0}};
+      prod_valid_q    <= 1'b0;
+      prod_q          <= {PROD_W{1'b0}};
+      prod_overload_q <= 1'b0;
+      last_count      <= {HIT_W{1'b0}};
     end else begin
       loop_gain_q  <= loop_gain;
       err_valid_q  <= end_q & enable;
@@ -138,6 +170,7 @@ module kg_fe_agc (
       prod_valid_q <= part_valid_q & enable;
       if (end_q) begin
         last_count <= total_q;
+        err_overload_q <= overload;
         err_q <= (err_full > ERR_MAX) ? $signed(
             ERR_MAX[ERR_W-1:0]
         ) : (err_full < ERR_MIN) ? $signed(
@@ -148,10 +181,12 @@ module kg_fe_agc (
       end
       if (err_valid_q) begin
         part_high_q <= err_q * $signed({1'b0, loop_gain_q[LOOP_W-1:HALF_W]});
-        part_low_q  <= err_q * $signed({1'b0, loop_gain_q[HALF_W-1:0]});
+        part_low_q <= err_q * $signed({1'b0, loop_gain_q[HALF_W-1:0]});
+        part_overload_q <= err_overload_q;
       end
       if (part_valid_q) begin
         prod_q <= part_high_wide + part_low_wide;
+        prod_overload_q <= part_overload_q;
       end
     end
   end

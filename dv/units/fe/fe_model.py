@@ -183,6 +183,7 @@ class Agc:
         self.acc = start_gain << 8
         self.seen = 0
         self.hits = 0
+        self.sats = 0
         self.history = []
         self.counts = []
 
@@ -190,13 +191,17 @@ class Agc:
         for c in (code_i, code_q):
             if abs(2 * c + 1) >= self.level:
                 self.hits += 1
+            if abs(2 * c + 1) == 15:
+                self.sats += 1
         self.seen += 1
         if self.seen == 1 << self.window:
             n = self.hits
+            limit = 4096 if self.sats >= 1 << (self.window - 3) else 256
             self.seen = 0
             self.hits = 0
+            self.sats = 0
             e = max(-32768, min(32767, n - self.setpoint))
-            p = max(-256, min(256, e * self.loop_gain))
+            p = max(-limit, min(limit, e * self.loop_gain))
             self.acc = max(0, min(16383, self.acc - p))
             self.history.append(self.acc)
             self.counts.append(n)

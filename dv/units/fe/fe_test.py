@@ -94,6 +94,23 @@ TONE_PEAK_TOL_DB = 1.0
 SAT_THRESHOLD = 14.0
 
 
+# overload runs with the same loop from gain 32: noise at the regulated level for 8 windows,
+# then the same noise 12 dB stronger (agc_overload) or a tone 15 dB above the noise joining it
+# (agc_tone_arrival), for 16 more windows
+OVERLOAD_TESTS = ("agc_overload", "agc_tone_arrival")
+OVERLOAD_BEFORE = 8
+OVERLOAD_AFTER = 16
+OVERLOAD_JUMP_DB = 12.0
+ARRIVAL_TONE_DB = 15.0
+# the window of the change ends the overload, fewer than one sample in a hundred saturates
+# from the second window after it, and the one-step rule then brings the gain to 12 dB below
+# its value before the change within 12 more windows
+OVERLOAD_SHIFT = 3
+OVERLOAD_SAT_FRACTION = 0.01
+OVERLOAD_SETTLE_WINDOWS = 12
+OVERLOAD_GAIN_TOL = 2.0
+
+
 def agc_setpoint():
     p = math.erfc((AGC_LEVEL - 1) / AGC_SIGMA / math.sqrt(2))
     return round(2 * (1 << AGC_WINDOW) * p)
@@ -103,6 +120,8 @@ def loop_of(name):
     """window, set-point, loop gain, level and start gain of an AGC run"""
     if name in AGC_TESTS:
         return AGC_WINDOW, agc_setpoint(), AGC_LOOP_GAIN, AGC_LEVEL, AGC_TESTS[name]
+    if name in OVERLOAD_TESTS:
+        return AGC_WINDOW, agc_setpoint(), AGC_LOOP_GAIN, AGC_LEVEL, m.RESET_VALUES[m.AGC_MANUAL]
     start = AGC_DEFAULT_TESTS.get(name, m.RESET_VALUES[m.AGC_MANUAL])
     return RESET_WINDOW, RESET_SETPOINT, RESET_LOOP_GAIN, RESET_LEVEL, start
 
@@ -110,6 +129,8 @@ def loop_of(name):
 def samples_of(name):
     if name in AGC_TESTS:
         return AGC_SAMPLES
+    if name in OVERLOAD_TESTS:
+        return (OVERLOAD_BEFORE + OVERLOAD_AFTER) << AGC_WINDOW
     windows = AGC_TONE_WINDOWS if name in TONE_TESTS else AGC_DEFAULT_WINDOWS
     return windows << RESET_WINDOW
 
@@ -126,6 +147,20 @@ def tone_stimulus(name, rng, count):
     phase = 2 * np.pi * TONE_FREQ * np.arange(count)
     tone = TONE_AMPLITUDE * np.stack([np.cos(phase), np.sin(phase)], axis=1)
     return tone + TONE_NOISE[name] * rng.standard_normal((count, 2))
+
+
+def overload_stimulus(name, rng, count):
+    """noise at the regulated level, then the stronger noise or the tone, in level units"""
+    x = AGC_SIGMA * rng.standard_normal((count, 2))
+    change = OVERLOAD_BEFORE << AGC_WINDOW
+    if name == "agc_overload":
+        x[change:] *= 10 ** (OVERLOAD_JUMP_DB / 20)
+    else:
+        peak = math.sqrt(2 * AGC_SIGMA ** 2 * 10 ** (ARRIVAL_TONE_DB / 10))
+        phase = 2 * np.pi * TONE_FREQ * np.arange(count - change)
+        x[change:, 0] += peak * np.cos(phase)
+        x[change:, 1] += peak * np.sin(phase)
+    return x
 
 
 def held_peak(name, window, setpoint):
@@ -158,12 +193,16 @@ def write_agc_files(name, folder):
     if name in TONE_TESTS:
         np.savetxt(os.path.join(folder, "stim.txt"), tone_stimulus(name, rng, count), fmt="%.6f")
         scale = 1.0
+    elif name in OVERLOAD_TESTS:
+        np.savetxt(os.path.join(folder, "stim.txt"), overload_stimulus(name, rng, count),
+                   fmt="%.6f")
+        scale = 1.0
     else:
         np.savetxt(os.path.join(folder, "stim.txt"), rng.standard_normal((count, 2)),
                    fmt="%.6f")
         scale = AGC_SIGMA
     cmd = [f"W {m.AGC_MANUAL:x} {start:x}", "D 200"]
-    if name in AGC_TESTS:
+    if name in AGC_TESTS or name in OVERLOAD_TESTS:
         cmd += [f"W {m.AGC_SETPOINT:x} {setpoint:x}",
                 f"W {m.AGC_LOOP:x} {loop_gain | (level << 16):x}"]
     cmd += [f"W {m.AGC_CTRL:x} {1 | (window << 8):x}", "S", f"N {count}", "H",
@@ -208,6 +247,8 @@ def check_agc(name, folder):
     res.check(reads.get(m.DROPS) == 0, "samples dropped")
     if name in TONE_TESTS:
         return check_tone(name, res, gains, codes)
+    if name in OVERLOAD_TESTS:
+        return check_overload(name, res, gains, codes)
     # convergence, and the saturation rate over the second half of the run
     half = gains[len(gains) // 2:]
     res.check(abs(np.mean(half) - 32) <= 1.0, f"mean gain {np.mean(half):.2f}, expected 32")
@@ -243,8 +284,40 @@ def check_tone(name, res, gains, codes):
     return res.finish()
 
 
+def check_overload(name, res, gains, codes):
+    """the overload ends within one window of the change, and the gain then settles"""
+    size = 1 << AGC_WINDOW
+    windows = len(codes) // size
+    levels = [sum((ci in (-8, 7)) + (cq in (-8, 7)) for ci, cq in codes[k * size:(k + 1) * size])
+              for k in range(windows)]
+    samples = [sum(ci in (-8, 7) or cq in (-8, 7) for ci, cq in codes[k * size:(k + 1) * size])
+               for k in range(windows)]
+    starts = gains[::size][:windows]
+    print(f"  {name}: gain word at each window start {starts.tolist()}")
+    print(f"  {name}: saturated samples in each window {samples}")
+    change = OVERLOAD_BEFORE
+    threshold = size >> OVERLOAD_SHIFT
+    res.check(levels[change] >= threshold,
+              f"{levels[change]} saturated levels in the window of the change, no overload")
+    late = [k for k in range(change + 1, windows) if levels[k] >= threshold]
+    res.check(not late, f"windows {late} still overloaded")
+    busy = [k for k in range(change + 2, windows) if samples[k] > OVERLOAD_SAT_FRACTION * size]
+    res.check(not busy, f"windows {busy} saturate more than {OVERLOAD_SAT_FRACTION} of samples")
+    if name == "agc_overload":
+        before = float(np.mean(gains[:change * size]))
+        target = before - 2 * OVERLOAD_JUMP_DB
+        settled = change + 1 + OVERLOAD_SETTLE_WINDOWS
+        after = float(np.mean(gains[settled * size:]))
+        print(f"  {name}: mean gain {before:.2f} before the change, {after:.2f} from window "
+              f"{settled}, expected {target:.2f}")
+        res.check(abs(after - target) <= OVERLOAD_GAIN_TOL,
+                  f"mean gain {after:.2f} from window {settled}, expected {target:.2f}")
+    return res.finish()
+
+
 def write_files(name, folder):
-    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS:
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS or \
+            name in OVERLOAD_TESTS:
         write_agc_files(name, folder)
         return
     count, half, on, off = TESTS[name]
@@ -502,7 +575,8 @@ def main():
     if action == "gen":
         write_files(name, folder)
         return 0
-    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS:
+    if name in AGC_TESTS or name in AGC_DEFAULT_TESTS or name in TONE_TESTS or \
+            name in OVERLOAD_TESTS:
         return check_agc(name, folder)
     return check(name, folder)
 
