@@ -290,6 +290,7 @@ class FrontEndModel {
   FeSettings settings_;
   uint32_t agc_window_samples_ = 0;
   uint32_t agc_window_count_ = 0;
+  uint32_t agc_window_sats_ = 0;
   uint64_t hist_left_ = 0;
 
   BandSample process(int level_i, int level_q, bool is_gap, bool saturated);

@@ -48,13 +48,17 @@ BandSample FrontEndModel::sample(uint8_t codes) {
     int li = 2 * ci + 1, lq = 2 * cq + 1;
     agc_window_count_ += (std::abs(li) >= static_cast<int>(settings_.agc_level)) ? 1 : 0;
     agc_window_count_ += (std::abs(lq) >= static_cast<int>(settings_.agc_level)) ? 1 : 0;
+    agc_window_sats_ += (std::abs(li) == 15 ? 1 : 0) + (std::abs(lq) == 15 ? 1 : 0);
     unsigned window = std::min(std::max(settings_.agc_window, 4u), 20u);
     if (++agc_window_samples_ == (1u << window)) {
       int64_t error = clamp64(static_cast<int64_t>(agc_window_count_) - settings_.agc_setpoint, -32768, 32767);
-      int64_t step = clamp64(error * settings_.agc_gain, -256, 256);
+      // fast attack: sixteen gain steps after a window with a sixteenth of its levels saturated
+      int64_t limit = agc_window_sats_ >= (1u << (window - 3)) ? 4096 : 256;
+      int64_t step = clamp64(error * settings_.agc_gain, -limit, limit);
       agc_acc = static_cast<uint32_t>(clamp64(static_cast<int64_t>(agc_acc) - step, 0, 16383));
       agc_count = agc_window_count_;
       agc_window_count_ = 0;
+      agc_window_sats_ = 0;
       agc_window_samples_ = 0;
     }
   }

@@ -36,7 +36,7 @@ def fe_reference(entries, st):
     dc = [0, 0]
     hold = 0
     acc = st["agc_manual"] << 8 if not st["agc_enable"] else 32 << 8
-    window_n = window_count = 0
+    window_n = window_count = window_sats = 0
     agc_count = sats = blanks = 0
     hist = [[0] * 16, [0] * 16]
     hist_left = 2 ** min(st["hist_window"], 24)
@@ -57,13 +57,16 @@ def fe_reference(entries, st):
                     hist_busy, hist_done = False, True
             if st["agc_enable"]:
                 window_count += sum(1 for v in levels if abs(v) >= st["agc_level"])
+                window_sats += sum(1 for v in levels if abs(v) == 15)
                 window_n += 1
-                if window_n == 2 ** min(max(st["agc_window"], 4), 20):
+                width = min(max(st["agc_window"], 4), 20)
+                if window_n == 2 ** width:
                     e = min(max(window_count - st["agc_setpoint"], -32768), 32767)
-                    p = min(max(e * st["agc_gain"], -256), 256)
+                    limit = 4096 if window_sats >= 2 ** (width - 3) else 256
+                    p = min(max(e * st["agc_gain"], -limit), limit)
                     acc = min(max(acc - p, 0), 16383)
                     agc_count = window_count
-                    window_n = window_count = 0
+                    window_n = window_count = window_sats = 0
         flags = 1 if gap else 0
         sat = (not gap) and (ci in (-8, 7) or cq in (-8, 7))
         if sat:
