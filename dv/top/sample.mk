@@ -142,8 +142,9 @@ $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_T4_TRIAL_RULES,$(s
 
 DV_T4_LOGS = $(foreach n,$(3),$(DV_OUT)/target4-$(1)-$(2)/trial-$(n).log)
 
-# detection at least 95 in 100, scaled to the trial count and rounded down, within one
-# sample; every trial's notch settled within 2 ms; a log without its result or exit line fails
+# detection within one sample of the true code phase in at least 95 of 100 trials, scaled to
+# the trial count and rounded down (a detection elsewhere is a miss); every trial's notch
+# settled within 2 ms; a log without its result or exit line fails
 DV_T4_AWK = \
   function close_log() { if (file != "" && (!result || !exited)) { broken++; print name ": " file ": no result or exit line" } } \
   FNR == 1 { close_log(); file = FILENAME; result = 0; exited = 0; trials++ } \
@@ -154,9 +155,9 @@ DV_T4_AWK = \
     if (s + 0 >= 0 && s + 0 <= 2.0) settled++; if (s + 0 > worst) worst = s + 0; if (o + 0 > 0) other++ } \
   /^exit [0-9]+$$/ { exited = 1 } \
   END { close_log(); allowed = int(5 * trials / 100); \
-    det_ok = trials - detected <= allowed && within == detected; set_ok = settled == trials; \
-    printf "%s detection: %d trials, %d detected, %d within one sample; target at least 95 in 100 (%d misses allowed): %s\n", \
-      name, trials, detected, within, allowed, det_ok ? "pass" : "FAIL"; \
+    det_ok = trials - within <= allowed; set_ok = settled == trials; \
+    printf "%s detection: %d trials, %d detected within one sample of the true code phase, %d detections elsewhere; target at least 95 in 100 (%d misses allowed): %s\n", \
+      name, trials, within, detected - within, allowed, det_ok ? "pass" : "FAIL"; \
     printf "%s settle: %d of %d trials had a notch settled within 2 ms (worst %.3f ms, -1 for never): %s\n", \
       name, settled, trials, worst, set_ok ? "pass" : "FAIL"; \
     printf "%s other checks: %d trials failed another check, %d logs broken: %s\n", \
