@@ -12,6 +12,7 @@ constexpr unsigned kLoopGain = 16;
 struct AgcModel {
   int32_t accumulator = 0;
   uint32_t count = 0;
+  uint32_t saturated = 0;
   uint32_t last_count = 0;
   uint32_t in_window = 0;
   std::vector<unsigned> words;
@@ -19,12 +20,16 @@ struct AgcModel {
   void take(uint8_t sample) {
     int li = 2 * kgs::code_of(sample & 0xF) + 1, lq = 2 * kgs::code_of(sample >> 4) + 1;
     count += (std::abs(li) >= static_cast<int>(kLevel)) + (std::abs(lq) >= static_cast<int>(kLevel));
+    saturated += (std::abs(li) == 15) + (std::abs(lq) == 15);
     if (++in_window < (1u << kWindowLog2)) return;
     int64_t error = std::clamp<int64_t>(static_cast<int64_t>(count) - kSetpoint, -32768, 32767);
-    int64_t step = std::clamp<int64_t>(error * kLoopGain, -256, 256);
+    // sixteen gain steps after a window with a sixteenth of its levels saturated
+    int64_t limit = saturated >= (1u << (kWindowLog2 - 3)) ? 4096 : 256;
+    int64_t step = std::clamp<int64_t>(error * kLoopGain, -limit, limit);
     accumulator = static_cast<int32_t>(std::clamp<int64_t>(accumulator - step, 0, 16383));
     last_count = count;
     count = 0;
+    saturated = 0;
     in_window = 0;
     words.push_back(static_cast<unsigned>(accumulator >> 8));
   }
