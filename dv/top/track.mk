@@ -1,6 +1,7 @@
 # target 3 through the top level: 200 ms of live L1 samples with 24 satellites, eight at each
-# of 35, 40 and 45 dB-Hz, tracked by the 15 Hz PLL on 1 ms dumps; about 90 million core cycles
-# in Verilator on the large build, so it runs outside make test
+# of 35, 40 and 45 dB-Hz, tracked by the 15 Hz PLL on 1 ms dumps; 90 million core cycles in
+# Verilator on the large build took 58 minutes of processor time (97 minutes on a loaded
+# machine), so it runs outside make test
 DV_TRACK_T3_BAND := $(DV_OUT)/cases/track_target3_band.bin
 DV_TRACK_T3_SATS := \
   --sat prn=1,cn0=35,doppler=-3663.5,delay=7919,phase=0.1,data=1,bit_offset=0 \
