@@ -63,8 +63,8 @@ target2: $(call DV_T1_LOGS,$(DV_T1_SIM),$(DV_T1_BUILD),$(shell seq 1 20))
 target2-full: $(call DV_T1_LOGS,$(DV_T1_FULL_SIM),$(DV_T1_FULL_BUILD),$(shell seq 1 100))
 	$(DV_T1_SUMMARY) --name target2-full --targets 2 $^
 
-# one live trial of target 2: a capture of 16 ms of live L1 samples, about eleven million core
-# cycles, so it stays outside make test
+# one live trial of target 2: a capture of 16 ms of live L1 samples, about eight million core
+# cycles (14 minutes in Verilator), so it stays outside make test
 DV_ACQ_LIVE_BAND := $(DV_ACQ_CASES)/live_band.bin
 $(DV_ACQ_LIVE_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
