@@ -209,5 +209,8 @@ Core reset
 
 While the core reset is asserted the slave drives no ready and no valid, and the master
 drives no valid, BREADY or RREADY. Every register, queue and count takes its reset value.
-The slave accepts requests from the first cycle after the release, and the host window
-answers them at once.
+The block releases ``rst_n`` through a three-stage reset synchronizer, so its logic leaves
+reset at the third rising edge of ``clk`` after ``rst_n`` rises. AWREADY and ARREADY are
+asserted from the next cycle, so a request that waits at the port through the release is
+accepted at the fifth rising edge after ``rst_n`` rises, and the host window answers it at
+once.

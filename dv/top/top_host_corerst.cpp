@@ -18,8 +18,11 @@ kgm::Job load_job(unsigned tag, uint32_t addr, unsigned words) {
 }
 
 // Releases the core reset with a read of ID and a write of IRQ_ENABLE waiting, and checks
-// that both are answered as after any reset; with strict, also that both are taken at the
-// first edge the driver offers them, the second after the release of rst_n.
+// that both are answered as after any reset; with strict, also that both are taken by the
+// fifth edge after the release of rst_n, when the host section's three-stage synchronizer has
+// released the logic and the ready outputs have risen.
+constexpr uint64_t kAcceptEdge = 5;
+
 void release_with_access(kg::Bench& bench, const char* when, bool strict = false) {
   int read = bench.lite.push_read(KG_ID);
   int write = bench.lite.push_write(KG_IRQ_ENABLE, 0x00000041);
@@ -38,9 +41,8 @@ void release_with_access(kg::Bench& bench, const char* when, bool strict = false
               static_cast<unsigned long long>(r.accept_cycle - release),
               static_cast<unsigned long long>(w.accept_cycle - release));
   if (strict)
-    bench.checks.expect(r.accept_cycle <= release + 2 && w.accept_cycle <= release + 2,
-                        "%s: requests accepted %llu and %llu cycles after the release, expected at the first edge "
-                        "they are offered",
+    bench.checks.expect(r.accept_cycle <= release + kAcceptEdge && w.accept_cycle <= release + kAcceptEdge,
+                        "%s: requests accepted %llu and %llu cycles after the release, expected by the fifth edge",
                         when, static_cast<unsigned long long>(r.accept_cycle - release),
                         static_cast<unsigned long long>(w.accept_cycle - release));
   kgt::expect_read(bench, KG_IRQ_ENABLE, 0x41, "IRQ_ENABLE written in the first cycle");
@@ -144,9 +146,9 @@ KG_TEST(host_corerst) {
                       status);
 }
 
-// The slave accepts requests from the first cycle after the release of the core reset: a read
-// and a write waiting at the port are taken at the first edge the driver offers them, after
-// power-on and after a core reset taken in the middle of register and record traffic.
+// The slave accepts requests once its logic leaves the core reset: a read and a write waiting
+// at the port are taken by the fifth edge after the release of rst_n, after power-on and
+// after a core reset taken in the middle of register and record traffic.
 KG_TEST(host_reset_accept) {
   bench.core_reset(true);
   for (int b = 0; b < kg::kBands; b++) bench.fe_reset(b, true);
