@@ -86,13 +86,13 @@ module kg_fe_checker #(
       (out_valid && seen_q) |-> (out_count == last_q + 1'b1));
 
   // agc step limit: one gain step per window, sixteen after an overloaded window
-  localparam integer AGC_STEP = 256;
-  localparam integer AGC_FAST_STEP = 4096;
   logic             agc_en_q;
   logic [ACC_W-1:0] agc_acc_q;
   logic             agc_overload_q;
   logic [  ACC_W:0] agc_move;
   assign agc_move = (agc_acc >= agc_acc_q) ? agc_acc - agc_acc_q : agc_acc_q - agc_acc;
+  localparam logic [ACC_W:0] AGC_STEP = 256;
+  localparam logic [ACC_W:0] AGC_FAST_STEP = 4096;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
