@@ -9,6 +9,8 @@ module kg_ic_checker (
     input logic [47:0] out_count,
     input logic [ 3:0] out_flags,
     input logic [ 1:0] evt,
+    input logic        band_req,
+    input logic        rb_ack,
     input logic [ 1:0] notch_busy,
     input logic [ 1:0] coef_valid
 );
@@ -67,6 +69,10 @@ module kg_ic_checker (
       in_valid, 1
   ) |-> !notch_busy[1]);
 
+  // every answer belongs to a request for this band two cycles before
+  answer_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rb_ack |-> $past(band_req, 2));
+
   // the two notches never meet at the shared CORDIC
   cordic_shared :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(&coef_valid));
@@ -84,6 +90,8 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
     .out_count(out_count),
     .out_flags(out_flags),
     .evt(evt),
+    .band_req(rb_req && (rb_addr[KG_RB_AW-1:KG_BAND_WIN_LOG2] == BAND[KG_RB_AW-KG_BAND_WIN_LOG2-1:0])),
+    .rb_ack(rb_ack),
     .notch_busy({
       g_notch[1].u_notch.a_valid |
       g_notch[1].u_notch.b_valid |
