@@ -30,11 +30,12 @@ unit                        prefix  contents
 ==========================  ======  ===========================================================
 front-end interface         kg_fe   CDC FIFO with gap markers, blanking, DC removal, histogram,
                                     AGC loop, gain word
-interference canceller      kg_ic   two notch positions per band, requantizer to ring codes
+interference canceller      kg_ic   two LMS notches per band, requantizer to ring codes
 resampler and capture       kg_rs   carrier mixer, prefilter, Farrow interpolator, snapshot
 code generator              kg_cg   descriptors, code memory, acquisition generator
 FFT engine                  kg_fft  radix-2^2 pipeline, four samples per cycle
-acquisition controller      kg_acq  job queue, search, CFAR, peaks, dwell, result, handoff
+acquisition controller      kg_acq  job queue, search, CFAR, peaks, dwell, chirp stage, result,
+                                    handoff
 correlator engine           kg_corr sample rings, scheduler, lanes, context RAM, mailbox
 tracking unit               kg_trk  discriminators, loops, C/N0, lock, reacquisition
 measurement unit            kg_meas epoch generator, time mark, latch collection, records

@@ -23,14 +23,14 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - The core reset is the ARESETn of both AXI interfaces. A soft reset drains the DMA
        engine (accepted bursts finish, every response is awaited) before the engines reset.
-     - test-host (reset: core reset in mid-burst and mid-read with the memory model reset, access in the first cycle after release; softrst: soft reset in mid-burst); top-level resets test
+     - test-host (reset: core reset in mid-burst and mid-read with the memory model reset, access in the first cycle after release; softrst: soft reset in mid-burst); top-level resets, host_corerst (after two of four W beats and in mid-load), host_softrst and host_reset_accept tests
    * - R2
      - Host reconfigure, tracking update and tracking stop land in one mailbox entry, so a
        stop is overwritten and a later handoff starts a channel that still runs.
      - high
      - Two mailbox slots with one writer each. The command slot has a pending bit and
        refuses a command while busy. A lane clears only the sequence it consumed.
-     - test-corr (meet-large: host command, handoff and tracking update on one channel in one block; race: commands around the grant cycle)
+     - test-corr (meet-large: host command, handoff and tracking update on one channel in one block; race: commands around the grant cycle; restart-large and restart-small); top-level track_mailbox test (make track-handoff)
    * - R3
      - An epoch collection waits for a channel that stopped at the epoch's block or started
        one block later, and never closes. A time mark during a collection overwrites latches.
@@ -38,28 +38,28 @@ that covers it. A row whose test does not exist yet says so.
      - The owed set is fixed when the epoch's block completes, and every owed service
        reports a latch or a not-latched status. One epoch is collected at a time, later ones
        are refused and counted, and the period is at least four blocks.
-     - test-meas (refused, timemark, band_reset) and test-corr (epoch-large, epoch-small)
+     - test-meas (refused, timemark, band_reset) and test-corr (epoch-large, epoch-small); top-level track_epochs test (a stop at the epoch's block, a start one block later, a time mark during a collection)
    * - R4
      - A result record gets SLVERR, the ring stops and the record is lost, so a job has no
        result.
      - high
      - The result record is kept, the index does not move, the acquisition controller
        stalls, and the record is written again at the same index after a restart.
-     - test-host (errors: SLVERR and DECERR on each ring, restart, exactly one result per job)
+     - test-host (errors: SLVERR and DECERR on each ring, restart, exactly one result per job); top-level rings and host_results tests
    * - R5
      - A blanking burst makes a settled notch see zeros, so it decays and the tone reaches
        the ring afterwards in blocks with clear flags.
      - medium-high
      - On flagged samples the notches hold coefficients, estimators and counts and pass the
        zero. Samples after an engage carry a settle flag.
-     - not yet written, the notches are not built
+     - test-ic (held: a 2,048-sample blanking burst against a settled notch); top-level notch_blank test
    * - R6
      - Both notches freeze on noise at start-up and a tone that appears later is never
        measured, so it never engages.
      - high
      - A shadow LMS per notch adapts while it is bypassed and its coefficient is loaded on
        engage.
-     - not yet written, the notches are not built
+     - test-ic (late_tone, sweep); top-level notch_late and notch_sweep tests (make notch)
    * - R7
      - A reacquisition capture of L5 between a capture job and its reuse jobs makes the
        reuse jobs search L5 data as L1 without an error.
@@ -67,48 +67,48 @@ that covers it. A row whose test does not exist yet says so.
      - The snapshot keeps the filling job's tag, band, rate, timeline generation and a valid
        bit. A reuse job names its expected tag and is rejected on any mismatch.
        Reacquisition jobs always capture.
-     - test-acq (reuse rejected on tag and on band) and test-rs (metadata and valid bit)
+     - test-acq (reuse rejected on tag and on band) and test-rs (metadata and valid bit); top-level sample_load test
    * - R8
      - A channel that lost one satellite is handed another while the tracking unit still
        holds the old loop state, and the NCO is pulled far off.
      - medium
      - Every start increments the channel's generation, writes its configuration record and
        resets its tracking state. Stale dumps and updates are dropped.
-     - test-trk (start resets the channel state, stale dumps discarded) and test-corr (generations on start and stop)
+     - test-trk (start resets the channel state, stale dumps discarded) and test-corr (generations on start and stop, restart-large); top-level track_restart test (make track-handoff)
    * - R9
      - Mapping snapshot samples to band samples without the prefilter delay puts a handoff's
        code phase 0.11 chip off.
      - low
      - The mapping subtracts the resampler's fixed group delay for each rate.
-     - test-rs (rs_delay: a tone keeps its phase at the mapped band sample at both rates)
+     - test-rs (rs_delay: a tone keeps its phase at the mapped band sample at both rates); top-level sample_capture and model_capture tests (origin and snapshot against the model)
    * - R10
      - Blanking every saturated code and leaving them out of the histogram makes the AGC
        raise the gain without limit, and every block is flagged.
      - high
      - The histogram counts raw codes, the AGC regulates an inner level, pulse blanking has
        its own threshold and saturation its own flag.
-     - test-fe (agc_low, agc_mid, agc_high from three starting gains; saturation rate from the gain history)
+     - test-fe (agc_low, agc_mid, agc_high from three starting gains; saturation rate from the gain history; agc_overload); top-level sample_agc24, sample_agc36 and sample_agc48 tests
    * - R11
      - A CW tone 40 dB above the noise stops the noise dithering the 4-bit quantizer, a loss
        of 9 to 12 dB that no digital stage recovers.
      - high
      - No digital fix exists. The AGC holds a dominant tone just below full scale, target 4
        runs as specified and a miss is listed with its figure.
-     - not yet written, target 4 needs the notches
+     - make target4 (20 trials, in make test) and make target4-full (100 trials); the miss is listed in the README
    * - R12
      - Twenty seeds of every statistical target plus 200 ms of end-to-end tracking is
        billions of cycles, and one channel's jitter estimate spreads by about 20%.
      - high
      - Seeds run in parallel, the end-to-end jitter run pools channels at each level, the
        simulator's rate is measured, and what does not fit has its own target.
-     - make simrate; target runs in parallel (test-acq-target1, test-trk-jitter); the pooled 200 ms run is not yet written
+     - make simrate; target runs in parallel (test-acq-target1, test-trk-jitter, target1, target4); the pooled 200 ms run is make track-target3, outside make test
    * - R13
      - Three engine passes at 60 dB each leave the chirp path near 55 dB, and zero-padded
        inputs lose more under a fixed scaling.
      - medium
      - 65 dB per pass and a per-transform stage-scaling schedule. The whole chirp path is
        checked against a chirp z-transform.
-     - test-fft (65 dB per transform, zero-padded inputs); the chirp path check is not yet written, the chirp stage is not built
+     - test-fft (65 dB per transform, zero-padded inputs); test-acq-chirp (three passes against SciPy's czt, random and zero-padded inputs)
    * - R14
      - A band reset after a job's capture still lets the job hand off with phases carried
        across the break.
@@ -121,7 +121,7 @@ that covers it. A row whose test does not exist yet says so.
        no flag.
      - medium
      - The chirp stage detects the flip and flags the result.
-     - not yet written, the chirp stage is not built
+     - test-acq (chirp_flip) and test-acq-chirp (flip_10ms); top-level acq_flip_chirp test
    * - R16
      - With L5 held in reset or its clock stopped, the L5 block holding an epoch never
        completes, the collection never closes and every later L1 epoch is refused.
