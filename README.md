@@ -36,6 +36,8 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 | `make synth`, `make synth-unit-<unit>` | synthesis at the ASAP7 slow corner, figures in build/syn |
 | `make pnr-<unit>` | layout of a unit under the OpenROAD flow |
 | `make simrate` | simulated core cycles per second of each build's top level |
+| `make target1-full`, `make target2-full`, `make target4-full` | the 100-trial runs of targets 1, 2 and 4, outside `make test` |
+| `make track-target3`, `make track-handoff`, `make acq-live`, `make model-top-all` | long top-level runs outside `make test`: target 3 over 200 ms, handoffs into restarted and contended channels, a live chirp trial, the model comparisons on the simulator and the small build |
 
 `.ci/run` installs the Python packages the tests import and runs lint, elab, test and
 mutants; a failed target passes only when dv/known_failures.tsv lists it. Which tool runs
@@ -47,8 +49,12 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 - Front end per band: CDC FIFO with gap markers and a true 48-bit sample count, timeline
   generations, raw-code histogram, pulse blanking with hold-off, saturation flag, DC
-  removal, AGC loop driving the 6-bit gain word.
-- Canceller output stage: requantizer to 4-bit ring codes with a power-tracking scale.
+  removal, AGC loop driving the 6-bit gain word, one gain step per window with a fast
+  attack of sixteen steps after an overloaded window.
+- Canceller: two cascaded complex LMS notches per band (one-pole, one-zero, normalized step)
+  that adapt as their own shadow while released, engage and release with hysteresis, hold on
+  flagged samples, flag settling samples and report frequency, depth and state; requantizer
+  to 4-bit ring codes with a power-tracking scale.
 - Resampler and capture: carrier mixer, moving-sum prefilter and Farrow interpolator to
   4.096 or 16.384 Msps with an exact band-sample mapping, a 65,536-sample snapshot buffer
   with per-millisecond flags and metadata, capture abort on a reset or silent band, load
@@ -60,11 +66,15 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   forward and inverse, stage-scaling schedule and block exponent.
 - Acquisition: 32-entry job queue, capture, reuse and load sources, coarse search by
   circular correlation over Doppler bins, non-coherent sums, CFAR test without a divider,
-  peak and second peak, verification dwell, result records and handoff with exact phase
-  propagation.
-- Correlator: per-band sample rings, round-robin scheduler with deadline detection, lanes
-  of two samples per cycle with five complex taps, context switch in 15 cycles, channel
-  mailbox with command and update slots, generations, dump queue and the epoch latch.
+  peak and second peak, verification dwell, chirp stage (code and carrier wipe-off over
+  10 ms, CORDIC chirps, three 4,096-point engine passes, outputs read from offset N-1,
+  interpolated fine Doppler, data-bit flip detection), result records and handoff with exact
+  phase propagation from the fine Doppler.
+- Correlator: per-band sample rings, round-robin scheduler with deadline detection, start
+  states prepared by an LFSR jump before the first service, lanes of two samples per cycle
+  with five complex taps, context switch in 15 cycles, channel mailbox with command and
+  update slots, generations, overlay phase at a start, dump queue and the epoch latch with
+  the code period count.
 - Tracking: FLL-assisted third-order PLL and carrier-aided DLL with a shared CORDIC,
   C/N0 and lock estimators, bit-edge histogram, loss of lock and reacquisition jobs.
 - Measurement: periodic and time-mark epochs, latch collection with time-out, records.
@@ -75,72 +85,91 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| target 1, detection (20 seeds) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
-| target 1, false alarms (20 seeds) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
-| target 1, 100 + 100 trials | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms | `make test-acq-target1-100` |
-| target 1, cycles per job | < 800,000 | 642,111 to 645,657 | `make test-acq-target1` |
+| target 1, detection (20 seeds, unit) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
+| target 1, false alarms (20 seeds, unit) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
+| target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms | `make test-acq-target1-100` |
+| target 1, cycles per job with the chirp stage | < 800,000 | 645,658 to 674,936 (20), 642,112 to 674,936 (100) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,027 cycles | `make target1` |
+| target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.28 Hz (20), 4.30 Hz (99 detections) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 2 through the top level (20 trials) | <= 25 Hz | 15.25 Hz, worst 66.7 Hz (one trial with a false flip flag, see Known issues) | `make target2` |
+| chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 75.0 dB worst (10 ms), 82.8 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
+| target 3 end to end, 200 ms, 8 channels per level, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45) | `make track-target3` |
+| target 4, notch settling after the tone's onset | <= 2 ms | 0.076 ms in trials 1 and 2 | `make target4` |
+| target 4, detection with the tone (20 trials) | >= 95 of 100 | 0 of 2 trials (1 and 2) detected within one sample | `make target4` |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
-| correlator context switch | 16 cycles | 15 cycles | `make test-corr` |
-| main path at the top level: live L1 samples, capture, search, dwell, handoff, code lock, records | | 68 passed, 0 failed | `make mainpath` |
-| target 1 through the top level, snapshots loaded by DMA (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 647,539 cycles | `make target1` |
-| simulated core cycles per second, large build | | 18,909 (simulator), 48,524 (Verilator) | `make simrate` |
+| correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
+| 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
+| simulated core cycles per second, large build | | 18,909 (simulator), 48,524 (Verilator), measured before this release's units were added | `make simrate` |
+
+Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
+(`make synth-unit-<unit>`): front end +471 ps, canceller +21.5 ps, code generator +93 ps,
+acquisition +2.5 ps, tracking +38.6 ps, measurement +18.9 ps, host +62.2 ps, FFT engine
+-56.9 ps and correlator -95.2 ps. The resampler's figure was not measured again in this
+release. The whole large build (`make synth`, before the last correlator timing changes):
+815,420 cells, -445.4 ps with ideal clocks (every one of the 1,000 worst endpoints in the
+correlator), +20 ps by the synthesis tool's layout estimate.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- The canceller's complex LMS notches (with shadow adaptation, freeze and engage, and the
-  settle flag) are not built. The notch positions pass samples through, their registers
-  read zero, and target 4 is not run. Review rows R5, R6 and R11 have no test.
-- The chirp stage (fine Doppler) is not built. Result words 4 and the fine-Doppler flag stay
-  zero, target 2 is not run, and review rows R13 (chirp path) and R15 have no test.
+- Target 4 is missed: in trials 1 and 2 of `make target4` the notch settled 0.076 ms after
+  the tone's onset, but neither trial detected the satellite within one sample (one peak lay
+  625 samples off). These two trials ran before the AGC's fast attack was added, and the 20
+  trials that `make test` runs had not finished when this list was written. The architecture expects this at 4-bit samples, because a
+  tone 40 dB above the noise no longer lets the noise dither the quantizer (review row R11).
+- A tone 40 dB above the noise that appears after 5 ms of noise settled 2.81 ms after its
+  onset in `make notch` (notch_late, 55 passed, 2 failed), measured before the AGC's fast
+  attack was added; the test was not run again after it.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
-  formula (seed 19 at 1.35, and its C/N0 estimate 2.9 dB low) in `make test-trk-jitter`,
-  97 of 100 in `make test-trk-jitter-all`. 40 and 45 dB-Hz pass every seed. The 200 ms
-  end-to-end part of target 3 is not run.
-- The formal proofs found four faults in the correlator scheduler, all open:
-  a start taken in the cycle a band reset rises stays scheduled on the old timeline; a
-  grant in a band-reset cycle is still served; a lane abort uses the lane's previous band
-  in the cycle after a grant, so a second channel can be granted into a busy lane; and a
-  block completion can hide the previous block for two cycles, so a channel is passed over
-  six times instead of at most five. `make formal` ends with 7 passed, 4 failed, and
-  runs outside CI.
-- Line and branch coverage is 96.9% of lines and 86.5% of branches (`make coverage`,
-  from runs on a changing tree, so approximate), against 90% for both. The correlator's
-  own testbench does not run under Verilator (its `$sscanf` stimulus reader), so the
-  correlator is covered only through the top level (86.1% lines, 65.7% branches). No
-  cover point of doc/test_plan.rst is written yet.
-- The tracking testbench run under Verilator reports 52 degrees of jitter and a C/N0 of
-  zero at 40 and 45 dB-Hz where the simulator run passes; the difference is not explained.
-- Timing: every unit meets 2,222 ps by the synthesis tool's layout estimate
-  (`make synth-unit-<unit>`), but with ideal clocks the FFT engine (-188 ps), tracking
-  (-136 ps), front end (-4.3 ps) and host (-1.4 ps) still miss. The whole top was
-  synthesized once (`make synth`, +23 ps estimated, -596 ps ideal, before the later
-  pipeline cuts). Only the front end and the host were placed and routed (`make pnr-fe`,
-  `make pnr-host`, setup and hold met at both corners), and only the canceller, resampler
-  and front end were proved equivalent (`make equiv-unit-<unit>`); the acquisition
-  controller's check gave no answer. No gate-level simulation was run. These are release
-  steps, not run per landing.
+  formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
+  97 of 100 in `make test-trk-jitter-all`. `make trk-jitter-study` gives the same figures
+  with an exact arctangent and a pooled 0.999 with a linear discriminator, so the excess
+  comes from the arctangent discriminator at a 5 dB dump SNR, not from the fixed-point
+  arithmetic. The C/N0 estimator reads 0.22 dB low on average at 35 dB-Hz.
+- `make track-target3` (200 ms end to end, outside `make test` for its 90 million cycles)
+  meets the jitter figure, but one of its own checks fails: one channel's C/N0 estimate
+  read 30.8 dB-Hz at 35 dB-Hz against a 3 dB bound. The run used the correlator from
+  before its start-up and word 11 changes and was not repeated. The 40 and 45 dB-Hz ratios
+  lie near the 25% limit.
+- Timing: with ideal clocks the FFT engine misses by 56.9 ps after six attempts and the
+  correlator by 95.2 ps (`make synth-unit-fft`, `make synth-unit-corr`), and the whole top
+  misses by 445 ps in the correlator. The canceller and acquisition margins (+21.5 and
+  +2.5 ps) moved by tens of picoseconds between runs. Only the front end and the host were
+  placed and routed in an earlier release, and only the canceller, resampler and front end
+  were proved equivalent (`make equiv-unit-<unit>`). No gate-level simulation was run.
+- The chirp stage's data-bit flip test flags a flip on a window without one when the
+  wipe-off delay is one sample off at 40 dB-Hz (target 1 trial 14 through the top level, fine
+  Doppler 3,133 Hz against 3,200), as its specification gives, and pure-noise windows can be
+  flagged. The C++ model has no chirp stage, so the top-level chirp tests judge word 4 and
+  the flip flag against the truth; the unit bench compares them bit for bit with a Python
+  model.
+- Two CW tones of equal power engage neither notch with the reset thresholds (depth about
+  4 against ENGAGE 6); tones 6 dB apart are taken one by each notch (`make test-ic`).
+  Sweeps faster than 20 MHz/ms are not tested.
+- The formal scheduler proofs pass at depth 20 (`make formal-corr`), but they hold the
+  start preparation done, so its wait and hand-back are checked only by the unit tests, and
+  `make formal-planted` was not run after the scheduler changes. Formal runs outside CI.
+- Line and branch coverage was last measured before this release at 96.9% of lines and
+  86.5% of branches (`make coverage`), against 90% for both; it was not measured again, and
+  no cover point of doc/test_plan.rst is written yet. The correlator's testbench now runs
+  in Verilator (`make test-corr-verilator`).
+- Files past about 600 lines: kg_acq_ctrl.v (782), kg_acq_feed.v (702), kg_corr_sched.v
+  (799), kg_corr_top.v (763, mostly instance wiring) and kg_corr_lane.v (752).
+- A soft reset resets the acquisition controller, so queued jobs and an abandoned load end
+  without a result, contrary to one result per job; the specification does not say so yet.
 - Mutant rows 9, 18, 19, 29 and 30 survive their tests but are proved equivalent at the
-  unit's ports (dv/mutants/equivalent.tsv names each proof).
-- The AGC does not hold a dominant tone at the level the front-end section gives: the tone
-  peak sits at 8.9 to 10.6 (median 10.0) against level 12 within 1 dB, with no saturation
-  (`make test-fe-agc-long`, test agc_tone: 8 passed, 1 failed; not in `make test`).
+  unit's ports (dv/mutants/equivalent.tsv names each proof). Rows 3 and 32 are waived as
+  equivalent by reasoning (dv/mutants/waivers.tsv), with no proof run. Rows 33 and 35
+  (notch) and 39 (lane) also survive: each changes the reset value of a register that is
+  cleared or written before it is read, but their equivalence proofs at the notch and lane
+  ports had not finished, so `make mutants` fails.
+- Coverage and the formal proofs are not yet run by CI, which runs lint, elab, `make test`
+  and all mutants.
 - The front end's free-clock equivalence proof of the count reset value gave no answer
   after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
-- Mutant row 3 (host) is waived as equivalent by reasoning: the changed loop bound only
-  adds a reset write past the end of an array. No equivalence proof was run for it.
-- The correlator's LFSR start-up steps one chip per cycle, so a first service can wait up
-  to 10,236 cycles, and many long starts at once cause deadline misses (marked, and the
-  channels recover). The overlay phase at a start is always zero.
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
   FFT engine's latency (4,149 cycles) exceeds one transform, so four spectrum slots are
-  used per 4,096-point job.
-- Measurement record word 11 (code period count at the epoch) is written as zero, because
-  the correlator's latch report does not carry it.
-- The top-level C++ model does not yet model the front end, resampler, correlator lanes
-  or tracking arithmetic bit for bit; those units are checked by their own unit models.
-  Dump and measurement ring errors, drops and restart are tested in the host unit test
-  only, not at the top level.
+  used per 4,096-point job. A handoff start takes overlay phase 0.
