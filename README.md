@@ -97,6 +97,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 3 end to end, 200 ms, 8 channels per level, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45) | `make track-target3` |
 | target 4, notch settling after the tone's onset | <= 2 ms | 0.076 ms in trials 1 and 2 | `make target4` |
 | target 4, detection with the tone (20 trials) | >= 95 of 100 | 0 of 2 trials (1 and 2) detected within one sample | `make target4` |
+| notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.29 ms (11,996 samples), residue 5.6 dB over the floor | `make notch` (notch_late) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
@@ -120,9 +121,6 @@ dv/known_failures.tsv, which CI reads.
   625 samples off). These two trials ran before the AGC's fast attack was added, and the 20
   trials that `make test` runs had not finished when this list was written. The architecture expects this at 4-bit samples, because a
   tone 40 dB above the noise no longer lets the noise dither the quantizer (review row R11).
-- A tone 40 dB above the noise that appears after 5 ms of noise settled 2.81 ms after its
-  onset in `make notch` (notch_late, 55 passed, 2 failed), measured before the AGC's fast
-  attack was added; the test was not run again after it.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
   formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
   97 of 100 in `make test-trk-jitter-all`. `make trk-jitter-study` gives the same figures
