@@ -95,8 +95,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 75.0 dB worst (10 ms), 82.8 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
 | target 3 end to end, 200 ms, 8 channels per level, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45) | `make track-target3` |
-| target 4, notch settling after the tone's onset | <= 2 ms | 0.076 ms in trials 1 and 2 | `make target4` |
-| target 4, detection with the tone (20 trials) | >= 95 of 100 | 0 of 2 trials (1 and 2) detected within one sample | `make target4` |
+| target 4, notch settling after the tone's onset | <= 2 ms | 0.076 to 0.094 ms in trials 1 to 3 | `make target4` |
+| target 4, detection with the tone (20 trials) | >= 95 of 100 | 0 of 3 trials (1 to 3) detected within one sample | `make target4` |
 | notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.29 ms (11,996 samples), residue 5.6 dB over the floor | `make notch` (notch_late) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
@@ -116,10 +116,10 @@ correlator), +20 ps by the synthesis tool's layout estimate.
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- Target 4 is missed: in trials 1 and 2 of `make target4` the notch settled 0.076 ms after
-  the tone's onset, but neither trial detected the satellite within one sample (one peak lay
-  625 samples off). These two trials ran before the AGC's fast attack was added, and the 20
-  trials that `make test` runs had not finished when this list was written. The architecture expects this at 4-bit samples, because a
+- Target 4 is missed: in the first three trials of `make target4` the notch settled 0.076
+  to 0.094 ms after the tone's onset, with the tone left 13 to 14 dB over the floor, but no
+  trial detected the satellite within one sample (two peaks lay 625 and 1,899 samples off).
+  The other 17 trials had not finished when this list was written. The architecture expects this at 4-bit samples, because a
   tone 40 dB above the noise no longer lets the noise dither the quantizer (review row R11).
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
   formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
