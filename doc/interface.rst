@@ -80,13 +80,17 @@ front end of band b         The port ignores fe_valid. The FIFO is emptied on bo
 core                        Both front-end domains drop their samples without writing the
                             FIFO, and the gain words hold their last value. AXI4-Lite
                             drives no ready and no valid, and the AXI4 master no valid,
-                            until release. All registers take their reset values.
-soft reset (CTRL.SOFT_RST)  The DMA engine stops issuing, completes every accepted burst
-                            and waits for every response. Then every unit except the host
-                            interface is reset for 16 cycles. AXI4-Lite requests accepted
-                            meanwhile are answered normally, and the ring registers keep
-                            their values. STATUS.SOFT_RST_BUSY reads 1 until it is done,
-                            and the interrupt status bit SOFT_RESET_DONE is set.
+                            until release. All registers take their reset values. Jobs
+                            in the queue and in progress are lost without a result, and
+                            records not yet written are lost with them.
+soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result, status 7
+                            (aborted by soft reset), in queue order. Then the DMA engine
+                            stops issuing, completes every accepted burst and waits for
+                            every response, and every unit except the host interface is
+                            reset for 16 cycles. AXI4-Lite requests accepted meanwhile are
+                            answered normally, and the ring registers keep their values.
+                            STATUS.SOFT_RST_BUSY reads 1 until it is done, and the
+                            interrupt status bit SOFT_RESET_DONE is set.
 ==========================  ==============================================================
 
 Address map
@@ -220,7 +224,8 @@ word   bits      field
 0      3:0       record type, 1
 0      15:8      job tag
 0      18:16     status: 0 done, 1 reuse rejected, 2 aborted by band reset,
-                 3 flushed, 4 load error, 5 invalid job, 6 aborted, no samples
+                 3 flushed, 4 load error, 5 invalid job, 6 aborted, no samples,
+                 7 aborted by soft reset
 0      19        detected (CFAR test passed and dwell confirmed where enabled)
 0      20        dwell confirmed
 0      21        fine Doppler valid

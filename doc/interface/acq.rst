@@ -82,6 +82,26 @@ result is accepted, and event 3 is raised then, or at once when the queue was em
 Except in the cycle in which a job leaves the queue, JOBS_IN equals JOBS_DONE plus DEPTH
 plus BUSY.
 
+Soft reset
+----------
+
+``sr_abort`` is held high by the host interface from the write of CTRL.SOFT_RST until the
+engine reset. While it is high a host push answers SLVERR and changes nothing, and
+``reacq_ready`` is low. The controller ends the job in progress and then every job in the
+queue, oldest first, each with a result of status 7 that carries words 0, 1 and 9 and
+zeros elsewhere, whether or not it was marked by FLUSH. The job in progress ends in the
+cycle after ``sr_abort`` rises, whatever its phase, with these exceptions:
+
+* a result already offered on ``res_valid`` is delivered as it is;
+* a job in its handoff step waits for ``ho_resp_valid`` or its 16-cycle time-out and
+  yields its own result.
+
+A capture or load of an aborted job is abandoned, and a later ``cap_done``, ``cap_abort``,
+``ld_done`` or ``ld_err`` is ignored. ``sr_abort_done`` is high while ``sr_abort`` is high,
+the queue is empty, no job is in progress and no result is offered. The engine reset then
+clears FLUSHING without raising FLUSH_DONE. JOB_DONE is raised for every status 7 result as
+for any other.
+
 Job checks
 ----------
 

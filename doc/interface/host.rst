@@ -190,6 +190,12 @@ Soft reset
 
 A write of CTRL.SOFT_RST sets STATUS.SOFT_RST_BUSY and runs these steps.
 
+#. Abort: ``sr_abort`` is raised to the acquisition controller, which ends every accepted
+   job with a result of status 7 (see the acquisition section). Records are issued as
+   usual. The step ends when the controller raises ``sr_abort_done`` and the result
+   buffer is empty. While the result ring is stopped by an error response, disabled or
+   full, the step waits, so SOFT_RST_BUSY stays 1 until the host restarts the ring,
+   enables it or frees space, and the abort records are then written in order.
 #. Drain: no record or load burst is issued. Write data of issued records is completed,
    and every write and read response is awaited. Records keep arriving in the queues,
    and a result can be taken into the empty result buffer.

@@ -79,6 +79,7 @@
 #define KG_RES_LOAD_ERROR 4u
 #define KG_RES_BAD_JOB 5u
 #define KG_RES_ABORT_NO_SAMPLES 6u
+#define KG_RES_ABORT_SOFT_RESET 7u
 
 #define KG_HO_NONE 0u
 #define KG_HO_ACCEPTED 1u
