@@ -192,7 +192,7 @@ bind kg_acq_top kg_acq_checker #(
     .queue_depth(queue_depth),
     .jobs_in(jobs_in),
     .jobs_done(jobs_done),
-    .ctrl_state(u_ctrl.state),
+    .ctrl_state(u_ctrl.u_seq.state),
     .pop(pop),
     .pop_valid(pop_valid),
     .fft_in_valid(fft_in_valid),

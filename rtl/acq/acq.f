@@ -5,6 +5,7 @@ kg_acq_div.v
 kg_acq_regs.v
 kg_acq_queue.v
 kg_acq_wipe.v
+kg_acq_spec_mul.v
 kg_acq_feed.v
 kg_acq_sum4.v
 kg_acq_pass.v
@@ -21,5 +22,6 @@ kg_acq_check.v
 kg_acq_arith.v
 kg_acq_handoff.v
 kg_acq_result.v
+kg_acq_seq.v
 kg_acq_ctrl.v
 kg_acq_top.v

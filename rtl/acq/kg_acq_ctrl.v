@@ -105,37 +105,10 @@ module kg_acq_ctrl (
   localparam integer SUM_W = 32;
   localparam integer CELL_W = 54;
 
-  localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_POP = 5'd1;
-  localparam [4:0] ST_DECODE = 5'd2;
-  localparam [4:0] ST_SETUP = 5'd3;
-  localparam [4:0] ST_SOURCE = 5'd5;
-  localparam [4:0] ST_CAP_WAIT = 5'd6;
-  localparam [4:0] ST_LD_WAIT = 5'd7;
-  localparam [4:0] ST_SEARCH = 5'd8;
-  localparam [4:0] ST_PASS = 5'd9;
-  localparam [4:0] ST_CFAR = 5'd10;
-  localparam [4:0] ST_DWELL_RUN = 5'd11;
-  localparam [4:0] ST_DWELL_TEST = 5'd12;
-  localparam [4:0] ST_HANDOFF = 5'd13;
-  localparam [4:0] ST_HO_RUN = 5'd14;
-  localparam [4:0] ST_DWELL_PREP = 5'd15;
-  localparam [4:0] ST_FINISH = 5'd18;
-  localparam [4:0] ST_RESULT = 5'd19;
-  localparam [4:0] ST_SEARCH_GO = 5'd20;
-  localparam [4:0] ST_CHIRP_CHECK = 5'd21;
-  localparam [4:0] ST_CHIRP_PREP = 5'd22;
-  localparam [4:0] ST_CHIRP_RUN = 5'd23;
-
-  localparam [1:0] TASK_SETUP = 2'd0;
-  localparam [1:0] TASK_CFAR = 2'd1;
-  localparam [1:0] TASK_DWELL = 2'd2;
-  localparam [1:0] TASK_CONFIRM = 2'd3;
-
   input wire clk;
   input wire rst_n;
   input wire [5:0] queue_depth;
-  output reg pop;
+  output wire pop;
   input wire pop_valid;
   input wire [KG_JOB_W-1:0] pop_job;
   input wire pop_reacq;
@@ -158,7 +131,7 @@ module kg_acq_ctrl (
   output wire res_valid;
   input wire res_ready;
   output wire [KG_REC_W-1:0] res_rec;
-  output reg cap_start;
+  output wire cap_start;
   output wire [1:0] cap_band;
   output wire cap_rate;
   output wire [KG_NCO_W-1:0] cap_freq;
@@ -173,7 +146,7 @@ module kg_acq_ctrl (
   input wire [KG_GEN_W-1:0] snap_gen;
   input wire [KG_SNAP_MS_MAX*KG_FLAG_W-1:0] snap_ms_flags;
   input wire fft_busy;
-  output reg ld_req;
+  output wire ld_req;
   output wire [KG_AXI_AW-1:0] ld_addr;
   output wire [KG_LD_WORDS_W-1:0] ld_words;
   input wire ld_done;
@@ -188,11 +161,11 @@ module kg_acq_ctrl (
   output wire [KG_NCO_W-1:0] dwell_increment;
   output wire [KG_CPH_W-1:0] dwell_phase;
   output wire [15:0] exclusion;
-  output reg search_start;
+  output wire search_start;
   input wire search_done;
-  output reg pass_start;
+  output wire pass_start;
   input wire pass_done;
-  output reg dwell_start;
+  output wire dwell_start;
   input wire dwell_done;
   input wire [KG_FFT_EXP_W-1:0] code_exp;
   input wire [KG_FFT_EXP_W:0] pair_exp;
@@ -207,7 +180,7 @@ module kg_acq_ctrl (
   input wire [1:0] dwell_best;
   input wire [31:0] dwell_energy;
   output wire ho_valid;
-  output reg chirp_start;
+  output wire chirp_start;
   output wire [1:0] chirp_lag;
   output wire [31:0] chirp_coarse;
   input wire chirp_done;
@@ -228,10 +201,10 @@ module kg_acq_ctrl (
   input wire [KG_HO_ST_W-1:0] ho_resp_status;
 
   // job fields
-  reg [KG_JOB_W-1:0] job;
-  reg job_reacq;
-  reg job_flushed;
-  reg job_last_flushed;
+  wire [KG_JOB_W-1:0] job;
+  wire job_reacq;
+  wire job_flushed;
+  wire job_last_flushed;
   wire [7:0] tag = job[7:0];
   wire [1:0] band = job[9:8];
   wire rate = job[10];
@@ -296,7 +269,7 @@ module kg_acq_ctrl (
   end
 
   // validity, judged as the job leaves the queue
-  reg [4:0] state;
+  wire check_load;
   wire job_invalid;
 
   kg_acq_check #(
@@ -306,48 +279,44 @@ module kg_acq_ctrl (
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .load(state == ST_POP && pop_valid),
+      .load(check_load),
       .job(pop_job),
       .reacq(pop_reacq),
       .invalid(job_invalid)
   );
 
-  reg [31:0] cycles;
-  reg [2:0] status;
-  reg cfar_pass;
-  reg dwell_ran;
-  reg dwell_confirm;
-  reg detected;
-  reg arith_start;
-  reg [1:0] arith_task;
+  wire [31:0] cycles;
+  wire job_clear;
+  wire result_build;
+  wire [2:0] status;
+  wire cfar_pass;
+  wire dwell_ran;
+  wire dwell_confirm;
+  wire detected;
+  wire arith_start;
+  wire [1:0] arith_task;
   wire arith_done;
   wire test_pass;
   wire test_pass_low;
-  reg second_chance;
-  reg chirp_ran;
-  reg chirp_flagged;
-  reg [31:0] fine_doppler;
-  reg [1:0] dwell_lag;
+  wire chirp_ran;
+  wire chirp_flagged;
+  wire [31:0] fine_doppler;
+  wire [1:0] dwell_lag;
   reg [31:0] handoff_doppler;
   wire [31:0] doppler;
-  reg [KG_ORIGIN_W-1:0] origin;
-  reg origin_valid;
-  reg [KG_ORIGIN_W-1:0] snap_origin;
-  reg snap_from_capture;
-  reg [KG_GEN_W-1:0] capture_gen;
-  reg band_broken;
-  reg [LOG2_MAX-1:0] dwell_code_phase;
-  reg [2:0] ho_status;
-  reg [KG_BLK_W-1:0] block_now;
-  reg ho_start;
+  wire [KG_ORIGIN_W-1:0] origin;
+  wire origin_valid;
+  wire [KG_GEN_W-1:0] capture_gen;
+  wire [LOG2_MAX-1:0] dwell_code_phase;
+  wire [2:0] ho_status;
+  wire [KG_BLK_W-1:0] block_now;
+  wire ho_start;
   wire result_taken;
   wire ho_done;
   wire [2:0] ho_result;
   wire [36:0] start_block;
 
-  wire [LOG2_MAX-1:0] lag_first = (peak_phase + 1'b1) & index_mask;
   wire [LOG2_MAX-1:0] peak_back = (cells[LOG2_MAX-1:0] - peak_phase) & index_mask;
-  assign busy = (state != ST_IDLE);
   assign chirp_lag = dwell_lag;
   assign chirp_coarse = doppler;
 
@@ -376,296 +345,91 @@ module kg_acq_ctrl (
   };
 
   // job sequence
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-      pop <= 1'b0;
-      job <= {KG_JOB_W{1'b0}};
-      job_reacq <= 1'b0;
-      job_flushed <= 1'b0;
-      job_last_flushed <= 1'b0;
-      cycles <= 32'd0;
-      status <= 3'd0;
-      ho_status <= 3'd0;
-      cap_start <= 1'b0;
-      ld_req <= 1'b0;
-      search_start <= 1'b0;
-      pass_start <= 1'b0;
-      dwell_start <= 1'b0;
-      cfar_pass <= 1'b0;
-      dwell_ran <= 1'b0;
-      dwell_confirm <= 1'b0;
-      detected <= 1'b0;
-      origin <= {KG_ORIGIN_W{1'b0}};
-      origin_valid <= 1'b0;
-      snap_origin <= {KG_ORIGIN_W{1'b0}};
-      snap_from_capture <= 1'b0;
-      capture_gen <= {KG_GEN_W{1'b0}};
-      band_broken <= 1'b0;
-      dwell_code_phase <= {LOG2_MAX{1'b0}};
-      block_now <= {KG_BLK_W{1'b0}};
-      ho_start <= 1'b0;
-      arith_start <= 1'b0;
-      arith_task <= TASK_SETUP;
-      second_chance <= 1'b0;
-      chirp_start <= 1'b0;
-      chirp_ran <= 1'b0;
-      chirp_flagged <= 1'b0;
-      fine_doppler <= 32'd0;
-      dwell_lag <= 2'd1;
-    end else begin
-      pop <= 1'b0;
-      arith_start <= 1'b0;
-      cap_start <= 1'b0;
-      ld_req <= 1'b0;
-      search_start <= 1'b0;
-      pass_start <= 1'b0;
-      dwell_start <= 1'b0;
-      chirp_start <= 1'b0;
-      ho_start <= 1'b0;
-      if (state != ST_IDLE && !res_valid) begin
-        cycles <= cycles + 1'b1;
-      end
-
-      // snapshot bookkeeping, seen whatever the state
-      if (ld_req) begin
-        snap_from_capture <= 1'b0;
-      end
-      if (state == ST_CAP_WAIT && band_rst_sel) begin
-        band_broken <= 1'b1;
-      end
-
-      case (state)
-        ST_IDLE: begin
-          if (queue_depth != 6'd0 && !pop) begin
-            pop <= 1'b1;
-            state <= ST_POP;
-            cycles <= 32'd0;
-          end
-        end
-        ST_POP: begin
-          if (pop_valid) begin
-            job <= pop_job;
-            job_reacq <= pop_reacq;
-            job_flushed <= pop_flushed;
-            job_last_flushed <= pop_last_flushed;
-            status <= 3'd0;
-            ho_status <= 3'd0;
-            cfar_pass <= 1'b0;
-            dwell_ran <= 1'b0;
-            dwell_confirm <= 1'b0;
-            detected <= 1'b0;
-            origin <= {KG_ORIGIN_W{1'b0}};
-            origin_valid <= 1'b0;
-            dwell_code_phase <= {LOG2_MAX{1'b0}};
-            chirp_ran <= 1'b0;
-            chirp_flagged <= 1'b0;
-            fine_doppler <= 32'd0;
-            dwell_lag <= 2'd1;
-            state <= ST_DECODE;
-          end
-        end
-        ST_DECODE: begin
-          if (job_flushed) begin
-            status <= KG_RES_FLUSHED[2:0];
-            state  <= ST_FINISH;
-          end else if (job_invalid) begin
-            status <= KG_RES_BAD_JOB[2:0];
-            state  <= ST_FINISH;
-          end else begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_SETUP;
-            state <= ST_SETUP;
-          end
-        end
-        ST_SETUP: begin
-          if (arith_done) begin
-            state <= ST_SOURCE;
-          end
-        end
-
-        // snapshot source
-        ST_SOURCE: begin
-          case (source)
-            2'd0: begin
-              cap_start <= 1'b1;
-              capture_gen <= band_gen;
-              band_broken <= band_rst_sel;
-              state <= ST_CAP_WAIT;
-            end
-            2'd1: begin
-              if (snap_valid && snap_tag == expected_tag && snap_band == band &&
-                  snap_rate == rate) begin
-                origin <= snap_origin;
-                origin_valid <= snap_from_capture;
-                capture_gen <= snap_gen;
-                state <= ST_SEARCH_GO;
-              end else begin
-                status <= KG_RES_REJECT_REUSE[2:0];
-                state  <= ST_FINISH;
-              end
-            end
-            default: begin
-              ld_req <= 1'b1;
-              state  <= ST_LD_WAIT;
-            end
-          endcase
-        end
-        ST_CAP_WAIT: begin
-          if (cap_done) begin
-            origin <= cap_origin;
-            origin_valid <= 1'b1;
-            snap_origin <= cap_origin;
-            snap_from_capture <= 1'b1;
-            state <= ST_SEARCH_GO;
-          end else if (cap_abort) begin
-            if (band_broken || band_rst_sel || band_gen != capture_gen) begin
-              status <= KG_RES_ABORT_BAND[2:0];
-            end else begin
-              status <= KG_RES_ABORT_NO_SAMPLES[2:0];
-            end
-            snap_from_capture <= 1'b0;
-            state <= ST_FINISH;
-          end
-        end
-        ST_LD_WAIT: begin
-          if (ld_done) begin
-            state <= ST_SEARCH_GO;
-          end else if (ld_err) begin
-            status <= KG_RES_LOAD_ERROR[2:0];
-            state  <= ST_FINISH;
-          end
-        end
-
-        // search, profile pass and tests
-        ST_SEARCH_GO: begin
-          if (!fft_busy) begin
-            search_start <= 1'b1;
-            state <= ST_SEARCH;
-          end
-        end
-        ST_SEARCH: begin
-          if (search_done) begin
-            pass_start <= 1'b1;
-            state <= ST_PASS;
-          end
-        end
-        ST_PASS: begin
-          if (pass_done) begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_CFAR;
-            state <= ST_CFAR;
-          end
-        end
-        // a peak between three quarters of the CFAR threshold and the threshold gets the dwell
-        // too, and must then pass twice the dwell factor
-        ST_CFAR: begin
-          if (arith_done) begin
-            cfar_pass <= (peak_value != 32'd0) && test_pass;
-            second_chance <= !test_pass;
-            if ((peak_value != 32'd0) && test_pass_low && dwell_enable) begin
-              arith_start <= 1'b1;
-              arith_task <= TASK_DWELL;
-              state <= ST_DWELL_PREP;
-            end else begin
-              detected <= (peak_value != 32'd0) && test_pass;
-              state <= ST_CHIRP_CHECK;
-            end
-          end
-        end
-        ST_DWELL_PREP: begin
-          if (arith_done) begin
-            dwell_start <= 1'b1;
-            dwell_ran <= 1'b1;
-            state <= ST_DWELL_RUN;
-          end
-        end
-        ST_DWELL_RUN: begin
-          if (dwell_done) begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_CONFIRM;
-            state <= ST_DWELL_TEST;
-            dwell_lag <= dwell_best;
-            case (dwell_best)
-              2'd0: dwell_code_phase <= lag_first;
-              2'd1: dwell_code_phase <= peak_phase;
-              default: dwell_code_phase <= (peak_phase - 1'b1) & index_mask;
-            endcase
-          end
-        end
-        ST_DWELL_TEST: begin
-          if (arith_done) begin
-            dwell_confirm <= second_chance ? test_pass_low : test_pass;
-            detected <= second_chance ? test_pass_low : test_pass;
-            state <= ST_CHIRP_CHECK;
-          end
-        end
-
-        // chirp stage, with the dwell's carrier and code phase computed when the dwell did not run
-        ST_CHIRP_CHECK: begin
-          if (!detected || !chirp_enable) begin
-            state <= ST_HANDOFF;
-          end else if (dwell_ran) begin
-            chirp_start <= 1'b1;
-            state <= ST_CHIRP_RUN;
-          end else begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_DWELL;
-            state <= ST_CHIRP_PREP;
-          end
-        end
-        ST_CHIRP_PREP: begin
-          if (arith_done) begin
-            chirp_start <= 1'b1;
-            state <= ST_CHIRP_RUN;
-          end
-        end
-        ST_CHIRP_RUN: begin
-          if (chirp_done) begin
-            chirp_ran <= 1'b1;
-            chirp_flagged <= chirp_flip;
-            fine_doppler <= chirp_fine;
-            state <= ST_HANDOFF;
-          end
-        end
-
-        // handoff
-        ST_HANDOFF: begin
-          block_now <= band_now[KG_CNT_W-1:KG_BLK_LOG2];
-          if (!handoff_enable) begin
-            ho_status <= KG_HO_NONE[2:0];
-            state <= ST_FINISH;
-          end else if (!detected) begin
-            ho_status <= KG_HO_NOT_DETECTED[2:0];
-            state <= ST_FINISH;
-          end else if (!origin_valid || band_gen != capture_gen) begin
-            ho_status <= KG_HO_REFUSED_TIMELINE[2:0];
-            state <= ST_FINISH;
-          end else begin
-            ho_start <= 1'b1;
-            state <= ST_HO_RUN;
-          end
-        end
-        ST_HO_RUN: begin
-          if (ho_done) begin
-            ho_status <= ho_result;
-            state <= ST_FINISH;
-          end
-        end
-
-        // result record
-        ST_FINISH: begin
-          state <= ST_RESULT;
-        end
-        ST_RESULT: begin
-          if (result_taken) begin
-            state <= ST_IDLE;
-          end
-        end
-        default: state <= ST_IDLE;
-      endcase
-    end
-  end
+  kg_acq_seq #(
+      .LOG2_MAX(LOG2_MAX)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_depth(queue_depth),
+      .pop(pop),
+      .pop_valid(pop_valid),
+      .pop_job(pop_job),
+      .pop_reacq(pop_reacq),
+      .pop_flushed(pop_flushed),
+      .pop_last_flushed(pop_last_flushed),
+      .busy(busy),
+      .check_load(check_load),
+      .job_clear(job_clear),
+      .result_build(result_build),
+      .job(job),
+      .job_reacq(job_reacq),
+      .job_flushed(job_flushed),
+      .job_last_flushed(job_last_flushed),
+      .job_invalid(job_invalid),
+      .source(source),
+      .band(band),
+      .rate(rate),
+      .expected_tag(expected_tag),
+      .dwell_enable(dwell_enable),
+      .chirp_enable(chirp_enable),
+      .handoff_enable(handoff_enable),
+      .index_mask(index_mask),
+      .band_rst_sel(band_rst_sel),
+      .band_gen(band_gen),
+      .band_block(band_now[KG_CNT_W-1:KG_BLK_LOG2]),
+      .cycles(cycles),
+      .status(status),
+      .ho_status(ho_status),
+      .res_valid(res_valid),
+      .result_taken(result_taken),
+      .cap_start(cap_start),
+      .cap_done(cap_done),
+      .cap_abort(cap_abort),
+      .cap_origin(cap_origin),
+      .snap_valid(snap_valid),
+      .snap_tag(snap_tag),
+      .snap_band(snap_band),
+      .snap_rate(snap_rate),
+      .snap_gen(snap_gen),
+      .ld_req(ld_req),
+      .ld_done(ld_done),
+      .ld_err(ld_err),
+      .origin(origin),
+      .origin_valid(origin_valid),
+      .capture_gen(capture_gen),
+      .fft_busy(fft_busy),
+      .search_start(search_start),
+      .search_done(search_done),
+      .pass_start(pass_start),
+      .pass_done(pass_done),
+      .arith_start(arith_start),
+      .arith_task(arith_task),
+      .arith_done(arith_done),
+      .test_pass(test_pass),
+      .test_pass_low(test_pass_low),
+      .peak_value(peak_value),
+      .peak_phase(peak_phase),
+      .cfar_pass(cfar_pass),
+      .detected(detected),
+      .dwell_start(dwell_start),
+      .dwell_done(dwell_done),
+      .dwell_best(dwell_best),
+      .dwell_ran(dwell_ran),
+      .dwell_confirm(dwell_confirm),
+      .dwell_lag(dwell_lag),
+      .dwell_code_phase(dwell_code_phase),
+      .chirp_start(chirp_start),
+      .chirp_done(chirp_done),
+      .chirp_flip(chirp_flip),
+      .chirp_fine(chirp_fine),
+      .chirp_ran(chirp_ran),
+      .chirp_flagged(chirp_flagged),
+      .fine_doppler(fine_doppler),
+      .ho_start(ho_start),
+      .ho_done(ho_done),
+      .ho_result(ho_result),
+      .block_now(block_now)
+  );
 
   // search arithmetic and the two tests
   kg_acq_arith #(
@@ -706,7 +470,7 @@ module kg_acq_ctrl (
   ) u_handoff (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(state == ST_POP),
+      .clear(job_clear),
       .start(ho_start),
       .log2_cells(log2_cells),
       .doppler(handoff_doppler),
@@ -738,7 +502,7 @@ module kg_acq_ctrl (
   ) u_result (
       .clk(clk),
       .rst_n(rst_n),
-      .build(state == ST_FINISH),
+      .build(result_build),
       .job(job),
       .job_reacq(job_reacq),
       .flush_last(job_flushed && job_last_flushed),

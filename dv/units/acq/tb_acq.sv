@@ -521,8 +521,8 @@ module tb_acq;
   bit trace = 0;
   initial trace = $test$plusargs("trace");
   always @(posedge clk) begin
-    if (trace && dut.u_ctrl.state != $past(dut.u_ctrl.state)) begin
-      $display("%0t ctrl state %0d op %0d", $time, dut.u_ctrl.state, dut.u_ctrl.u_arith.op);
+    if (trace && dut.u_ctrl.u_seq.state != $past(dut.u_ctrl.u_seq.state)) begin
+      $display("%0t ctrl state %0d op %0d", $time, dut.u_ctrl.u_seq.state, dut.u_ctrl.u_arith.op);
     end
     if (trace && dut.u_feed.state != $past(dut.u_feed.state)) begin
       $display("%0t feed state %0d kind %0d fwd %0d inv %0d written %0d code %0d", $time,
@@ -697,7 +697,7 @@ module tb_acq;
     j = default_job(1);
     j.source = 0;
     push(j, 1'b0);
-    wait (dut.u_ctrl.state == 5'd6);
+    wait (dut.u_ctrl.u_seq.state == 5'd6);
     for (int k = 0; k < 32; k++) begin
       j = default_job(10 + k);
       j.bin_count = 0;
@@ -741,7 +741,7 @@ module tb_acq;
     j = default_job(2);
     j.source = 0;
     push(j, 1'b0);
-    wait (dut.u_ctrl.state == 5'd6);
+    wait (dut.u_ctrl.u_seq.state == 5'd6);
     repeat (20) @(posedge clk);
     band_rst[0] <= 1'b1;
     repeat (5) @(posedge clk);
@@ -963,7 +963,7 @@ module tb_acq;
     j = default_job(40);
     j.source = 0;
     push(j, 1'b0);
-    wait (dut.u_ctrl.state == 5'd6);
+    wait (dut.u_ctrl.u_seq.state == 5'd6);
     j = default_job(41);
     j.bin_count = 0;
     for (int k = 0; k < 8; k++) acq_write(12'h000 + 4 * k, pack(j) >> (32 * k), 1'b0);
@@ -1018,14 +1018,14 @@ module tb_acq;
         fork
           push(j, 1'b0);
           begin
-            @(posedge clk iff dut.u_ctrl.state == 5'd5);
+            @(posedge clk iff dut.u_ctrl.u_seq.state == 5'd5);
             band_rst[0] <= 1'b0;
           end
         join
       end else begin
         push(j, 1'b0);
       end
-      wait (dut.u_ctrl.state == 5'd6);
+      wait (dut.u_ctrl.u_seq.state == 5'd6);
       repeat (20) @(posedge clk);
       if (k == 0) begin
         band_rst[0] <= 1'b1;
