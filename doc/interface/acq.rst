@@ -248,12 +248,27 @@ exponent are the squared correlation magnitudes of the engine's unscaled transfo
 Detection test
 --------------
 
-The CFAR test passes when
+Let F_b be the bin sum of bin b, the sum of the final sums A of its N cells, exact in 46
+bits. The cell sum is the sum of all F_b. With F_min the smallest bin sum of the M bins and
+F_p the bin sum of the peak's bin, the peak's bin is refused as interference when
+
+  4 F_p > 5 F_min.
+
+The CFAR test passes when the peak's bin is not refused and
 
   peak x M x 2^(n+4) >= CFAR x cell sum,
 
 with CFAR the job's factor (word 1 bits [31:24], four fraction bits). A job whose search
 found every cell zero fails.
+
+Noise and satellite signals raise every bin alike, so the bin sums of a search lie within a
+few percent of each other. A strong CW tone leaves lines in the snapshot that the notches
+do not remove, namely the products of the 4-bit converter and the tone's residue. Such a
+line raises the bins that bring it near a line of the code's spectrum, and in those bins
+its correlation with the code varies with the code phase, so its largest cells stand well
+above the mean of the surface. The refusal keeps such a cell from being reported as a
+satellite. A satellite whose own bin is raised, or whose cells are weaker than a cell of a
+refused bin, is not detected.
 
 Verification dwell
 ------------------
@@ -278,7 +293,8 @@ W = floor(E_a / 2^20) + floor(E_b / 2^20), the dwell confirms when
 For noise alone 16 Q / W has a median of about 20 (Q / W about 1.3), so DWELL_FACTOR is
 the threshold in units of the noise power.
 
-A job whose peak fails the CFAR test but passes it at three quarters of the CFAR factor,
+A job whose peak's bin is not refused and whose peak fails the CFAR test but passes it at
+three quarters of the CFAR factor,
 
   4 x peak x M x 2^(n+4) >= 3 x CFAR x cell sum,
 
@@ -287,7 +303,8 @@ factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR
 full factor, and bits 17 and 20 report the dwell and its decision.
 
 The signal is detected (word 0 bit 19) when the CFAR test passes and, with the dwell
-enabled, the dwell confirms, or when the second-chance dwell above confirms.
+enabled, the dwell confirms, or when the second-chance dwell above confirms. A peak whose
+bin is refused as interference gets no dwell and is not detected.
 
 Chirp stage
 -----------
