@@ -26,9 +26,18 @@ as the shadow of the notch, its applied coefficient plays no part in the output,
 sample passes unchanged. Engaging therefore loads the shadow's coefficient by
 construction, and one coefficient register serves both roles.
 
-Notch 0 takes the canceller input and notch 1 takes the output of notch 0. Notch 1 engages
-only while notch 0 is engaged, disabled or bypassed by control, so that a single tone is
-taken by notch 0 and notch 1 is left for a second one.
+Each notch also gives a shadow output, the sample as the notch would deliver it if it were
+engaged. Notch 0 filters the canceller input. Notch 1 filters the shadow output of notch 0
+and, when engaged, subtracts its own estimate of the tone from the output of notch 0. The
+two filters therefore form a cascade whether or not notch 0 is engaged, so that the filter
+of notch 1 settles on a second tone while notch 0 is still released. Notch 1 engages only
+while notch 0 is engaged, disabled or bypassed by control, so that a single tone is taken
+by notch 0 and notch 1 is left for a second one.
+
+A notch engages when the magnitude of what its filter removes stands high enough over the
+residual floor, the magnitude of the shadow output of notch 1. With both tones of a pair
+removed by the cascade, the floor is the band noise, so each notch of the pair sees its own
+tone against the noise even though the other tone remains in its own output.
 
 Arithmetic
 ^^^^^^^^^^
@@ -45,16 +54,21 @@ Z           25      coefficient w in units of 2^-24, complex
 Z1          25      the value of Z before the last sample, complex
 U           16      filter state (the input of the zero), complex
 N           20      magnitude average for the step normalization, unsigned
-A_in        19      magnitude average of the notch input, unsigned
-A_out       25      magnitude average of the filter output, unsigned
+A           25      magnitude average of the removed part D, unsigned
 C           16      hysteresis count, unsigned
 E           1       engaged
 T           20      settle count, unsigned
 DEPTH       10      last depth, signed
 ==========  ======  ============================================================
 
-For sample n with input x (8 bits, complex) and flags f, with the state as it stands before
-the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
+The band also keeps the floor F (19 bits, unsigned, zero after a reset), shared by both
+notches.
+
+For sample n, a notch takes the filter input x and the pass input p (8 bits each, complex)
+and the flags f. Notch 0 takes the canceller input as both x and p. Notch 1 takes the shadow
+output of notch 0 as x, the output of notch 0 as p, and the output flags of notch 0 as f.
+With the state as it stands before the sample, K = clamp(POLE, 3, 10) and S = STEP from the
+notch's control word:
 
 1. W = Z1 >>> 7 (18 bits), the coefficient used by the products. The filter therefore
    runs one sample behind the adaptation (a delayed LMS), so that the update of one
@@ -65,10 +79,11 @@ the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
 4. y = x - D, the filter output (15 bits).
 5. The sample is held when f has the gap, saturation or blank flag. For a held sample
    V = clamp(R, -32768, 32767), otherwise V = clamp(y + R, -32768, 32767).
-6. Output: the notch passes x unchanged when the sample is held, when E = 0, when BYPASS
-   is set or when ENABLE is clear. Otherwise its output is clamp(y, -127, 127). The output
-   flags are f, with the settle flag (bit 3) also set when T is not 0. Then T is
-   decremented when it is not 0.
+6. Output: the notch passes p unchanged when the sample is held, when E = 0, when BYPASS
+   is set or when ENABLE is clear. Otherwise its output is clamp(p - D, -127, 127). The
+   shadow output is x when the sample is held, when BYPASS is set or when ENABLE is clear,
+   and clamp(y, -127, 127) otherwise, whatever E is. The output flags are f, with the
+   settle flag (bit 3) also set when T is not 0. Then T is decremented when it is not 0.
 7. When the sample is not held and FREEZE is clear, the estimators and the coefficient are
    updated, all from the values before the sample except where a new value is named:
 
@@ -77,14 +92,21 @@ the sample, K = clamp(POLE, 3, 10) and S = STEP from the notch's control word:
    * Z = clamp(Z + ((((G << 17) >>> s) + 1) >>> 1), -2^24, 2^24 - 1), the step rounded
      half up;
    * N = N - (N >>> 4) + max(\|V_I\|, \|V_Q\|);
-   * A_in = A_in - (A_in >>> 10) + \|x_I\| + \|x_Q\|;
-   * A_out = A_out - (A_out >>> 10) + \|y_I\| + \|y_Q\|;
-   * DEPTH = lg(A_in) - lg(A_out) with the new A_in and A_out, where lg(0) = 0 and, for
-     v > 0 with its leading one at bit m, lg(v) = 16 m + the four bits of v below bit m
-     (v[m-1:m-4], zeros below bit 0);
-   * the hysteresis step below, with the new DEPTH.
+   * A = A - (A >>> 10) + \|D_I\| + \|D_Q\|.
 
 8. U = V and Z1 = the value Z had before the sample, in every case.
+
+Once both notches have taken sample n, the floor is updated from the shadow output s and
+the output flags of notch 1. When those flags have none of the gap, saturation and blank
+flags, F = F - (F >>> 10) + \|s_I\| + \|s_Q\|, whatever the notch controls are. Then each
+notch that updated its estimators for the sample in step 7, notch 0 first, takes
+
+* DEPTH = lg(A) - lg(F), with its new A and the new F, where lg(0) = 0 and, for v > 0 with
+  its leading one at bit m, lg(v) = 16 m + the four bits of v below bit m (v[m-1:m-4],
+  zeros below bit 0);
+* the hysteresis step below, with the new DEPTH.
+
+A notch that did not update its estimators keeps DEPTH, C and E.
 
 The normalization makes the step nearly independent of the input level, whose mean
 squared magnitude is close to 2^(2L - 8). The effective LMS step is about 2^-(S + 3).
@@ -101,14 +123,17 @@ notch registers.
 * While E = 1, C = C + 1 when DEPTH < RELEASE, otherwise C = 0. When C reaches HOLD, the
   notch is released: E = 0, C = 0, and the RELEASE event fires.
 
-DEPTH is in units of 1/16 of a doubling of the mean magnitude, about 0.376 dB. The reset
-values engage at 6 (2.3 dB) and release below 3 (1.1 dB). White noise and satellites
-below the noise keep DEPTH near 0. A single tone of power J over the noise gives about
-8 log2(1 + J), so the reset values engage on a tone about 2 dB below the noise power and
-above. Two tones of equal power give a depth below the reset ENGAGE on either notch, so
-they are not engaged unless ENGAGE is lowered. Of two tones of different power, notch 0
-takes the stronger and notch 1 the other. For a single tone, notch 1 can engage just after
-notch 0 and release once notch 0 has removed the tone.
+DEPTH is the ratio of the removed magnitude to the floor in units of 1/16 of a doubling,
+about 0.376 dB. A notch that removes a tone of power J over white noise, with the cascade
+removing every tone, gives about 8 log2(1.27 J). The reset values therefore engage at 6 on
+a tone about 1.2 dB above the noise power and release below 3, on a tone below 0.1 dB over
+it. On white noise and satellites below the noise the filter removes only a narrow slice
+of the band, and DEPTH stays near -8 (K + 1) or below. Two tones of equal power are
+taken one by each notch: the shadow of notch 0 settles on one of them, the filter of notch 1
+settles on the other in the shadow output of notch 0, and the floor falls to the noise.
+Of two tones of different power, notch 0 usually takes the stronger. For a single tone,
+notch 1 can engage while notch 0 is still settling and release once notch 0 has removed
+the tone.
 
 The first output sample that carries no settle flag after an engage, of a notch that then
 stays engaged, is the settled sample of that notch. Target 4 counts from the first sample
@@ -134,8 +159,8 @@ the burst (``test-ic-held``).
 Held samples
 ^^^^^^^^^^^^
 
-A gap, saturated or blanked sample leaves Z, N, A_in, A_out, C, E and DEPTH unchanged and
-passes through the notch unchanged (a gap or blanked sample is zero). The filter state
+A gap, saturated or blanked sample leaves Z, N, A, F, C, E and DEPTH unchanged and passes
+through the notch unchanged (a gap or blanked sample is zero). The filter state
 advances by the coefficient alone (U = R), so that it stays in step with a tone across a
 blanking burst and the tone is removed again from the first sample after the burst. The
 settle count T steps on held samples too.
@@ -170,9 +195,11 @@ that notch (the cycle before ``in_valid`` for notch 0, the cycle of ``in_valid``
 sample on.
 
 * ENABLE clear holds every state value of the notch at zero (FREQ too) and passes samples
-  unchanged. Setting it starts the notch from zero. Neither fires an event.
-* FREEZE holds Z, N, A_in, A_out, C, E and DEPTH as for a held sample, while the notch
-  keeps filtering with the frozen coefficient (engaged or not) and U and T keep stepping.
+  unchanged, on the output and on the shadow output. Setting it starts the notch from zero.
+  Neither fires an event. F keeps stepping.
+* FREEZE holds Z, N, A, C, E and DEPTH as for a held sample, while the notch keeps
+  filtering with the frozen coefficient (engaged or not) and U and T keep stepping. F
+  keeps stepping.
   Clearing it resumes the adaptation from the held values.
 * BYPASS passes samples unchanged while the notch keeps adapting, engaging and releasing
   as usual (with its events and settle flags). Clearing it applies the notch again at
@@ -269,6 +296,6 @@ Resets
 
 ``band_rst`` clears the pipeline and sets R to its reset value (S = 32) while asserted.
 It also clears the state of both notches (every value in the table above, and FREQ) and
-drops the frequency reports in flight.
+F, and drops the frequency reports in flight.
 The registers keep their values. The core reset also returns every register to its reset
 value.
