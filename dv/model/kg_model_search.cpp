@@ -195,6 +195,16 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
     record[14] = best_lag;
   }
   bool detected = (cfar && (!job.dwell() || confirmed)) || (second_chance && dwell_ran && confirmed);
+
+  // chirp stage at the best dwell lag, or at the peak without the dwell
+  bool chirp = detected && ((job.word[0] >> 23) & 1);
+  if (chirp) {
+    unsigned delay = dwell_ran ? record[14] & 0xFFFF : peak;
+    ChirpResult fine = chirp_transform(chirp_window(snapshot, code, job.rate(), d0 + peak_bin * dstep, delay));
+    record[0] |= (1u << 21) | (fine.flip ? 1u << 22 : 0);
+    record[4] = record[3] + static_cast<uint32_t>(fine.offset);
+    reused = reused || job.rate() == 1 || ms > 6;
+  }
   record[0] |= (detected ? 1u << 19 : 0) | (confirmed ? 1u << 20 : 0) | (reused ? 1u << 23 : 0);
   if (job.handoff()) record[0] |= (job.source() == KG_JOB_SRC_LOAD || !detected ? (detected ? 3u : 5u) : 0u) << 24;
   record[14] |= (cfar ? 1u << 16 : 0) | (dwell_ran ? 1u << 17 : 0) | ((e_c & 0x3F) << 24);

@@ -520,6 +520,60 @@ void trk_vectors(const std::string& folder) {
   }
 }
 
+// the chirp stage on decimated windows, and the window's wipe-off and decimation
+void chirp_vectors(const std::string& folder) {
+  std::vector<std::vector<long long>> count_line = read_lines(folder + "/chirp_count.txt");
+  if (!count_line.size() || count_line[0].empty()) {
+    expect(false, "chirp vector count");
+    return;
+  }
+  unsigned flips = 0;
+  for (long long index = 0; index < count_line[0][0]; index++) {
+    std::vector<std::vector<long long>> lines = read_lines(folder + "/chirp_" + std::to_string(index) + ".txt");
+    if (lines.size() != 6 || lines[0].size() != 1 || lines[1].size() != 2 * static_cast<size_t>(lines[0][0]) ||
+        lines[2].size() != 9 || lines[4].size() != 1024 || lines[5].size() != 512) {
+      expect(false, "chirp vector file", static_cast<long>(index));
+      continue;
+    }
+    std::vector<kgm::Complex> y(static_cast<size_t>(lines[0][0]));
+    for (size_t n = 0; n < y.size(); n++) y[n] = {lines[1][2 * n], lines[1][2 * n + 1]};
+    kgm::ChirpResult out = kgm::chirp_transform(y);
+    long long fields[9] = {out.flip, out.flip_boundary, out.scale_bits, out.e_h, out.e_g, out.e_i, out.peak,
+                           out.delta, out.offset};
+    long mismatches = 0;
+    for (unsigned k = 0; k < 9; k++)
+      if (fields[k] != lines[2][k] && mismatches++ < 5)
+        std::printf("chirp case %lld field %u: model %lld, reference %lld\n", index, k, fields[k], lines[2][k]);
+    bool tests_equal = out.flip_test.size() == lines[3].size();
+    for (size_t m = 0; tests_equal && m < lines[3].size(); m++) tests_equal = out.flip_test[m] == lines[3][m];
+    expect(tests_equal, "chirp flip test t_m against the reference", static_cast<long>(index));
+    long outputs = 0;
+    for (unsigned j = 0; j < 512; j++)
+      outputs += out.outputs[j].re != lines[4][2 * j] || out.outputs[j].im != lines[4][2 * j + 1] ||
+                 out.powers[j] != static_cast<uint64_t>(lines[5][j]);
+    expect(mismatches == 0, "chirp flip, boundary, scale, exponents, peak, delta and offset", static_cast<long>(index));
+    expect(outputs == 0, "chirp outputs Z(j) and powers against the reference", outputs);
+    flips += out.flip;
+  }
+  expect(flips >= 1, "a chirp case flags a flip", flips);
+
+  for (int index = 0; index < 3; index++) {
+    std::string base = folder + "/chirp_window_" + std::to_string(index);
+    std::vector<std::vector<long long>> lines = read_lines(base + ".txt");
+    std::vector<uint8_t> snapshot = read_bytes(base + "_snapshot.bin");
+    std::vector<uint8_t> code = read_bytes(base + "_code.bin");
+    if (lines.size() != 2 || lines[0].size() != 3 || snapshot.size() != 65536) {
+      expect(false, "chirp window vector file", index);
+      continue;
+    }
+    std::vector<kgm::Complex> y = kgm::chirp_window(snapshot, code, static_cast<unsigned>(lines[0][0]),
+                                                    static_cast<uint32_t>(lines[0][1]), static_cast<unsigned>(lines[0][2]));
+    bool equal = 2 * y.size() == lines[1].size();
+    for (size_t n = 0; equal && n < y.size(); n++) equal = y[n].re == lines[1][2 * n] && y[n].im == lines[1][2 * n + 1];
+    expect(equal, "chirp window wipe-off, despreading and decimation against the reference", index);
+  }
+}
+
 // the CORDIC against atan2 and the magnitude within the bounds of the tracking section
 void cordic_bounds() {
   std::mt19937 random(11);
@@ -569,6 +623,7 @@ int main(int argc, char** argv) {
   rs_vectors(folder);
   lane_vectors(folder);
   trk_vectors(folder);
+  chirp_vectors(folder);
   cordic_bounds();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

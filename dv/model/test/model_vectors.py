@@ -800,6 +800,260 @@ def trk_cases(rng, folder):
         check(len(modes) > 2, f"trk case {index}: several lock states")
 
 
+# FFT engine and chirp stage
+
+
+def fft_twiddles(size):
+    i = np.arange(size // 8 + 1)
+    cos = np.floor(2 ** 17 * np.cos(2 * np.pi * i / size) + 0.5).astype(np.int64)
+    sin = np.floor(2 ** 17 * np.sin(2 * np.pi * i / size) + 0.5).astype(np.int64)
+    e = np.arange(size)
+    o, r = 8 * e // size, e % (size // 8)
+    ri = size // 8 - r
+    c = np.choose(o, [cos[r], sin[ri], -sin[r], -cos[ri], -cos[r], -sin[ri], sin[r], cos[ri]])
+    s = np.choose(o, [sin[r], cos[ri], cos[r], sin[ri], -sin[r], -cos[ri], -cos[r], -sin[ri]])
+    return c, s
+
+
+def fft_stage(re, im, halving):
+    if halving:
+        re = re // 2 + (re % 4 == 3)
+        im = im // 2 + (im % 4 == 3)
+    return np.clip(re, -2 ** 21, 2 ** 21 - 1), np.clip(im, -2 ** 21, 2 ** 21 - 1)
+
+
+def fft_rot(re, im, inverse):
+    return (-im, re) if inverse else (im, -re)
+
+
+def fft_twiddle(re, im, c, s, inverse):
+    if inverse:
+        out_re, out_im = re * c - im * s, im * c + re * s
+    else:
+        out_re, out_im = re * c + im * s, im * c - re * s
+    return (np.clip((out_re + 2 ** 16) >> 17, -2 ** 21, 2 ** 21 - 1),
+            np.clip((out_im + 2 ** 16) >> 17, -2 ** 21, 2 ** 21 - 1))
+
+
+def bit_reverse(values, bits):
+    out = np.zeros_like(values)
+    for b in range(bits):
+        out |= ((values >> b) & 1) << (bits - 1 - b)
+    return out
+
+
+def fft_reference(re, im, inverse, schedule):
+    """The engine's stages on lanes of shape (4, N/4); returns the natural-order output and the exponent."""
+    size = len(re)
+    n = size.bit_length() - 1
+    lanes = size // 4
+    y_re = np.asarray(re, dtype=np.int64).reshape(lanes, 4).T.copy()
+    y_im = np.asarray(im, dtype=np.int64).reshape(lanes, 4).T.copy()
+    t = np.arange(lanes)
+    for stage in range(n - 2):
+        span = lanes >> (stage + 1)
+        halving = (schedule >> stage) & 1
+        a_re = y_re.reshape(4, -1, 2, span)[:, :, 0, :]
+        a_im = y_im.reshape(4, -1, 2, span)[:, :, 0, :]
+        b_re = y_re.reshape(4, -1, 2, span)[:, :, 1, :].copy()
+        b_im = y_im.reshape(4, -1, 2, span)[:, :, 1, :].copy()
+        if stage % 2:
+            odd = (np.arange(b_re.shape[1]) % 2 == 1)[None, :, None]
+            r_re, r_im = fft_rot(b_re, b_im, inverse)
+            b_re, b_im = np.where(odd, r_re, b_re), np.where(odd, r_im, b_im)
+        top = fft_stage(a_re + b_re, a_im + b_im, halving)
+        bottom = fft_stage(a_re - b_re, a_im - b_im, halving)
+        y_re = np.stack([top[0], bottom[0]], axis=2).reshape(4, lanes)
+        y_im = np.stack([top[1], bottom[1]], axis=2).reshape(4, lanes)
+        block = 4 * span
+        if stage % 2 and block >= 16:
+            c_table, s_table = fft_twiddles(block)
+            lb = block.bit_length() - 1
+            r = t % block
+            e = (r % (block // 4)) * (((r >> (lb - 1)) & 1) + 2 * ((r >> (lb - 2)) & 1))
+            y_re, y_im = fft_twiddle(y_re, y_im, c_table[e][None, :], s_table[e][None, :], inverse)
+    c_table, s_table = fft_twiddles(size)
+    m = bit_reverse(t, n - 2)
+    for k in range(1, 4):
+        e = (k * m) % size
+        y_re[k], y_im[k] = fft_twiddle(y_re[k], y_im[k], c_table[e], s_table[e], inverse)
+    ha, hb = (schedule >> (n - 2)) & 1, (schedule >> (n - 1)) & 1
+    u0 = fft_stage(y_re[0] + y_re[2], y_im[0] + y_im[2], ha)
+    u1 = fft_stage(y_re[1] + y_re[3], y_im[1] + y_im[3], ha)
+    u2 = fft_stage(y_re[0] - y_re[2], y_im[0] - y_im[2], ha)
+    u3 = fft_stage(y_re[1] - y_re[3], y_im[1] - y_im[3], ha)
+    w = fft_rot(u3[0], u3[1], inverse)
+    z = [fft_stage(u0[0] + u1[0], u0[1] + u1[1], hb), fft_stage(u0[0] - u1[0], u0[1] - u1[1], hb),
+         fft_stage(u2[0] + w[0], u2[1] + w[1], hb), fft_stage(u2[0] - w[0], u2[1] - w[1], hb)]
+    out_re, out_im = np.zeros(size, dtype=np.int64), np.zeros(size, dtype=np.int64)
+    for k in range(4):
+        index = bit_reverse(4 * t + k, n)
+        out_re[index], out_im[index] = z[k]
+    return out_re, out_im, bin((schedule & ((1 << n) - 1))).count("1")
+
+
+def cordic_array(x, y, angle):
+    """Rotation mode on arrays, with the fold of the first stage."""
+    x, y, z = (np.asarray(v, dtype=np.int64).copy() for v in (x, y, angle))
+    fold = (z >> 31) != ((z >> 30) & 1)
+    z = np.where(fold, (z + 2 ** 31) % 2 ** 32, z)
+    x, y = np.where(fold, -x, x), np.where(fold, -y, y)
+    for i in range(ITER):
+        d = np.where(z < 2 ** 31, 1, -1)
+        x, y, z = x - d * (y >> i), y + d * (x >> i), (z - d * ATAN[i]) % 2 ** 32
+    return x, y
+
+
+def chirp_window_reference(snapshot, code, rate, increment, delay):
+    size = 16384 if rate else 4096
+    ms = 4 if rate else 10
+    k = np.arange(ms * size, dtype=np.int64)
+    byte = snapshot[(0 if rate else 6 * size) + k].astype(np.int64)
+    level_i = 2 * (((byte & 15) ^ 8) - 8) + 1
+    level_q = 2 * (((byte >> 4) ^ 8) - 8) + 1
+    t = ((k * increment) % 2 ** 32) >> 24
+    table = np.arange(256)
+    cos = np.sign(np.cos(2 * np.pi * table / 256)) * np.floor(np.abs(127 * np.cos(2 * np.pi * table / 256)) + 0.5)
+    sin = np.sign(np.sin(2 * np.pi * table / 256)) * np.floor(np.abs(127 * np.sin(2 * np.pi * table / 256)) + 0.5)
+    cos, sin = cos.astype(np.int64)[t], sin.astype(np.int64)[t]
+    sign = 1 - 2 * code[(k - delay) % size].astype(np.int64)
+    re = sign * (level_i * cos + level_q * sin)
+    im = sign * (level_q * cos - level_i * sin)
+    group = 256 if rate else 64
+    re, im = re.reshape(-1, group).sum(axis=1), im.reshape(-1, group).sum(axis=1)
+    if rate:
+        re, im = (re + 2) // 4, (im + 2) // 4
+    return re, im
+
+
+def chirp_reference(y_re, y_im):
+    """The flip test, the three engine passes and the interpolation of a decimated window."""
+    count = len(y_re)
+    ms = count // 64
+    y_re, y_im = np.array(y_re, dtype=np.int64), np.array(y_im, dtype=np.int64)
+    z_re, z_im = y_re.reshape(ms, 64).sum(axis=1), y_im.reshape(ms, 64).sum(axis=1)
+    b = int(np.bitwise_or.reduce(np.concatenate([np.abs(z_re), np.abs(z_im)]))).bit_length()
+    a_re, a_im = z_re >> max(b - 14, 0), z_im >> max(b - 14, 0)
+    w_re = a_re[1:] * a_re[:-1] + a_im[1:] * a_im[:-1]
+    w_im = a_im[1:] * a_re[:-1] - a_re[1:] * a_im[:-1]
+    total_re, total_im = int(w_re.sum()) >> 18, int(w_im.sum()) >> 18
+    tests = (w_re >> 14) * total_re + (w_im >> 14) * total_im
+    flip = int(tests.min()) < 0
+    boundary = int(np.argmin(tests)) + 1 if flip else 0
+    if flip:
+        y_re[64 * boundary:], y_im[64 * boundary:] = -y_re[64 * boundary:], -y_im[64 * boundary:]
+    c = int(np.bitwise_or.reduce(np.concatenate([np.abs(y_re), np.abs(y_im)]))).bit_length()
+    n = np.arange(count, dtype=np.int64)
+    g_re, g_im = np.zeros(4096, dtype=np.int64), np.zeros(4096, dtype=np.int64)
+    g_re[:count], g_im[:count] = cordic_array(y_re << (19 - c), y_im << (19 - c),
+                                              ((n << 26) - (n * n << 17)) % 2 ** 32)
+    i = np.arange(count + 511, dtype=np.int64) - count + 1
+    h_re, h_im = np.zeros(4096, dtype=np.int64), np.zeros(4096, dtype=np.int64)
+    h_re[:count + 511], h_im[:count + 511] = cordic_array(np.full(len(i), 524288), np.zeros(len(i)),
+                                                          (i * i << 17) % 2 ** 32)
+    long_window = count == 640
+    h_re, h_im, e_h = fft_reference(h_re, h_im, False, 0x0FF)
+    g_re, g_im, e_g = fft_reference(g_re, g_im, False, 0xFFC if long_window else 0xFF0)
+    p_re = np.clip((g_re * h_re - g_im * h_im + 2 ** 18) >> 19, -2 ** 21, 2 ** 21 - 1)
+    p_im = np.clip((g_re * h_im + g_im * h_re + 2 ** 18) >> 19, -2 ** 21, 2 ** 21 - 1)
+    x_re, x_im, e_i = fft_reference(p_re, p_im, True, 0xE00 if long_window else 0xF00)
+    out_re, out_im = x_re[count - 1:count + 511], x_im[count - 1:count + 511]
+    r_re = np.clip((out_re + 32) // 64, -32768, 32767)
+    r_im = np.clip((out_im + 32) // 64, -32768, 32767)
+    power = r_re * r_re + r_im * r_im
+    peak = int(np.argmax(power))
+    delta = 0
+    if 0 < peak < 511:
+        low, mid, high = (int(v) for v in power[peak - 1:peak + 2])
+        den = 2 * mid - low - high
+        if den:
+            delta = (128 * abs(high - low)) // den
+            delta = -delta if high < low else delta
+    offset = 1000 * (peak - 256) + (125 * delta + 16) // 32
+    return dict(flip=int(flip), boundary=boundary, c=c, e_h=e_h, e_g=e_g, e_i=e_i, peak=peak, delta=delta,
+                offset=offset, tests=[int(v) for v in tests], out_re=out_re, out_im=out_im, power=power,
+                corrected=(y_re, y_im))
+
+
+def chirp_sqnr(result, y_re, y_im):
+    """The chirp outputs scaled back against the z-transform of the corrected window, in dB."""
+    count = len(y_re)
+    gain = 1.0
+    for i in range(ITER):
+        gain *= math.sqrt(1 + 2.0 ** (-2 * i))
+    j = np.arange(512)
+    n = np.arange(count)
+    exact = (np.asarray(y_re, float) + 1j * np.asarray(y_im, float)) @ np.exp(-2j * np.pi * np.outer(n, j - 256) / 2 ** 14)
+    scale = 2.0 ** (result["e_h"] + result["e_g"] + result["e_i"] + result["c"]) / (524288 * 4096 * gain ** 2)
+    seen = (result["out_re"] + 1j * result["out_im"]) * np.exp(-1j * np.pi * j * j / 2 ** 14) * scale
+    return 10 * math.log10(np.sum(np.abs(exact) ** 2) / np.sum(np.abs(seen - exact) ** 2))
+
+
+def chirp_cases(rng, folder):
+    def tone(count, hz, amplitude, noise, flip_ms=None):
+        n = np.arange(count)
+        v = amplitude * np.exp(2j * np.pi * (hz / 64000.0) * n + 1j * rng.uniform(0, 2 * np.pi))
+        if flip_ms is not None:
+            v[n >= flip_ms * 64] *= -1
+        v = v + noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
+        return np.round(v.real).astype(np.int64), np.round(v.imag).astype(np.int64)
+
+    limit = 243840
+    cases = []
+    for count in (640, 256):
+        cases.append(tone(count, 312.7, 150000, 2000))
+        cases.append(tone(count, -71.3, 90000, 30000, flip_ms=4.27 if count == 640 else 2.4))
+        cases.append(tone(count, -871.3, 90000, 30000))
+        cases.append(tuple(np.round(rng.normal(0, 6000, (2, count))).astype(np.int64)))
+        cases.append(tuple(rng.integers(-limit, limit + 1, (2, count))))
+        cases.append(tuple(rng.choice([-limit, limit], (2, count))))
+        cases.append(tone(count, 990.0, 2.0, 0.6))
+        cases.append(tone(count, -1000.0, 200000, 1000))
+        cases.append(tone(count, 3.90625 * 17, 200000, 0))
+    cases.append((np.zeros(640, dtype=np.int64), np.zeros(640, dtype=np.int64)))
+    worst = {640: 1e9, 256: 1e9}
+    for index, (y_re, y_im) in enumerate(cases):
+        y_re = np.clip(y_re, -limit, limit)
+        y_im = np.clip(y_im, -limit, limit)
+        result = chirp_reference(y_re, y_im)
+        if np.any(result["out_re"]) or np.any(result["out_im"]):
+            sqnr = chirp_sqnr(result, *result["corrected"])
+            worst[len(y_re)] = min(worst[len(y_re)], sqnr)
+            check(sqnr >= 60.0, f"chirp case {index}: SQNR {sqnr:.1f} dB against the z-transform")
+        with open(os.path.join(folder, f"chirp_{index}.txt"), "w") as f:
+            f.write(f"{len(y_re)}\n")
+            f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(y_re, y_im)) + "\n")
+            f.write(" ".join(str(result[k]) for k in ["flip", "boundary", "c", "e_h", "e_g", "e_i", "peak", "delta",
+                                                       "offset"]) + "\n")
+            f.write(" ".join(str(v) for v in result["tests"]) + "\n")
+            f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(result["out_re"], result["out_im"])) + "\n")
+            f.write(" ".join(str(int(v)) for v in result["power"]) + "\n")
+    check(chirp_reference(*cases[1])["boundary"] in (4, 5), "chirp case 1: the flip at 4.27 ms is found")
+    check(chirp_reference(*cases[10])["boundary"] == 2, "chirp case 10: the flip at 2.4 ms is found")
+    check(chirp_reference(*cases[0])["flip"] == 0, "chirp case 0: no flip on a clean tone")
+    print(f"model_vectors: chirp SQNR at least {worst[640]:.1f} dB (10 ms), {worst[256]:.1f} dB (4 ms)")
+    with open(os.path.join(folder, "chirp_count.txt"), "w") as f:
+        f.write(f"{len(cases)}\n")
+
+    for index, rate in enumerate((0, 1, 0)):
+        snapshot = rng.integers(0, 256, 65536).astype(np.uint8)
+        size = 16384 if rate else 4096
+        code = rng.integers(0, 2, size).astype(np.uint8)
+        increment = int(rng.integers(0, 2 ** 32))
+        delay = int(rng.integers(0, size))
+        if index == 2:
+            snapshot[:] = 0x77
+            code[:] = 0
+            delay = 0
+        y_re, y_im = chirp_window_reference(snapshot, code, rate, increment, delay)
+        check(int(np.max(np.abs(np.concatenate([y_re, y_im])))) <= 243840, f"chirp window {index} within 243,840")
+        snapshot.tofile(os.path.join(folder, f"chirp_window_{index}_snapshot.bin"))
+        code.tofile(os.path.join(folder, f"chirp_window_{index}_code.bin"))
+        with open(os.path.join(folder, f"chirp_window_{index}.txt"), "w") as f:
+            f.write(f"{rate} {increment} {delay}\n")
+            f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(y_re, y_im)) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
@@ -813,6 +1067,7 @@ def main():
     lane_cases(rng, args.out)
     closed_forms(rng)
     trk_cases(rng, args.out)
+    chirp_cases(rng, args.out)
     for what in failures[:20]:
         print(f"model_vectors: FAIL {what}")
     print(f"model_vectors: {len(failures)} closed-form checks failed")
