@@ -181,12 +181,12 @@ output, which is the tick a fixed number of ticks after the tick that took input
 build          ticks from input to output   cycles from in_valid to out_valid
                                             when the engine ticks every cycle
 =============  ===========================  =====================================
-large          4,147                        4,149
-small          1,067                        1,069
+large          4,153                        4,155
+small          1,072                        1,074
 =============  ===========================  =====================================
 
-The last output beat of a transform therefore leaves 4,149 cycles after its last input
-beat in the large build (1,069 in the small build) when the engine ticks every cycle,
+The last output beat of a transform therefore leaves 4,155 cycles after its last input
+beat in the large build (1,074 in the small build) when the engine ticks every cycle,
 which it does in the drain. Both sizes have the same latency in the large build.
 
 Accuracy

@@ -17,6 +17,10 @@ module kg_fft_cmul (
   localparam integer T_SPLIT = 9;
   localparam integer X_SPLIT = 11;
   localparam integer PIECE_W = 22;
+  localparam integer T_LOW_W = 5;
+  localparam integer T_HIGH_W = T_SPLIT - T_LOW_W;
+  localparam integer LOW_PRODUCT_W = 17;
+  localparam integer HIGH_PRODUCT_W = 16;
   localparam integer FRAC = 17;
   localparam integer SUM_W = DW + TW + 2;
   localparam integer OUT_W = SUM_W - FRAC;
@@ -35,9 +39,10 @@ module kg_fft_cmul (
   output reg [CW-1:0] y_data;
 
   // The sums are re c (+/-) im s and im c (+/-) re s plus 2^16. Each product is split into four
-  // pieces by the upper and lower parts of both factors, a negated piece is inverted and its
-  // one added back with the constant, and the pieces are added in a lower part of FRAC bits
-  // and an upper part, which the last cycle joins with the carries of the lower part.
+  // pieces by the upper and lower parts of both factors. A piece is multiplied in two halves of
+  // its twiddle part, which the next cycle joins. A negated piece is inverted and its one added
+  // back with the constant, and the pieces are added in a lower part of FRAC bits and an upper
+  // part, which the last cycle joins with the carries of the lower part.
 
   // pieces: product 0 re c, 1 im s, 2 im c, 3 re s; piece 0 both upper parts (weight 2^20),
   // 1 upper data by lower twiddle (2^11), 2 lower data by upper twiddle (2^9), 3 both lower
@@ -72,20 +77,40 @@ module kg_fft_cmul (
         // the upper data part is signed, every other part unsigned
         wire signed [X_SPLIT+1:0] x_value = (X_UPPER != 0) ?
             {x_part[X_SPLIT-1], x_part[X_SPLIT-1], x_part} : {2'b00, x_part};
-        wire signed [T_SPLIT:0] t_value = {1'b0, t_part};
-        wire signed [PIECE_W-1:0] product = x_value * t_value;
+        wire signed [T_LOW_W:0] t_low = {1'b0, t_part[T_LOW_W-1:0]};
+        wire signed [T_HIGH_W:0] t_high = {1'b0, t_part[T_SPLIT-1:T_LOW_W]};
+        wire signed [LOW_PRODUCT_W-1:0] low_product = x_value * t_low;
+        wire signed [HIGH_PRODUCT_W-1:0] high_product = x_value * t_high;
 
-        // inverted when negated
+        // half products
+        reg [LOW_PRODUCT_W-1:0] low_product_q;
+        reg [HIGH_PRODUCT_W-1:0] high_product_q;
+        (* keep *) reg flip_mid;
+
         always @(posedge clk) begin
           if (ce) begin
-            piece_q[4*p+k] <= product ^ {PIECE_W{flip}};
+            low_product_q <= low_product;
+            high_product_q <= high_product;
+            flip_mid <= flip;
+          end
+        end
+
+        // joined, and inverted when negated
+        wire [PIECE_W-1:0] piece = {
+          {(PIECE_W - LOW_PRODUCT_W) {low_product_q[LOW_PRODUCT_W-1]}}, low_product_q
+        } + ({{(PIECE_W - HIGH_PRODUCT_W) {high_product_q[HIGH_PRODUCT_W-1]}}, high_product_q} <<
+            T_LOW_W);
+
+        always @(posedge clk) begin
+          if (ce) begin
+            piece_q[4*p+k] <= piece ^ {PIECE_W{flip_mid}};
           end
         end
 
         if (k == 0) begin : g_flip
           always @(posedge clk) begin
             if (ce) begin
-              flip_q[p] <= flip;
+              flip_q[p] <= flip_mid;
             end
           end
         end

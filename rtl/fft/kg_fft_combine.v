@@ -39,7 +39,8 @@ module kg_fft_combine (
   localparam integer SCALE_B_BIT = SCHED_LSB + LOG2_MAX - 1;
   localparam integer SMALL_SHIFT = LOG2_MAX - 12;
   localparam integer LEAD = 3;
-  localparam integer STAGE_A = 5;
+  localparam integer ROT_LATENCY = 5;
+  localparam integer STAGE_A = ROT_LATENCY + 1;
   localparam integer LAST_LARGE = (1 << POS_W) - 1;
   localparam integer LAST_SMALL = 1023;
 
@@ -107,19 +108,19 @@ module kg_fft_combine (
 
   // rotate lanes 1 to 3, delay lane 0 to match
   wire [LANES*CW-1:0] rot_data;
-  reg [CW-1:0] lane0_q[0:3];
+  reg [CW-1:0] lane0_q[0:ROT_LATENCY-1];
   integer i;
 
   always @(posedge clk) begin
     if (ce) begin
       lane0_q[0] <= x_data[CW-1:0];
-      for (i = 1; i < 4; i = i + 1) begin
+      for (i = 1; i < ROT_LATENCY; i = i + 1) begin
         lane0_q[i] <= lane0_q[i-1];
       end
     end
   end
 
-  assign rot_data[CW-1:0] = lane0_q[3];
+  assign rot_data[CW-1:0] = lane0_q[ROT_LATENCY-1];
 
   genvar lane;
   generate

@@ -34,7 +34,8 @@ module kg_fft_engine (
   localparam integer SMALL_STAGES = 12;
   localparam integer LAST_LARGE = (1 << POS_W) - 1;
   localparam integer LAST_SMALL = 1023;
-  localparam integer COMBINE_LATENCY = 8;
+  localparam integer TWIDDLE_LATENCY = 5;
+  localparam integer COMBINE_LATENCY = 9;
 
   // ticks from the engine input register to the input of lane stage s
   function integer stage_offset;
@@ -45,7 +46,7 @@ module kg_fft_engine (
       for (j = 0; j < count; j = j + 1) begin
         stage_offset = stage_offset + (1 << (LANE_STAGES - 1 - j)) + 2;
         if ((j % 2 == 1) && ((4 << (LANE_STAGES - 1 - j)) >= 16)) begin
-          stage_offset = stage_offset + 4;
+          stage_offset = stage_offset + TWIDDLE_LATENCY;
         end
       end
     end

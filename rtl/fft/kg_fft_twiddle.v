@@ -28,7 +28,7 @@ module kg_fft_twiddle (
   localparam integer CW = 2 * KG_FFT_DW;
   localparam integer INVERSE_BIT = POS_W + 1;
   localparam integer LEAD = 3;
-  localparam integer MUL_LATENCY = 4;
+  localparam integer MUL_LATENCY = 5;
 
   input wire clk;
   input wire rst_n;

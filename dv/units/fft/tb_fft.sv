@@ -4,7 +4,7 @@ module tb_fft;
 
   parameter integer LOG2_MAX = 14;
   parameter integer MAX_CYCLES = 200000;
-  parameter integer LATENCY = 4149;
+  parameter integer LATENCY = 4155;
 
   localparam integer LANES = 4;
   localparam integer BEAT_W = LANES * 44;

@@ -26,9 +26,9 @@ UNIT_TESTS += test-fft
 test-fft: test-fft-large test-fft-small
 
 test-fft-large:
-	$(call fft_run,large,main,14,large,4149,1,)
-	$(call fft_run,large_reset,reset,14,large,4149,3,$(call SIM_RANDOM_STATE,7,kg_fft_engine))
+	$(call fft_run,large,main,14,large,4155,1,)
+	$(call fft_run,large_reset,reset,14,large,4155,3,$(call SIM_RANDOM_STATE,7,kg_fft_engine))
 
 test-fft-small:
-	$(call fft_run,small,main,12,small,1069,2,)
-	$(call fft_run,small_reset,reset,12,small,1069,4,$(call SIM_RANDOM_STATE,11,kg_fft_engine))
+	$(call fft_run,small,main,12,small,1074,2,)
+	$(call fft_run,small_reset,reset,12,small,1074,4,$(call SIM_RANDOM_STATE,11,kg_fft_engine))
