@@ -331,6 +331,10 @@ module kg_top (
   wire [KG_TRK_EVT_W-1:0] trk_evt;
   wire [KG_MEAS_EVT_W-1:0] meas_evt;
 
+  // soft reset abort of the acquisition jobs
+  wire sr_abort;
+  wire sr_abort_done;
+
   // host interface and dma
   kg_host_top u_host (
       .clk(clk),
@@ -414,7 +418,9 @@ module kg_top (
       .ld_err(ld_err),
       .ld_wr_valid(ld_wr_valid),
       .ld_wr_addr(ld_wr_addr),
-      .ld_wr_data(ld_wr_data)
+      .ld_wr_data(ld_wr_data),
+      .sr_abort(sr_abort),
+      .sr_abort_done(sr_abort_done)
   );
 
   // the host window answers inside the host unit
@@ -695,6 +701,8 @@ module kg_top (
       .ho_carr_rate(ho_carr_rate),
       .ho_resp_valid(ho_resp_valid),
       .ho_resp_status(ho_resp_status),
+      .sr_abort(sr_abort),
+      .sr_abort_done(sr_abort_done),
       .evt(acq_evt)
   );
 
@@ -815,7 +823,7 @@ module kg_top (
 
   // measurement unit
   kg_meas_top #(
-      .NB(NB),
+      .NB (NB),
       .NCH(NCH)
   ) u_meas (
       .clk(clk),
@@ -867,9 +875,9 @@ module kg_top (
       assign evt[KG_IRQ_IC_BASE+:2*KG_IC_EVT_W] = {{KG_IC_EVT_W{1'b0}}, ic_evt};
     end
   endgenerate
-  assign evt[KG_IRQ_ACQ_BASE+:KG_ACQ_EVT_W] = acq_evt;
+  assign evt[KG_IRQ_ACQ_BASE+:KG_ACQ_EVT_W]   = acq_evt;
   assign evt[KG_IRQ_CORR_BASE+:KG_CORR_EVT_W] = corr_evt;
-  assign evt[KG_IRQ_TRK_BASE+:KG_TRK_EVT_W] = trk_evt;
+  assign evt[KG_IRQ_TRK_BASE+:KG_TRK_EVT_W]   = trk_evt;
   assign evt[KG_IRQ_MEAS_BASE+:KG_MEAS_EVT_W] = meas_evt;
 
 endmodule

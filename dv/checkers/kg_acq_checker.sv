@@ -20,7 +20,16 @@ module kg_acq_checker #(
     input logic         fft_in_size,
     input logic         ho_valid,
     input logic         cap_start,
-    input logic         ld_req
+    input logic         ld_req,
+    input logic         search_start,
+    input logic         pass_start,
+    input logic         dwell_start,
+    input logic         chirp_start,
+    input logic [  7:0] host_tag,
+    input logic         reacq_valid,
+    input logic [  7:0] reacq_tag,
+    input logic         sr_abort,
+    input logic         sr_abort_done
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -33,6 +42,9 @@ module kg_acq_checker #(
 
   localparam logic [4:0] ST_IDLE = 5'd0;
   localparam logic [4:0] ST_POP = 5'd1;
+  localparam logic [4:0] ST_HANDOFF = 5'd13;
+  localparam logic [4:0] ST_HO_RUN = 5'd14;
+  localparam logic [2:0] STATUS_SOFT_RESET = 3'd7;
 
   // jobs in the queue plus the one in progress
   logic in_flight;
@@ -130,6 +142,79 @@ module kg_acq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       fft_in_valid && fft_in_first |-> (FFT_LOG2_MAX == 14) || !fft_in_size);
 
+  // soft reset: no push is entered and no step of a job starts while sr_abort is high
+  a_abort_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      sr_abort |-> !host_push && !reacq_ready);
+
+  a_abort_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      sr_abort |=> !(cap_start || ld_req || search_start || pass_start || dwell_start ||
+                     chirp_start))
+  else $error("a job step started during the soft reset abort");
+
+  // a job that reached its handoff step keeps its own result
+  logic job_in_handoff;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_in_handoff <= 1'b0;
+    else if (ctrl_state == ST_IDLE) job_in_handoff <= 1'b0;
+    else if (ctrl_state == ST_HANDOFF || ctrl_state == ST_HO_RUN) job_in_handoff <= 1'b1;
+  end
+
+  a_abort_status :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      $rose(res_valid) && $past(sr_abort) && $past(sr_abort, 2) && !job_in_handoff |->
+      res_rec[18:16] == STATUS_SOFT_RESET)
+  else $error("result offered during the soft reset abort without status 7");
+
+  a_abort_status_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      res_valid && res_rec[18:16] == STATUS_SOFT_RESET |-> sr_abort);
+
+  // exactly one result per accepted tag: a result needs an open job of its tag, and when the
+  // abort is done no accepted job is left without its result
+  int unsigned pushed_of_tag[256];
+  int unsigned results_of_tag[256];
+  int unsigned pushed_total;
+  int unsigned results_total;
+  logic pushed;
+  logic [7:0] pushed_tag;
+  logic [7:0] taken_tag;
+  assign pushed = host_push || (reacq_valid && reacq_ready);
+  assign pushed_tag = host_push ? host_tag : reacq_tag;
+  assign taken_tag = res_rec[15:8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 256; t++) pushed_of_tag[t] <= 0;
+      pushed_total <= 0;
+    end else if (pushed) begin
+      pushed_of_tag[pushed_tag] <= pushed_of_tag[pushed_tag] + 1;
+      pushed_total <= pushed_total + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 256; t++) results_of_tag[t] <= 0;
+      results_total <= 0;
+    end else if (res_valid && res_ready) begin
+      results_of_tag[taken_tag] <= results_of_tag[taken_tag] + 1;
+      results_total <= results_total + 1;
+    end
+  end
+
+  a_result_of_open_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      res_valid && res_ready |-> results_of_tag[taken_tag] < pushed_of_tag[taken_tag])
+  else $error("result for a tag with no job waiting");
+
+  a_abort_done_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      sr_abort_done |-> sr_abort && results_total == pushed_total && !res_valid && queue_depth == 6'd0 &&
+      jobs_in == jobs_done)
+  else $error("soft reset abort done with a job left without its result");
+
   a_pop_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) pop |-> ctrl_state == ST_POP);
 
@@ -200,7 +285,16 @@ bind kg_acq_top kg_acq_checker #(
     .fft_in_size(fft_in_size),
     .ho_valid(ho_valid),
     .cap_start(cap_start),
-    .ld_req(ld_req)
+    .ld_req(ld_req),
+    .search_start(search_start),
+    .pass_start(pass_start),
+    .dwell_start(dwell_start),
+    .chirp_start(chirp_start),
+    .host_tag(host_job[7:0]),
+    .reacq_valid(reacq_valid),
+    .reacq_tag(reacq_job[7:0]),
+    .sr_abort(sr_abort),
+    .sr_abort_done(sr_abort_done)
 );
 
 bind kg_acq_bank kg_acq_bank_checker #(

@@ -43,7 +43,13 @@ module kg_host_checker (
     input logic         load_idle,
     input logic [ 95:0] ring_wr,
     input logic [ 95:0] ring_rd,
-    input logic [ 14:0] ring_size
+    input logic [ 14:0] ring_size,
+    input logic         sr_abort,
+    input logic         sr_abort_done,
+    input logic         res_empty,
+    input logic         soft_busy,
+    input logic         soft_drain,
+    input logic         soft_req
 );
 
   // a flop behind a reset synchronizer that powers up asserted sees no reset edge and keeps
@@ -207,6 +213,25 @@ module kg_host_checker (
       eng_rst_n
   ) |-> dma_idle && load_idle && !m_axi_wvalid && !m_axi_awvalid && !m_axi_arvalid);
 
+  // soft reset: the abort step covers the drain, and ends only when the controller is done
+  // and the last result has left the buffer
+  a_abort_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) sr_abort |-> soft_busy);
+
+  a_abort_until_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      $fell(sr_abort) |-> soft_req)
+  else $error("sr_abort fell before the engine reset");
+
+  a_abort_before_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      $rose(soft_drain) |-> $past(sr_abort && sr_abort_done && res_empty))
+  else $error("drain started before every aborted job's result was written");
+
+  a_abort_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      $rose(soft_busy) |-> sr_abort);
+
   // ring indices
   genvar r;
   generate
@@ -322,7 +347,13 @@ bind kg_host_top kg_host_checker u_host_checker (
     .load_idle(load_idle),
     .ring_wr(ring_wr),
     .ring_rd(ring_rd),
-    .ring_size(ring_size)
+    .ring_size(ring_size),
+    .sr_abort(sr_abort),
+    .sr_abort_done(sr_abort_done),
+    .res_empty(res_empty),
+    .soft_busy(soft_busy),
+    .soft_drain(soft_drain),
+    .soft_req(soft_req)
 );
 
 bind kg_host_rec_fifo kg_host_fifo_checker u_fifo_checker (

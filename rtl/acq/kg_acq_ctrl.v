@@ -1,6 +1,8 @@
 module kg_acq_ctrl (
     clk,
     rst_n,
+    sr_abort,
+    sr_abort_done,
     queue_depth,
     pop,
     pop_valid,
@@ -107,6 +109,8 @@ module kg_acq_ctrl (
 
   input wire clk;
   input wire rst_n;
+  input wire sr_abort;
+  output wire sr_abort_done;
   input wire [5:0] queue_depth;
   output wire pop;
   input wire pop_valid;
@@ -350,6 +354,8 @@ module kg_acq_ctrl (
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
+      .sr_abort_done(sr_abort_done),
       .queue_depth(queue_depth),
       .pop(pop),
       .pop_valid(pop_valid),

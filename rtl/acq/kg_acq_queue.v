@@ -1,6 +1,7 @@
 module kg_acq_queue (
     clk,
     rst_n,
+    sr_abort,
     host_push,
     host_job,
     reacq_valid,
@@ -29,6 +30,7 @@ module kg_acq_queue (
 
   input wire clk;
   input wire rst_n;
+  input wire sr_abort;
   input wire host_push;
   input wire [KG_JOB_W-1:0] host_job;
   input wire reacq_valid;
@@ -61,7 +63,7 @@ module kg_acq_queue (
 
   // host first; the tracking unit retries while its ready is low
   assign full = (depth == QUEUE_SIZE);
-  assign reacq_ready = !full && !host_push;
+  assign reacq_ready = !full && !host_push && !sr_abort;
   assign reacq_push = reacq_valid && reacq_ready;
   assign push = (host_push && !full) || reacq_push;
   assign do_pop = pop && (depth != 0);

@@ -1,6 +1,7 @@
 module kg_acq_regs (
     clk,
     rst_n,
+    sr_abort,
     rb_req,
     rb_write,
     rb_addr,
@@ -53,6 +54,7 @@ module kg_acq_regs (
 
   input wire clk;
   input wire rst_n;
+  input wire sr_abort;
   input wire rb_req;
   input wire rb_write;
   input wire [KG_RB_AW-1:0] rb_addr;
@@ -162,7 +164,7 @@ module kg_acq_regs (
 
   assign write_ok = req_q && write_q && hit && writable && strb_ok_q;
   // pushes and flushes are decoded as the request is taken, so that the queue sees a register
-  assign host_push = push_hit_q && !queue_full;
+  assign host_push = push_hit_q && !queue_full && !sr_abort;
   assign push_refused = push_hit_q && queue_full;
   assign flush = flush_hit_q && wdata_q[0];
 
@@ -202,7 +204,7 @@ module kg_acq_regs (
       end
       rb_ack <= req_q;
       rb_err <= req_q && (!hit || (write_q && (!writable || !strb_ok_q)) ||
-          (write_q && addr_q == OFS_PUSH && queue_full));
+          (write_q && addr_q == OFS_PUSH && (queue_full || sr_abort)));
       rb_rdata <= (req_q && !write_q && hit) ? read_value : {KG_RB_DW{1'b0}};
     end
   end

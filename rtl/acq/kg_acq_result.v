@@ -204,7 +204,7 @@ module kg_acq_result (
         evt_handoff_refused <= (res_rec[26:24] == KG_HO_REFUSED_BUSY[2:0]) ||
             (res_rec[26:24] == KG_HO_REFUSED_TIMELINE[2:0]) ||
             (res_rec[26:24] == KG_HO_REFUSED_GENERATION[2:0]);
-        evt_flush_done <= flush_last;
+        evt_flush_done <= flush_last && (res_rec[18:16] != KG_RES_SOFT_RESET[2:0]);
       end
     end
   end

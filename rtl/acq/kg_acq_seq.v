@@ -1,6 +1,8 @@
 module kg_acq_seq (
     clk,
     rst_n,
+    sr_abort,
+    sr_abort_done,
     queue_depth,
     pop,
     pop_valid,
@@ -117,6 +119,8 @@ module kg_acq_seq (
 
   input wire clk;
   input wire rst_n;
+  input wire sr_abort;
+  output wire sr_abort_done;
   input wire [5:0] queue_depth;
   output reg pop;
   input wire pop_valid;
@@ -206,9 +210,14 @@ module kg_acq_seq (
   wire [LOG2_MAX-1:0] lag_first = (peak_phase + 1'b1) & index_mask;
 
   assign busy = (state != ST_IDLE);
+  assign sr_abort_done = sr_abort && (state == ST_IDLE) && (queue_depth == 6'd0);
   assign check_load = (state == ST_POP) && pop_valid;
   assign job_clear = (state == ST_POP);
   assign result_build = (state == ST_FINISH);
+
+  // a soft reset ends the job at once, except in the handoff step or once its result is decided
+  wire abortable = (state != ST_IDLE) && (state != ST_POP) && (state != ST_HANDOFF) &&
+      (state != ST_HO_RUN) && (state != ST_FINISH) && (state != ST_RESULT);
 
   // job sequence
   always @(posedge clk or negedge rst_n) begin
@@ -270,235 +279,240 @@ module kg_acq_seq (
         band_broken <= 1'b1;
       end
 
-      case (state)
-        ST_IDLE: begin
-          if (queue_depth != 6'd0 && !pop) begin
-            pop <= 1'b1;
-            state <= ST_POP;
-            cycles <= 32'd0;
-          end
-        end
-        ST_POP: begin
-          if (pop_valid) begin
-            job <= pop_job;
-            job_reacq <= pop_reacq;
-            job_flushed <= pop_flushed;
-            job_last_flushed <= pop_last_flushed;
-            status <= 3'd0;
-            ho_status <= 3'd0;
-            cfar_pass <= 1'b0;
-            dwell_ran <= 1'b0;
-            dwell_confirm <= 1'b0;
-            detected <= 1'b0;
-            origin <= {KG_ORIGIN_W{1'b0}};
-            origin_valid <= 1'b0;
-            dwell_code_phase <= {LOG2_MAX{1'b0}};
-            chirp_ran <= 1'b0;
-            chirp_flagged <= 1'b0;
-            fine_doppler <= 32'd0;
-            dwell_lag <= 2'd1;
-            state <= ST_DECODE;
-          end
-        end
-        ST_DECODE: begin
-          if (job_flushed) begin
-            status <= KG_RES_FLUSHED[2:0];
-            state  <= ST_FINISH;
-          end else if (job_invalid) begin
-            status <= KG_RES_BAD_JOB[2:0];
-            state  <= ST_FINISH;
-          end else begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_SETUP;
-            state <= ST_SETUP;
-          end
-        end
-        ST_SETUP: begin
-          if (arith_done) begin
-            state <= ST_SOURCE;
-          end
-        end
-
-        // snapshot source
-        ST_SOURCE: begin
-          case (source)
-            2'd0: begin
-              cap_start <= 1'b1;
-              capture_gen <= band_gen;
-              band_broken <= band_rst_sel;
-              state <= ST_CAP_WAIT;
+      if (sr_abort && abortable) begin
+        status <= KG_RES_SOFT_RESET[2:0];
+        state  <= ST_FINISH;
+      end else begin
+        case (state)
+          ST_IDLE: begin
+            if (queue_depth != 6'd0 && !pop) begin
+              pop <= 1'b1;
+              state <= ST_POP;
+              cycles <= 32'd0;
             end
-            2'd1: begin
-              if (snap_valid && snap_tag == expected_tag && snap_band == band &&
+          end
+          ST_POP: begin
+            if (pop_valid) begin
+              job <= pop_job;
+              job_reacq <= pop_reacq;
+              job_flushed <= pop_flushed;
+              job_last_flushed <= pop_last_flushed;
+              status <= 3'd0;
+              ho_status <= 3'd0;
+              cfar_pass <= 1'b0;
+              dwell_ran <= 1'b0;
+              dwell_confirm <= 1'b0;
+              detected <= 1'b0;
+              origin <= {KG_ORIGIN_W{1'b0}};
+              origin_valid <= 1'b0;
+              dwell_code_phase <= {LOG2_MAX{1'b0}};
+              chirp_ran <= 1'b0;
+              chirp_flagged <= 1'b0;
+              fine_doppler <= 32'd0;
+              dwell_lag <= 2'd1;
+              state <= ST_DECODE;
+            end
+          end
+          ST_DECODE: begin
+            if (job_flushed) begin
+              status <= KG_RES_FLUSHED[2:0];
+              state  <= ST_FINISH;
+            end else if (job_invalid) begin
+              status <= KG_RES_BAD_JOB[2:0];
+              state  <= ST_FINISH;
+            end else begin
+              arith_start <= 1'b1;
+              arith_task <= TASK_SETUP;
+              state <= ST_SETUP;
+            end
+          end
+          ST_SETUP: begin
+            if (arith_done) begin
+              state <= ST_SOURCE;
+            end
+          end
+
+          // snapshot source
+          ST_SOURCE: begin
+            case (source)
+              2'd0: begin
+                cap_start <= 1'b1;
+                capture_gen <= band_gen;
+                band_broken <= band_rst_sel;
+                state <= ST_CAP_WAIT;
+              end
+              2'd1: begin
+                if (snap_valid && snap_tag == expected_tag && snap_band == band &&
                   snap_rate == rate) begin
-                origin <= snap_origin;
-                origin_valid <= snap_from_capture;
-                capture_gen <= snap_gen;
-                state <= ST_SEARCH_GO;
+                  origin <= snap_origin;
+                  origin_valid <= snap_from_capture;
+                  capture_gen <= snap_gen;
+                  state <= ST_SEARCH_GO;
+                end else begin
+                  status <= KG_RES_REJECT_REUSE[2:0];
+                  state  <= ST_FINISH;
+                end
+              end
+              default: begin
+                ld_req <= 1'b1;
+                state  <= ST_LD_WAIT;
+              end
+            endcase
+          end
+          ST_CAP_WAIT: begin
+            if (cap_done) begin
+              origin <= cap_origin;
+              origin_valid <= 1'b1;
+              snap_origin <= cap_origin;
+              snap_from_capture <= 1'b1;
+              state <= ST_SEARCH_GO;
+            end else if (cap_abort) begin
+              if (band_broken || band_rst_sel || band_gen != capture_gen) begin
+                status <= KG_RES_ABORT_BAND[2:0];
               end else begin
-                status <= KG_RES_REJECT_REUSE[2:0];
-                state  <= ST_FINISH;
+                status <= KG_RES_ABORT_NO_SAMPLES[2:0];
+              end
+              snap_from_capture <= 1'b0;
+              state <= ST_FINISH;
+            end
+          end
+          ST_LD_WAIT: begin
+            if (ld_done) begin
+              state <= ST_SEARCH_GO;
+            end else if (ld_err) begin
+              status <= KG_RES_LOAD_ERROR[2:0];
+              state  <= ST_FINISH;
+            end
+          end
+
+          // search, profile pass and tests
+          ST_SEARCH_GO: begin
+            if (!fft_busy) begin
+              search_start <= 1'b1;
+              state <= ST_SEARCH;
+            end
+          end
+          ST_SEARCH: begin
+            if (search_done) begin
+              pass_start <= 1'b1;
+              state <= ST_PASS;
+            end
+          end
+          ST_PASS: begin
+            if (pass_done) begin
+              arith_start <= 1'b1;
+              arith_task <= TASK_CFAR;
+              state <= ST_CFAR;
+            end
+          end
+          // a peak between three quarters of the CFAR threshold and the threshold gets the dwell
+          // too, and must then pass twice the dwell factor
+          ST_CFAR: begin
+            if (arith_done) begin
+              cfar_pass <= (peak_value != 32'd0) && test_pass;
+              second_chance <= !test_pass;
+              if ((peak_value != 32'd0) && test_pass_low && dwell_enable) begin
+                arith_start <= 1'b1;
+                arith_task <= TASK_DWELL;
+                state <= ST_DWELL_PREP;
+              end else begin
+                detected <= (peak_value != 32'd0) && test_pass;
+                state <= ST_CHIRP_CHECK;
               end
             end
-            default: begin
-              ld_req <= 1'b1;
-              state  <= ST_LD_WAIT;
+          end
+          ST_DWELL_PREP: begin
+            if (arith_done) begin
+              dwell_start <= 1'b1;
+              dwell_ran <= 1'b1;
+              state <= ST_DWELL_RUN;
             end
-          endcase
-        end
-        ST_CAP_WAIT: begin
-          if (cap_done) begin
-            origin <= cap_origin;
-            origin_valid <= 1'b1;
-            snap_origin <= cap_origin;
-            snap_from_capture <= 1'b1;
-            state <= ST_SEARCH_GO;
-          end else if (cap_abort) begin
-            if (band_broken || band_rst_sel || band_gen != capture_gen) begin
-              status <= KG_RES_ABORT_BAND[2:0];
-            end else begin
-              status <= KG_RES_ABORT_NO_SAMPLES[2:0];
-            end
-            snap_from_capture <= 1'b0;
-            state <= ST_FINISH;
           end
-        end
-        ST_LD_WAIT: begin
-          if (ld_done) begin
-            state <= ST_SEARCH_GO;
-          end else if (ld_err) begin
-            status <= KG_RES_LOAD_ERROR[2:0];
-            state  <= ST_FINISH;
-          end
-        end
-
-        // search, profile pass and tests
-        ST_SEARCH_GO: begin
-          if (!fft_busy) begin
-            search_start <= 1'b1;
-            state <= ST_SEARCH;
-          end
-        end
-        ST_SEARCH: begin
-          if (search_done) begin
-            pass_start <= 1'b1;
-            state <= ST_PASS;
-          end
-        end
-        ST_PASS: begin
-          if (pass_done) begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_CFAR;
-            state <= ST_CFAR;
-          end
-        end
-        // a peak between three quarters of the CFAR threshold and the threshold gets the dwell
-        // too, and must then pass twice the dwell factor
-        ST_CFAR: begin
-          if (arith_done) begin
-            cfar_pass <= (peak_value != 32'd0) && test_pass;
-            second_chance <= !test_pass;
-            if ((peak_value != 32'd0) && test_pass_low && dwell_enable) begin
+          ST_DWELL_RUN: begin
+            if (dwell_done) begin
               arith_start <= 1'b1;
-              arith_task <= TASK_DWELL;
-              state <= ST_DWELL_PREP;
-            end else begin
-              detected <= (peak_value != 32'd0) && test_pass;
+              arith_task <= TASK_CONFIRM;
+              state <= ST_DWELL_TEST;
+              dwell_lag <= dwell_best;
+              case (dwell_best)
+                2'd0: dwell_code_phase <= lag_first;
+                2'd1: dwell_code_phase <= peak_phase;
+                default: dwell_code_phase <= (peak_phase - 1'b1) & index_mask;
+              endcase
+            end
+          end
+          ST_DWELL_TEST: begin
+            if (arith_done) begin
+              dwell_confirm <= second_chance ? test_pass_low : test_pass;
+              detected <= second_chance ? test_pass_low : test_pass;
               state <= ST_CHIRP_CHECK;
             end
           end
-        end
-        ST_DWELL_PREP: begin
-          if (arith_done) begin
-            dwell_start <= 1'b1;
-            dwell_ran <= 1'b1;
-            state <= ST_DWELL_RUN;
-          end
-        end
-        ST_DWELL_RUN: begin
-          if (dwell_done) begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_CONFIRM;
-            state <= ST_DWELL_TEST;
-            dwell_lag <= dwell_best;
-            case (dwell_best)
-              2'd0: dwell_code_phase <= lag_first;
-              2'd1: dwell_code_phase <= peak_phase;
-              default: dwell_code_phase <= (peak_phase - 1'b1) & index_mask;
-            endcase
-          end
-        end
-        ST_DWELL_TEST: begin
-          if (arith_done) begin
-            dwell_confirm <= second_chance ? test_pass_low : test_pass;
-            detected <= second_chance ? test_pass_low : test_pass;
-            state <= ST_CHIRP_CHECK;
-          end
-        end
 
-        // chirp stage, with the dwell's carrier and code phase computed when the dwell did not run
-        ST_CHIRP_CHECK: begin
-          if (!detected || !chirp_enable) begin
-            state <= ST_HANDOFF;
-          end else if (dwell_ran) begin
-            chirp_start <= 1'b1;
-            state <= ST_CHIRP_RUN;
-          end else begin
-            arith_start <= 1'b1;
-            arith_task <= TASK_DWELL;
-            state <= ST_CHIRP_PREP;
+          // chirp stage, with the dwell's carrier and code phase computed when the dwell did not run
+          ST_CHIRP_CHECK: begin
+            if (!detected || !chirp_enable) begin
+              state <= ST_HANDOFF;
+            end else if (dwell_ran) begin
+              chirp_start <= 1'b1;
+              state <= ST_CHIRP_RUN;
+            end else begin
+              arith_start <= 1'b1;
+              arith_task <= TASK_DWELL;
+              state <= ST_CHIRP_PREP;
+            end
           end
-        end
-        ST_CHIRP_PREP: begin
-          if (arith_done) begin
-            chirp_start <= 1'b1;
-            state <= ST_CHIRP_RUN;
+          ST_CHIRP_PREP: begin
+            if (arith_done) begin
+              chirp_start <= 1'b1;
+              state <= ST_CHIRP_RUN;
+            end
           end
-        end
-        ST_CHIRP_RUN: begin
-          if (chirp_done) begin
-            chirp_ran <= 1'b1;
-            chirp_flagged <= chirp_flip;
-            fine_doppler <= chirp_fine;
-            state <= ST_HANDOFF;
+          ST_CHIRP_RUN: begin
+            if (chirp_done) begin
+              chirp_ran <= 1'b1;
+              chirp_flagged <= chirp_flip;
+              fine_doppler <= chirp_fine;
+              state <= ST_HANDOFF;
+            end
           end
-        end
 
-        // handoff
-        ST_HANDOFF: begin
-          block_now <= band_block;
-          if (!handoff_enable) begin
-            ho_status <= KG_HO_NONE[2:0];
-            state <= ST_FINISH;
-          end else if (!detected) begin
-            ho_status <= KG_HO_NOT_DETECTED[2:0];
-            state <= ST_FINISH;
-          end else if (!origin_valid || band_gen != capture_gen) begin
-            ho_status <= KG_HO_REFUSED_TIMELINE[2:0];
-            state <= ST_FINISH;
-          end else begin
-            ho_start <= 1'b1;
-            state <= ST_HO_RUN;
+          // handoff
+          ST_HANDOFF: begin
+            block_now <= band_block;
+            if (!handoff_enable) begin
+              ho_status <= KG_HO_NONE[2:0];
+              state <= ST_FINISH;
+            end else if (!detected) begin
+              ho_status <= KG_HO_NOT_DETECTED[2:0];
+              state <= ST_FINISH;
+            end else if (!origin_valid || band_gen != capture_gen) begin
+              ho_status <= KG_HO_REFUSED_TIMELINE[2:0];
+              state <= ST_FINISH;
+            end else begin
+              ho_start <= 1'b1;
+              state <= ST_HO_RUN;
+            end
           end
-        end
-        ST_HO_RUN: begin
-          if (ho_done) begin
-            ho_status <= ho_result;
-            state <= ST_FINISH;
+          ST_HO_RUN: begin
+            if (ho_done) begin
+              ho_status <= ho_result;
+              state <= ST_FINISH;
+            end
           end
-        end
 
-        // result record
-        ST_FINISH: begin
-          state <= ST_RESULT;
-        end
-        ST_RESULT: begin
-          if (result_taken) begin
-            state <= ST_IDLE;
+          // result record
+          ST_FINISH: begin
+            state <= ST_RESULT;
           end
-        end
-        default: state <= ST_IDLE;
-      endcase
+          ST_RESULT: begin
+            if (result_taken) begin
+              state <= ST_IDLE;
+            end
+          end
+          default: state <= ST_IDLE;
+        endcase
+      end
     end
   end
 

@@ -76,6 +76,8 @@ module kg_acq_top (
     ho_carr_rate,
     ho_resp_valid,
     ho_resp_status,
+    sr_abort,
+    sr_abort_done,
     evt
 );
 
@@ -170,6 +172,8 @@ module kg_acq_top (
   output wire [KG_NCO_W-1:0] ho_carr_rate;
   input wire ho_resp_valid;
   input wire [KG_HO_ST_W-1:0] ho_resp_status;
+  input wire sr_abort;
+  output wire sr_abort_done;
   output wire [KG_ACQ_EVT_W-1:0] evt;
 
   // registers and queue
@@ -208,6 +212,7 @@ module kg_acq_top (
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .rb_req(rb_req),
       .rb_write(rb_write),
       .rb_addr(rb_addr),
@@ -239,6 +244,7 @@ module kg_acq_top (
   kg_acq_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -301,6 +307,8 @@ module kg_acq_top (
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
+      .sr_abort_done(sr_abort_done),
       .queue_depth(queue_depth),
       .pop(pop),
       .pop_valid(pop_valid),

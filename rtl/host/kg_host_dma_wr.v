@@ -14,6 +14,7 @@ module kg_host_dma_wr (
     ring_drop_inc,
     dma_evt,
     idle,
+    res_empty,
     res_valid,
     res_ready,
     res_rec,
@@ -77,6 +78,7 @@ module kg_host_dma_wr (
   output wire [NRING*2-1:0] ring_drop_inc;
   output wire [DMA_EVT_W-1:0] dma_evt;
   output wire idle;
+  output wire res_empty;
 
   input wire res_valid;
   output wire res_ready;
@@ -339,6 +341,7 @@ module kg_host_dma_wr (
 
   // result buffer, kept until its record is visible
   assign res_ready = ~res_full_q & live[RING_RES] & res_ring_ready;
+  assign res_empty = ~res_full_q;
   wire res_take = res_valid & res_ready;
 
   always @(posedge clk or negedge rst_n) begin

@@ -5,6 +5,8 @@ module kg_host_soft_rst #(
     input  wire clk,
     input  wire rst_n,
     input  wire start,
+    input  wire abort_done,
+    input  wire res_empty,
     input  wire dma_idle,
     input  wire load_idle,
     input  wire rb_busy,
@@ -12,6 +14,7 @@ module kg_host_soft_rst #(
     output wire drain,
     output wire unit_block,
     output wire abort,
+    output reg  job_abort,
     output reg  soft_req,
     output wire busy,
     output reg  done
@@ -26,6 +29,7 @@ module kg_host_soft_rst #(
   localparam [2:0] ST_QUIESCE = 3'd2;
   localparam [2:0] ST_RESET = 3'd3;
   localparam [2:0] ST_RELEASE = 3'd4;
+  localparam [2:0] ST_ABORT = 3'd5;
 
   reg [2:0] state_q;
   reg [COUNT_W-1:0] count_q;
@@ -34,6 +38,7 @@ module kg_host_soft_rst #(
     if (!rst_n) begin
       state_q <= ST_IDLE;
       count_q <= {COUNT_W{1'b0}};
+      job_abort <= 1'b0;
       soft_req <= 1'b0;
       done <= 1'b0;
     end else begin
@@ -41,6 +46,14 @@ module kg_host_soft_rst #(
       case (state_q)
         ST_IDLE: begin
           if (start) begin
+            state_q   <= ST_ABORT;
+            job_abort <= 1'b1;
+          end
+        end
+
+        // every accepted job ends with a result, and the last one is written
+        ST_ABORT: begin
+          if (abort_done & res_empty) begin
             state_q <= ST_DRAIN;
           end
         end
@@ -51,9 +64,10 @@ module kg_host_soft_rst #(
         end
         ST_QUIESCE: begin
           if (~rb_busy) begin
-            state_q  <= ST_RESET;
-            soft_req <= 1'b1;
-            count_q  <= REQ_CYCLES[COUNT_W-1:0] - 1'b1;
+            state_q   <= ST_RESET;
+            job_abort <= 1'b0;
+            soft_req  <= 1'b1;
+            count_q   <= REQ_CYCLES[COUNT_W-1:0] - 1'b1;
           end
         end
         ST_RESET: begin
@@ -76,9 +90,9 @@ module kg_host_soft_rst #(
     end
   end
 
-  assign drain = (state_q != ST_IDLE);
+  assign drain = (state_q == ST_DRAIN) | unit_block;
   assign unit_block = (state_q == ST_QUIESCE) | (state_q == ST_RESET) | (state_q == ST_RELEASE);
   assign abort = (state_q == ST_RESET);
-  assign busy = drain;
+  assign busy = (state_q != ST_IDLE);
 
 endmodule

@@ -80,7 +80,9 @@ module kg_host_top (
     ld_err,
     ld_wr_valid,
     ld_wr_addr,
-    ld_wr_data
+    ld_wr_data,
+    sr_abort,
+    sr_abort_done
 );
 
   `include "kg_defs.vh"
@@ -196,6 +198,10 @@ module kg_host_top (
   output wire [KG_SNAP_AW-1:0] ld_wr_addr;
   output wire [KG_SNAP_WORD_W-1:0] ld_wr_data;
 
+  // job abort of a soft reset
+  output wire sr_abort;
+  input wire sr_abort_done;
+
   // the protection bits and the read ID are not used
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, m_axi_rid};
 
@@ -223,6 +229,7 @@ module kg_host_top (
   wire [NRING*2-1:0] ring_drop_inc;
   wire [DMA_EVT_W-1:0] dma_evt;
   wire dma_idle;
+  wire res_empty;
 
   // soft reset and load
   wire soft_start;
@@ -328,6 +335,7 @@ module kg_host_top (
       .ring_drop_inc(ring_drop_inc),
       .dma_evt(dma_evt),
       .idle(dma_idle),
+      .res_empty(res_empty),
       .res_valid(res_valid),
       .res_ready(res_ready),
       .res_rec(res_rec),
@@ -385,6 +393,8 @@ module kg_host_top (
       .clk(clk),
       .rst_n(rst_n),
       .start(soft_start),
+      .abort_done(sr_abort_done),
+      .res_empty(res_empty),
       .dma_idle(dma_idle),
       .load_idle(load_idle),
       .rb_busy(rb_busy),
@@ -392,6 +402,7 @@ module kg_host_top (
       .drain(soft_drain),
       .unit_block(soft_unit_block),
       .abort(soft_abort),
+      .job_abort(sr_abort),
       .soft_req(soft_req),
       .busy(soft_busy),
       .done(soft_done)

@@ -105,6 +105,7 @@ localparam integer KG_RES_FLUSHED = 3;
 localparam integer KG_RES_LOAD_ERROR = 4;
 localparam integer KG_RES_BAD_JOB = 5;
 localparam integer KG_RES_ABORT_NO_SAMPLES = 6;
+localparam integer KG_RES_SOFT_RESET = 7;
 
 // handoff status
 localparam integer KG_HO_NONE = 0;

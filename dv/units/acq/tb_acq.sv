@@ -107,6 +107,10 @@ module tb_acq;
   logic [KG_HO_ST_W-1:0] ho_resp_status = '0;
   logic [KG_ACQ_EVT_W-1:0] evt;
 
+  // soft reset abort from the host
+  logic sr_abort = 1'b0;
+  logic sr_abort_done;
+
   kg_acq_top #(
       .NB(NB),
       .NCH(NCH),
@@ -318,6 +322,7 @@ module tb_acq;
 
   // correlator side of the handoff
   int corr_status = 1;
+  int corr_delay = 4;
   logic [7:0] chan_gen = 8'd7;
   int handoffs = 0;
   logic [KG_CH_W-1:0] last_ho_chan = '0;
@@ -336,7 +341,7 @@ module tb_acq;
                 label, ho_chan, ho_band, ho_code_id, ho_timeline_gen, ho_block, ho_code_phase,
                 ho_code_rate, ho_carr_phase, ho_carr_rate, 0,
                 band_count[ho_band*KG_CNT_W+:KG_CNT_W]);
-        repeat (4) @(posedge clk);
+        repeat (corr_delay) @(posedge clk);
         ho_resp_valid <= 1'b1;
         if (ho_gen_check && ho_gen != chan_gen) begin
           ho_resp_status <= KG_HO_REFUSED_GENERATION[2:0];
@@ -345,6 +350,23 @@ module tb_acq;
         end
       end
     end
+  end
+
+  // soft reset: the cycle sr_abort rose and the first rise of res_valid after it
+  longint cycle = 0;
+  longint abort_rise = -1;
+  longint abort_offer = -1;
+  logic sr_abort_q = 1'b0;
+  logic res_valid_q = 1'b0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    sr_abort_q <= sr_abort;
+    res_valid_q <= res_valid;
+    if (sr_abort && !sr_abort_q) begin
+      abort_rise  <= cycle;
+      abort_offer <= -1;
+    end
+    if (rst_n && sr_abort && res_valid && !res_valid_q && abort_offer < 0) abort_offer <= cycle;
   end
 
   // bus access
@@ -627,8 +649,129 @@ module tb_acq;
     $fclose(list);
   endtask
 
+  // soft reset with a job at the given controller state (none for a job still queued behind a
+  // held capture), two jobs queued behind it and, when asked, the result port stalled; the
+  // engine reset that follows is applied here as the host interface would
+  task automatic soft_reset_case(input string name, input job_t first, input int at_state,
+                                 input int first_status, input bit stall);
+    logic [31:0] value;
+    logic [31:0] jobs_in;
+    logic [KG_REC_W-1:0] rec;
+    job_t queued[2];
+    int waited;
+    int tags[3];
+    bit aborted_at_once;
+
+    label = name;
+    results.delete();
+    tags[0] = first.tag;
+    if (stall) backpressure = 100;
+    push(first, 1'b0);
+    for (int k = 0; k < 2; k++) begin
+      queued[k] = default_job(first.tag + 1 + k);
+      queued[k].source = k;
+      queued[k].expected_tag = first.tag;
+      queued[k].channel = 9 + k;
+      queued[k].code = 1 + k;
+      tags[1+k] = queued[k].tag;
+      push(queued[k], 1'b0);
+    end
+    if (at_state >= 0) begin
+      waited = 0;
+      while (dut.u_ctrl.u_seq.state != at_state && waited < 2000000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(dut.u_ctrl.u_seq.state == at_state, $sformatf("%s: controller reached state %0d",
+                                                         name, at_state));
+      repeat (3) @(posedge clk);
+    end
+    aborted_at_once = (at_state != 13 && at_state != 14 && !stall);
+    if (stall) begin
+      wait (res_valid);
+      repeat (5) @(posedge clk);
+    end
+    @(posedge clk);
+    sr_abort <= 1'b1;
+    @(posedge clk);
+
+    // refused pushes while the abort is on
+    check(!reacq_ready, {name, ": reacquisition ready low"});
+    acq_read(12'h02C, jobs_in);
+    acq_write(12'h020, 32'd1, 1'b1);
+    acq_read(12'h02C, value);
+    check(value == jobs_in, {name, ": push refused"});
+    if (stall) begin
+      repeat (200) @(posedge clk);
+      check(!sr_abort_done && res_valid, {name, ": abort waits for the stalled result"});
+      backpressure = 30;
+    end
+
+    // late answers of an abandoned capture or load change nothing
+    cap_release = 1;
+    waited = 0;
+    while (!sr_abort_done && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(sr_abort_done, {name, ": abort done"});
+    repeat (300) @(posedge clk);
+    check(sr_abort_done && !res_valid, {name, ": no result after the abort is done"});
+    if (aborted_at_once) begin
+      check(abort_offer == abort_rise + 2, $sformatf(
+            "%s: result offered %0d cycles after sr_abort rose, expected 2", name,
+            abort_offer - abort_rise));
+    end
+    acq_read(12'h028, value);
+    check(value[5:0] == 6'd0 && !value[8], {name, ": queue empty and idle"});
+    acq_read(12'h02C, jobs_in);
+    acq_read(12'h030, value);
+    check(value == jobs_in, $sformatf("%s: JOBS_DONE %0d, JOBS_IN %0d", name, value, jobs_in));
+
+    // one result per job in queue order, status 7 with words 0, 1 and 9 alone
+    check(results.size() == 3, $sformatf("%s: %0d results, expected 3", name, results.size()));
+    for (int k = 0; k < 3 && results.size() > 0; k++) begin
+      rec = results.pop_front();
+      check(field(rec, 0, 15, 8) == tags[k], $sformatf("%s: result %0d tag %0d, expected %0d",
+                                                       name, k, field(rec, 0, 15, 8), tags[k]));
+      if (k == 0) begin
+        check(field(rec, 0, 18, 16) == first_status, $sformatf(
+              "%s: first status %0d, expected %0d", name, field(rec, 0, 18, 16), first_status));
+      end else begin
+        check(field(rec, 0, 18, 16) == KG_RES_SOFT_RESET, $sformatf(
+              "%s: queued job %0d status %0d", name, k, field(rec, 0, 18, 16)));
+      end
+      if (field(rec, 0, 18, 16) == KG_RES_SOFT_RESET) begin
+        job_t want = (k == 0) ? first : queued[k-1];
+        check(field(rec, 0, 27, 19) == 0 && field(rec, 0, 7, 4) == 0, {
+              name, ": word 0 holds type, tag and status only"});
+        check(field(rec, 1, 5, 0) == want.code && field(rec, 1, 7, 6) == want.band &&
+                  field(rec, 1, 8, 8) == want.rate && field(rec, 1, 10, 9) == want.source &&
+                  field(rec, 1, 21, 16) == want.channel && field(rec, 1, 31, 22) == 0 &&
+                  field(rec, 1, 15, 11) == 0, {name, ": word 1 holds the job fields"});
+        check(rec[9*32+:32] != 0, {name, ": word 9 counts cycles"});
+        for (int w = 2; w < 16; w++) begin
+          if (w != 9) check(rec[w*32+:32] == 0, $sformatf("%s: word %0d zero", name, w));
+        end
+      end
+    end
+
+    // engine reset as the host applies it, then the codes again
+    rst_n <= 1'b0;
+    repeat (16) @(posedge clk);
+    sr_abort <= 1'b0;
+    rst_n <= 1'b1;
+    cap_mode = 0;
+    cap_release = 0;
+    cap_release_abort = 0;
+    repeat (300) @(posedge clk);
+    results.delete();
+    for (int c = 0; c < 4; c++) program_ca(c, 2 + c, 6 + c);
+  endtask
+
   // directed sequence
   initial begin
+
     string snap_file;
     string out_file;
     logic [31:0] value;
@@ -1071,6 +1214,39 @@ module tb_acq;
     if (results.size() > 0) begin
       check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
       void'(results.pop_front());
+    end
+
+    // soft reset in each phase of a job, with two jobs queued behind it
+    j = default_job(80);
+    j.bin_count = 0;
+    soft_reset_case("softrst_queued", j, -1, KG_RES_BAD_JOB, 1'b1);
+    cap_mode = 1;
+    cap_release_abort = 1;
+    j = default_job(83);
+    j.source = 0;
+    soft_reset_case("softrst_capture_abort", j, 6, KG_RES_SOFT_RESET, 1'b0);
+    cap_mode = 1;
+    j = default_job(86);
+    j.source = 0;
+    soft_reset_case("softrst_capture_done", j, 6, KG_RES_SOFT_RESET, 1'b0);
+    j = default_job(89);
+    soft_reset_case("softrst_load", j, 7, KG_RES_SOFT_RESET, 1'b0);
+    j = default_job(92);
+    soft_reset_case("softrst_search", j, 8, KG_RES_SOFT_RESET, 1'b0);
+    j = default_job(95);
+    soft_reset_case("softrst_dwell", j, 11, KG_RES_SOFT_RESET, 1'b0);
+    corr_delay = 12;
+    j = default_job(98);
+    j.source = 0;
+    j.handoff = 1;
+    j.channel = 5;
+    soft_reset_case("softrst_handoff", j, 14, KG_RES_DONE, 1'b0);
+    corr_delay = 4;
+    if ($value$plusargs("snapchirp=%s", snap_file)) begin
+      $readmemh(snap_file, snap_mem);
+      j = default_job(101);
+      j.chirp = 1;
+      soft_reset_case("softrst_chirp", j, 23, KG_RES_SOFT_RESET, 1'b0);
     end
 
     $fclose(result_file);

@@ -110,6 +110,8 @@ module tb_host;
   logic ld_wr_valid;
   logic [11:0] ld_wr_addr;
   logic [127:0] ld_wr_data;
+  logic sr_abort;
+  logic sr_abort_done;
 
   kg_host_top dut (.*);
 
@@ -535,6 +537,22 @@ module tb_host;
     tick(4);
   endtask
 
+  // acquisition stand-in: while sr_abort is high it ends its accepted jobs with one result
+  // each, and is done once none is left and no result is offered
+  int acq_jobs = 0;
+  assign sr_abort_done = sr_abort && (acq_jobs == 0) && !res_valid;
+
+  initial begin
+    forever begin
+      wait (rst_n && sr_abort && acq_jobs > 0);
+      tick(2);
+      while (acq_jobs > 0) begin
+        send_res();
+        acq_jobs--;
+      end
+    end
+  end
+
   // reset
   task automatic core_reset(int cycles = 5);
     rst_n = 1'b0;
@@ -568,6 +586,7 @@ module tb_host;
       "errors": test_errors();
       "reset": test_reset();
       "softrst": test_softrst();
+      "abort": test_abort();
       "irq": test_irq();
       "load": test_load();
       "random": test_random();

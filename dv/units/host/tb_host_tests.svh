@@ -672,6 +672,87 @@ task automatic test_softrst();
   rd_expect(16'h5004, 32'h77, "unit window after the soft reset");
 endtask
 
+// soft reset with accepted acquisition jobs: their results are written in order before the
+// drain, and the abort step waits while the result ring is full, stopped or disabled
+task automatic abort_case(string name, int jobs, int hold);
+  logic [31:0] d;
+  logic [31:0] first_index;
+  logic [31:0] wr_at_reset;
+  bit abort_before_reset = 0;
+  bit fell = 0;
+  model_clear();
+  ring_setup(0, 32'h2500_0000, (hold == 1) ? 1 : 4);
+  first_index = m_rd[0];
+  if (hold == 1) begin
+    send_res();
+    send_res();
+    poll(ring_reg(0, R_STATUS), 32'h2, 32'h2);
+  end else if (hold == 2) begin
+    mem.wr_err[entry_addr(0, first_index)>>4] = SLVERR;
+  end else if (hold == 3) begin
+    wr(ring_reg(0, R_CTRL), 0);
+  end
+  acq_jobs = jobs;
+  fork
+    begin
+      while (eng_rst_n) begin
+        abort_before_reset = sr_abort;
+        tick();
+      end
+      fell = 1;
+      wr_at_reset = dut.ring_wr[31:0];
+    end
+    begin
+      wr(A_CTRL, 1);
+      rd(A_STATUS, d);
+      check(d[0], {name, ": SOFT_RST_BUSY set"});
+      if (jobs > 0) check(sr_abort, {name, ": sr_abort held while jobs are left"});
+      if (hold != 0) begin
+        tick(3000);
+        check(eng_rst_n && sr_abort && !sr_abort_done, {name, ": abort step waits for the ring"});
+        rd(A_STATUS, d);
+        check(d[0], {name, ": SOFT_RST_BUSY while the ring holds the results back"});
+        if (hold == 1) consume(0);
+        if (hold == 2) begin
+          rd(ring_reg(0, R_STATUS), d);
+          check(d[0], {name, ": result ring stopped"});
+          wr(ring_reg(0, R_CTRL), 3);
+        end
+        if (hold == 3) wr(ring_reg(0, R_CTRL), 1);
+      end
+      // a ring of two entries is read until the soft reset ends
+      for (int n = 0; n < 2000; n++) begin
+        rd(A_STATUS, d);
+        if (!d[0]) break;
+        if (hold == 1) consume(0);
+        tick(20);
+      end
+      check(!d[0], {name, ": SOFT_RST_BUSY cleared"});
+      rd(A_IRQ_STATUS, d);
+      check(d[6], {name, ": IRQ SOFT_RESET_DONE"});
+      wr(A_IRQ_STATUS, 32'hFF);
+    end
+  join
+  check(fell && abort_before_reset, {name, ": sr_abort high up to the engine reset"});
+  check(!sr_abort, {name, ": sr_abort low after the soft reset"});
+  check(acq_jobs == 0, {name, ": every job ended"});
+  check(wr_at_reset == first_index + jobs + ((hold == 1) ? 2 : 0), $sformatf(
+        "%s: %0d results written before the engine reset, expected %0d", name,
+        wr_at_reset - first_index, jobs + ((hold == 1) ? 2 : 0)));
+  wait_quiet();
+  conservation(0);
+endtask
+
+task automatic test_abort();
+  mem.lat_min = 5;
+  mem.lat_max = 40;
+  abort_case("abort_idle", 0, 0);
+  abort_case("abort_jobs", 5, 0);
+  abort_case("abort_ring_full", 3, 1);
+  abort_case("abort_ring_stopped", 3, 2);
+  abort_case("abort_ring_disabled", 3, 3);
+endtask
+
 task automatic test_irq();
   logic [31:0] d;
   logic [31:0] model;

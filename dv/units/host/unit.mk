@@ -1,7 +1,7 @@
 # host interface and dma unit tests
 HOST_DIR := dv/units/host
 HOST_OUT = $(BUILD)/host
-HOST_TESTS := regs rings errors reset softrst irq load
+HOST_TESTS := regs rings errors reset softrst abort irq load
 HOST_SEED ?= 1
 HOST_SOURCES = -F $(RTL_DIR)/lib/lib.f -F $(RTL_DIR)/host/host.f dv/checkers/kg_host_checker.sv \
   +incdir+$(HOST_DIR) $(HOST_DIR)/tb_host_axi_mem.sv $(HOST_DIR)/tb_host.sv
