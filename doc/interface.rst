@@ -83,8 +83,9 @@ core                        Both front-end domains drop their samples without wr
                             until release. All registers take their reset values. Jobs
                             in the queue and in progress are lost without a result, and
                             records not yet written are lost with them.
-soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result, status 7
-                            (aborted by soft reset), in queue order. Then the DMA engine
+soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result, in queue
+                            order, of status 7 (aborted by soft reset) except where the
+                            acquisition section says otherwise. Then the DMA engine
                             stops issuing, completes every accepted burst and waits for
                             every response, and every unit except the host interface is
                             reset for 16 cycles. AXI4-Lite requests accepted meanwhile are

@@ -85,22 +85,33 @@ plus BUSY.
 Soft reset
 ----------
 
-``sr_abort`` is held high by the host interface from the write of CTRL.SOFT_RST until the
-engine reset. While it is high a host push answers SLVERR and changes nothing, and
-``reacq_ready`` is low. The controller ends the job in progress and then every job in the
-queue, oldest first, each with a result of status 7 that carries words 0, 1 and 9 and
-zeros elsewhere, whether or not it was marked by FLUSH. The job in progress ends in the
-cycle after ``sr_abort`` rises, whatever its phase, with these exceptions:
+The host interface raises ``sr_abort`` together with STATUS.SOFT_RST_BUSY when CTRL.SOFT_RST
+is written, and lowers it when it asserts the engine reset. While ``sr_abort`` is high a
+host push answers SLVERR, changes nothing and raises no event, and ``reacq_ready`` is low.
 
-* a result already offered on ``res_valid`` is delivered as it is;
-* a job in its handoff step waits for ``ho_resp_valid`` or its 16-cycle time-out and
-  yields its own result.
+The controller ends the job in progress and then every job in the queue, oldest first, each
+with one result of status 7. Queued jobs leave the queue one at a time as usual, whether or
+not they were marked by FLUSH, and each is ended as it leaves, so the queue drains at one
+job per accepted result. A status 7 result carries words 0, 1 and 9 as described under
+Result record, and zeros elsewhere.
 
-A capture or load of an aborted job is abandoned, and a later ``cap_done``, ``cap_abort``,
-``ld_done`` or ``ld_err`` is ignored. ``sr_abort_done`` is high while ``sr_abort`` is high,
-the queue is empty, no job is in progress and no result is offered. The engine reset then
-clears FLUSHING without raising FLUSH_DONE. JOB_DONE is raised for every status 7 result as
-for any other.
+Let t be the first cycle in which ``sr_abort`` is high. The job in progress offers its
+status 7 result on ``res_valid`` from cycle t + 2, or from t + 3 when its read from the
+queue is still under way in cycle t, whatever step it is in, with these exceptions:
+
+* a result offered on ``res_valid`` in cycle t + 1 or earlier was decided before the abort
+  and is delivered as it is;
+* a job that has reached its handoff step (the handoff decision, the start command and the
+  wait for ``ho_resp_valid`` or the 16-cycle time-out) finishes it and yields its own
+  result.
+
+No capture, load, search, profile pass, dwell or chirp stage is started from cycle t + 1
+on. A capture or load of an aborted job is abandoned, and a later ``cap_done``,
+``cap_abort``, ``ld_done`` or ``ld_err`` is ignored. ``sr_abort_done`` is high in every
+cycle in which ``sr_abort`` is high, the queue is empty and no job is in progress, which
+includes that no result is offered. JOB_DONE is raised for every status 7 result as for any
+other. FLUSH_DONE is never raised for a status 7 result, and STATUS.FLUSHING reads 1 until
+the result of the last marked job is accepted, as for a flush.
 
 Job checks
 ----------

@@ -165,7 +165,7 @@ reset intervenes.
 ``ld_req`` arrives                     outcome
 =====================================  =====================================================
 no load in progress, outside a soft    the load starts
-reset
+reset or in its abort step
 in the cycle in which a load ends      the ending load answers in the next cycle and the
                                        new load starts at once
 while a load is in progress            refused: ``ld_err`` in the next cycle, with no IRQ
@@ -190,19 +190,20 @@ Soft reset
 
 A write of CTRL.SOFT_RST sets STATUS.SOFT_RST_BUSY and runs these steps.
 
-#. Abort: ``sr_abort`` is raised to the acquisition controller, which ends every accepted
-   job with a result of status 7 (see the acquisition section). Records are issued as
-   usual. The step ends when the controller raises ``sr_abort_done`` and the result
-   buffer is empty. While the result ring is stopped by an error response, disabled or
-   full, the step waits, so SOFT_RST_BUSY stays 1 until the host restarts the ring,
-   enables it or frees space, and the abort records are then written in order.
+#. Abort: ``sr_abort`` is raised to the acquisition controller in the cycle in which
+   SOFT_RST_BUSY is set, and the controller ends every accepted job with one result (see
+   the acquisition section). Records and loads are issued as usual. The step ends when
+   ``sr_abort_done`` and an empty result buffer are seen in the same cycle. While the
+   result ring is stopped by an error response, disabled or full, the step waits, so
+   SOFT_RST_BUSY stays 1 until the host restarts the ring, enables it or frees space, and
+   the abort records are then written in order.
 #. Drain: no record or load burst is issued. Write data of issued records is completed,
    and every write and read response is awaited. Records keep arriving in the queues,
    and a result can be taken into the empty result buffer.
 #. Quiesce: requests to windows 1 to 8 answer SLVERR from here on. The step waits for a
    register bus request in progress to be answered or to time out.
-#. Reset: ``eng_rst_n`` is asserted for 16 cycles. A load in progress is abandoned
-   without ``ld_done`` or ``ld_err``, because its requester is reset.
+#. Reset: ``sr_abort`` falls and ``eng_rst_n`` is asserted for 16 cycles. A load in
+   progress is abandoned without ``ld_done`` or ``ld_err``, because its requester is reset.
 #. Release: SOFT_RST_BUSY is cleared, IRQ SOFT_RESET_DONE is set, and issue resumes with
    the records still queued.
 

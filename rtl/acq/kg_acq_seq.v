@@ -311,6 +311,10 @@ module kg_acq_seq (
               fine_doppler <= 32'd0;
               dwell_lag <= 2'd1;
               state <= ST_DECODE;
+              if (sr_abort) begin
+                status <= KG_RES_SOFT_RESET[2:0];
+                state  <= ST_FINISH;
+              end
             end
           end
           ST_DECODE: begin
