@@ -342,12 +342,24 @@ zero) and a_m = z_m >> max(b - 14, 0), arithmetic shifts of each part. For each 
 and with the sums over all boundaries W = (floor(sum of Re w_m / 2^18), floor(sum of Im w_m /
 2^18)),
 
-  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W.
+  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W,
 
-When the smallest t_m is negative, a data-bit flip is flagged (result bit 22) at boundary F,
-the lowest m that has the smallest t_m. Every y(n) with n >= 64F is then negated before the
+  q_m = floor(Im w_m / 2^14) Re W - floor(Re w_m / 2^14) Im W.
+
+t_m is the step of boundary m along the summed step and q_m the step across it. Without a
+flip q_m holds only noise, so the sum S of |q_m| over all boundaries measures the noise of
+the steps, and the sum T of t_m over all boundaries their common part. Let t_min be the
+smallest t_m. A data-bit flip is flagged (result bit 22) when all of these hold:
+
+* t_min < 0;
+* 4 (P - 1) t_min + 3 S < 0, so t_min lies further below zero than three quarters of
+  the mean |q_m|;
+* 2 T > 3 S, so the window holds a signal.
+
+F is then the lowest m with t_m = t_min. Every y(n) with n >= 64F is negated before the
 transforms, so the fine Doppler is that of the window with the flip removed. Without a flip
-F is 0 and y(n) is used as it is.
+F is 0 and y(n) is used as it is. Every quantity above is an exact integer, |t_m| and |q_m|
+below 2^31 and S and |T| below 2^35, so the rule needs no division.
 
 Transforms
 ~~~~~~~~~~
@@ -560,13 +572,18 @@ flagged a data-bit flip. Every job took 645,658 to 674,936 cycles, the longer on
 chirp stage.
 
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
-FFT engine with 13 decimated sequences and checks every chirp output, exponent, flip flag
+FFT engine with 31 decimated sequences and checks every chirp output, exponent, flip flag
 and fine Doppler against the model. Its outputs are compared with SciPy's czt of the
 sequence after the flip correction. The sequences are, for both window lengths, full-scale
 uniform noise, full-scale values at the corners of the square, Gaussian noise of standard
 deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and a tone in
-noise whose sign flips 4.27 ms into a 10 ms window. The lowest SQNR of the three passes
-together was 75.0 dB with the 10 ms window (Gaussian noise) and 82.8 dB with the 4 ms
-window, whose data fill a sixteenth of the transform. The chirp stage took 28,200 to 28,203
-cycles from its start to its fine Doppler with the 10 ms window and 34,122 to 34,125 with
-the 4 ms window in that bench, where the window arrives at one beat a cycle.
+noise whose sign flips 4.27 ms into a 10 ms window. For the flip test there are also, for
+both window lengths, a tone in noise with the millisecond-sum signal to noise ratio of a
+45 dB-Hz signal (31.6) whose sign flips at each millisecond boundary in turn, and three
+tones at the ratio of a 40 dB-Hz signal (10) without a flip. The model flags every one of
+these flips at its own boundary and none of the windows without a flip or of Gaussian noise,
+and the bench matches the model in each case. The lowest SQNR of the three passes together
+was 74.6 dB with the 10 ms window (Gaussian noise) and 82.9 dB with the 4 ms window, whose
+data fill a sixteenth of the transform. The chirp stage took 28,284 to 28,287 cycles from
+its start to its fine Doppler with the 10 ms window and 34,152 to 34,155 with the 4 ms
+window in that bench, where the window arrives at one beat a cycle.

@@ -20,12 +20,16 @@ module kg_acq_chirp_flip #(
   localparam integer ACC_W = 34;
   localparam integer HALF_W = ACC_W / 2;
   localparam integer Q_W = 16;
+  localparam integer SUM_W = 40;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SCAN = 3'd1;
   localparam [2:0] ST_STEP = 3'd2;
   localparam [2:0] ST_TEST = 3'd3;
   localparam [2:0] ST_END = 3'd4;
+  localparam [2:0] ST_SCALE = 3'd5;
+  localparam [2:0] ST_DECIDE = 3'd6;
+  localparam [2:0] ST_SUM = 3'd7;
 
   // The products run through one multiply of 16 by 9 bits: each 15- or 16-bit product is two
   // terms, one operand times the upper and the lower byte of the other. A term is added to
@@ -45,15 +49,26 @@ module kg_acq_chirp_flip #(
   reg signed [W_W-1:0] w_im[1:MS_MAX-1];
   reg signed [Q_W-1:0] total_re_q;
   reg signed [Q_W-1:0] total_im_q;
+  reg signed [Q_W-1:0] total_im_neg_q;
   reg signed [Q_W-1:0] wq_re;
   reg signed [Q_W-1:0] wq_im;
   reg signed [ACC_W-1:0] lowest;
+  reg [3:0] candidate;
+  reg signed [ACC_W-1:0] along_q;
+  reg [ACC_W-1:0] across_q;
+  reg signed [SUM_W-1:0] along_sum;
+  reg [SUM_W-1:0] across_sum;
+  reg signed [SUM_W-1:0] scaled_low;
+  reg signed [SUM_W-1:0] scaled_high;
+  reg signed [SUM_W-1:0] lowest_scaled;
+  reg [SUM_W-1:0] across_three;
+  reg signed [SUM_W-1:0] along_two;
 
   // multiply and accumulate
   wire [4:0] term_less_two = term - 5'd2;
   wire [2:0] slot = term_less_two[3:1];
   wire step_issue = (state == ST_STEP) && (term >= 5'd2) && (term <= 5'd16) && !term[0];
-  wire test_issue = (state == ST_TEST) && (term >= 5'd2) && (term <= 5'd8) && !term[0];
+  wire test_issue = (state == ST_TEST) && (term >= 5'd2) && (term <= 5'd16) && !term[0];
   reg signed [OP_A_W-1:0] op_a;
   reg signed [OP_B_W-1:0] op_b;
   reg op_upper;
@@ -95,6 +110,12 @@ module kg_acq_chirp_flip #(
       {{(ACC_W - PROD_W - 8) {product[PROD_W-1]}}, product, 8'd0} :
       {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
   wire signed [ACC_W-1:0] test = $signed(acc[0]);
+  wire signed [ACC_W-1:0] across = $signed(acc[1]);
+  wire [ACC_W-1:0] across_abs = across[ACC_W-1] ? -across : across;
+  wire [3:0] gaps = ms_count - 1'b1;
+  wire signed [SUM_W-1:0] lowest_wide = {{(SUM_W - ACC_W) {lowest[ACC_W-1]}}, lowest};
+  wire signed [SUM_W-1:0] threshold_sum = lowest_scaled + $signed(across_three);
+  wire signal_above = along_two > $signed(across_three);
   wire test_below = ($signed(
       test[ACC_W-1:HALF_W]
   ) < $signed(
@@ -173,6 +194,7 @@ module kg_acq_chirp_flip #(
       done <= 1'b0;
       flip <= 1'b0;
       boundary <= 4'd0;
+      candidate <= 4'd0;
     end else begin
       done <= 1'b0;
       op_valid <= step_issue || test_issue;
@@ -183,6 +205,7 @@ module kg_acq_chirp_flip #(
             item <= 4'd0;
             flip <= 1'b0;
             boundary <= 4'd0;
+            candidate <= 4'd0;
           end
         end
 
@@ -211,20 +234,36 @@ module kg_acq_chirp_flip #(
           end
         end
 
-        // boundary tests against the summed step: four terms, then the comparison at count 13
+        // boundary tests against the summed step: four terms along it and four across it, the
+        // comparison at count 21 and the sums at count 22
         ST_TEST: begin
           term <= term + 1'b1;
-          if (term == 5'd13) begin
-            if (test_below) begin
-              boundary <= item;
-              flip <= 1'b1;
-            end
+          if (term == 5'd21 && test_below) begin
+            candidate <= item;
+          end
+          if (term == 5'd22) begin
             term <= 5'd0;
             item <= item + 1'b1;
             if (item == ms_count - 1'b1) begin
-              state <= ST_END;
+              state <= ST_SCALE;
             end
           end
+        end
+
+        // the lowest step must fall below three quarters of the mean step across, and the
+        // steps along must exceed one and a half times those across
+        ST_SCALE: begin
+          state <= ST_SUM;
+        end
+        ST_SUM: begin
+          state <= ST_DECIDE;
+        end
+        ST_DECIDE: begin
+          if ((candidate != 4'd0) && threshold_sum[SUM_W-1] && signal_above) begin
+            flip <= 1'b1;
+            boundary <= candidate;
+          end
+          state <= ST_END;
         end
         ST_END: begin
           done  <= 1'b1;
@@ -242,6 +281,8 @@ module kg_acq_chirp_flip #(
       total[0] <= {ACC_W{1'b0}};
       total[1] <= {ACC_W{1'b0}};
       lowest <= {ACC_W{1'b0}};
+      along_sum <= {SUM_W{1'b0}};
+      across_sum <= {SUM_W{1'b0}};
     end
     if (state == ST_SCAN) begin
       z_or <= z_or | abs_re | abs_im;
@@ -266,10 +307,34 @@ module kg_acq_chirp_flip #(
       wq_im <= w_im_q[Q_W-1:0];
       total_re_q <= total_re_shifted[Q_W-1:0];
       total_im_q <= total_im_shifted[Q_W-1:0];
+      total_im_neg_q <= -total_im_shifted[Q_W-1:0];
       acc[0] <= {ACC_W{1'b0}};
+      acc[1] <= {ACC_W{1'b0}};
     end
-    if (state == ST_TEST && term == 5'd13 && test_below) begin
-      lowest <= test;
+    if (state == ST_TEST && term == 5'd21) begin
+      if (test_below) begin
+        lowest <= test;
+      end
+      along_q  <= test;
+      across_q <= across_abs;
+    end
+    if (state == ST_TEST && term == 5'd22) begin
+      along_sum  <= along_sum + {{(SUM_W - ACC_W) {along_q[ACC_W-1]}}, along_q};
+      across_sum <= across_sum + {{(SUM_W - ACC_W) {1'b0}}, across_q};
+    end
+
+    // four times the lowest step by the boundary count, in two partial sums; three times the
+    // sum across and twice the sum along
+    if (state == ST_SCALE) begin
+      scaled_low <= (gaps[0] ? lowest_wide : {SUM_W{1'b0}}) +
+          (gaps[1] ? (lowest_wide <<< 1) : {SUM_W{1'b0}});
+      scaled_high <= (gaps[2] ? (lowest_wide <<< 2) : {SUM_W{1'b0}}) +
+          (gaps[3] ? (lowest_wide <<< 3) : {SUM_W{1'b0}});
+      across_three <= across_sum + (across_sum << 1);
+      along_two <= along_sum <<< 1;
+    end
+    if (state == ST_SUM) begin
+      lowest_scaled <= (scaled_low + scaled_high) <<< 2;
     end
 
     // operands of a term
@@ -279,10 +344,13 @@ module kg_acq_chirp_flip #(
       op_upper <= !slot[0];
       op_imaginary <= slot[2];
     end else if (test_issue) begin
-      op_a <= slot[1] ? wq_im : wq_re;
-      op_b <= byte_of(slot[1] ? total_im_q : total_re_q, !slot[0]);
+      op_a <= (slot[2] ^ slot[1]) ? wq_im : wq_re;
+      op_b <= byte_of(
+          slot[2] ? (slot[1] ? total_im_neg_q : total_re_q) : (slot[1] ? total_im_q : total_re_q),
+          !slot[0]
+      );
       op_upper <= !slot[0];
-      op_imaginary <= 1'b0;
+      op_imaginary <= slot[2];
     end
 
     // the 9-bit operand in a signed upper 4 and an unsigned lower 5 bits

@@ -88,12 +88,18 @@ def flip_test(y_re, y_im):
     wq_re = w_re >> 14
     wq_im = w_im >> 14
     test = wq_re * total_re + wq_im * total_im
+    # the part of each step across the summed step is noise, and sets the threshold
+    across = wq_im * total_re - wq_re * total_im
+    noise = int(np.abs(across).sum())
+    along = int(test.sum())
     boundary = 0
     lowest = 0
     for m in range(ms - 1):
         if test[m] < lowest:
             lowest = int(test[m])
             boundary = m + 1
+    if 4 * (ms - 1) * lowest + 3 * noise >= 0 or 2 * along <= 3 * noise:
+        boundary = 0
     return boundary, test
 
 

@@ -14,6 +14,11 @@ FULL = 243840
 SQNR_DB = 60.0
 CYCLE_LIMIT = 40000
 COARSE = 3156 * 256
+# noise of one part of a decimated sample, and the tone amplitudes at which a millisecond sum
+# has the signal to noise ratio of a 45 and a 40 dB-Hz signal (31.6 and 10)
+NOISE = 6000
+NOISE_45 = NOISE * math.sqrt(31.6 / 32)
+NOISE_40 = NOISE * math.sqrt(10 / 32)
 
 
 def tone(count, frequency, amplitude, rng):
@@ -54,6 +59,22 @@ def cases(seed):
     re = np.round(t_re * flip + rng.standard_normal(640) * 6000)
     im = np.round(t_im * flip + rng.standard_normal(640) * 6000)
     out.append(("flip_10ms", 0, re, im))
+    # a flip on each millisecond boundary of both windows with the tone at the noise level of
+    # a 45 dB-Hz signal, and windows without a flip at the level of a 40 dB-Hz signal
+    for rate, count in ((0, 640), (1, 256)):
+        ms = count // 64
+        scale = 4 if rate else 1
+        for boundary in range(1, ms):
+            t_re, t_im = tone(count, 40.0 + 23.5 * boundary, NOISE_45, rng)
+            flip = np.where(np.arange(count) >= 64 * boundary, -1, 1)
+            re = np.round(t_re * flip + rng.standard_normal(count) * NOISE)
+            im = np.round(t_im * flip + rng.standard_normal(count) * NOISE)
+            out.append(("flipms%d_%dms" % (boundary, ms), rate, re * scale, im * scale))
+        for k in range(3):
+            t_re, t_im = tone(count, -150.0 + 140.0 * k, NOISE_40, rng)
+            re = np.round(t_re + rng.standard_normal(count) * NOISE)
+            im = np.round(t_im + rng.standard_normal(count) * NOISE)
+            out.append(("noflip%d_%dms" % (k, ms), rate, re * scale, im * scale))
     # the sums of the 16,384 rate carry a remainder of 0 to 3 below four times the sample, so
     # that the rounding is seen; the sample stays within full scale
     result = []
@@ -128,6 +149,11 @@ def check(args):
         expect(flip == int(boundary != 0), "%s: flip %d, model boundary %d"
                % (name, flip, boundary))
         expect(cycles < CYCLE_LIMIT, "%s: %d cycles" % (name, cycles))
+        if name.startswith("flipms"):
+            want = int(name[6:name.index("_")])
+            expect(boundary == want, "%s: model flip boundary %d, wanted %d" % (name, boundary, want))
+        if name.startswith("noflip") or name.startswith("gauss"):
+            expect(boundary == 0, "%s: model flip boundary %d, wanted none" % (name, boundary))
         if name == "flip_10ms":
             expect(boundary in (4, 5), "%s: model flip boundary %d" % (name, boundary))
             frequency = (word4 - COARSE) / 256.0
