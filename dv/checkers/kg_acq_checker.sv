@@ -258,6 +258,63 @@ bind kg_acq_dwell kg_acq_dwell_checker #(
     .in_side(in_side)
 );
 
+// the bin refusal: the largest cell of a bin is held until the bin's sum is whole, so bin ends
+// are at least eight cycles apart, and the bin it follows is the peak's bin
+module kg_acq_peak_checker #(
+    parameter int SUM_W = 32,
+    parameter int LOG2_MAX = 14
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                in_valid,
+    input logic                in_end,
+    input logic                in_last_bin,
+    input logic [   SUM_W-1:0] peak_value,
+    input logic [LOG2_MAX-1:0] peak_phase,
+    input logic [   SUM_W-1:0] cand_value,
+    input logic [LOG2_MAX-1:0] cand_index
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  a_bin_ends_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      in_valid && in_end |=> !(in_valid && in_end) [* 8])
+  else $error("two bin ends within eight cycles");
+
+  // the candidate takes the last bin nine cycles after the bin's last beat
+  logic [8:0] last_end_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_end_q <= '0;
+    else last_end_q <= {last_end_q[7:0], in_valid && in_end && in_last_bin};
+  end
+
+  a_refusal_follows_peak :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      last_end_q[8] |-> cand_value == peak_value && cand_index == peak_phase)
+  else $error("bin of the largest cell is not the peak's bin");
+
+endmodule
+
+bind kg_acq_peak kg_acq_peak_checker #(
+    .SUM_W(SUM_W),
+    .LOG2_MAX(LOG2_MAX)
+) u_peak_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .in_end(in_end),
+    .in_last_bin(in_last_bin),
+    .peak_value(peak_value),
+    .peak_phase(peak_phase),
+    .cand_value(cand_value),
+    .cand_index(cand_index)
+);
+
 // the chirp stage takes the engine idle, keeps it to itself and runs exactly its three
 // transforms of 1,024 beats, filter and data forward, then the inverse
 module kg_acq_chirp_checker (

@@ -30,7 +30,8 @@ module kg_acq_accum (
     second_value,
     second_phase,
     floor_value,
-    cell_sum
+    cell_sum,
+    peak_refused
 );
 
   `include "kg_defs.vh"
@@ -84,6 +85,7 @@ module kg_acq_accum (
   output wire [LOG2_MAX-1:0] second_phase;
   output wire [SUM_W-1:0] floor_value;
   output wire [CELL_W-1:0] cell_sum;
+  output wire peak_refused;
 
   integer l;
 
@@ -550,6 +552,7 @@ module kg_acq_accum (
       .search_start(search_start),
       .in_valid(v10),
       .in_last_bin(last_bin10),
+      .in_end(last_q[10]),
       .in_final(peak_final),
       .in_value(peak_value_in),
       .in_bin(peak_bin_in),
@@ -557,10 +560,12 @@ module kg_acq_accum (
       .peak_value(peak_value),
       .peak_phase(peak_phase),
       .peak_bin(peak_bin),
-      .cell_sum(cell_sum)
+      .cell_sum(cell_sum),
+      .peak_refused(peak_refused)
   );
 
-  // end of the search once the last beat has left the peak stage and the cell sum
+  // end of the search once the last beat has left the peak stage, the cell sum and the bin
+  // refusal, which settles in the cycle search_done rises
   localparam integer DONE_DELAY = 10;
   reg [DONE_DELAY-1:0] done_q;
 

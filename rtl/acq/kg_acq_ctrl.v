@@ -70,6 +70,7 @@ module kg_acq_ctrl (
     second_phase,
     floor_value,
     cell_sum,
+    peak_refused,
     dwell_power,
     dwell_best,
     dwell_energy,
@@ -176,6 +177,7 @@ module kg_acq_ctrl (
   input wire [LOG2_MAX-1:0] second_phase;
   input wire [SUM_W-1:0] floor_value;
   input wire [CELL_W-1:0] cell_sum;
+  input wire peak_refused;
   input wire [31:0] dwell_power;
   input wire [1:0] dwell_best;
   input wire [31:0] dwell_energy;
@@ -407,6 +409,7 @@ module kg_acq_ctrl (
       .arith_done(arith_done),
       .test_pass(test_pass),
       .test_pass_low(test_pass_low),
+      .peak_refused(peak_refused),
       .peak_value(peak_value),
       .peak_phase(peak_phase),
       .cfar_pass(cfar_pass),

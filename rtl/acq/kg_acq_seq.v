@@ -58,6 +58,7 @@ module kg_acq_seq (
     arith_done,
     test_pass,
     test_pass_low,
+    peak_refused,
     peak_value,
     peak_phase,
     cfar_pass,
@@ -174,6 +175,7 @@ module kg_acq_seq (
   input wire arith_done;
   input wire test_pass;
   input wire test_pass_low;
+  input wire peak_refused;
   input wire [SUM_W-1:0] peak_value;
   input wire [LOG2_MAX-1:0] peak_phase;
   output reg cfar_pass;
@@ -393,17 +395,18 @@ module kg_acq_seq (
           end
         end
         // a peak between three quarters of the CFAR threshold and the threshold gets the dwell
-        // too, and must then pass twice the dwell factor
+        // too, and must then pass twice the dwell factor; a peak in a bin refused as
+        // interference gets neither
         ST_CFAR: begin
           if (arith_done) begin
-            cfar_pass <= (peak_value != 32'd0) && test_pass;
+            cfar_pass <= (peak_value != 32'd0) && test_pass && !peak_refused;
             second_chance <= !test_pass;
-            if ((peak_value != 32'd0) && test_pass_low && dwell_enable) begin
+            if ((peak_value != 32'd0) && !peak_refused && test_pass_low && dwell_enable) begin
               arith_start <= 1'b1;
               arith_task <= TASK_DWELL;
               state <= ST_DWELL_PREP;
             end else begin
-              detected <= (peak_value != 32'd0) && test_pass;
+              detected <= (peak_value != 32'd0) && test_pass && !peak_refused;
               state <= ST_CHIRP_CHECK;
             end
           end

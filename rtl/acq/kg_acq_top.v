@@ -284,6 +284,7 @@ module kg_acq_top (
   wire [FFT_LOG2_MAX-1:0] second_phase;
   wire [31:0] floor_value;
   wire [53:0] cell_sum;
+  wire peak_refused;
   wire [31:0] dwell_power;
   wire [1:0] dwell_best;
   wire [31:0] dwell_energy;
@@ -370,6 +371,7 @@ module kg_acq_top (
       .second_phase(second_phase),
       .floor_value(floor_value),
       .cell_sum(cell_sum),
+      .peak_refused(peak_refused),
       .dwell_power(dwell_power),
       .dwell_best(dwell_best),
       .dwell_energy(dwell_energy),
@@ -616,7 +618,8 @@ module kg_acq_top (
       .second_value(second_value),
       .second_phase(second_phase),
       .floor_value(floor_value),
-      .cell_sum(cell_sum)
+      .cell_sum(cell_sum),
+      .peak_refused(peak_refused)
   );
 
   // verification dwell
