@@ -41,10 +41,21 @@ SEARCHES = {
     "second_chance_below": (3, True, 0xA0, DWELL, "below"),
     "second_chance_off": (3, False, 0x80, DWELL, "second"),
     "search_wide": (0, True, CFAR, DWELL, None),
+    "tone_refused": (0, True, CFAR, DWELL, "refused"),
+    "tone_kept": (1, True, CFAR, DWELL, "kept"),
+    "search_single": (0, True, CFAR, DWELL, None),
 }
 
+# searches of the tone snapshot
+TONE_SEARCHES = ("tone_refused", "tone_kept")
+# the float model must place the bin ratio this far from the refusal's 5/4 to decide it
+BIN_RATIO_MARGIN = 0.03
+
 # bin counts other than BINS
-BIN_COUNTS = {"search_wide": 16}
+BIN_COUNTS = {"search_wide": 16, "search_single": 16}
+
+# search milliseconds other than MS
+SEARCH_MS = {"search_single": 1}
 
 # chirp runs: code descriptor, snapshot rate and the true Doppler in Hz
 CHIRPS = {
@@ -96,6 +107,7 @@ def main():
     parser.add_argument("--results", required=True)
     parser.add_argument("--snap16")
     parser.add_argument("--snapchirp")
+    parser.add_argument("--snaptone")
     parser.add_argument("--large", type=int, default=1)
     parser.add_argument("--name", default="acq_directed_model")
     args = parser.parse_args()
@@ -103,6 +115,7 @@ def main():
     if args.snap16:
         snapshots[1] = np.load(args.snap16)
     chirp_levels = np.load(args.snapchirp) if args.snapchirp else None
+    tone_levels = np.load(args.snaptone) if args.snaptone else None
     tally = Tally()
     records = []
     handoffs = {}
@@ -119,25 +132,33 @@ def main():
             elif parts[0] == "chirp_exp":
                 chirp_exp.setdefault(parts[1], []).append(int(parts[2]))
             elif parts[0] == "result":
-                records.append([parts[1], [int(w, 16) for w in parts[2:18]], None])
+                records.append([parts[1], [int(w, 16) for w in parts[2:18]], None, None])
             elif parts[0] == "cells" and records:
                 records[-1][2] = int(parts[2], 16)
+            elif parts[0] == "bins" and records:
+                records[-1][3] = (int(parts[2], 16), int(parts[3], 16))
             elif parts[0] == "handoff":
                 handoffs[parts[1]] = parts[2:]
     cache = {}
     searched = 0
-    for label, words, cell_sum in records:
+    tones = 0
+    for label, words, cell_sum, bin_sums in records:
         if label not in SEARCHES or (words[0] >> 16) & 7 != 0:
             continue
         code, dwell_enabled, cfar, dwell_factor, window = SEARCHES[label]
         rate = (words[1] >> 8) & 1
         n = 4096 << (2 * rate)
         bins = 3 if rate else BIN_COUNTS.get(label, BINS)
-        levels = snapshots[rate]
-        if (code, rate, bins) not in cache:
-            cache[(code, rate, bins)] = model.search(levels, code + 1, bins, SPACING, MS,
-                                                     rate=rate)
-        expect = cache[(code, rate, bins)]
+        tone = label in TONE_SEARCHES
+        if tone and tone_levels is None:
+            continue
+        tones += tone
+        levels = tone_levels if tone else snapshots[rate]
+        ms = SEARCH_MS.get(label, MS)
+        if (code, rate, bins, tone, ms) not in cache:
+            cache[(code, rate, bins, tone, ms)] = model.search(levels, code + 1, bins, SPACING,
+                                                               ms, rate=rate)
+        expect = cache[(code, rate, bins, tone, ms)]
         searched += 1
         peak_phase = words[2] & 0xFFFF
         second_phase = words[2] >> 16
@@ -167,16 +188,33 @@ def main():
         if label == "search_wide":
             tally.check(cell_sum is not None and cell_sum >= 1 << 32,
                         "%s: cell sum below 2^32" % label)
-        cfar_model = expect["cfar_ratio"] >= cfar / 16
-        second_chance = not cfar_model and expect["cfar_ratio"] >= 0.75 * cfar / 16
-        if window is not None:
+        tally.check(abs(expect["bin_ratio"] / 1.25 - 1) > BIN_RATIO_MARGIN,
+                    "%s: model bin ratio %.3f too close to 5/4 to decide" % (label,
+                                                                          expect["bin_ratio"]))
+        tally.check(bin_sums is not None and
+                    abs(bin_sums[0] / peak / expect["bin_over_peak"] - 1) < 0.01 and
+                    abs(bin_sums[1] / peak / expect["min_bin_over_peak"] - 1) < 0.01,
+                    "%s: peak bin and smallest bin sums over the peak %s, model %.2f and %.2f" % (
+                        label, "missing" if bin_sums is None else "%.2f and %.2f" % (
+                            bin_sums[0] / peak, bin_sums[1] / peak),
+                        expect["bin_over_peak"], expect["min_bin_over_peak"]))
+        refused = expect["bin_refused"]
+        above = expect["cfar_ratio"] >= cfar / 16
+        cfar_model = above and not refused
+        second_chance = not refused and not above and expect["cfar_ratio"] >= 0.75 * cfar / 16
+        if window in ("refused", "kept"):
+            tally.check(refused == (window == "refused") and above,
+                        "%s: model peak ratio %.3f and bin ratio %.3f, wanted a peak above the "
+                        "factor in a %s bin" % (label, expect["cfar_ratio"], expect["bin_ratio"],
+                                                window))
+        elif window is not None:
             inside = "second" if second_chance else ("below" if not cfar_model else "above")
             tally.check(inside == window, "%s: model peak ratio %.3f is %s the second-chance "
                         "window, wanted %s" % (label, expect["cfar_ratio"], inside, window))
         tally.check(((words[14] >> 16) & 1) == int(cfar_model), "%s: CFAR decision" % label)
         tally.check((words[0] >> 21) & 7 == ((words[0] >> 23) & 1) << 2 and words[4] == 0,
                     "%s: no chirp stage without its enable bit" % label)
-        exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + 0 + 1) + 62
+        exponent = 2 * (9 + 2 + 3) + 62 if rate else 2 * (7 + (2 if tone else 0) + 1) + 62
         tally.check(words[8] & 0xFF == exponent, "%s: exponent" % label)
         tally.check(((words[0] >> 23) & 1) == int(rate == 1 and dwell_enabled),
                     "%s: reused search data bit" % label)
@@ -240,6 +278,8 @@ def main():
                     "chirp records found (%d)" % chirped)
     tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
                 "searched records found (%d)" % searched)
+    if tone_levels is not None:
+        tally.check(tones == len(TONE_SEARCHES), "tone searches found (%d)" % tones)
     tally.check("handoff_accept" in handoffs, "accepted handoff logged")
     tally.check("handoff_timeline" not in handoffs, "no command after a timeline change")
     tally.check("reacq_generation" in handoffs and "reacq_generation_match" in handoffs,
@@ -251,7 +291,7 @@ def main():
 def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots, chirp_levels):
     """Chirp records against the bit-exact model, and the chirp outputs against SciPy's czt."""
     chirped = 0
-    for label, words, _ in records:
+    for label, words, _, _ in records:
         if label in CHIRP_ABSENT:
             detected = (words[0] >> 19) & 1
             tally.check(((words[0] >> 21) & 1) == detected and (detected or words[4] == 0),

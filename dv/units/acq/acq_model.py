@@ -71,6 +71,10 @@ def generate(args):
     sigma = 1.0
     x = sigma * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
     for sat in args.signals:
+        if "cw" in sat:
+            # a CW tone of the given amplitude in noise standard deviations
+            x += sat["amplitude"] * np.exp(2j * np.pi * sat["cw"] * k / fs)
+            continue
         prn, phase, doppler, cn0 = sat["prn"], sat["phase"], sat["doppler"], sat["cn0"]
         amp = math.sqrt(2 * sigma ** 2 * 10 ** (cn0 / 10) / fs)
         chips = code_samples(prn, n)
@@ -112,14 +116,21 @@ def search(levels, prn, bins, spacing, ms_count, rate=0, period=1023):
     dist = np.minimum(dist, n - dist)
     outside = dist >= excl
     second_phase = int(np.argmax(np.where(outside, profile, -1)))
+    bin_sums = surface.sum(axis=1)
+    peak_bin = int(profile_bin[peak_phase])
     return {
         "peak_phase": peak_phase,
-        "peak_bin": int(profile_bin[peak_phase]),
+        "peak_bin": peak_bin,
         "second_phase": second_phase,
         "peak_over_mean": float(profile[peak_phase] / surface.mean()),
         "second_over_peak": float(profile[second_phase] / profile[peak_phase]),
         "floor_over_peak": float(profile.mean() / profile[peak_phase]),
         "cfar_ratio": float(profile[peak_phase] * bins * n / surface.sum()),
+        "bin_ratio": float(bin_sums[peak_bin] / bin_sums.min()),
+        "bin_over_peak": float(bin_sums[peak_bin] / profile[peak_phase]),
+        "min_bin_over_peak": float(bin_sums.min() / profile[peak_phase]),
+        # interference: the peak's bin more than a quarter above the quietest bin
+        "bin_refused": bool(4 * bin_sums[peak_bin] > 5 * bin_sums.min()),
     }
 
 

@@ -218,6 +218,8 @@ module tb_acq;
       for (int w = 0; w < 16; w++) $fwrite(result_file, " %08x", res_rec[w*32+:32]);
       $fwrite(result_file, "\n");
       $fwrite(result_file, "cells %s %014x\n", label, dut.cell_sum);
+      $fwrite(result_file, "bins %s %012x %012x\n", label, dut.u_accum.u_peak.cand_sum,
+              dut.u_accum.u_peak.min_sum);
     end
   end
 
@@ -865,6 +867,30 @@ module tb_acq;
       $readmemh(snap_file, snap_mem);
     end
 
+    // a strong tone: the peak of code 0 lies in a bin raised by the tone and is refused, the
+    // peak of code 1 in a bin that is not; checked against the model afterwards. The forward
+    // transforms halve in their first two stages, so that the tone does not saturate them.
+    if ($value$plusargs("snaptone=%s", snap_file)) begin
+      $readmemh(snap_file, snap_mem);
+      acq_write(12'h038, 32'h3, 1'b0);
+      for (int k = 0; k < 2; k++) begin
+        label = (k == 0) ? "tone_refused" : "tone_kept";
+        j = default_job(78 + k);
+        j.code = k;
+        push(j, 1'b0);
+        wait_results(1, 200000);
+        if (results.size() > 0) begin
+          check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+          check(k == 1 || field(results[0], 0, 19, 19) == 0, {label, ": not detected"});
+          check(k == 1 || field(results[0], 14, 17, 16) == 0, {label, ": CFAR failed, no dwell"});
+          void'(results.pop_front());
+        end
+      end
+      acq_write(12'h038, 32'h0, 1'b0);
+      if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
+      $readmemh(snap_file, snap_mem);
+    end
+
     // capture and handoff
     label = "handoff_accept";
     corr_status = 1;
@@ -1065,6 +1091,19 @@ module tb_acq;
     // sixteen bins, so that the cell sum passes 2^32
     label = "search_wide";
     j = default_job(60);
+    j.bin_count = 16;
+    push(j, 1'b0);
+    wait_results(1, 400000);
+    if (results.size() > 0) begin
+      check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+      void'(results.pop_front());
+    end
+
+    // one millisecond per bin, so that the last bins' final transforms leave the engine back
+    // to back and their bin sums follow each other without a gap
+    label = "search_single";
+    j = default_job(61);
+    j.ms = 1;
     j.bin_count = 16;
     push(j, 1'b0);
     wait_results(1, 400000);

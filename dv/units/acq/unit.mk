@@ -15,8 +15,9 @@ ACQ_SNAP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 1000, "cn0": 50}, \
 ACQ_SNAP16_SIGNALS = '[{"prn": 4, "phase": 5000, "doppler": 500, "cn0": 50}]'
 ACQ_SNAPCHIRP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 730, "cn0": 45}, \
   {"prn": 2, "phase": 2500, "doppler": -310, "cn0": 45, "flip_at": 38098}]'
+ACQ_SNAPTONE_SIGNALS = '[{"cw": 1300250, "amplitude": 3.0}]'
 ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex \
-  +snapchirp=$(ACQ_BUILD)/snapchirp.hex
+  +snapchirp=$(ACQ_BUILD)/snapchirp.hex +snaptone=$(ACQ_BUILD)/snaptone.hex
 ACQ_TRIALS ?= 20
 
 # $(call acq_directed,run name,1 for the large build,simulator command)
@@ -28,7 +29,8 @@ define acq_directed
 	@grep -q "^acq_directed_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/$(1)/sim.log \
 	  || { grep FAIL $(ACQ_BUILD)/$(1)/sim.log | head -20; echo "acq $(1): failed"; exit 1; }
 	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
-	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy --large $(2) \
+	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy \
+	  --snaptone $(ACQ_BUILD)/snaptone.hex.npy --large $(2) \
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
@@ -42,6 +44,8 @@ test-acq:
 	  --signals $(ACQ_SNAP16_SIGNALS)
 	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 8 --out $(ACQ_BUILD)/snapchirp.hex \
 	  --signals $(ACQ_SNAPCHIRP_SIGNALS)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 12 --out $(ACQ_BUILD)/snaptone.hex \
+	  --signals $(ACQ_SNAPTONE_SIGNALS)
 	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/large/results.txt))
 	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
