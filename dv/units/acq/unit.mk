@@ -108,3 +108,25 @@ test-acq-energy-proof:
 	echo "acq_energy_reset: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-energy-proof
+
+# target 4 snapshots from the models of the front end, the canceller and the resampler: the
+# satellite's post-correlation loss under the tone against the same trials without it, over
+# a sweep of the tone's peak, and the search model's peaks and bin refusals on trials 1 to 100
+ACQ_TONE_SNAP = $(ACQ_BUILD)/tone/acq_tone_snap
+ACQ_TONE = cd $(ACQ_DIR) && $(PYTHON) acq_tone.py
+ACQ_TONE_ARGS = --tool $(abspath $(ACQ_TONE_SNAP)) --gen $(abspath dv/gen/kg_gen.py)
+
+$(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(wildcard dv/model/*.cpp dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
+
+.PHONY: acq-tone-loss acq-tone-search
+
+acq-tone-loss: $(ACQ_TONE_SNAP)
+	$(ACQ_TONE) loss $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/loss) --count 20 \
+	  > $(ACQ_BUILD)/tone/loss.log 2>&1; status=$$?; cat $(ACQ_BUILD)/tone/loss.log; exit $$status
+
+acq-tone-search: $(ACQ_TONE_SNAP)
+	$(ACQ_TONE) search $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/search) --first 1 \
+	  --count 100 > $(ACQ_BUILD)/tone/search.log 2>&1; status=$$?; \
+	  cat $(ACQ_BUILD)/tone/search.log; exit $$status

@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Target 4 snapshots from the models: the satellite's loss under the tone and the search."""
+
+import argparse
+import json
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+import acq_model as model
+
+N = 4096
+MS_TOTAL = 16
+FS = 4.096e6
+BAND_STEP = 10230.0 / 1024.0
+BAND_PERIOD = 40920.0
+DOPPLER = 3200.0
+DELAY = 30459.7
+TONE_HZ = 1300000
+TONE_DB = 40
+NOISE = 0.0707
+BINS = 77
+SPACING = 263
+MS_SEARCH = 4
+CFAR = 6.0
+# a converter code spans two level units, so full scale is 16 level units
+FULL_SCALE = 16.0
+# lags at least this far from the satellite measure the floor
+FLOOR_DISTANCE = 16
+
+
+def analog(gen, directory, seed, tone):
+    path = os.path.join(directory, "analog-%d-%s.bin" % (seed, "tone" if tone else "clear"))
+    command = [sys.executable, gen, "analog", "--out", path, "--samples", "770000", "--seed",
+               str(seed), "--noise", str(NOISE), "--sat",
+               "prn=1,cn0=40,doppler=%g,delay=%g" % (DOPPLER, DELAY)]
+    if tone:
+        command += ["--cw", "freq=%d,db=%d" % (TONE_HZ, TONE_DB)]
+    subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+    with open(path + ".json") as handle:
+        truth = json.load(handle)
+    return path, truth
+
+
+def snapshot(tool, analog_path, out, extra):
+    text = subprocess.run([tool, "--analog", analog_path, "--out", out] + extra, check=True,
+                          capture_output=True, text=True).stdout
+    info = json.loads(text)
+    data = np.fromfile(out, dtype=np.uint8).astype(np.int64)
+    ci = np.where((data & 0xF) >= 8, (data & 0xF) - 16, data & 0xF)
+    cq = np.where((data >> 4) >= 8, (data >> 4) - 16, data >> 4)
+    return (2 * ci + 1) + 1j * (2 * cq + 1), info
+
+
+def truth_phase(info):
+    return ((DELAY - info["origin"] + 4 * BAND_PERIOD) % BAND_PERIOD) / BAND_STEP
+
+
+def correlation_power(levels, phase):
+    """Coherent signal power per 1 ms correlation and the floor beside it."""
+    code = 1.0 - 2.0 * model.code_samples(1, N)
+    code_f = np.conj(np.fft.fft(code))
+    k = np.arange(N * MS_TOTAL)
+    wiped = levels * np.exp(-2j * np.pi * DOPPLER * k / FS)
+    corr = np.array([np.fft.ifft(np.fft.fft(wiped[m * N:(m + 1) * N]) * code_f) * N
+                     for m in range(MS_TOTAL)])
+    lags = np.arange(N)
+    distance = np.abs(lags - phase)
+    distance = np.minimum(distance, N - distance)
+    floor = float(np.mean(np.abs(corr[:, distance >= FLOOR_DISTANCE]) ** 2))
+    best = 0.0
+    for lag in (int(math.floor(phase)) % N, int(math.ceil(phase)) % N):
+        coherent = abs(np.sum(corr[:, lag])) ** 2 / MS_TOTAL ** 2 - floor / MS_TOTAL
+        best = max(best, coherent)
+    return best, floor
+
+
+def cmd_loss(args):
+    settings = [("no tone, AGC at reset", False, [])]
+    settings.append(("tone, AGC LEVEL %d SETPOINT %d" % (args.level, args.setpoint), True,
+                     ["--level", str(args.level), "--setpoint", str(args.setpoint)]))
+    peaks = [float(p) for p in args.peaks.split(",")]
+    for peak in peaks:
+        settings.append(("tone, peak %.2f of full scale" % peak, True, peak))
+    signal = [0.0] * len(settings)
+    floor = [0.0] * len(settings)
+    held = []
+    for seed in range(args.first, args.first + args.count):
+        paths = {}
+        for tone in (False, True):
+            paths[tone] = analog(args.gen, args.dir, seed, tone)
+        for index, (_, tone, extra) in enumerate(settings):
+            path, truth = paths[tone]
+            if isinstance(extra, float):
+                amplitude = truth["interference"][0]["amplitude_levels"]
+                extra = ["--manual", "32", "--amplitude", "%.6f" % (extra * FULL_SCALE / amplitude)]
+            levels, info = snapshot(args.tool, path, os.path.join(args.dir, "loss.bin"), extra)
+            power, noise = correlation_power(levels, truth_phase(info))
+            signal[index] += power
+            floor[index] += noise
+            if index == 1:
+                amplitude = truth["interference"][0]["amplitude_levels"]
+                gains = [info["gain_low"], info["gain_high"]]
+                held.append([amplitude * 10 ** ((g - 32) / 40.0) / FULL_SCALE for g in gains])
+        for tone in (False, True):
+            os.remove(paths[tone][0])
+            os.remove(paths[tone][0] + ".json")
+    reference = signal[0] / floor[0]
+    print("acq_tone loss: %d trials (seeds %d to %d), post-correlation SNR of 1 ms at the true "
+          "code phase and Doppler" % (args.count, args.first, args.first + args.count - 1))
+    rows = []
+    for index, (name, _, _) in enumerate(settings):
+        snr = signal[index] / floor[index]
+        loss = 10 * math.log10(reference / snr) if snr > 0 else math.inf
+        rows.append((name, snr, loss))
+        print("  %-36s SNR %7.2f dB, loss %6.2f dB" % (name, 10 * math.log10(max(snr, 1e-9)), loss))
+    low = min(h[0] for h in held)
+    high = max(h[1] for h in held)
+    print("  the AGC held the tone's peak between %.2f and %.2f of full scale during the captures"
+          % (low, high))
+    best = min(rows[2:], key=lambda row: row[2]) if len(rows) > 2 else None
+    if best:
+        print("  least loss of the sweep: %s, %.2f dB" % (best[0], best[2]))
+    return 0 if all(math.isfinite(r[2]) for r in rows) else 1
+
+
+def cmd_search(args):
+    """The search model on target 4 snapshots: the peak, its bin and the CFAR test."""
+    wrong_old = wrong_new = right = refused = 0
+    for seed in range(args.first, args.first + args.count):
+        path, truth = analog(args.gen, args.dir, seed, True)
+        levels, info = snapshot(args.tool, path, os.path.join(args.dir, "search.bin"),
+                                ["--level", str(args.level), "--setpoint", str(args.setpoint)])
+        os.remove(path)
+        os.remove(path + ".json")
+        result = model.search(levels, 1, BINS, SPACING, MS_SEARCH)
+        phase = truth_phase(info)
+        distance = abs(result["peak_phase"] - phase)
+        distance = min(distance, N - distance)
+        # a peak at three quarters of the factor can still be confirmed by the second-chance
+        # dwell, so it counts as a possible detection
+        passed = result["cfar_ratio"] >= 0.75 * CFAR
+        refused += result["bin_refused"]
+        if passed and distance > 1:
+            wrong_old += 1
+            wrong_new += not result["bin_refused"]
+        right += passed and distance <= 1 and not result["bin_refused"]
+        print("  seed %d: peak %d in bin %d (truth %.1f), peak over surface mean %.2f, bin sum "
+              "over the smallest %.3f%s" % (seed, result["peak_phase"], result["peak_bin"], phase,
+                                            result["cfar_ratio"], result["bin_ratio"],
+                                            ", refused" if result["bin_refused"] else ""))
+    print("acq_tone search: %d trials, %d peaks away from the satellite reached three quarters "
+          "of the CFAR factor, %d of them in a bin not refused; %d peak bins refused; %d peaks "
+          "within one sample of the satellite that could be detected"
+          % (args.count, wrong_old, wrong_new, refused, right))
+    allowed = args.count // 100
+    print("acq_tone search: at most %d detection%s away from the satellite allowed: %s"
+          % (allowed, "" if allowed == 1 else "s", "pass" if wrong_new <= allowed else "FAIL"))
+    return 0 if wrong_new <= allowed else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    for name in ("loss", "search"):
+        p = sub.add_parser(name)
+        p.add_argument("--tool", required=True)
+        p.add_argument("--gen", required=True)
+        p.add_argument("--dir", required=True)
+        p.add_argument("--first", type=int, default=2001)
+        p.add_argument("--count", type=int, default=20)
+        p.add_argument("--level", type=int, default=13)
+        p.add_argument("--setpoint", type=int, default=12)
+        if name == "loss":
+            p.add_argument("--peaks", default="0.9,1.0,1.1,1.2,1.3,1.5,1.7,2.0")
+    args = parser.parse_args()
+    os.makedirs(args.dir, exist_ok=True)
+    return cmd_loss(args) if args.command == "loss" else cmd_search(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
