@@ -15,8 +15,9 @@ ACQ_SNAP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 1000, "cn0": 50}, \
 ACQ_SNAP16_SIGNALS = '[{"prn": 4, "phase": 5000, "doppler": 500, "cn0": 50}]'
 ACQ_SNAPCHIRP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 730, "cn0": 45}, \
   {"prn": 2, "phase": 2500, "doppler": -310, "cn0": 45, "flip_at": 38098}]'
+ACQ_SNAPTONE_SIGNALS = '[{"cw": 1300250, "amplitude": 3.0}]'
 ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex \
-  +snapchirp=$(ACQ_BUILD)/snapchirp.hex
+  +snapchirp=$(ACQ_BUILD)/snapchirp.hex +snaptone=$(ACQ_BUILD)/snaptone.hex
 ACQ_TRIALS ?= 20
 
 # $(call acq_directed,run name,1 for the large build,simulator command)
@@ -28,7 +29,8 @@ define acq_directed
 	@grep -q "^acq_directed_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/$(1)/sim.log \
 	  || { grep FAIL $(ACQ_BUILD)/$(1)/sim.log | head -20; echo "acq $(1): failed"; exit 1; }
 	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
-	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy --large $(2) \
+	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy \
+	  --snaptone $(ACQ_BUILD)/snaptone.hex.npy --large $(2) \
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
@@ -42,6 +44,8 @@ test-acq:
 	  --signals $(ACQ_SNAP16_SIGNALS)
 	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 8 --out $(ACQ_BUILD)/snapchirp.hex \
 	  --signals $(ACQ_SNAPCHIRP_SIGNALS)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 12 --out $(ACQ_BUILD)/snaptone.hex \
+	  --signals $(ACQ_SNAPTONE_SIGNALS)
 	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/large/results.txt))
 	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
@@ -104,3 +108,25 @@ test-acq-energy-proof:
 	echo "acq_energy_reset: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-energy-proof
+
+# target 4 snapshots from the models of the front end, the canceller and the resampler: the
+# satellite's post-correlation loss under the tone against the same trials without it, over
+# a sweep of the tone's peak, and the search model's peaks and bin refusals on trials 1 to 100
+ACQ_TONE_SNAP = $(ACQ_BUILD)/tone/acq_tone_snap
+ACQ_TONE = cd $(ACQ_DIR) && $(PYTHON) acq_tone.py
+ACQ_TONE_ARGS = --tool $(abspath $(ACQ_TONE_SNAP)) --gen $(abspath dv/gen/kg_gen.py)
+
+$(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(wildcard dv/model/*.cpp dv/model/*.h)
+	@mkdir -p $(dir $@)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
+
+.PHONY: acq-tone-loss acq-tone-search
+
+acq-tone-loss: $(ACQ_TONE_SNAP)
+	$(ACQ_TONE) loss $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/loss) --count 20 \
+	  > $(ACQ_BUILD)/tone/loss.log 2>&1; status=$$?; cat $(ACQ_BUILD)/tone/loss.log; exit $$status
+
+acq-tone-search: $(ACQ_TONE_SNAP)
+	$(ACQ_TONE) search $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/search) --first 1 \
+	  --count 100 > $(ACQ_BUILD)/tone/search.log 2>&1; status=$$?; \
+	  cat $(ACQ_BUILD)/tone/search.log; exit $$status
