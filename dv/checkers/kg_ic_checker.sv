@@ -12,7 +12,11 @@ module kg_ic_checker (
     input logic        band_req,
     input logic        rb_ack,
     input logic [ 1:0] notch_busy,
-    input logic [ 1:0] coef_valid
+    input logic [ 1:0] coef_valid,
+    input logic        notch0_valid,
+    input logic        notch0_engaged,
+    input logic [15:0] notch0_out,
+    input logic [15:0] notch0_shadow
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -69,6 +73,11 @@ module kg_ic_checker (
       in_valid, 1
   ) |-> !notch_busy[1]);
 
+  // while notch 0 is engaged, notch 1 filters exactly the samples it passes on
+  notch0_shadow_applied :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (notch0_valid && $past(notch0_engaged)) |-> notch0_shadow == notch0_out);
+
   // every answer belongs to a request for this band two cycles before
   answer_after_request :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) rb_ack |-> $past(band_req, 2));
@@ -112,5 +121,9 @@ bind kg_ic_band kg_ic_checker u_ic_checker (
       g_notch[0].u_notch.u_products.u_p_i.low_valid |
       g_notch[0].u_notch.u_products.u_p_i.out_valid
     }),
-    .coef_valid(coef_valid)
+    .coef_valid(coef_valid),
+    .notch0_valid(g_notch[0].u_notch.out_valid),
+    .notch0_engaged(g_notch[0].u_notch.engaged),
+    .notch0_out({g_notch[0].u_notch.out_i, g_notch[0].u_notch.out_q}),
+    .notch0_shadow({g_notch[0].u_notch.shadow_i, g_notch[0].u_notch.shadow_q})
 );

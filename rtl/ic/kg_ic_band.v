@@ -37,6 +37,7 @@ module kg_ic_band (
   localparam integer SETTLE_W = 20;
   localparam integer FREQ_W = 32;
   localparam integer W_W = 18;
+  localparam integer F_W = 19;
   localparam integer CTRL_ENABLE = 0;
   localparam integer CTRL_FREEZE = 1;
   localparam integer CTRL_BYPASS = 2;
@@ -125,6 +126,9 @@ module kg_ic_band (
   wire [(NOTCHES+1)*KG_SMP_W-1:0] stage_q;
   wire [(NOTCHES+1)*KG_FLAG_W-1:0] stage_flags;
   wire [(NOTCHES+1)*KG_CNT_W-1:0] stage_count;
+  wire [(NOTCHES+1)*KG_SMP_W-1:0] shadow_i;
+  wire [(NOTCHES+1)*KG_SMP_W-1:0] shadow_q;
+  wire [F_W-1:0] floor_sum;
   wire [NOTCHES-1:0] enable;
   wire [NOTCHES-1:0] engage_allowed;
   wire [NOTCHES-1:0] coef_valid;
@@ -138,8 +142,11 @@ module kg_ic_band (
   assign stage_q[0+:KG_SMP_W] = in_q;
   assign stage_flags[0+:KG_FLAG_W] = in_flags;
   assign stage_count[0+:KG_CNT_W] = in_count;
+  assign shadow_i[0+:KG_SMP_W] = in_i;
+  assign shadow_q[0+:KG_SMP_W] = in_q;
 
-  // notch 1 is kept for a second tone until notch 0 has one or is out of the path
+  // each notch filters the shadow output of the one before it and applies its estimate to
+  // the output of the one before it; notch 1 is kept for a second tone until notch 0 has one or is out of the path
   assign engage_allowed[0] = 1'b1;
   assign engage_allowed[1] = engaged[0] | ~enable[0] | notch_ctrl[CTRL_BYPASS];
 
@@ -165,15 +172,20 @@ module kg_ic_band (
           .settle(settle),
           .engage_allowed(engage_allowed[n]),
           .in_valid(stage_valid[n]),
-          .in_i(stage_i[n*KG_SMP_W+:KG_SMP_W]),
-          .in_q(stage_q[n*KG_SMP_W+:KG_SMP_W]),
+          .in_i(shadow_i[n*KG_SMP_W+:KG_SMP_W]),
+          .in_q(shadow_q[n*KG_SMP_W+:KG_SMP_W]),
           .in_flags(stage_flags[n*KG_FLAG_W+:KG_FLAG_W]),
           .in_count(stage_count[n*KG_CNT_W+:KG_CNT_W]),
+          .pass_i(stage_i[n*KG_SMP_W+:KG_SMP_W]),
+          .pass_q(stage_q[n*KG_SMP_W+:KG_SMP_W]),
+          .floor_sum(floor_sum),
           .out_valid(stage_valid[n+1]),
           .out_i(stage_i[(n+1)*KG_SMP_W+:KG_SMP_W]),
           .out_q(stage_q[(n+1)*KG_SMP_W+:KG_SMP_W]),
           .out_flags(stage_flags[(n+1)*KG_FLAG_W+:KG_FLAG_W]),
           .out_count(stage_count[(n+1)*KG_CNT_W+:KG_CNT_W]),
+          .shadow_i(shadow_i[(n+1)*KG_SMP_W+:KG_SMP_W]),
+          .shadow_q(shadow_q[(n+1)*KG_SMP_W+:KG_SMP_W]),
           .engaged(engaged[n]),
           .settling(settling[n]),
           .count(count[n*COUNT_W+:COUNT_W]),
@@ -186,6 +198,18 @@ module kg_ic_band (
       );
     end
   endgenerate
+
+  // residual floor of the shadow cascade
+  kg_ic_floor u_floor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .band_rst(band_rst),
+      .in_valid(stage_valid[NOTCHES]),
+      .in_i(shadow_i[NOTCHES*KG_SMP_W+:KG_SMP_W]),
+      .in_q(shadow_q[NOTCHES*KG_SMP_W+:KG_SMP_W]),
+      .in_flags(stage_flags[NOTCHES*KG_FLAG_W+:KG_FLAG_W]),
+      .floor_sum(floor_sum)
+  );
 
   // frequency reports
   kg_ic_freq u_freq (

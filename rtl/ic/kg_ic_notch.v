@@ -17,11 +17,16 @@ module kg_ic_notch (
     in_q,
     in_flags,
     in_count,
+    pass_i,
+    pass_q,
+    floor_sum,
     out_valid,
     out_i,
     out_q,
     out_flags,
     out_count,
+    shadow_i,
+    shadow_q,
     engaged,
     settling,
     count,
@@ -58,8 +63,8 @@ module kg_ic_notch (
   localparam integer N_W = 20;
   localparam integer N_SHIFT = 4;
   localparam integer LEAD_W = 5;
-  localparam integer AIN_W = 19;
-  localparam integer AOUT_W = 25;
+  localparam integer A_W = 25;
+  localparam integer F_W = 19;
   localparam integer A_SHIFT = 10;
   localparam integer LG_W = 9;
   localparam integer MANT_W = 4;
@@ -92,11 +97,16 @@ module kg_ic_notch (
   input wire [KG_SMP_W-1:0] in_q;
   input wire [KG_FLAG_W-1:0] in_flags;
   input wire [KG_CNT_W-1:0] in_count;
+  input wire [KG_SMP_W-1:0] pass_i;
+  input wire [KG_SMP_W-1:0] pass_q;
+  input wire [F_W-1:0] floor_sum;
   output reg out_valid;
   output reg [KG_SMP_W-1:0] out_i;
   output reg [KG_SMP_W-1:0] out_q;
   output reg [KG_FLAG_W-1:0] out_flags;
   output reg [KG_CNT_W-1:0] out_count;
+  output reg [KG_SMP_W-1:0] shadow_i;
+  output reg [KG_SMP_W-1:0] shadow_q;
   output reg engaged;
   output wire settling;
   output reg [COUNT_W-1:0] count;
@@ -108,23 +118,23 @@ module kg_ic_notch (
   output reg evt_release;
 
   function [LEAD_W-1:0] lead_one;
-    input [AOUT_W-1:0] value;
+    input [A_W-1:0] value;
     integer b;
     begin
       lead_one = {LEAD_W{1'b0}};
-      for (b = 1; b < AOUT_W; b = b + 1) if (value[b]) lead_one = b[LEAD_W-1:0];
+      for (b = 1; b < A_W; b = b + 1) if (value[b]) lead_one = b[LEAD_W-1:0];
     end
   endfunction
 
   // 16 m plus the four bits below the leading one m
   function [LG_W-1:0] magnitude_log;
-    input [AOUT_W-1:0] value;
+    input [A_W-1:0] value;
     reg [LEAD_W-1:0] lead;
-    reg [AOUT_W+MANT_W-1:0] wide;
+    reg [A_W+MANT_W-1:0] wide;
     begin
       lead = lead_one(value);
       wide = {value, {MANT_W{1'b0}}} >> lead;
-      magnitude_log = (value == {AOUT_W{1'b0}}) ? {LG_W{1'b0}} : {lead, wide[MANT_W-1:0]};
+      magnitude_log = (value == {A_W{1'b0}}) ? {LG_W{1'b0}} : {lead, wide[MANT_W-1:0]};
     end
   endfunction
 
@@ -133,8 +143,7 @@ module kg_ic_notch (
   reg signed [U_W-1:0] u_i_q;
   reg signed [U_W-1:0] u_q_q;
   reg [N_W-1:0] norm_q;
-  reg [AIN_W-1:0] a_in_q;
-  reg [AOUT_W-1:0] a_out_q;
+  reg [A_W-1:0] removed_q;
   reg [SETTLE_W-1:0] settle_q;
   wire [P_W-1:0] p_i_sum;
   wire [P_W-1:0] p_q_sum;
@@ -228,10 +237,16 @@ module kg_ic_notch (
   wire signed [U_W-1:0] v_q = held ? h_r_q : v_q_clamp;
   wire signed [Y_W-1:0] y_i_clamp = (y_i > OUT_MAX) ? OUT_MAX : (y_i < OUT_MIN) ? OUT_MIN : y_i;
   wire signed [Y_W-1:0] y_q_clamp = (y_q > OUT_MAX) ? OUT_MAX : (y_q < OUT_MIN) ? OUT_MIN : y_q;
-  wire applied = enable_q & engaged & ~bypass_q & ~held;
+  wire shadowed = enable_q & ~bypass_q & ~held;
+  wire applied = shadowed & engaged;
   wire [2*(Y_W-KG_SMP_W)-1:0] unused_clamp = {y_i_clamp[Y_W-1:KG_SMP_W], y_q_clamp[Y_W-1:KG_SMP_W]};
-  wire [KG_SMP_W:0] x_mag = {1'b0, (in_i[KG_SMP_W-1] ? -in_i : in_i)} +
-      {1'b0, (in_q[KG_SMP_W-1] ? -in_q : in_q)};
+
+  // applied output: the pass sample less this notch's estimate
+  wire signed [Y_W-1:0] o_i = {{(Y_W - KG_SMP_W) {pass_i[KG_SMP_W-1]}}, pass_i} - h_d_i;
+  wire signed [Y_W-1:0] o_q = {{(Y_W - KG_SMP_W) {pass_q[KG_SMP_W-1]}}, pass_q} - h_d_q;
+  wire signed [Y_W-1:0] o_i_clamp = (o_i > OUT_MAX) ? OUT_MAX : (o_i < OUT_MIN) ? OUT_MIN : o_i;
+  wire signed [Y_W-1:0] o_q_clamp = (o_q > OUT_MAX) ? OUT_MAX : (o_q < OUT_MIN) ? OUT_MIN : o_q;
+  wire [2*(Y_W-KG_SMP_W)-1:0] unused_pass = {o_i_clamp[Y_W-1:KG_SMP_W], o_q_clamp[Y_W-1:KG_SMP_W]};
 
   reg a_valid;
   reg a_update;
@@ -244,7 +259,8 @@ module kg_ic_notch (
   reg [U_W-1:0] a_v_qi;
   reg [U_W-1:0] a_v_qq;
   reg [U_W-1:0] a_v_iq;
-  reg [KG_SMP_W:0] a_mag;
+  reg signed [Y_W-1:0] a_d_i;
+  reg signed [Y_W-1:0] a_d_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,6 +269,8 @@ module kg_ic_notch (
       out_q     <= {KG_SMP_W{1'b0}};
       out_flags <= {KG_FLAG_W{1'b0}};
       out_count <= {KG_CNT_W{1'b0}};
+      shadow_i  <= {KG_SMP_W{1'b0}};
+      shadow_q  <= {KG_SMP_W{1'b0}};
       a_valid   <= 1'b0;
       a_update  <= 1'b0;
       a_step    <= {CTRL_W{1'b0}};
@@ -264,16 +282,19 @@ module kg_ic_notch (
       a_v_qi    <= {U_W{1'b0}};
       a_v_qq    <= {U_W{1'b0}};
       a_v_iq    <= {U_W{1'b0}};
-      a_mag     <= {(KG_SMP_W + 1) {1'b0}};
+      a_d_i     <= {Y_W{1'b0}};
+      a_d_q     <= {Y_W{1'b0}};
     end else begin
       out_valid <= in_valid & ~band_rst;
       a_valid   <= in_valid & ~clear;
       if (in_valid) begin
-        out_i                     <= applied ? y_i_clamp[KG_SMP_W-1:0] : in_i;
-        out_q                     <= applied ? y_q_clamp[KG_SMP_W-1:0] : in_q;
+        out_i                     <= applied ? o_i_clamp[KG_SMP_W-1:0] : pass_i;
+        out_q                     <= applied ? o_q_clamp[KG_SMP_W-1:0] : pass_q;
         out_flags                 <= in_flags;
         out_flags[KG_FLAG_SETTLE] <= in_flags[KG_FLAG_SETTLE] | (enable_q & settling);
         out_count                 <= in_count;
+        shadow_i                  <= shadowed ? y_i_clamp[KG_SMP_W-1:0] : in_i;
+        shadow_q                  <= shadowed ? y_q_clamp[KG_SMP_W-1:0] : in_q;
         a_update                  <= ~held & ~freeze_q;
         a_step                    <= step_q;
         a_y_i                     <= y_i;
@@ -284,7 +305,8 @@ module kg_ic_notch (
         a_v_qi                    <= v_i;
         a_v_qq                    <= v_q;
         a_v_iq                    <= v_q;
-        a_mag                     <= x_mag;
+        a_d_i                     <= h_d_i;
+        a_d_q                     <= h_d_q;
       end
     end
   end
@@ -307,39 +329,36 @@ module kg_ic_notch (
   reg signed [W_W-1:0] w_qq;
   reg signed [W_W-1:0] w_qi;
 
-  wire [LEAD_W-1:0] norm_lead = lead_one({{(AOUT_W - N_W) {1'b0}}, norm_q});
+  wire [LEAD_W-1:0] norm_lead = lead_one({{(A_W - N_W) {1'b0}}, norm_q});
   wire [LEAD_W-1:0] norm_used = (norm_lead < LEAD_MIN) ? LEAD_MIN : norm_lead;
-  wire y_i_neg = a_y_i[Y_W-1];
-  wire y_q_neg = a_y_q[Y_W-1];
-  wire [Y_W:0] y_mag = {1'b0, a_y_i ^ {Y_W{y_i_neg}}} + {1'b0, a_y_q ^ {Y_W{y_q_neg}}} +
-      {{Y_W{1'b0}}, y_i_neg} + {{Y_W{1'b0}}, y_q_neg};
+  wire d_i_neg = a_d_i[Y_W-1];
+  wire d_q_neg = a_d_q[Y_W-1];
+  wire [Y_W:0] d_mag = {1'b0, a_d_i ^ {Y_W{d_i_neg}}} + {1'b0, a_d_q ^ {Y_W{d_q_neg}}} +
+      {{Y_W{1'b0}}, d_i_neg} + {{Y_W{1'b0}}, d_q_neg};
 
   reg b_valid;
   reg b_update;
   reg [SHIFT_W-1:0] b_shift;
-  reg [Y_W:0] b_y_mag;
+  reg [Y_W:0] b_d_mag;
   reg [U_W-1:0] b_v_abs_i;
   reg [U_W-1:0] b_v_abs_q;
-  reg [KG_SMP_W:0] b_x_mag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid   <= 1'b0;
       b_update  <= 1'b0;
       b_shift   <= {SHIFT_W{1'b0}};
-      b_y_mag   <= {(Y_W + 1) {1'b0}};
+      b_d_mag   <= {(Y_W + 1) {1'b0}};
       b_v_abs_i <= {U_W{1'b0}};
       b_v_abs_q <= {U_W{1'b0}};
-      b_x_mag   <= {(KG_SMP_W + 1) {1'b0}};
     end else begin
       b_valid <= a_valid & ~clear;
       if (a_valid) begin
         b_update  <= a_update;
         b_shift   <= {{(SHIFT_W - CTRL_W) {1'b0}}, a_step} + {norm_used, 1'b0} - 6'd12;
-        b_y_mag   <= y_mag;
+        b_d_mag   <= d_mag;
         b_v_abs_i <= a_v_i[U_W-1] ? -a_v_i : a_v_i;
         b_v_abs_q <= a_v_q[U_W-1] ? -a_v_q : a_v_q;
-        b_x_mag   <= a_mag;
       end
     end
   end
@@ -410,38 +429,36 @@ module kg_ic_notch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_in_q  <= {AIN_W{1'b0}};
-      a_out_q <= {AOUT_W{1'b0}};
+      removed_q <= {A_W{1'b0}};
     end else if (clear) begin
-      a_in_q  <= {AIN_W{1'b0}};
-      a_out_q <= {AOUT_W{1'b0}};
+      removed_q <= {A_W{1'b0}};
     end else if (b_valid & b_update) begin
-      a_in_q  <= a_in_q - (a_in_q >> A_SHIFT) + {{(AIN_W - KG_SMP_W - 1) {1'b0}}, b_x_mag};
-      a_out_q <= a_out_q - (a_out_q >> A_SHIFT) + {{(AOUT_W - Y_W - 1) {1'b0}}, b_y_mag};
+      removed_q <= removed_q - (removed_q >> A_SHIFT) + {{(A_W - Y_W - 1) {1'b0}}, b_d_mag};
     end
   end
 
-  // stage c2: step normalization average and magnitude logarithms
+  // stage c2: step normalization average and magnitude logarithms; the floor after this
+  // sample has reached floor_sum by the c1 cycle of either notch
   reg c2_valid;
   reg c2_update;
   reg [SHIFT_W-1:0] c2_shift;
-  reg [LG_W-1:0] c2_lg_in;
-  reg [LG_W-1:0] c2_lg_out;
+  reg [LG_W-1:0] c2_lg_removed;
+  reg [LG_W-1:0] c2_lg_floor;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c2_valid  <= 1'b0;
+      c2_valid <= 1'b0;
       c2_update <= 1'b0;
-      c2_shift  <= {SHIFT_W{1'b0}};
-      c2_lg_in  <= {LG_W{1'b0}};
-      c2_lg_out <= {LG_W{1'b0}};
+      c2_shift <= {SHIFT_W{1'b0}};
+      c2_lg_removed <= {LG_W{1'b0}};
+      c2_lg_floor <= {LG_W{1'b0}};
     end else begin
       c2_valid <= c1_valid & ~clear;
       if (c1_valid) begin
         c2_update <= c1_update;
-        c2_shift  <= c1_shift;
-        c2_lg_in  <= magnitude_log({{(AOUT_W - AIN_W) {1'b0}}, a_in_q});
-        c2_lg_out <= magnitude_log(a_out_q);
+        c2_shift <= c1_shift;
+        c2_lg_removed <= magnitude_log(removed_q);
+        c2_lg_floor <= magnitude_log({{(A_W - F_W) {1'b0}}, floor_sum});
       end
     end
   end
@@ -467,7 +484,7 @@ module kg_ic_notch (
       (g_q_wide[G_WIDE_W-1:DELTA_W-1] == {(G_WIDE_W - DELTA_W + 1) {1'b1}});
   wire [DELTA_W-1:0] delta_top = {1'b0, {(DELTA_W - 1) {1'b1}}};
   wire [DELTA_W-1:0] delta_bottom = {1'b1, {(DELTA_W - 1) {1'b0}}};
-  wire signed [LEVEL_W:0] depth_diff = {2'b00, c2_lg_in} - {2'b00, c2_lg_out};
+  wire signed [LEVEL_W:0] depth_diff = {2'b00, c2_lg_removed} - {2'b00, c2_lg_floor};
   wire unused_depth_sign = depth_diff[LEVEL_W];
 
   reg d_valid;

@@ -8,7 +8,7 @@ HELD = GAP | SAT | BLANK
 COEF_MAX = (1 << 24) - 1
 STATE_MAX = (1 << 15) - 1
 NORM_SHIFT = 4
-DEPTH_SHIFT = 10
+AVERAGE_SHIFT = 10
 CORDIC_ITER = 16
 CORDIC_DW = 20
 BAND_HZ = 40920000
@@ -89,12 +89,12 @@ class Notch:
         self.lag_i = self.lag_q = 0
         self.ui = self.uq = 0
         self.norm = 0
-        self.a_in = 0
-        self.a_out = 0
+        self.removed = 0
         self.count = 0
         self.engaged = False
         self.settle = 0
         self.depth = 0
+        self.pending = False
 
     def ctrl_word(self):
         return (int(self.enable) | int(self.freeze) << 1 | int(self.bypass) << 2 |
@@ -114,11 +114,16 @@ class Notch:
         return (int(self.engaged) | int(self.settle != 0) << 1 | int(self.freeze and self.enable) << 2 |
                 int(bypassed) << 3 | self.count << 16)
 
-    def step_sample(self, xi, xq, flags, shared, allowed=True):
-        """one sample; returns output I, Q, flags and the events (engage, release)"""
+    def step_sample(self, xi, xq, flags, pass_i=None, pass_q=None):
+        """the filter and the estimators of one sample; returns the output, the shadow
+        output and the output flags, with the hysteresis left for decide()"""
+        pass_i = xi if pass_i is None else pass_i
+        pass_q = xq if pass_q is None else pass_q
+        self.pending = False
+        self.flagged = False
         if not self.enable:
             self.clear()
-            return xi, xq, flags, (0, 0)
+            return pass_i, pass_q, xi, xq, flags
         k = clamp(self.pole, 3, 10)
         wi, wq = self.lag_i >> 7, self.lag_q >> 7
         self.lag_i, self.lag_q = self.zi, self.zq
@@ -128,12 +133,16 @@ class Notch:
         di, dq = pi >> (17 + k), pq >> (17 + k)
         yi, yq = xi - di, xq - dq
         held = bool(flags & HELD)
-        applied = self.engaged and not self.bypass and not held
-        oi, oq = (clamp(yi, -127, 127), clamp(yq, -127, 127)) if applied else (xi, xq)
-        oflags = flags | (SETTLE if self.settle else 0)
+        shadow = not self.bypass and not held
+        si, sq = (clamp(yi, -127, 127), clamp(yq, -127, 127)) if shadow else (xi, xq)
+        if shadow and self.engaged:
+            oi, oq = clamp(pass_i - di, -127, 127), clamp(pass_q - dq, -127, 127)
+        else:
+            oi, oq = pass_i, pass_q
+        self.flagged = self.settle != 0
+        oflags = flags | (SETTLE if self.flagged else 0)
         if self.settle:
             self.settle -= 1
-        events = (0, 0)
         if held:
             vi, vq = ri, rq
         else:
@@ -147,19 +156,41 @@ class Notch:
             self.zi = clamp(self.zi + ((((gi << 17) >> shift) + 1) >> 1), -COEF_MAX - 1, COEF_MAX)
             self.zq = clamp(self.zq + ((((gq << 17) >> shift) + 1) >> 1), -COEF_MAX - 1, COEF_MAX)
             self.norm += max(abs(vi), abs(vq)) - (self.norm >> NORM_SHIFT)
-            self.a_in += abs(xi) + abs(xq) - (self.a_in >> DEPTH_SHIFT)
-            self.a_out += abs(yi) + abs(yq) - (self.a_out >> DEPTH_SHIFT)
-            self.depth = magnitude_log(self.a_in) - magnitude_log(self.a_out)
-            hold = max(shared.hold, 1)
-            if not self.engaged:
-                self.count = self.count + 1 if allowed and self.depth >= shared.engage else 0
-                if self.count >= hold:
-                    self.engaged, self.count, self.settle = True, 0, shared.settle
-                    events = (1, 0)
-            else:
-                self.count = self.count + 1 if self.depth < shared.release else 0
-                if self.count >= hold:
-                    self.engaged, self.count = False, 0
-                    events = (0, 1)
+            self.removed += abs(di) + abs(dq) - (self.removed >> AVERAGE_SHIFT)
+            self.pending = True
         self.ui, self.uq = vi, vq
-        return oi, oq, oflags, events
+        return oi, oq, si, sq, oflags
+
+    def decide(self, floor_log, shared, allowed=True):
+        """DEPTH and the hysteresis step of the sample just filtered; returns the events"""
+        if not self.pending:
+            return (0, 0)
+        self.pending = False
+        self.depth = magnitude_log(self.removed) - floor_log
+        hold = max(shared.hold, 1)
+        if not self.engaged:
+            self.count = self.count + 1 if allowed and self.depth >= shared.engage else 0
+            if self.count >= hold:
+                self.engaged, self.count, self.settle = True, 0, shared.settle
+                return (1, 0)
+        else:
+            self.count = self.count + 1 if self.depth < shared.release else 0
+            if self.count >= hold:
+                self.engaged, self.count = False, 0
+                return (0, 1)
+        return (0, 0)
+
+
+class Floor:
+    """magnitude average of the cascade's shadow output"""
+
+    def __init__(self):
+        self.value = 0
+
+    def clear(self):
+        self.value = 0
+
+    def step(self, si, sq, flags):
+        if not flags & HELD:
+            self.value += abs(si) + abs(sq) - (self.value >> AVERAGE_SHIFT)
+        return magnitude_log(self.value)

@@ -67,10 +67,12 @@ class Canceller:
     def __init__(self):
         self.shared = m.Shared()
         self.notches = [m.Notch(), m.Notch()]
+        self.floor = m.Floor()
         self.requant = Requantizer()
 
     def band_reset(self):
         self.requant.acc = Requantizer.RESET
+        self.floor.clear()
         for notch in self.notches:
             notch.clear()
 
@@ -112,11 +114,14 @@ class Canceller:
         """one sample: output, codes and the events as (bits, cycles after the output)"""
         events = []
         first, second = self.notches
-        xi, xq, flags, ev = first.step_sample(xi, xq, flags, self.shared)
+        oi, oq, si, sq, flags = first.step_sample(xi, xq, flags)
+        xi, xq, si, sq, flags = second.step_sample(si, sq, flags, oi, oq)
+        floor_log = self.floor.step(si, sq, flags)
+        ev = first.decide(floor_log, self.shared)
         if any(ev):
             events.append((ev[0] | ev[1] << 1, 2))
         allowed = first.engaged or first.bypass or not first.enable
-        xi, xq, flags, ev = second.step_sample(xi, xq, flags, self.shared, allowed)
+        ev = second.decide(floor_log, self.shared, allowed)
         if any(ev):
             events.append((ev[0] | ev[1] << 1, 3))
         codes = self.requant.step(xi, xq, flags)
@@ -259,6 +264,36 @@ def gen_two_tones(st):
     st.report()
 
 
+EQUAL_PAIRS = ((2.3e6, 3.3e6), (-4.1e6, -3.9e6))
+EQUAL_ONSET = 1000
+EQUAL_LENGTH = 30000
+EQUAL_TAIL = 14000
+
+
+def equal_segment(pair):
+    return f"equal tones {pair[0]:.0f} {pair[1]:.0f}"
+
+
+def gen_equal_tones(st):
+    """two tones of equal power, together 40 dB over the noise, 1 MHz and 200 kHz apart; one
+    tone of the first pair then vanishes, and both of the second"""
+    enable_both(st)
+    for n, pair in enumerate(EQUAL_PAIRS):
+        if n:
+            st.band_reset()
+        count = EQUAL_LENGTH + EQUAL_TAIL
+        signal = st.noise(count, 0.6)
+        for k, freq in enumerate(pair):
+            end = count if (n == 0 and k == 0) else EQUAL_LENGTH
+            signal[EQUAL_ONSET:end] += st.tone(end - EQUAL_ONSET, freq, 60)
+        st.mark(equal_segment(pair))
+        st.samples(signal[:EQUAL_LENGTH])
+        st.report()
+        st.mark("vanished " + equal_segment(pair))
+        st.samples(signal[EQUAL_LENGTH:])
+        st.report()
+
+
 def gen_sweep(st):
     """a tone sweeping through 30 MHz of the band at 20 MHz per millisecond, then gone"""
     enable_both(st)
@@ -397,7 +432,7 @@ def gen_controls(st):
 
 
 GENERATORS = {"requant": gen_requant, "random_init": gen_requant, "tones": gen_tones,
-              "two_tones": gen_two_tones, "sweep": gen_sweep, "weak": gen_weak,
+              "two_tones": gen_two_tones, "equal_tones": gen_equal_tones, "sweep": gen_sweep, "weak": gen_weak,
               "late_tone": gen_late_tone,
               "held": gen_held, "controls": gen_controls}
 
@@ -474,7 +509,8 @@ def replay(folder, res, outs, accesses, events):
                            f"expected {want}")
                 expected_events += [(bits, count, delay) for bits, delay in ev]
                 trace.append((segment, xi + 1j * xq, oi + 1j * oq, oflags,
-                              [n.engaged for n in model.notches]))
+                              [n.engaged for n in model.notches],
+                              [n.flagged for n in model.notches]))
                 out_index += 1
                 count += 1
                 since_sample = 0
@@ -531,6 +567,58 @@ def freq_of(reads, n):
     return to_signed(reads.get(NOTCH[n] + FREQ, 0), 32)
 
 
+def settled_sample(rows, n, onset):
+    """the first output without the settle flag of notch n after its last engage"""
+    engaged = [r[4][n] for r in rows]
+    if not engaged or not engaged[-1]:
+        return None
+    start = len(engaged) - 1
+    while start > 0 and engaged[start - 1]:
+        start -= 1
+    return next((k - onset for k in range(max(start + 1, onset), len(rows)) if not rows[k][5][n]),
+                None)
+
+
+def check_equal_tones(res, trace, reads, events, settle_limit):
+    for n, pair in enumerate(EQUAL_PAIRS):
+        seg = equal_segment(pair)
+        separation = abs(pair[1] - pair[0])
+        regs = last_reads(reads, seg)
+        rows = [t for t in trace if t[0] == seg]
+        got = [freq_of(regs, k) for k in (0, 1)]
+        nearest = [min((0, 1), key=lambda j: abs(got[k] - pair[j])) for k in (0, 1)]
+        settled = [settled_sample(rows, k, EQUAL_ONSET) for k in (0, 1)]
+        supp = suppression_db(trace, seg, EQUAL_LENGTH - 8000, EQUAL_LENGTH)
+        print(f"  {seg}: FREQ {got} Hz, DEPTH "
+              f"{[to_signed(regs.get(NOTCH[k] + DEPTH, 0), 32) for k in (0, 1)]}, settled "
+              f"{settled} samples after the onset, suppression {supp:.1f} dB")
+        res.expect(all(regs.get(NOTCH[k] + STATUS, 0) & 1 for k in (0, 1)),
+                   f"{seg}: both notches not engaged")
+        res.expect(sorted(nearest) == [0, 1] and
+                   all(abs(got[k] - pair[nearest[k]]) < 0.3 * separation for k in (0, 1)),
+                   f"{seg}: notches not one on each tone, FREQ {got}")
+        res.expect(all(s is not None and s < settle_limit for s in settled),
+                   f"{seg}: not settled, {settled}")
+        res.expect(supp > (15.0 if separation > 5e5 else 10.0),
+                   f"{seg}: suppression {supp:.1f} dB")
+        after = [t for t in trace if t[0] == "vanished " + seg]
+        regs = last_reads(reads, "vanished " + seg)
+        still = [bool(regs.get(NOTCH[k] + STATUS, 0) & 1) for k in (0, 1)]
+        print(f"  vanished {seg}: engaged {still}, FREQ "
+              f"{[freq_of(regs, k) for k in (0, 1)]} Hz")
+        if n == 0:
+            # one tone is left: one notch stays on it, the other is released
+            res.expect(sum(still) == 1, f"vanished {seg}: engaged {still}")
+            kept = still.index(True) if any(still) else 0
+            res.expect(abs(freq_of(regs, kept) - pair[0]) < 0.3 * separation,
+                       f"vanished {seg}: the notch left is not on the remaining tone")
+            res.expect(not any(r[4][1 - kept] for r in after[-2000:]),
+                       f"vanished {seg}: the other notch stays engaged")
+        else:
+            res.expect(not any(r[4][0] or r[4][1] for r in after[-4000:]),
+                       f"vanished {seg}: a notch stays engaged")
+
+
 def check_properties(name, res, trace, reads, events):
     """what the notches must achieve, measured on the compared outputs"""
     settle_limit = 81840
@@ -567,6 +655,8 @@ def check_properties(name, res, trace, reads, events):
         supp = suppression_db(trace, "two tones 3100000 -8400000", 12000, 16000)
         print(f"  two tones: suppression {supp:.1f} dB")
         res.expect(supp > 15.0, f"two tones: suppression {supp:.1f} dB")
+    elif name == "equal_tones":
+        check_equal_tones(res, trace, reads, events, settle_limit)
     elif name == "sweep":
         rows = [t for t in trace if t[0] == "sweep"]
         engaged = np.mean([r[4][0] or r[4][1] for r in rows[8000:]])
