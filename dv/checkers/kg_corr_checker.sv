@@ -312,7 +312,7 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .rst_n(rst_n),
     .step(step),
     .applied(applied),
-    .due_q(due_q),
+    .due_q(u_nco.due_q),
     .epoch0_q(epoch0_q),
     .epoch1(epoch1),
     .frac_q(frac_q),

@@ -8,8 +8,10 @@ kg_corr_sincos.v
 kg_corr_lane_acc.v
 kg_corr_lane_latch.v
 kg_corr_lane_fetch.v
+kg_corr_lane_nco.v
 kg_corr_lane.v
 kg_corr_sched_pick.v
+kg_corr_sched_svc.v
 kg_corr_sched.v
 kg_corr_jump.v
 kg_corr_prep.v

@@ -66,8 +66,6 @@ module kg_corr_lane (
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer RATE_W = KG_NCO_W;
   localparam integer PERIOD_MIN = 4;
-  localparam integer RATE_LO_W = KG_NCO_W - KG_BLK_LOG2;
-  localparam integer RATE_HI_W = RATE_W - 1 - RATE_LO_W;
 
   localparam integer ST_IDLE = 0;
   localparam integer ST_DESC = 1;
@@ -162,47 +160,34 @@ module kg_corr_lane (
   reg [CTX_CHIP_W-1:0] last_chip_q;
   reg boc_q;
 
-  // code nco
-  reg [KG_CPH_FRAC_W-1:0] frac_q;
-  reg [CTX_CHIP_W-1:0] chip_q;
-  reg epoch0_q;
-  reg [31:0] periods_q;
-  reg [RATE_W-1:0] code_rate_q;
-  reg [RATE_W-1:0] code_new_q;
-  reg [RATE_W-1:0] code_twice_q;
-  reg [RATE_W-1:0] code_twice_new_q;
-  reg [RATE_W-1:0] code_mixed_q;
+  // code and carrier ncos
+  wire [KG_CPH_FRAC_W-1:0] frac_q;
+  wire [CTX_CHIP_W-1:0] chip_q;
+  wire epoch0_q;
+  wire [31:0] periods_q;
+  wire [RATE_W-1:0] code_rate_q;
+  wire [KG_NCO_W-1:0] carr_lo_q;
+  wire [KG_NCO_W-1:0] carr_hi_q;
+  wire [RATE_W-1:0] carr_rate_q;
+  wire [RATE_W-1:0] into_code_q;
+  wire [RATE_W-1:0] into_carr_q;
+  wire upd_used_q;
+  wire [SEQ_W-1:0] upd_seq_q;
+  wire late_q;
+  wire [KG_CPH_FRAC_W-1:0] frac1;
+  wire carry1;
+  wire carry2;
+  wire [CTX_CHIP_W-1:0] chip1;
+  wire epoch1;
+  wire applied;
+  wire [RATE_W-1:0] code_a;
+  wire [RATE_W-1:0] code_b;
+  wire [RATE_W-1:0] carr_a;
+  wire [RATE_W-1:0] carr_b;
+  wire [6:0] carr_top1;
 
-  // carrier nco
-  reg [KG_NCO_W-1:0] carr_lo_q;
-  reg [KG_NCO_W-1:0] carr_hi_q;
-  reg [RATE_W-1:0] carr_rate_q;
-  reg [RATE_W-1:0] carr_new_q;
-  reg [RATE_W:0] carr_twice_q;
-  reg [RATE_W:0] carr_twice_new_q;
-  reg [RATE_W:0] carr_mixed_q;
-  reg [RATE_W-1:0] into_code_q;
-  reg [RATE_W-1:0] into_carr_q;
-
-  // update copy
-  reg upd_pend_q;
-  reg upd_used_q;
-  reg [SEQ_W-1:0] upd_seq_q;
-  reg [KG_EPOCH_TAG_W-1:0] upd_tag_q;
-  reg due_q;
-  reg late_q;
-
-  // a code period shorter than a block: the rate needs more than the period in units of 2^21
   wire [CTX_CHIP_W-1:0] desc_period = desc_rd_data[31:16];
-  wire [RATE_HI_W:0] need_cur = {1'b0, code_rate_q[RATE_W-2:RATE_LO_W]} +
-      {{RATE_HI_W{1'b0}}, |code_rate_q[RATE_LO_W-1:0]};
-  wire [RATE_HI_W:0] need_new = {1'b0, code_new_q[RATE_W-2:RATE_LO_W]} +
-      {{RATE_HI_W{1'b0}}, |code_new_q[RATE_LO_W-1:0]};
-  wire rate_bad = ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_cur} > desc_period) |
-      (upd_pend_q & ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_new} > desc_period));
-
-  // update due when (K - tag) mod 2^16 is below 2^15
-  wire [KG_EPOCH_TAG_W-1:0] upd_dist = periods_q[KG_EPOCH_TAG_W-1:0] - upd_tag_q;
+  wire rate_bad;
 
   // pair counter and sample words
   wire [KG_RING_WORD_W-1:0] head_word;
@@ -222,102 +207,6 @@ module kg_corr_lane (
   wire have_samples = dry_q | fifo_have;
   wire step = st_run & have_samples & gen_can_shift;
 
-  wire chip_end = (chip_q == last_chip_q);
-  wire [CTX_CHIP_W-1:0] chip_inc = chip_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
-  wire apply0 = epoch0_q & due_q;
-
-  wire [KG_CPH_FRAC_W:0] f1_cur;
-  wire [KG_CPH_FRAC_W:0] f1_new;
-  wire [KG_CPH_FRAC_W:0] f2_cc;
-  wire [KG_CPH_FRAC_W:0] f2_cn;
-  wire [KG_CPH_FRAC_W:0] f2_nn;
-
-  kg_corr_add32 u_add_cur (
-      .a  (frac_q),
-      .b  ({1'b0, code_rate_q[RATE_W-2:0]}),
-      .sum(f1_cur)
-  );
-
-  kg_corr_add32 u_add_new (
-      .a  (frac_q),
-      .b  ({1'b0, code_new_q[RATE_W-2:0]}),
-      .sum(f1_new)
-  );
-
-  kg_corr_add32 u_add_cc (
-      .a  (frac_q),
-      .b  (code_twice_q),
-      .sum(f2_cc)
-  );
-
-  kg_corr_add32 u_add_cn (
-      .a  (frac_q),
-      .b  (code_mixed_q),
-      .sum(f2_cn)
-  );
-
-  kg_corr_add32 u_add_nn (
-      .a  (frac_q),
-      .b  (code_twice_new_q),
-      .sum(f2_nn)
-  );
-  wire [KG_CPH_FRAC_W:0] f1 = apply0 ? f1_new : f1_cur;
-  wire carry1 = f1[KG_CPH_FRAC_W];
-  wire epoch1 = carry1 & chip_end;
-  wire apply1 = epoch1 & due_q;
-  wire [KG_CPH_FRAC_W:0] f2 = apply0 ? f2_nn : (apply1 ? f2_cn : f2_cc);
-  wire carry2 = f2[KG_CPH_FRAC_W];
-  wire [CTX_CHIP_W-1:0] chip1 = carry1 ? chip_inc : chip_q;
-  wire [CTX_CHIP_W-1:0] chip2 = carry2 ? chip_inc : chip_q;
-  wire epoch2 = carry2 & ~carry1 & chip_end;
-  wire applied = apply0 | apply1;
-
-  wire [RATE_W-1:0] carr_a = apply0 ? carr_new_q : carr_rate_q;
-  // the table index of the second sample needs only the top bits of its carrier phase
-  wire carr_low_carry = (carr_a[24:0] > ~carr_lo_q[24:0]);
-  wire [6:0] carr_top1 = carr_lo_q[31:25] + carr_a[31:25] + {6'd0, carr_low_carry};
-  // the three pair steps are added in parallel, then chosen once the epoch is known
-  wire [KG_NCO_W:0] carr_sum_cc;
-  wire [KG_NCO_W:0] carr_sum_cn;
-  wire [KG_NCO_W:0] carr_sum_nn;
-
-  kg_corr_add32 u_add_carr_cc (
-      .a  (carr_lo_q),
-      .b  (carr_twice_q[RATE_W-1:0]),
-      .sum(carr_sum_cc)
-  );
-
-  kg_corr_add32 u_add_carr_cn (
-      .a  (carr_lo_q),
-      .b  (carr_mixed_q[RATE_W-1:0]),
-      .sum(carr_sum_cn)
-  );
-
-  kg_corr_add32 u_add_carr_nn (
-      .a  (carr_lo_q),
-      .b  (carr_twice_new_q[RATE_W-1:0]),
-      .sum(carr_sum_nn)
-  );
-
-  wire [KG_NCO_W-1:0] carr_lo2 = apply0 ? carr_sum_nn[KG_NCO_W-1:0] :
-      (apply1 ? carr_sum_cn[KG_NCO_W-1:0] : carr_sum_cc[KG_NCO_W-1:0]);
-  wire [KG_NCO_W-1:0] carr_hi_up = carr_hi_q + 1'b1;
-  wire [KG_NCO_W-1:0] carr_hi_down = carr_hi_q - 1'b1;
-  // the high word of each of the three steps is chosen before the epoch is known: a positive
-  // step carries into it, a negative one borrows from it unless the low word carries
-  wire [KG_NCO_W-1:0] carr_hi_cc = carr_twice_q[RATE_W] ?
-      (carr_sum_cc[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_cc[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi_cn = carr_mixed_q[RATE_W] ?
-      (carr_sum_cn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_cn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi_nn = carr_twice_new_q[RATE_W] ?
-      (carr_sum_nn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_nn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi2 = apply0 ? carr_hi_nn : (apply1 ? carr_hi_cn : carr_hi_cc);
-  wire [RATE_W-1:0] code_a = apply0 ? code_new_q : code_rate_q;
-  wire [RATE_W-1:0] code_b = applied ? code_new_q : code_rate_q;
-  wire [RATE_W-1:0] carr_b = applied ? carr_new_q : carr_rate_q;
 
   wire [2*KG_SMP_W-1:0] pair_samples = dry_q ? {(2 * KG_SMP_W) {1'b0}} :
       head_word[pair_q[2:0]*2*KG_SMP_W+:2*KG_SMP_W];
@@ -459,87 +348,61 @@ module kg_corr_lane (
 
   assign desc_rd_id = ctx_q[CTX_CODE_ID+:KG_CODE_ID_W];
 
-  // nco state
+  kg_corr_lane_nco #(
+      .SEQ_W(SEQ_W)
+  ) u_nco (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(st_idle & svc_valid),
+      .prepare(st_desc),
+      .step(step),
+      .last_chip(last_chip_q),
+      .period(desc_period),
+      .load_ctx(svc_ctx),
+      .load_code_new(svc_upd_code),
+      .load_carr_new(svc_upd_carr),
+      .load_into_code(svc_into_code),
+      .load_into_carr(svc_into_carr),
+      .load_upd_valid(svc_upd_valid),
+      .load_upd_seq(svc_upd_seq),
+      .load_upd_tag(svc_upd_tag),
+      .rate_bad(rate_bad),
+      .frac_q(frac_q),
+      .chip_q(chip_q),
+      .epoch0_q(epoch0_q),
+      .periods_q(periods_q),
+      .code_rate_q(code_rate_q),
+      .carr_lo_q(carr_lo_q),
+      .carr_hi_q(carr_hi_q),
+      .carr_rate_q(carr_rate_q),
+      .into_code_q(into_code_q),
+      .into_carr_q(into_carr_q),
+      .upd_used_q(upd_used_q),
+      .upd_seq_q(upd_seq_q),
+      .late_q(late_q),
+      .frac1(frac1),
+      .carry1(carry1),
+      .carry2(carry2),
+      .chip1(chip1),
+      .epoch1(epoch1),
+      .applied(applied),
+      .code_a(code_a),
+      .code_b(code_b),
+      .carr_a(carr_a),
+      .carr_b(carr_b),
+      .carr_top1(carr_top1)
+  );
+
+  // pair counter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frac_q <= {KG_CPH_FRAC_W{1'b0}};
-      chip_q <= {CTX_CHIP_W{1'b0}};
-      epoch0_q <= 1'b0;
-      periods_q <= 32'd0;
-      code_rate_q <= {RATE_W{1'b0}};
-      code_new_q <= {RATE_W{1'b0}};
-      code_twice_q <= {RATE_W{1'b0}};
-      code_twice_new_q <= {RATE_W{1'b0}};
-      code_mixed_q <= {RATE_W{1'b0}};
-      carr_lo_q <= {KG_NCO_W{1'b0}};
-      carr_hi_q <= {KG_NCO_W{1'b0}};
-      carr_rate_q <= {RATE_W{1'b0}};
-      carr_new_q <= {RATE_W{1'b0}};
-      carr_twice_q <= {(RATE_W + 1) {1'b0}};
-      carr_twice_new_q <= {(RATE_W + 1) {1'b0}};
-      carr_mixed_q <= {(RATE_W + 1) {1'b0}};
-      into_code_q <= {RATE_W{1'b0}};
-      into_carr_q <= {RATE_W{1'b0}};
-      upd_pend_q <= 1'b0;
-      upd_used_q <= 1'b0;
-      upd_seq_q <= {SEQ_W{1'b0}};
-      upd_tag_q <= {KG_EPOCH_TAG_W{1'b0}};
-      due_q <= 1'b0;
-      late_q <= 1'b0;
       pair_q <= {PAIR_W{1'b0}};
-    end else begin
-      due_q  <= upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
-      late_q <= (upd_dist != {KG_EPOCH_TAG_W{1'b0}});
-      if (st_idle & svc_valid) begin
-        frac_q <= svc_ctx[CTX_FRAC+:KG_CPH_FRAC_W];
-        chip_q <= svc_ctx[CTX_CHIP+:CTX_CHIP_W];
-        epoch0_q <= svc_ctx[CTX_EPOCH0];
-        periods_q <= svc_ctx[CTX_PERIODS+:32];
-        code_rate_q <= svc_ctx[CTX_CODE_RATE+:RATE_W];
-        code_new_q <= svc_upd_code;
-        carr_lo_q <= svc_ctx[CTX_CARR_LO+:KG_NCO_W];
-        carr_hi_q <= svc_ctx[CTX_CARR_HI+:KG_NCO_W];
-        carr_rate_q <= svc_ctx[CTX_CARR_RATE+:RATE_W];
-        carr_new_q <= svc_upd_carr;
-        into_code_q <= svc_into_code;
-        into_carr_q <= svc_into_carr;
-        upd_pend_q <= svc_upd_valid;
-        upd_used_q <= 1'b0;
-        upd_seq_q <= svc_upd_seq;
-        upd_tag_q <= svc_upd_tag;
-        pair_q <= {PAIR_W{1'b0}};
-      end else if (st_desc) begin
-        // rate sums for the pair step, one add per cycle
-        code_twice_q <= {code_rate_q[RATE_W-2:0], 1'b0};
-        code_twice_new_q <= {code_new_q[RATE_W-2:0], 1'b0};
-        code_mixed_q <= {1'b0, code_rate_q[RATE_W-2:0]} + {1'b0, code_new_q[RATE_W-2:0]};
-        carr_twice_q <= {carr_rate_q, 1'b0};
-        carr_twice_new_q <= {carr_new_q, 1'b0};
-        carr_mixed_q <= {carr_rate_q[RATE_W-1], carr_rate_q} + {carr_new_q[RATE_W-1], carr_new_q};
-      end else if (step) begin
-        frac_q <= f2[KG_CPH_FRAC_W-1:0];
-        chip_q <= chip2;
-        epoch0_q <= epoch2;
-        carr_lo_q <= carr_lo2;
-        carr_hi_q <= carr_hi2;
-        into_code_q <= code_b;
-        into_carr_q <= carr_b;
-        pair_q <= pair_q + 1'b1;
-        if (epoch0_q | epoch1) begin
-          periods_q <= periods_q + 1'b1;
-        end
-        if (applied) begin
-          code_rate_q  <= code_new_q;
-          code_twice_q <= code_twice_new_q;
-          carr_rate_q  <= carr_new_q;
-          carr_twice_q <= carr_twice_new_q;
-          upd_pend_q   <= 1'b0;
-          upd_used_q   <= 1'b1;
-        end
-      end
+    end else if (st_idle & svc_valid) begin
+      pair_q <= {PAIR_W{1'b0}};
+    end else if (step) begin
+      pair_q <= pair_q + 1'b1;
     end
   end
-
 
   // dump metadata, captured at the epoch
   reg [31:0] meta_periods_q;
@@ -593,7 +456,7 @@ module kg_corr_lane (
       pair_samples_q <= pair_samples;
       pair_window_q  <= gen_window;
       pair_frac0_q   <= frac_q[KG_CPH_FRAC_W-1-:4];
-      pair_frac1_q   <= f1[KG_CPH_FRAC_W-1-:4];
+      pair_frac1_q   <= frac1[KG_CPH_FRAC_W-1-:4];
       pair_chip1_q   <= carry1;
       pair_phase0_q  <= carr_lo_q[KG_NCO_W-1-:7];
       pair_phase1_q  <= carr_top1;
@@ -697,7 +560,7 @@ module kg_corr_lane (
       .second(latch_offset_q[0]),
       .dry(dry_q),
       .phase0({chip_q, frac_q}),
-      .phase1({chip1, f1[KG_CPH_FRAC_W-1:0]}),
+      .phase1({chip1, frac1}),
       .carr_hi(carr_hi_q),
       .carr_lo(carr_lo_q),
       .carr_a(carr_a),

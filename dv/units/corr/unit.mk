@@ -51,7 +51,8 @@ CORR_GEN_ZERO := "start_gen <= {KG_CHGEN_W{1'b0}};"
 CORR_GEN_ONES := "start_gen <= {KG_CHGEN_W{1'b1}};"
 CORR_LAT_FILES := rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_add32.v rtl/corr/kg_corr_lane_gen.v \
   rtl/corr/kg_corr_sincos.v rtl/corr/kg_corr_lane_acc.v rtl/corr/kg_corr_lane_latch.v \
-  rtl/corr/kg_corr_lane_fetch.v rtl/corr/kg_corr_lane.v
+  rtl/corr/kg_corr_lane_fetch.v rtl/corr/kg_corr_lane_nco.v \
+  rtl/corr/kg_corr_lane.v
 
 .PHONY: test-corr-equiv $(addprefix test-corr-equiv-,$(CORR_EQUIV_TESTS))
 
@@ -63,9 +64,10 @@ test-corr-equiv-start_gen test-corr-equiv-start_gen_seen: test-corr-equiv-%:
 	$(PYTHON) $(CORR_DIR)/corr_equiv_wrap.py --file rtl/corr/kg_corr_sched.v \
 	  --module kg_corr_sched --port start_gen \
 	  --valid $(if $(findstring seen,$*),"1'b1",start_valid) --param NCH=4 --param NLANE=2 \
-	  --source rtl/lib/kg_lib_ram_1r1w.v --source rtl/corr/kg_corr_sched_pick.v $(CORR_BUILD)/equiv/$*
+	  --source rtl/lib/kg_lib_ram_1r1w.v --source rtl/corr/kg_corr_sched_pick.v \
+	  --source rtl/corr/kg_corr_sched_svc.v $(CORR_BUILD)/equiv/$*
 	$(CORR_EQUIV) --name corr_equiv_$* --top kg_corr_sched_seen \
-	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_sched.v) \
+	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_sched_svc.v) \
 	  --a $(CORR_GEN_ZERO) --b $(CORR_GEN_ONES) $(if $(findstring seen,$*),--expect-seen) \
 	  $(CORR_BUILD)/equiv/$*/proof > $(CORR_BUILD)/equiv_$*.txt 2>&1 \
 	  || { cat $(CORR_BUILD)/equiv_$*.txt; exit 1; }

@@ -1,0 +1,299 @@
+module kg_corr_lane_nco (
+    clk,
+    rst_n,
+    load,
+    prepare,
+    step,
+    last_chip,
+    period,
+    load_ctx,
+    load_code_new,
+    load_carr_new,
+    load_into_code,
+    load_into_carr,
+    load_upd_valid,
+    load_upd_seq,
+    load_upd_tag,
+    rate_bad,
+    frac_q,
+    chip_q,
+    epoch0_q,
+    periods_q,
+    code_rate_q,
+    carr_lo_q,
+    carr_hi_q,
+    carr_rate_q,
+    into_code_q,
+    into_carr_q,
+    upd_used_q,
+    upd_seq_q,
+    late_q,
+    frac1,
+    carry1,
+    carry2,
+    chip1,
+    epoch1,
+    applied,
+    code_a,
+    code_b,
+    carr_a,
+    carr_b,
+    carr_top1
+);
+
+  `include "kg_defs.vh"
+  `include "kg_corr_ctx.vh"
+
+  parameter integer SEQ_W = 4;
+
+  localparam integer RATE_W = KG_NCO_W;
+  localparam integer RATE_LO_W = KG_NCO_W - KG_BLK_LOG2;
+  localparam integer RATE_HI_W = RATE_W - 1 - RATE_LO_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire load;
+  input wire prepare;
+  input wire step;
+  input wire [CTX_CHIP_W-1:0] last_chip;
+  input wire [CTX_CHIP_W-1:0] period;
+  input wire [CTX_W-1:0] load_ctx;
+  input wire [RATE_W-1:0] load_code_new;
+  input wire [RATE_W-1:0] load_carr_new;
+  input wire [RATE_W-1:0] load_into_code;
+  input wire [RATE_W-1:0] load_into_carr;
+  input wire load_upd_valid;
+  input wire [SEQ_W-1:0] load_upd_seq;
+  input wire [KG_EPOCH_TAG_W-1:0] load_upd_tag;
+  output wire rate_bad;
+  output reg [KG_CPH_FRAC_W-1:0] frac_q;
+  output reg [CTX_CHIP_W-1:0] chip_q;
+  output reg epoch0_q;
+  output reg [31:0] periods_q;
+  output reg [RATE_W-1:0] code_rate_q;
+  output reg [KG_NCO_W-1:0] carr_lo_q;
+  output reg [KG_NCO_W-1:0] carr_hi_q;
+  output reg [RATE_W-1:0] carr_rate_q;
+  output reg [RATE_W-1:0] into_code_q;
+  output reg [RATE_W-1:0] into_carr_q;
+  output reg upd_used_q;
+  output reg [SEQ_W-1:0] upd_seq_q;
+  output reg late_q;
+  output wire [KG_CPH_FRAC_W-1:0] frac1;
+  output wire carry1;
+  output wire carry2;
+  output wire [CTX_CHIP_W-1:0] chip1;
+  output wire epoch1;
+  output wire applied;
+  output wire [RATE_W-1:0] code_a;
+  output wire [RATE_W-1:0] code_b;
+  output wire [RATE_W-1:0] carr_a;
+  output wire [RATE_W-1:0] carr_b;
+  output wire [6:0] carr_top1;
+
+  // pair step rate sums, code
+  reg [RATE_W-1:0] code_twice_q;
+  reg [RATE_W-1:0] code_twice_new_q;
+  reg [RATE_W-1:0] code_mixed_q;
+
+  // pair step rate sums, carrier
+  reg [RATE_W-1:0] carr_new_q;
+  reg [RATE_W:0] carr_twice_q;
+  reg [RATE_W:0] carr_twice_new_q;
+  reg [RATE_W:0] carr_mixed_q;
+
+  // update copy
+  reg [RATE_W-1:0] code_new_q;
+  reg upd_pend_q;
+  reg due_q;
+  reg [KG_EPOCH_TAG_W-1:0] upd_tag_q;
+
+  // a code period shorter than a block: the rate needs more than the period in units of 2^21
+  wire [RATE_HI_W:0] need_cur = {1'b0, code_rate_q[RATE_W-2:RATE_LO_W]} +
+      {{RATE_HI_W{1'b0}}, |code_rate_q[RATE_LO_W-1:0]};
+  wire [RATE_HI_W:0] need_new = {1'b0, code_new_q[RATE_W-2:RATE_LO_W]} +
+      {{RATE_HI_W{1'b0}}, |code_new_q[RATE_LO_W-1:0]};
+  assign rate_bad = ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_cur} > period) |
+      (upd_pend_q & ({{(CTX_CHIP_W - RATE_HI_W - 1) {1'b0}}, need_new} > period));
+
+  // update due when (K - tag) mod 2^16 is below 2^15
+  wire [KG_EPOCH_TAG_W-1:0] upd_dist = periods_q[KG_EPOCH_TAG_W-1:0] - upd_tag_q;
+
+  wire chip_end = (chip_q == last_chip);
+  wire [CTX_CHIP_W-1:0] chip_inc = chip_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
+  wire apply0 = epoch0_q & due_q;
+
+  wire [KG_CPH_FRAC_W:0] f1_cur;
+  wire [KG_CPH_FRAC_W:0] f1_new;
+  wire [KG_CPH_FRAC_W:0] f2_cc;
+  wire [KG_CPH_FRAC_W:0] f2_cn;
+  wire [KG_CPH_FRAC_W:0] f2_nn;
+
+  kg_corr_add32 u_add_cur (
+      .a  (frac_q),
+      .b  ({1'b0, code_rate_q[RATE_W-2:0]}),
+      .sum(f1_cur)
+  );
+
+  kg_corr_add32 u_add_new (
+      .a  (frac_q),
+      .b  ({1'b0, code_new_q[RATE_W-2:0]}),
+      .sum(f1_new)
+  );
+
+  kg_corr_add32 u_add_cc (
+      .a  (frac_q),
+      .b  (code_twice_q),
+      .sum(f2_cc)
+  );
+
+  kg_corr_add32 u_add_cn (
+      .a  (frac_q),
+      .b  (code_mixed_q),
+      .sum(f2_cn)
+  );
+
+  kg_corr_add32 u_add_nn (
+      .a  (frac_q),
+      .b  (code_twice_new_q),
+      .sum(f2_nn)
+  );
+  wire [KG_CPH_FRAC_W:0] f1 = apply0 ? f1_new : f1_cur;
+  assign frac1  = f1[KG_CPH_FRAC_W-1:0];
+  assign carry1 = f1[KG_CPH_FRAC_W];
+  assign epoch1 = carry1 & chip_end;
+  wire apply1 = epoch1 & due_q;
+  wire [KG_CPH_FRAC_W:0] f2 = apply0 ? f2_nn : (apply1 ? f2_cn : f2_cc);
+  assign carry2 = f2[KG_CPH_FRAC_W];
+  assign chip1  = carry1 ? chip_inc : chip_q;
+  wire [CTX_CHIP_W-1:0] chip2 = carry2 ? chip_inc : chip_q;
+  wire epoch2 = carry2 & ~carry1 & chip_end;
+  assign applied = apply0 | apply1;
+
+  assign carr_a  = apply0 ? carr_new_q : carr_rate_q;
+  // the table index of the second sample needs only the top bits of its carrier phase
+  wire carr_low_carry = (carr_a[24:0] > ~carr_lo_q[24:0]);
+  assign carr_top1 = carr_lo_q[31:25] + carr_a[31:25] + {6'd0, carr_low_carry};
+  // the three pair steps are added in parallel, then chosen once the epoch is known
+  wire [KG_NCO_W:0] carr_sum_cc;
+  wire [KG_NCO_W:0] carr_sum_cn;
+  wire [KG_NCO_W:0] carr_sum_nn;
+
+  kg_corr_add32 u_add_carr_cc (
+      .a  (carr_lo_q),
+      .b  (carr_twice_q[RATE_W-1:0]),
+      .sum(carr_sum_cc)
+  );
+
+  kg_corr_add32 u_add_carr_cn (
+      .a  (carr_lo_q),
+      .b  (carr_mixed_q[RATE_W-1:0]),
+      .sum(carr_sum_cn)
+  );
+
+  kg_corr_add32 u_add_carr_nn (
+      .a  (carr_lo_q),
+      .b  (carr_twice_new_q[RATE_W-1:0]),
+      .sum(carr_sum_nn)
+  );
+
+  wire [KG_NCO_W-1:0] carr_lo2 = apply0 ? carr_sum_nn[KG_NCO_W-1:0] :
+      (apply1 ? carr_sum_cn[KG_NCO_W-1:0] : carr_sum_cc[KG_NCO_W-1:0]);
+  wire [KG_NCO_W-1:0] carr_hi_up = carr_hi_q + 1'b1;
+  wire [KG_NCO_W-1:0] carr_hi_down = carr_hi_q - 1'b1;
+  // the high word of each of the three steps is chosen before the epoch is known: a positive
+  // step carries into it, a negative one borrows from it unless the low word carries
+  wire [KG_NCO_W-1:0] carr_hi_cc = carr_twice_q[RATE_W] ?
+      (carr_sum_cc[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_cc[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi_cn = carr_mixed_q[RATE_W] ?
+      (carr_sum_cn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_cn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi_nn = carr_twice_new_q[RATE_W] ?
+      (carr_sum_nn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
+      (carr_sum_nn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
+  wire [KG_NCO_W-1:0] carr_hi2 = apply0 ? carr_hi_nn : (apply1 ? carr_hi_cn : carr_hi_cc);
+  assign code_a = apply0 ? code_new_q : code_rate_q;
+  assign code_b = applied ? code_new_q : code_rate_q;
+  assign carr_b = applied ? carr_new_q : carr_rate_q;
+
+  // nco state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_q <= {KG_CPH_FRAC_W{1'b0}};
+      chip_q <= {CTX_CHIP_W{1'b0}};
+      epoch0_q <= 1'b0;
+      periods_q <= 32'd0;
+      code_rate_q <= {RATE_W{1'b0}};
+      code_new_q <= {RATE_W{1'b0}};
+      code_twice_q <= {RATE_W{1'b0}};
+      code_twice_new_q <= {RATE_W{1'b0}};
+      code_mixed_q <= {RATE_W{1'b0}};
+      carr_lo_q <= {KG_NCO_W{1'b0}};
+      carr_hi_q <= {KG_NCO_W{1'b0}};
+      carr_rate_q <= {RATE_W{1'b0}};
+      carr_new_q <= {RATE_W{1'b0}};
+      carr_twice_q <= {(RATE_W + 1) {1'b0}};
+      carr_twice_new_q <= {(RATE_W + 1) {1'b0}};
+      carr_mixed_q <= {(RATE_W + 1) {1'b0}};
+      into_code_q <= {RATE_W{1'b0}};
+      into_carr_q <= {RATE_W{1'b0}};
+      upd_pend_q <= 1'b0;
+      upd_used_q <= 1'b0;
+      upd_seq_q <= {SEQ_W{1'b0}};
+      upd_tag_q <= {KG_EPOCH_TAG_W{1'b0}};
+      due_q <= 1'b0;
+      late_q <= 1'b0;
+    end else begin
+      due_q  <= upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
+      late_q <= (upd_dist != {KG_EPOCH_TAG_W{1'b0}});
+      if (load) begin
+        frac_q <= load_ctx[CTX_FRAC+:KG_CPH_FRAC_W];
+        chip_q <= load_ctx[CTX_CHIP+:CTX_CHIP_W];
+        epoch0_q <= load_ctx[CTX_EPOCH0];
+        periods_q <= load_ctx[CTX_PERIODS+:32];
+        code_rate_q <= load_ctx[CTX_CODE_RATE+:RATE_W];
+        code_new_q <= load_code_new;
+        carr_lo_q <= load_ctx[CTX_CARR_LO+:KG_NCO_W];
+        carr_hi_q <= load_ctx[CTX_CARR_HI+:KG_NCO_W];
+        carr_rate_q <= load_ctx[CTX_CARR_RATE+:RATE_W];
+        carr_new_q <= load_carr_new;
+        into_code_q <= load_into_code;
+        into_carr_q <= load_into_carr;
+        upd_pend_q <= load_upd_valid;
+        upd_used_q <= 1'b0;
+        upd_seq_q <= load_upd_seq;
+        upd_tag_q <= load_upd_tag;
+      end else if (prepare) begin
+        // rate sums for the pair step, one add per cycle
+        code_twice_q <= {code_rate_q[RATE_W-2:0], 1'b0};
+        code_twice_new_q <= {code_new_q[RATE_W-2:0], 1'b0};
+        code_mixed_q <= {1'b0, code_rate_q[RATE_W-2:0]} + {1'b0, code_new_q[RATE_W-2:0]};
+        carr_twice_q <= {carr_rate_q, 1'b0};
+        carr_twice_new_q <= {carr_new_q, 1'b0};
+        carr_mixed_q <= {carr_rate_q[RATE_W-1], carr_rate_q} + {carr_new_q[RATE_W-1], carr_new_q};
+      end else if (step) begin
+        frac_q <= f2[KG_CPH_FRAC_W-1:0];
+        chip_q <= chip2;
+        epoch0_q <= epoch2;
+        carr_lo_q <= carr_lo2;
+        carr_hi_q <= carr_hi2;
+        into_code_q <= code_b;
+        into_carr_q <= carr_b;
+        if (epoch0_q | epoch1) begin
+          periods_q <= periods_q + 1'b1;
+        end
+        if (applied) begin
+          code_rate_q  <= code_new_q;
+          code_twice_q <= code_twice_new_q;
+          carr_rate_q  <= carr_new_q;
+          carr_twice_q <= carr_twice_new_q;
+          upd_pend_q   <= 1'b0;
+          upd_used_q   <= 1'b1;
+        end
+      end
+    end
+  end
+
+
+endmodule
