@@ -21,31 +21,48 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
 synth_summary = grep -E '\[FLOW-04[0-2]\]' $(1)/synth.log && grep -q '\[FLOW-040\]' $(1)/synth.log
 
 # equivalence of a unit's netlist with its RTL, macros compared at their pins:
-# $(call equiv_run,top,folder,constraints,file list,parameters,clocks)
+# $(call equiv_run,top,folder,constraints,file list,parameters,clocks) synthesizes the netlist
+# first, $(call equiv_prove,top,folder,file list,parameters,clocks,netlist,stages) takes a
+# routed one with the stages of its synthesis.
 # The checker refuses inputs in its working folder, so they lie in in/ below it. Only exit 0
 # passes: 2 (no answer) fails like 1 (not equivalent).
 EQCHECK_WALL_S ?= 1800
 equiv_run = rm -rf $(2) && mkdir -p $(2)/in && \
   $(call synth_run,$(1),$(2)/in/syn,$(3),$(4),$(5),stages=$(2)/in/stages) && \
-  $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix -G ,$(5)) -F $(4) \
+  $(call equiv_check,$(1),$(2),$(4),$(5),$(6),in/syn/$(1).v)
+equiv_prove = rm -rf $(2) && mkdir -p $(2)/in && \
+  { test -s $(6) || { echo "no routed netlist $(6)"; exit 1; }; } && \
+  cp $(6) $(2)/in/routed.v && cp -r $(7) $(2)/in/stages && \
+  $(call equiv_check,$(1),$(2),$(3),$(4),$(5),in/routed.v)
+equiv_check = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix -G ,$(4)) -F $(3) \
     -o $(2)/in/ref.v --findings $(2)/in/ref.findings > $(2)/ref.log 2>&1 \
   || { tail -20 $(2)/ref.log; exit 1; }; \
   { echo "input_paths:"; \
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-    echo "  - ['in/syn/$(1).v', 'in/ref.v.boxes']"; \
+    echo "  - ['$(6)', 'in/ref.v.boxes']"; \
     echo "verilog_design1_top: '$(1)'"; \
     echo "verilog_design2_top: '$(1)'"; \
     echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(SYN_LIBS),'$(lib)'))]"; \
     echo "mode: replace"; \
     echo "golden_x: free"; \
     echo "coarse_cells: true"; \
-    echo "clock: [$(subst $(eval) ,$(comma) ,$(6))]"; \
-    $(if $(word 2,$(6)),echo "control_rule: off";) \
+    echo "clock: [$(subst $(eval) ,$(comma) ,$(5))]"; \
+    $(if $(word 2,$(5)),echo "control_rule: off";) \
     echo "hints: ['in/stages']"; \
     echo "report_json: 'eqcheck.json'"; \
     echo "budget_wall_s: $(EQCHECK_WALL_S)"; } > $(2)/job.yaml && \
   cd $(2) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-  tail -5 $(2)/eqcheck.log; echo "equivalence of $(1): exit $$status"; test $$status -eq 0
+  tail -5 eqcheck.log; echo "equivalence of $(1): exit $$status"; test $$status -eq 0
+
+# layout of one synthesized unit under the stock flow, with the router as its OpenROAD:
+# $(call pnr_run,unit,top,folder,netlist,constraints); the flow's results, reports and logs
+# lie below the folder
+PNR_FLOW_VARIABLES = DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_EXE)
+pnr_run = mkdir -p $(3) && \
+  $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARIABLES) WORK_HOME=$(abspath $(3)) NUM_CORES=$(PNR_CORES) \
+    PNR_UNIT=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(4)) PNR_SDC=$(5) > $(3)/flow.log 2>&1 \
+  || { tail -30 $(3)/flow.log; echo "layout of $(2) failed, see $(3)/flow.log"; exit 1; }
+pnr_netlist = $(abspath $(2))/results/asap7/$(1)/base/6_final.v
 comma := ,
 
 # the RAM wrappers instance the platform macros under synthesis, so the elaboration check reads
