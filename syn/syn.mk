@@ -80,17 +80,31 @@ ram-map-check:
 	  status=$$?; tail -3 $(SYN_OUT)/ram_check/macro.log; test $$status -eq 0
 	grep -q 'ram_check_macro: [0-9]* passed, 0 failed' $(SYN_OUT)/ram_check/macro.log
 
-# layout of small units from their synthesized netlists, at the slow and fast corners
-PNR_UNITS = fe ic meas host
-PNR_CORES ?= 4
+# layout of every unit from its own synthesis, at the slow and fast corners; units past 40,000
+# cells are laid out at the reduced sizes below, which the README lists
+PNR_UNITS = $(SYN_UNITS)
+PNR_PARAMS_cg = NLANE=1
+PNR_PARAMS_trk = NCH=16
+PNR_PARAMS_fft = LOG2_MAX=12
+PNR_PARAMS_acq = NB=1 NCH=16 FFT_LOG2_MAX=12
+PNR_PARAMS_corr = NB=1 NCH=16 NLANE=1
+$(foreach unit,$(PNR_UNITS),$(eval PNR_PARAMS_$(unit) ?= $(SYN_PARAMS_$(unit))))
+PNR_OUT = $(SYN_OUT)/pnr
+PNR_CORES ?= 3
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-unit-%
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYN_OUT)/pnr/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  PNR_UNIT=$* PNR_TOP=$(SYN_TOP_$*) PNR_NETLIST=$(SYN_OUT)/$*/$(SYN_TOP_$*).v \
-	  PNR_SDC=$(CURDIR)/syn/kg_unit.sdc
+pnr:
+	$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	  $(PYTHON) syn/pnr_table.py $(PNR_OUT) $(PNR_UNITS) && test $$status -eq 0
+
+pnr-table:
+	$(PYTHON) syn/pnr_table.py $(PNR_OUT) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
+	@$(call synth_run,$(SYN_TOP_$*),$(PNR_OUT)/$*/syn,syn/kg_unit.sdc,$<,$(PNR_PARAMS_$*),stages=$(PNR_OUT)/$*/stages)
+	@$(call pnr_run,$*,$(SYN_TOP_$*),$(PNR_OUT)/$*,$(PNR_OUT)/$*/syn/$(SYN_TOP_$*).v,$(CURDIR)/syn/kg_unit.sdc)
+	$(PYTHON) syn/pnr_table.py $(PNR_OUT) $*
 
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
@@ -100,3 +114,9 @@ EQ_UNITS = $(SYN_UNITS)
 
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
 	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk))
+
+# equivalence of one unit's routed netlist with its RTL at the size it was laid out
+.PHONY: $(addprefix equiv-pnr-,$(PNR_UNITS))
+
+$(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
+	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages)

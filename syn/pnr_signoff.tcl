@@ -1,0 +1,40 @@
+# sign-off figures of a finished layout, read by syn/pnr_table.py
+
+# worst slack per corner
+set handle [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+                    -sort_by_slack] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      close $handle
+      error "no $check path at corner $corner"
+    }
+    puts $handle [format "slack %s %s %.1f" $corner $check $worst]
+  }
+}
+
+# signal nets with two or more pins, and those of them that carry wires
+set block [ord::get_db_block]
+set signal_nets 0
+set routed_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed_nets
+  }
+}
+puts $handle "nets $signal_nets routed $routed_nets"
+close $handle
