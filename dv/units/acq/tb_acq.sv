@@ -1242,6 +1242,19 @@ module tb_acq;
       void'(results.pop_front());
     end
 
+    // one millisecond per bin, so that the last bins' final transforms leave the engine back
+    // to back and their bin sums follow each other without a gap
+    label = "search_single";
+    j = default_job(61);
+    j.ms = 1;
+    j.bin_count = 16;
+    push(j, 1'b0);
+    wait_results(1, 400000);
+    if (results.size() > 0) begin
+      check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+      void'(results.pop_front());
+    end
+
     // soft reset in each phase of a job, with two jobs queued behind it
     j = default_job(80);
     j.bin_count = 0;
@@ -1273,19 +1286,6 @@ module tb_acq;
       j = default_job(101);
       j.chirp = 1;
       soft_reset_case("softrst_chirp", j, 23, KG_RES_SOFT_RESET, 1'b0);
-    end
-
-    // one millisecond per bin, so that the last bins' final transforms leave the engine back
-    // to back and their bin sums follow each other without a gap
-    label = "search_single";
-    j = default_job(61);
-    j.ms = 1;
-    j.bin_count = 16;
-    push(j, 1'b0);
-    wait_results(1, 400000);
-    if (results.size() > 0) begin
-      check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
-      void'(results.pop_front());
     end
 
     $fclose(result_file);
