@@ -87,7 +87,8 @@ Soft reset
 
 The host interface raises ``sr_abort`` together with STATUS.SOFT_RST_BUSY when CTRL.SOFT_RST
 is written, and lowers it when it asserts the engine reset. While ``sr_abort`` is high a
-host push answers SLVERR, changes nothing and raises no event, and ``reacq_ready`` is low.
+host push answers SLVERR and changes nothing, and ``reacq_ready`` is low. Event 1 is raised
+only for a push into a full queue, as at any other time.
 
 The controller ends the job in progress and then every job in the queue, oldest first, each
 with one result of status 7. Queued jobs leave the queue one at a time as usual, whether or

@@ -72,6 +72,13 @@ def decimate(wiped, rate):
 
 def flip_test(y_re, y_im):
     """Millisecond sums, phase steps and the flip boundary (0 for none)."""
+    boundary, test, _, _, _ = flip_sums(y_re, y_im)
+    return boundary, test
+
+
+def flip_sums(y_re, y_im):
+    """The flip boundary, the steps along and across the summed step, the sum S of the steps
+    across in magnitude and the sum T of the steps along."""
     ms = len(y_re) // PER_MS
     z_re = y_re.reshape(ms, PER_MS).sum(axis=1)
     z_im = y_im.reshape(ms, PER_MS).sum(axis=1)
@@ -100,7 +107,7 @@ def flip_test(y_re, y_im):
             boundary = m + 1
     if 4 * (ms - 1) * lowest + 3 * noise >= 0 or 2 * along <= 3 * noise:
         boundary = 0
-    return boundary, test
+    return boundary, test, across, noise, along
 
 
 def prechirp_phase(n):

@@ -32,7 +32,8 @@ define acq_directed
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
-.PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-energy-proof
+.PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-energy-proof \
+  acq-flip-margin
 
 test-acq:
 	@mkdir -p $(ACQ_BUILD)
@@ -86,6 +87,16 @@ test-acq-target1:
 
 test-acq-target1-100:
 	$(call acq_target1,100)
+
+# flip test of the detected target 1 trials with the code wiped at the job's delay and one
+# sample either side, from the records and snapshots of a trial run
+ACQ_MARGIN_TRIALS ?= 100
+
+acq-flip-margin:
+	@test -s $(ACQ_BUILD)/target1_$(ACQ_MARGIN_TRIALS)/results.txt \
+	  || { echo "acq flip margin: no records, run the trials of $(ACQ_MARGIN_TRIALS) first"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/flip_margin.py --dir $(ACQ_BUILD)/target1_$(ACQ_MARGIN_TRIALS) \
+	  --results $(ACQ_BUILD)/target1_$(ACQ_MARGIN_TRIALS)/results.txt
 
 # the reset value of the dwell's upper energy accumulator is never observed; the same proof
 # without the input protocol must find a counterexample
