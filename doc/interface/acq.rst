@@ -585,6 +585,6 @@ tones at the ratio of a 40 dB-Hz signal (10) without a flip. The model flags eve
 these flips at its own boundary and none of the windows without a flip or of Gaussian noise,
 and the bench matches the model in each case. The lowest SQNR of the three passes together
 was 74.6 dB with the 10 ms window (Gaussian noise) and 82.9 dB with the 4 ms window, whose
-data fill a sixteenth of the transform. The chirp stage took 28,284 to 28,287 cycles from
-its start to its fine Doppler with the 10 ms window and 34,152 to 34,155 with the 4 ms
+data fill a sixteenth of the transform. The chirp stage took 28,296 to 28,299 cycles from
+its start to its fine Doppler with the 10 ms window and 34,158 to 34,161 with the 4 ms
 window in that bench, where the window arrives at one beat a cycle.

@@ -21,15 +21,14 @@ module kg_acq_chirp_flip #(
   localparam integer HALF_W = ACC_W / 2;
   localparam integer Q_W = 16;
   localparam integer SUM_W = 40;
+  localparam integer SUM_HALF = SUM_W / 2;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SCAN = 3'd1;
   localparam [2:0] ST_STEP = 3'd2;
   localparam [2:0] ST_TEST = 3'd3;
   localparam [2:0] ST_END = 3'd4;
-  localparam [2:0] ST_SCALE = 3'd5;
-  localparam [2:0] ST_DECIDE = 3'd6;
-  localparam [2:0] ST_SUM = 3'd7;
+  localparam [2:0] ST_DECIDE = 3'd5;
 
   // The products run through one multiply of 16 by 9 bits: each 15- or 16-bit product is two
   // terms, one operand times the upper and the lower byte of the other. A term is added to
@@ -56,13 +55,20 @@ module kg_acq_chirp_flip #(
   reg [3:0] candidate;
   reg signed [ACC_W-1:0] along_q;
   reg [ACC_W-1:0] across_q;
-  reg signed [SUM_W-1:0] along_sum;
+  reg [SUM_W-1:0] along_sum;
   reg [SUM_W-1:0] across_sum;
-  reg signed [SUM_W-1:0] scaled_low;
-  reg signed [SUM_W-1:0] scaled_high;
-  reg signed [SUM_W-1:0] lowest_scaled;
+  reg along_carry;
+  reg across_carry;
+  reg [SUM_W-1:0] scaled_a;
+  reg [SUM_W-1:0] scaled_b;
+  reg [SUM_W-1:0] lowest_scaled;
   reg [SUM_W-1:0] across_three;
-  reg signed [SUM_W-1:0] along_two;
+  reg [SUM_W-1:0] threshold;
+  reg [SUM_W-1:0] margin;
+  reg scaled_carry;
+  reg three_carry;
+  reg threshold_carry;
+  reg margin_carry;
 
   // multiply and accumulate
   wire [4:0] term_less_two = term - 5'd2;
@@ -112,10 +118,11 @@ module kg_acq_chirp_flip #(
   wire signed [ACC_W-1:0] test = $signed(acc[0]);
   wire signed [ACC_W-1:0] across = $signed(acc[1]);
   wire [ACC_W-1:0] across_abs = across[ACC_W-1] ? -across : across;
-  wire [3:0] gaps = ms_count - 1'b1;
-  wire signed [SUM_W-1:0] lowest_wide = {{(SUM_W - ACC_W) {lowest[ACC_W-1]}}, lowest};
-  wire signed [SUM_W-1:0] threshold_sum = lowest_scaled + $signed(across_three);
-  wire signal_above = along_two > $signed(across_three);
+  wire [SUM_W-1:0] lowest_wide = {{(SUM_W - ACC_W) {lowest[ACC_W-1]}}, lowest};
+  wire [SUM_W-1:0] along_wide = {{(SUM_W - ACC_W) {along_q[ACC_W-1]}}, along_q};
+  wire [SUM_W-1:0] across_wide = {{(SUM_W - ACC_W) {1'b0}}, across_q};
+  wire [SUM_W-1:0] along_two = along_sum << 1;
+  wire [SUM_W-1:0] three_not = ~across_three;
   wire test_below = ($signed(
       test[ACC_W-1:HALF_W]
   ) < $signed(
@@ -235,35 +242,35 @@ module kg_acq_chirp_flip #(
         end
 
         // boundary tests against the summed step: four terms along it and four across it, the
-        // comparison at count 21 and the sums at count 22
+        // comparison at count 21 and the sums at counts 22 and 23
         ST_TEST: begin
           term <= term + 1'b1;
           if (term == 5'd21 && test_below) begin
             candidate <= item;
           end
-          if (term == 5'd22) begin
+          if (term == 5'd23) begin
             term <= 5'd0;
             item <= item + 1'b1;
             if (item == ms_count - 1'b1) begin
-              state <= ST_SCALE;
+              state <= ST_DECIDE;
             end
           end
         end
 
-        // the lowest step must fall below three quarters of the mean step across, and the
-        // steps along must exceed one and a half times those across
-        ST_SCALE: begin
-          state <= ST_SUM;
-        end
-        ST_SUM: begin
-          state <= ST_DECIDE;
-        end
+        // the lowest step must lie further below zero than three quarters of the mean step
+        // across, and the steps along must exceed one and a half times those across; the
+        // sums take two counts each, the decision is made at count 5
         ST_DECIDE: begin
-          if ((candidate != 4'd0) && threshold_sum[SUM_W-1] && signal_above) begin
-            flip <= 1'b1;
-            boundary <= candidate;
+          term <= term + 1'b1;
+          if (term == 5'd5) begin
+            if ((candidate != 4'd0) && threshold[SUM_W-1] && !margin[SUM_W-1] &&
+                (margin != {SUM_W{1'b0}})) begin
+              flip <= 1'b1;
+              boundary <= candidate;
+            end
+            term  <= 5'd0;
+            state <= ST_END;
           end
-          state <= ST_END;
         end
         ST_END: begin
           done  <= 1'b1;
@@ -319,22 +326,48 @@ module kg_acq_chirp_flip #(
       across_q <= across_abs;
     end
     if (state == ST_TEST && term == 5'd22) begin
-      along_sum  <= along_sum + {{(SUM_W - ACC_W) {along_q[ACC_W-1]}}, along_q};
-      across_sum <= across_sum + {{(SUM_W - ACC_W) {1'b0}}, across_q};
+      {along_carry, along_sum[SUM_HALF-1:0]} <= {1'b0, along_sum[SUM_HALF-1:0]} +
+          {1'b0, along_wide[SUM_HALF-1:0]};
+      {across_carry, across_sum[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
+          {1'b0, across_wide[SUM_HALF-1:0]};
+    end
+    if (state == ST_TEST && term == 5'd23) begin
+      along_sum[SUM_W-1:SUM_HALF] <= along_sum[SUM_W-1:SUM_HALF] +
+          along_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, along_carry};
+      across_sum[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
+          across_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, across_carry};
     end
 
-    // four times the lowest step by the boundary count, in two partial sums; three times the
-    // sum across and twice the sum along
-    if (state == ST_SCALE) begin
-      scaled_low <= (gaps[0] ? lowest_wide : {SUM_W{1'b0}}) +
-          (gaps[1] ? (lowest_wide <<< 1) : {SUM_W{1'b0}});
-      scaled_high <= (gaps[2] ? (lowest_wide <<< 2) : {SUM_W{1'b0}}) +
-          (gaps[3] ? (lowest_wide <<< 3) : {SUM_W{1'b0}});
-      across_three <= across_sum + (across_sum << 1);
-      along_two <= along_sum <<< 1;
+    // 4 (P - 1) times the lowest step as 32 + 4 or 8 + 4 times it, the windows having 9 or 3
+    // boundaries, and three times the sum across; then the threshold sum and the margin of
+    // twice the sum along over three times the sum across, each add in two halves
+    if (state == ST_DECIDE && term == 5'd0) begin
+      scaled_a <= (ms_count > 4'd4) ? (lowest_wide << 5) : (lowest_wide << 3);
+      scaled_b <= lowest_wide << 2;
     end
-    if (state == ST_SUM) begin
-      lowest_scaled <= (scaled_low + scaled_high) <<< 2;
+    if (state == ST_DECIDE && term == 5'd1) begin
+      {scaled_carry, lowest_scaled[SUM_HALF-1:0]} <= {1'b0, scaled_a[SUM_HALF-1:0]} +
+          {1'b0, scaled_b[SUM_HALF-1:0]};
+      {three_carry, across_three[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
+          {1'b0, across_sum[SUM_HALF-2:0], 1'b0};
+    end
+    if (state == ST_DECIDE && term == 5'd2) begin
+      lowest_scaled[SUM_W-1:SUM_HALF] <= scaled_a[SUM_W-1:SUM_HALF] +
+          scaled_b[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, scaled_carry};
+      across_three[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
+          across_sum[SUM_W-2:SUM_HALF-1] + {{(SUM_HALF - 1) {1'b0}}, three_carry};
+    end
+    if (state == ST_DECIDE && term == 5'd3) begin
+      {threshold_carry, threshold[SUM_HALF-1:0]} <= {1'b0, lowest_scaled[SUM_HALF-1:0]} +
+          {1'b0, across_three[SUM_HALF-1:0]};
+      {margin_carry, margin[SUM_HALF-1:0]} <= {1'b0, along_two[SUM_HALF-1:0]} +
+          {1'b0, three_not[SUM_HALF-1:0]} + {{SUM_HALF{1'b0}}, 1'b1};
+    end
+    if (state == ST_DECIDE && term == 5'd4) begin
+      threshold[SUM_W-1:SUM_HALF] <= lowest_scaled[SUM_W-1:SUM_HALF] +
+          across_three[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, threshold_carry};
+      margin[SUM_W-1:SUM_HALF] <= along_two[SUM_W-1:SUM_HALF] +
+          three_not[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, margin_carry};
     end
 
     // operands of a term
