@@ -87,7 +87,8 @@ Soft reset
 
 The host interface raises ``sr_abort`` together with STATUS.SOFT_RST_BUSY when CTRL.SOFT_RST
 is written, and lowers it when it asserts the engine reset. While ``sr_abort`` is high a
-host push answers SLVERR, changes nothing and raises no event, and ``reacq_ready`` is low.
+host push answers SLVERR and changes nothing, and ``reacq_ready`` is low. Event 1 is raised
+only for a push into a full queue, as at any other time.
 
 The controller ends the job in progress and then every job in the queue, oldest first, each
 with one result of status 7. Queued jobs leave the queue one at a time as usual, whether or
@@ -601,6 +602,6 @@ tones at the ratio of a 40 dB-Hz signal (10) without a flip. The model flags eve
 these flips at its own boundary and none of the windows without a flip or of Gaussian noise,
 and the bench matches the model in each case. The lowest SQNR of the three passes together
 was 74.6 dB with the 10 ms window (Gaussian noise) and 82.9 dB with the 4 ms window, whose
-data fill a sixteenth of the transform. The chirp stage took 28,284 to 28,287 cycles from
-its start to its fine Doppler with the 10 ms window and 34,152 to 34,155 with the 4 ms
+data fill a sixteenth of the transform. The chirp stage took 28,296 to 28,299 cycles from
+its start to its fine Doppler with the 10 ms window and 34,158 to 34,161 with the 4 ms
 window in that bench, where the window arrives at one beat a cycle.
