@@ -564,8 +564,8 @@ module kg_acq_accum (
       .peak_refused(peak_refused)
   );
 
-  // end of the search once the last beat has left the peak stage, the cell sum and the bin
-  // refusal, which settles in the cycle search_done rises
+  // end of the search once the last beat has left the peak stage and the cell sum; the bin
+  // refusal settles a cycle later, long before the profile pass ends
   localparam integer DONE_DELAY = 10;
   reg [DONE_DELAY-1:0] done_q;
 

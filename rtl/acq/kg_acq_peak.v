@@ -336,6 +336,8 @@ module kg_acq_peak #(
     end
   end
 
+  localparam integer FIVE_LOW_W = 24;
+
   // the bin of the largest cell is the peak's bin: a later bin takes over only with a larger
   // cell or an equal one at a lower code phase, as the profile and the peak resolve ties
   reg cand_seen;
@@ -343,7 +345,20 @@ module kg_acq_peak #(
   reg [LOG2_MAX-1:0] cand_index;
   reg [BIN_W-1:0] cand_sum;
   reg [BIN_W-1:0] min_sum;
+  reg [FIVE_LOW_W-1:0] five_lo;
+  reg five_carry;
+  reg [BIN_W+2-FIVE_LOW_W:0] five_hi_a;
+  reg [BIN_W-1-FIVE_LOW_W:0] five_hi_b;
   reg [BIN_W+2:0] min_sum5;
+
+  // five times the smallest bin sum, the add split at bit 24 with its carry registered; the
+  // refusal settles three cycles after the last bin, during the profile pass
+  always @(posedge clk) begin
+    {five_carry, five_lo} <= {1'b0, min_sum[FIVE_LOW_W-3:0], 2'b00} +
+        {1'b0, min_sum[FIVE_LOW_W-1:0]};
+    five_hi_a <= {1'b0, min_sum[BIN_W-1:FIVE_LOW_W-2]};
+    five_hi_b <= min_sum[BIN_W-1:FIVE_LOW_W];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,7 +389,9 @@ module kg_acq_peak #(
           min_sum <= bin_sum;
         end
       end
-      min_sum5 <= {1'b0, min_sum, 2'b00} + {3'b000, min_sum};
+      min_sum5 <= {
+        five_hi_a + {2'b00, five_hi_b} + {{(BIN_W + 2 - FIVE_LOW_W) {1'b0}}, five_carry}, five_lo
+      };
       peak_refused <= {1'b0, cand_sum, 2'b00} > min_sum5;
     end
   end
