@@ -124,9 +124,10 @@ $(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(wildcard dv/model/*.cpp dv/mode
 
 acq-tone-loss: $(ACQ_TONE_SNAP)
 	$(ACQ_TONE) loss $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/loss) --count 20 \
-	  > $(ACQ_BUILD)/tone/loss.log 2>&1; status=$$?; cat $(ACQ_BUILD)/tone/loss.log; exit $$status
+	  > $(abspath $(ACQ_BUILD)/tone/loss.log) 2>&1; status=$$?; \
+	  cat $(abspath $(ACQ_BUILD)/tone/loss.log); exit $$status
 
 acq-tone-search: $(ACQ_TONE_SNAP)
 	$(ACQ_TONE) search $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/search) --first 1 \
-	  --count 100 > $(ACQ_BUILD)/tone/search.log 2>&1; status=$$?; \
-	  cat $(ACQ_BUILD)/tone/search.log; exit $$status
+	  --count 100 > $(abspath $(ACQ_BUILD)/tone/search.log) 2>&1; status=$$?; \
+	  cat $(abspath $(ACQ_BUILD)/tone/search.log); exit $$status
