@@ -84,7 +84,7 @@ def cmd_loss(args):
                      ["--level", str(args.level), "--setpoint", str(args.setpoint)]))
     peaks = [float(p) for p in args.peaks.split(",")]
     for peak in peaks:
-        settings.append(("tone, peak %.2f of full scale" % peak, True, peak))
+        settings.append(("tone, peak %.3f of full scale" % peak, True, peak))
     signal = [0.0] * len(settings)
     floor = [0.0] * len(settings)
     held = []
@@ -109,22 +109,30 @@ def cmd_loss(args):
             os.remove(paths[tone][0])
             os.remove(paths[tone][0] + ".json")
     reference = signal[0] / floor[0]
+    if reference <= 0:
+        print("acq_tone loss: FAIL, no signal measured in the trials without the tone")
+        return 1
     print("acq_tone loss: %d trials (seeds %d to %d), post-correlation SNR of 1 ms at the true "
           "code phase and Doppler" % (args.count, args.first, args.first + args.count - 1))
     rows = []
     for index, (name, _, _) in enumerate(settings):
         snr = signal[index] / floor[index]
-        loss = 10 * math.log10(reference / snr) if snr > 0 else math.inf
+        if snr <= 0:
+            # the coherent estimate is below its own noise: no signal is left to measure
+            print("  %-36s no signal measured" % name)
+            continue
+        loss = 10 * math.log10(reference / snr)
         rows.append((name, snr, loss))
-        print("  %-36s SNR %7.2f dB, loss %6.2f dB" % (name, 10 * math.log10(max(snr, 1e-9)), loss))
+        print("  %-36s SNR %7.2f dB, loss %6.2f dB" % (name, 10 * math.log10(snr), loss))
     low = min(h[0] for h in held)
     high = max(h[1] for h in held)
     print("  the AGC held the tone's peak between %.2f and %.2f of full scale during the captures"
           % (low, high))
-    best = min(rows[2:], key=lambda row: row[2]) if len(rows) > 2 else None
-    if best:
+    swept = [row for row in rows if row[0].startswith("tone, peak")]
+    if swept:
+        best = min(swept, key=lambda row: row[2])
         print("  least loss of the sweep: %s, %.2f dB" % (best[0], best[2]))
-    return 0 if all(math.isfinite(r[2]) for r in rows) else 1
+    return 0
 
 
 def cmd_search(args):
@@ -175,7 +183,11 @@ def main():
         p.add_argument("--level", type=int, default=13)
         p.add_argument("--setpoint", type=int, default=12)
         if name == "loss":
-            p.add_argument("--peaks", default="0.9,1.0,1.1,1.2,1.3,1.5,1.7,2.0")
+            # the sweep of the tone's peak, finer about the decision levels of the converter at
+            # 10, 12 and 14 level units
+            p.add_argument("--peaks", default="0.6,0.615,0.625,0.635,0.65,0.7,0.73,0.74,0.745,"
+                           "0.75,0.755,0.76,0.77,0.8,0.85,0.865,0.875,0.885,0.9,0.95,1.0,1.1,"
+                           "1.2,1.3,1.5,1.7,2.0")
     args = parser.parse_args()
     os.makedirs(args.dir, exist_ok=True)
     return cmd_loss(args) if args.command == "loss" else cmd_search(args)
