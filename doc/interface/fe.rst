@@ -153,6 +153,42 @@ moves between the steps around p*.
 ``test-fe-agc_tone`` (23 dB) and ``test-fe-agc_tone40`` (40 dB) check the held peak within
 1 dB of p* and the absence of saturation.
 
+The level at which a dominant tone is held decides how much of a satellite survives the
+4-bit converter and the notches. ``make acq-tone-loss`` measures it on the target 4 trials
+(a tone 40 dB above the noise, the satellite at 40 dB-Hz) with the models of the front end,
+the canceller and the resampler. It compares the 1 ms post-correlation SNR at the true code
+phase and Doppler with that of the same trials without the tone, over 20 trials, at fixed
+gains that put the tone's peak at fractions of full scale (16 level units, the edge of the
+converter's range).
+
+===========================  =====================
+tone's peak (full scale)     loss
+===========================  =====================
+held by the loop (reset)     15.0 dB
+0.600                        22.6 dB
+0.625                        12.1 dB
+0.700                        16.5 dB
+0.730                        20.4 dB
+0.750                        10.4 dB
+0.755                        9.8 dB
+0.770                        15.8 dB
+0.800                        15.5 dB
+0.875                        9.4 dB
+0.900                        19.0 dB
+0.950                        32.6 dB
+1.0 to 2.0                   no signal left
+===========================  =====================
+
+The loss is least where the tone's crest lies on a decision level of the converter (10, 12
+and 14 level units), because there the noise still moves the crest samples between two
+codes. Each of these minima is about 2 % of the peak wide, much narrower than the 6 % of one
+gain step, so no loop level can hold a tone in one. The reset values regulate on the
+decision level at 12 level units and hold the crest between the gain steps on either side
+of it, which measured 15.0 dB. A loop that regulated on the level at 14 would move its upper
+gain step into saturation, where the loss rises steeply, and a tone at or above full scale
+saturates most samples, which the notches pass unfiltered. The reset values are therefore
+kept.
+
 Noise that appears 12 dB above the regulated level saturates about one level in four, so a
 window reaches the threshold once the noise fills a quarter of it. That window ends with a
 cut of 8 dB, after which fewer than one sample in a hundred saturates, and the one-step
