@@ -565,6 +565,16 @@ error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and n
 flagged a data-bit flip. Every job took 645,658 to 674,936 cycles, the longer ones with the
 chirp stage.
 
+Target 4 places a CW tone 40 dB above the noise next to the target 1 signal.
+``make acq-tone-search`` runs the search model on the snapshots of trials 1 to 100 of ``make
+target4``, produced by the models of the front end, the canceller and the resampler with
+the AGC at its reset values. In every trial the peak lay in a bin raised by the tone's
+products, away from the satellite, at 6.83 to 8.59 times the mean of the surface, so every
+one passed the CFAR test at 6.0 without the refusal. Its bin sum was 2.75 to 3.59 times the
+smallest, and every peak was refused. The satellite's cell was the peak in none of the
+trials, so it was not detected either. Its post-correlation SNR under the tone is 15.0 dB
+below that of the same trials without it (``make acq-tone-loss``, front-end section).
+
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
 FFT engine with 13 decimated sequences and checks every chirp output, exponent, flip flag
 and fine Doppler against the model. Its outputs are compared with SciPy's czt of the
