@@ -145,8 +145,8 @@ module kg_ic_band (
   assign shadow_i[0+:KG_SMP_W] = in_i;
   assign shadow_q[0+:KG_SMP_W] = in_q;
 
-  // each notch filters the shadow output of the one before it and applies its estimate to
-  // the output of the one before it; notch 1 is kept for a second tone until notch 0 has one or is out of the path
+  // notch 1 filters the shadow output of notch 0 and applies its estimate to the output of
+  // notch 0; it is kept for a second tone until notch 0 has one or is out of the path
   assign engage_allowed[0] = 1'b1;
   assign engage_allowed[1] = engaged[0] | ~enable[0] | notch_ctrl[CTRL_BYPASS];
 

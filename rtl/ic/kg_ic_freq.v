@@ -24,7 +24,7 @@ module kg_ic_freq (
   localparam integer HZ_W = PROD_W - FRAC_W;
   localparam integer FREQ_W = 32;
   localparam integer FLUSH_W = 5;
-  localparam integer FLUSH_COUNT = ITER + 2;
+  localparam integer FLUSH_COUNT = ITER + 4;
   localparam [FLUSH_W-1:0] FLUSH_CYCLES = FLUSH_COUNT[FLUSH_W-1:0];
 
   input wire clk;
