@@ -103,7 +103,8 @@ notch that updated its estimators for the sample in step 7, notch 0 first, takes
 
 * DEPTH = lg(A) - lg(F), with its new A and the new F, where lg(0) = 0 and, for v > 0 with
   its leading one at bit m, lg(v) = 16 m + the four bits of v below bit m (v[m-1:m-4],
-  zeros below bit 0);
+  zeros below bit 0). When the new A is 0, DEPTH = -512 instead, so that a band of
+  zero samples engages no notch;
 * the hysteresis step below, with the new DEPTH.
 
 A notch that did not update its estimators keeps DEPTH, C and E.
@@ -125,10 +126,10 @@ notch registers.
 
 DEPTH is the ratio of the removed magnitude to the floor in units of 1/16 of a doubling,
 about 0.376 dB. A notch that removes a tone of power J over white noise, with the cascade
-removing every tone, gives about 8 log2(1.27 J). The reset values therefore engage at 6 on
-a tone about 1.2 dB above the noise power and release below 3, on a tone below 0.1 dB over
-it. On white noise and satellites below the noise the filter removes only a narrow slice
-of the band, and DEPTH stays near -8 (K + 1) or below. Two tones of equal power are
+removing every tone, gives about 8 log2(1.27 J). The reset values therefore engage at -7 on
+a tone about 3.7 dB below the noise power and above, and release below -11, on a tone
+more than about 5.2 dB below it. On white noise and satellites below the noise the filter
+removes only a narrow slice of the band, and DEPTH stays near -8 (K + 1) or below. Two tones of equal power are
 taken one by each notch: the shadow of notch 0 settles on one of them, the filter of notch 1
 settles on the other in the shadow output of notch 0, and the floor falls to the noise.
 Of two tones of different power, notch 0 usually takes the stronger. For a single tone,
@@ -281,8 +282,8 @@ offset   name             access  reset       fields
 0x000    REQ_CTRL         RW      8           [3:0] SHIFT K, [8] FREEZE
 0x004    REQ_TARGET       RW      128         [15:0] target of \|z_I\| + \|z_Q\| in 1/16 level
 0x008    REQ_SCALE        RW      32          [11:0] S; a write sets R to the value << 12
-0x020    NOTCH_ENGAGE     RW      6           [9:0] ENGAGE, signed depth
-0x024    NOTCH_RELEASE    RW      3           [9:0] RELEASE, signed depth
+0x020    NOTCH_ENGAGE     RW      -7          [9:0] ENGAGE, signed depth
+0x024    NOTCH_RELEASE    RW      -11         [9:0] RELEASE, signed depth
 0x028    NOTCH_HOLD       RW      256         [15:0] HOLD, samples
 0x02C    NOTCH_SETTLE     RW      2048        [19:0] SETTLE, samples
 0x040    NOTCH0_CTRL      RW      0           [0] ENABLE, [1] FREEZE, [2] BYPASS,
