@@ -17,7 +17,8 @@ import sys
 
 RESULT = re.compile(r"^target1: (signal|noise), detected (\d), code phase (\d+), truth (\S+), error (\S+), "
                     r"coarse Doppler (\S+) Hz, CFAR (\d), dwell (\d), (\d+) cycles, other failures (\d+)"
-                    r"(?:, fine Doppler valid (\d), flip (\d), fine Doppler (\S+) Hz, truth Doppler (\S+) Hz)?$",
+                    r"(?:, fine Doppler valid (\d), flip (\d), fine Doppler (\S+) Hz, truth Doppler (\S+) Hz"
+                    r"(?:, model fine Doppler \S+ Hz)?)?$",
                     re.MULTILINE)
 CLOSING = re.compile(r"^target1: (\d+) passed, (\d+) failed$", re.MULTILINE)
 EXIT = re.compile(r"^exit (\d+)$", re.MULTILINE)

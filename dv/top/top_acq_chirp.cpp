@@ -25,7 +25,8 @@ struct Corner {
 
 // Searches each snapshot of --snapshot and --snapshot-b with a load job that has the dwell and
 // the chirp stage enabled, at CFAR 6.0 and the reset schedules, and checks the result against
-// the model on the words it predicts and against the truth: detected, code phase within one
+// the model on the words it predicts, fine Doppler and flip flag included, and against the
+// truth: detected, code phase within one
 // sample (circularly), coarse bin within one bin of the truth, fine Doppler valid within 25 Hz
 // of the truth and the data-bit flip flag as expected.
 void run_corner(kg::Bench& bench, const char* name, const Corner& corner) {
@@ -67,14 +68,8 @@ void run_corner(kg::Bench& bench, const char* name, const Corner& corner) {
     kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, n + 1, "exactly one result per job");
     kgm::Record record = kgt::read_record(bench, kRingBase + 64 * n);
 
-    // the model has no chirp stage, so its words and bits are left out here
     kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings);
-    uint16_t mask = kgm::search_result_mask() & ~((1u << 0) | (1u << 4));
-    kgt::expect_record(bench, record, expected, mask, "result against the model");
-    const uint32_t chirp_bits0 = 3u << 21;
-    bench.checks.expect((record[0] & ~chirp_bits0) == (expected[0] & ~chirp_bits0),
-                        "%s: word 0 without bits 21 and 22: model 0x%08x, seen 0x%08x", name, expected[0] & ~chirp_bits0,
-                        record[0] & ~chirp_bits0);
+    kgt::expect_record(bench, record, expected, kgm::search_result_mask(), "result against the model");
 
     // against the truth
     bool detected = record[0] & (1u << 19), fine_valid = record[0] & (1u << 21), flip = record[0] & (1u << 22);
@@ -86,9 +81,9 @@ void run_corner(kg::Bench& bench, const char* name, const Corner& corner) {
     nearest = std::max(0L, std::min(static_cast<long>(corner.bins) - 1, nearest));
     double fine = static_cast<int32_t>(record[4]) / 256.0;
     std::printf("%s: %s: word 0 0x%08x, code phase %u (truth %.2f), bin %u (nearest %ld), coarse %.1f Hz, fine %.3f Hz "
-                "(truth %.1f), flip %d, %u cycles\n",
+                "(truth %.1f, model %.3f), flip %d, %u cycles\n",
                 name, path.c_str(), record[0], phase, delay, bin, nearest, static_cast<int32_t>(record[3]) / 256.0, fine,
-                doppler, flip ? 1 : 0, record[9]);
+                doppler, static_cast<int32_t>(expected[4]) / 256.0, flip ? 1 : 0, record[9]);
     bench.checks.expect(((record[0] >> 16) & 7) == KG_RES_DONE && detected, "%s: done and detected, word 0 0x%08x",
                         name, record[0]);
     bench.checks.expect(phase_error <= 1.0, "%s: code phase %u within one sample of %.2f, circularly", name, phase,

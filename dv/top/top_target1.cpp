@@ -21,10 +21,8 @@ double truth_number(const std::string& json_path, const char* key) {
 // One trial of the worked case: 77 bins of 263 Hz (20 kHz), four non-coherent milliseconds,
 // CFAR factor 6.0, the dwell at its reset factor and the chirp stage, on a 16 ms snapshot
 // loaded by DMA. A noise-only trial searches for satellite 1 in noise alone. The result is
-// checked against the model word by word and against the truth; the summaries of make target1
-// and make target2 count the trials. The model has no chirp stage, so word 4 and word 0
-// bits 21 and 22 are left out of the model comparison, and the fine Doppler is judged against
-// the truth by the target 2 summary.
+// checked against the model word by word, the chirp stage's word 4 and flags included, and
+// against the truth; the summaries of make target1 and make target2 count the trials.
 KG_TEST(target1) {
   std::string path = kgt::option("--snapshot");
   std::vector<uint8_t> snapshot = kgt::read_file(path);
@@ -63,12 +61,7 @@ KG_TEST(target1) {
   settings.sched_fwd = 0;
   settings.sched_inv = 0x1;
   kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings);
-  uint16_t mask = kgm::search_result_mask() & ~((1u << 0) | (1u << 4));
-  kgt::expect_record(bench, record, expected, mask, "result against the model");
-  const uint32_t chirp_bits0 = 3u << 21;
-  bench.checks.expect((record[0] & ~chirp_bits0) == (expected[0] & ~chirp_bits0),
-                      "result against the model word 0 without bits 21 and 22: expected 0x%08x, seen 0x%08x",
-                      expected[0] & ~chirp_bits0, record[0] & ~chirp_bits0);
+  kgt::expect_record(bench, record, expected, kgm::search_result_mask(), "result against the model");
 
   bool detected = record[0] & (1u << 19);
   bool fine_valid = record[0] & (1u << 21);
@@ -79,10 +72,11 @@ KG_TEST(target1) {
   error = std::fmin(error, 4096.0 - error);
   std::printf("target1: %s, detected %d, code phase %u, truth %.1f, error %.1f, coarse Doppler %.1f Hz, "
               "CFAR %d, dwell %d, %u cycles, other failures %d, fine Doppler valid %d, flip %d, "
-              "fine Doppler %.3f Hz, truth Doppler %.1f Hz\n",
+              "fine Doppler %.3f Hz, truth Doppler %.1f Hz, model fine Doppler %.3f Hz\n",
               noise_only ? "noise" : "signal", detected ? 1 : 0, phase, noise_only ? -1.0 : delay, error,
               static_cast<int32_t>(record[3]) / 256.0, (record[14] >> 16) & 1, (record[0] >> 20) & 1, record[9],
-              bench.checks.failed, fine_valid ? 1 : 0, flip ? 1 : 0, fine, doppler);
+              bench.checks.failed, fine_valid ? 1 : 0, flip ? 1 : 0, fine, doppler,
+              static_cast<int32_t>(expected[4]) / 256.0);
   bench.checks.expect(record[9] > 0 && record[9] < 800000, "job done in %u cycles, target under 800,000", record[9]);
 
   // whether the chirp stage ran is judged by the target 2 summary, so that target 1 stands alone
