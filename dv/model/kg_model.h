@@ -142,7 +142,14 @@ class JobQueueModel {
   uint8_t push(const Job& job);
   void flush();
   bool pop(Job& job, bool& was_flushed);
+
+  // a soft reset: the queued jobs, oldest first, each to end with a status 7 result; the
+  // queue and its counts are left as the engine reset leaves them
+  std::vector<Job> soft_reset();
 };
+
+// the result of a job ended by a soft reset: words 0 and 1 as for an early result, word 9 left zero
+Record soft_reset_result(const Job& job, bool reacquisition = false);
 
 }  // namespace kgm
 

@@ -57,4 +57,16 @@ bool JobQueueModel::pop(Job& job, bool& was_flushed) {
   return true;
 }
 
+std::vector<Job> JobQueueModel::soft_reset() {
+  std::vector<Job> aborted = queue;
+  queue.clear();
+  flushed.clear();
+  jobs_in = 0;
+  return aborted;
+}
+
+Record soft_reset_result(const Job& job, bool reacquisition) {
+  return early_result(job, KG_RES_ABORT_SOFT_RESET, reacquisition);
+}
+
 }  // namespace kgm

@@ -1,9 +1,19 @@
 # host interface and DMA at the top level
 
-DV_HOST_NAMES := host_results host_corerst host_reset_accept host_softrst host_irq host_live
+DV_HOST_NAMES := host_results host_corerst host_reset_accept host_softrst host_softrst_jobs host_irq host_live
 
 DV_ARGS_host_corerst = --snapshot $(DV_JOB_SNAPSHOT)
 DV_DEPS_host_corerst = $(DV_JOB_SNAPSHOT)
+
+# 16 ms at 4,096 samples per millisecond, so that the search, the dwell and the chirp stage of
+# the soft reset test's load jobs read loaded samples only
+DV_HOST_SOFTRST_SNAPSHOT := $(DV_OUT)/cases/host_softrst_snapshot.bin
+$(DV_HOST_SOFTRST_SNAPSHOT): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 16 --seed 52 --sat prn=3,cn0=48,doppler=120,delay=2100
+
+DV_ARGS_host_softrst_jobs = --snapshot $(DV_HOST_SOFTRST_SNAPSHOT)
+DV_DEPS_host_softrst_jobs = $(DV_HOST_SOFTRST_SNAPSHOT)
 
 # live L1 samples for eight channels: 118 blocks, satellite 5 at 45 dB-Hz
 DV_HOST_BAND := $(DV_OUT)/cases/host_band.bin

@@ -142,21 +142,21 @@ KG_TEST(host_softrst) {
       [&] { return bench.mem.w_beats == 2; });
   bench.mem.set_latency(1, 20);
 
-  // records issued before the reset and those still queued are whole results, in order, each once
+  // every job has one whole result, in order: status 5 if it ended before the soft reset, 7 if
+  // the soft reset ended it
   bench.run(20000);
   uint32_t wr_index = bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX);
   std::vector<const kg::WriteRecord*> writes = kgt::ring_writes(bench, kRingBase, 4);
-  bench.checks.expect(writes.size() == wr_index && wr_index >= 1, "%zu records written, WR_INDEX %u", writes.size(),
-                      wr_index);
-  unsigned last_tag = 0x4F;
+  bench.checks.expect(writes.size() == wr_index && wr_index == 6, "%zu records written, WR_INDEX %u, 6 jobs pushed",
+                      writes.size(), wr_index);
   for (size_t i = 0; i < writes.size(); i++) {
     kgm::Record record = kgt::read_record(bench, kRingBase + 64 * i);
-    unsigned tag = (record[0] >> 8) & 0xFF;
-    bench.checks.expect(writes[i]->addr == kRingBase + 64 * i && tag > last_tag && tag < 0x56,
-                        "record %zu at 0x%llx with tag 0x%02x after 0x%02x", i,
-                        static_cast<unsigned long long>(writes[i]->addr), tag, last_tag);
-    last_tag = tag;
-    kgt::expect_record(bench, record, kgm::early_result(invalid_job(tag), KG_RES_BAD_JOB), kgm::early_result_mask(),
+    unsigned tag = (record[0] >> 8) & 0xFF, status = (record[0] >> 16) & 7;
+    bench.checks.expect(writes[i]->addr == kRingBase + 64 * i && tag == 0x50 + i &&
+                            (status == KG_RES_BAD_JOB || status == KG_RES_ABORT_SOFT_RESET),
+                        "record %zu at 0x%llx with tag 0x%02x and status %u", i,
+                        static_cast<unsigned long long>(writes[i]->addr), tag, status);
+    kgt::expect_record(bench, record, kgm::early_result(invalid_job(tag), status), kgm::early_result_mask(),
                        "record around the soft reset");
   }
   uint32_t jobs_in = bench.read(KG_ACQ_BASE + KG_ACQ_JOBS_IN);
@@ -180,11 +180,14 @@ KG_TEST(host_softrst) {
       bench, "soft reset in mid-read", [&] { bench.mem.r_beat_stop = -1; },
       [&] { return bench.mem.reads_open() > 0; });
 
-  // every accepted burst returned all its beats, and the abandoned load gives no result
+  // every accepted burst returned all its beats, and the abandoned load's job ends with status 7
   bench.run(20000);
   bench.checks.expect(bench.mem.idle(), "memory idle after the soft reset");
   bench.checks.expect(bench.mem.reads.size() > reads_before, "the load issued read bursts");
-  kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, wr_index, "no result for the abandoned load");
+  kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, wr_index + 1, "one result for the abandoned load");
+  kgt::expect_record(bench, kgt::read_record(bench, kRingBase + 64 * (wr_index & 15)), kgm::soft_reset_result(job),
+                     kgm::early_result_mask(), "result of the abandoned load");
+  wr_index++;
   uint32_t status = bench.read(KG_STATUS);
   bench.checks.expect(!(status & (KG_STATUS_LOAD_BUSY | KG_STATUS_LOAD_ERROR)), "host STATUS 0x%08x after the abandoned load",
                       status);

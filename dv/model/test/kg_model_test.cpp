@@ -139,6 +139,22 @@ void job_rules() {
   kgm::Record record = kgm::early_result(job, KG_RES_REJECT_REUSE);
   expect(record[0] == (1u | (0xA5u << 8) | (1u << 16)), "early result word 0", record[0]);
   expect(record[1] == (0x2Au | (1u << 6) | (1u << 8) | (1u << 9) | (17u << 16)), "early result word 1", record[1]);
+
+  // a soft reset ends every queued job, flushed or not, with status 7 in queue order
+  kgm::JobQueueModel queue;
+  for (unsigned tag = 0; tag < 5; tag++) queue.push(kgm::Job::make(tag, 0, 0, 0, 3, 1, 1, 100, 0));
+  queue.flush();
+  queue.push(kgm::Job::make(9, 0, 0, 0, 3, 1, 1, 100, 0));
+  std::vector<kgm::Job> aborted = queue.soft_reset();
+  bool order = aborted.size() == 6;
+  for (size_t i = 0; order && i < aborted.size(); i++) order = aborted[i].tag() == (i < 5 ? i : 9u);
+  expect(order && queue.queue.empty() && queue.jobs_in == 0, "soft reset takes every queued job in order",
+         static_cast<long>(aborted.size()));
+  record = kgm::soft_reset_result(job);
+  expect(record[0] == (1u | (0xA5u << 8) | (7u << 16)), "soft reset result word 0", record[0]);
+  bool zeros = true;
+  for (unsigned w = 2; w < 16; w++) zeros = zeros && record[w] == 0;
+  expect(zeros, "soft reset result words 2 to 15 zero");
 }
 
 // double-precision transform, independent of the engine's structure
