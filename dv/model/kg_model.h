@@ -200,7 +200,8 @@ std::vector<Complex> chirp_window(const std::vector<uint8_t>& snapshot, const st
 struct ChirpResult {
   bool flip = false;
   unsigned flip_boundary = 0;
-  std::vector<int64_t> flip_test;  // t_m of boundaries 1 to P-1
+  std::vector<int64_t> flip_test;    // t_m of boundaries 1 to P-1
+  std::vector<int64_t> flip_across;  // q_m
   unsigned scale_bits = 0;
   unsigned e_h = 0, e_g = 0, e_i = 0;
   std::vector<Complex> outputs;  // Z(j)
@@ -358,8 +359,11 @@ class NotchModel {
  public:
   NotchModel(uint32_t ctrl, const NotchShared& shared) : ctrl_(ctrl), shared_(shared) {}
 
+  // steps 1 to 8 of one sample: x is the filter input, p the pass input with the flags
+  void filter(const BandSample& x, const BandSample& p, BandSample& out, BandSample& shadow);
+  // depth and hysteresis from the band's floor after the sample, when the estimators moved;
   // previous_open: for notch 1, notch 0 is engaged, disabled or bypassed after the same sample
-  BandSample sample(const BandSample& in, bool previous_open = true);
+  void decide(uint32_t floor, bool previous_open);
 
   bool enabled() const { return ctrl_ & 1; }
   bool open_for_next() const { return engaged || !enabled() || (ctrl_ & 4); }
@@ -370,8 +374,8 @@ class NotchModel {
   int64_t z1_i = 0, z1_q = 0;
   int64_t u_i = 0, u_q = 0;
   uint32_t n = 0;
-  uint32_t a_in = 0;
-  uint32_t a_out = 0;
+  uint32_t a = 0;
+  bool updated = false;
   unsigned count = 0;
   bool engaged = false;
   uint32_t settle = 0;
@@ -383,6 +387,10 @@ class NotchModel {
   uint32_t ctrl_;
   NotchShared shared_;
 };
+
+// one sample through both notches of a band, notch 1 on the shadow output of notch 0; floor is
+// the band's residual floor F
+BandSample notch_cascade(NotchModel& notch0, NotchModel& notch1, uint32_t& floor, const BandSample& in);
 
 // the 8-bit stream and the ring codes of a band from its delivered sample bytes
 struct BandStream {

@@ -110,16 +110,22 @@ ChirpResult chirp_transform(const std::vector<Complex>& decimated) {
   }
   total_re = floor_div(total_re, 1 << 18);
   total_im = floor_div(total_im, 1 << 18);
-  int64_t lowest = 0;
+  // steps along the summed step, and across it, where only noise lies without a flip
+  int64_t lowest = 0, along = 0, across = 0;
   for (unsigned m = 1; m < ms; m++) {
-    int64_t t = floor_div(boundary[m].re, 1 << 14) * total_re + floor_div(boundary[m].im, 1 << 14) * total_im;
+    int64_t re = floor_div(boundary[m].re, 1 << 14), im = floor_div(boundary[m].im, 1 << 14);
+    int64_t t = re * total_re + im * total_im;
+    int64_t q = im * total_re - re * total_im;
     out.flip_test.push_back(t);
+    out.flip_across.push_back(q);
+    along += t;
+    across += q < 0 ? -q : q;
     if (m == 1 || t < lowest) {
       lowest = t;
       out.flip_boundary = m;
     }
   }
-  out.flip = ms > 1 && lowest < 0;
+  out.flip = ms > 1 && lowest < 0 && 4 * static_cast<int64_t>(ms - 1) * lowest + 3 * across < 0 && 2 * along > 3 * across;
   if (!out.flip) out.flip_boundary = 0;
   if (out.flip)
     for (unsigned n = 64 * out.flip_boundary; n < q_count; n++) y[n] = {-y[n].re, -y[n].im};

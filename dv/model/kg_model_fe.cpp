@@ -135,10 +135,11 @@ BandStream band_stream(const std::vector<uint8_t>& delivered, FrontEndModel& fe,
   out.stream.reserve(delivered.size());
   out.codes.reserve(delivered.size());
   out.flags.reserve(delivered.size());
+  NotchModel idle0(0, NotchShared()), idle1(0, NotchShared());
+  uint32_t floor = 0;
   for (uint8_t byte : delivered) {
     BandSample sample = fe.sample(byte);
-    if (notch0) sample = notch0->sample(sample);
-    if (notch1) sample = notch1->sample(sample, notch0 ? notch0->open_for_next() : true);
+    if (notch0 || notch1) sample = notch_cascade(notch0 ? *notch0 : idle0, notch1 ? *notch1 : idle1, floor, sample);
     out.stream.push_back(sample);
     out.codes.push_back(requantizer.code(sample));
     out.flags.push_back(static_cast<uint8_t>(sample.flags));

@@ -29,15 +29,19 @@ int lg(uint32_t v) {
 
 }  // namespace
 
-BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
+void NotchModel::filter(const BandSample& x, const BandSample& p, BandSample& out, BandSample& shadow) {
+  updated = false;
   if (!enabled()) {
     z_i = z_q = z1_i = z1_q = u_i = u_q = 0;
-    n = a_in = a_out = 0;
+    n = a = 0;
     count = 0;
     engaged = false;
     settle = 0;
     depth = 0;
-    return in;
+    out = p;
+    shadow = x;
+    shadow.flags = p.flags;
+    return;
   }
   const bool freeze = ctrl_ & 2, bypass = ctrl_ & 4;
   const unsigned pole = static_cast<unsigned>(clamp64((ctrl_ >> 4) & 0xF, 3, 10));
@@ -49,23 +53,30 @@ BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
   int64_t p_i = w_i * u_i - w_q * u_q;
   int64_t p_q = w_i * u_q + w_q * u_i;
   int64_t r_i = p_i >> 17, r_q = p_q >> 17;
-  int64_t y_i = in.i - (p_i >> (17 + pole)), y_q = in.q - (p_q >> (17 + pole));
-  bool held = in.flags & (FLAG_GAP | FLAG_SAT | FLAG_BLANK);
+  int64_t d_i = p_i >> (17 + pole), d_q = p_q >> (17 + pole);
+  int64_t y_i = x.i - d_i, y_q = x.q - d_q;
+  bool held = p.flags & (FLAG_GAP | FLAG_SAT | FLAG_BLANK);
   int64_t v_i = clamp64(held ? r_i : y_i + r_i, -32768, 32767);
   int64_t v_q = clamp64(held ? r_q : y_q + r_q, -32768, 32767);
 
-  // output
-  BandSample out = in;
+  // output and shadow output
+  out = p;
   if (!held && engaged && !bypass) {
-    out.i = static_cast<int>(clamp64(y_i, -127, 127));
-    out.q = static_cast<int>(clamp64(y_q, -127, 127));
+    out.i = static_cast<int>(clamp64(p.i - d_i, -127, 127));
+    out.q = static_cast<int>(clamp64(p.q - d_q, -127, 127));
+  }
+  shadow = x;
+  if (!held && !bypass) {
+    shadow.i = static_cast<int>(clamp64(y_i, -127, 127));
+    shadow.q = static_cast<int>(clamp64(y_q, -127, 127));
   }
   if (settle != 0) {
     out.flags |= FLAG_SETTLE;
     settle--;
   }
+  shadow.flags = out.flags;
 
-  // adaptation and hysteresis
+  // adaptation
   z1_i = z_i;
   z1_q = z_q;
   if (!held && !freeze) {
@@ -76,30 +87,46 @@ BandSample NotchModel::sample(const BandSample& in, bool previous_open) {
     z_i = clamp64(z_i + ((((g_i * (1ll << 17)) >> shift) + 1) >> 1), -(1ll << 24), (1ll << 24) - 1);
     z_q = clamp64(z_q + ((((g_q * (1ll << 17)) >> shift) + 1) >> 1), -(1ll << 24), (1ll << 24) - 1);
     n = n - (n >> 4) + static_cast<uint32_t>(std::max(std::llabs(v_i), std::llabs(v_q)));
-    a_in = a_in - (a_in >> 10) + static_cast<uint32_t>(std::abs(in.i) + std::abs(in.q));
-    a_out = a_out - (a_out >> 10) + static_cast<uint32_t>(std::llabs(y_i) + std::llabs(y_q));
-    depth = lg(a_in) - lg(a_out);
-    unsigned hold = std::max(shared_.hold & 0xFFFF, 1u);
-    if (!engaged) {
-      count = (depth >= shared_.engage && previous_open) ? count + 1 : 0;
-      if (count == hold) {
-        engaged = true;
-        count = 0;
-        settle = shared_.settle & 0xFFFFF;
-        engages++;
-      }
-    } else {
-      count = depth < shared_.release ? count + 1 : 0;
-      if (count == hold) {
-        engaged = false;
-        count = 0;
-        releases++;
-      }
-    }
+    a = a - (a >> 10) + static_cast<uint32_t>(std::llabs(d_i) + std::llabs(d_q));
+    updated = true;
   }
   u_i = v_i;
   u_q = v_q;
-  return out;
+}
+
+void NotchModel::decide(uint32_t floor, bool previous_open) {
+  if (!updated) return;
+  depth = lg(a) - lg(floor);
+  unsigned hold = std::max(shared_.hold & 0xFFFF, 1u);
+  if (!engaged) {
+    count = (depth >= shared_.engage && previous_open) ? count + 1 : 0;
+    if (count == hold) {
+      engaged = true;
+      count = 0;
+      settle = shared_.settle & 0xFFFFF;
+      engages++;
+    }
+  } else {
+    count = depth < shared_.release ? count + 1 : 0;
+    if (count == hold) {
+      engaged = false;
+      count = 0;
+      releases++;
+    }
+  }
+}
+
+BandSample notch_cascade(NotchModel& notch0, NotchModel& notch1, uint32_t& floor, const BandSample& in) {
+  BandSample out0, shadow0, out1, shadow1;
+  notch0.filter(in, in, out0, shadow0);
+  notch1.filter(shadow0, out0, out1, shadow1);
+
+  // the floor follows the shadow output of notch 1
+  if (!(out1.flags & (FLAG_GAP | FLAG_SAT | FLAG_BLANK)))
+    floor = floor - (floor >> 10) + static_cast<uint32_t>(std::abs(shadow1.i) + std::abs(shadow1.q));
+  notch0.decide(floor, true);
+  notch1.decide(floor, notch0.open_for_next());
+  return out1;
 }
 
 uint32_t NotchModel::status() const {

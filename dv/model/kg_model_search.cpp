@@ -75,6 +75,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   std::vector<uint32_t> profile(size, 0);
   std::vector<unsigned> profile_bin(size, 0);
   unsigned __int128 cell_sum = 0;
+  std::vector<uint64_t> bin_sum(bins, 0);
   int s0 = 0;
   for (unsigned b = 0; b < bins; b++) {
     uint32_t d = d0 + b * dstep;
@@ -111,6 +112,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
         profile_bin[k] = b;
       }
       cell_sum += a;
+      bin_sum[b] += a;
     }
   }
 
@@ -145,12 +147,16 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   record[7] = static_cast<uint32_t>(floor_sum >> n);
   record[8] = static_cast<uint32_t>(2 * (static_cast<int>(e_c) + s0) + 62) & 0xFF;
 
+  // a peak in a bin raised well above the quietest one is taken as interference
+  uint64_t quietest = *std::min_element(bin_sum.begin(), bin_sum.end());
+  bool refused = 4 * static_cast<unsigned __int128>(bin_sum[peak_bin]) > 5 * static_cast<unsigned __int128>(quietest);
+
   bool any = cell_sum != 0;
   unsigned __int128 left = static_cast<unsigned __int128>(profile[peak]) * bins << (n + 4);
   unsigned __int128 right = static_cast<unsigned __int128>(job.cfar()) * cell_sum;
-  bool cfar = any && left >= right;
+  bool cfar = any && !refused && left >= right;
   // a peak that passes at three quarters of the factor gets a dwell at twice its factor
-  bool second_chance = any && !cfar && 4 * left >= 3 * right;
+  bool second_chance = any && !refused && !cfar && 4 * left >= 3 * right;
 
   // verification dwell at the peak's bin and three lags
   bool dwell_ran = (cfar || second_chance) && job.dwell();

@@ -313,7 +313,7 @@ void fe_vectors(const std::string& folder) {
 
 // both notches sample by sample into the requantizer's input, and their state at the end
 void notch_vectors(const std::string& folder) {
-  for (int index = 0; index < 4; index++) {
+  for (int index = 0; index < 6; index++) {
     std::vector<std::vector<long long>> lines = read_lines(folder + "/notch_" + std::to_string(index) + ".txt");
     if (lines.size() < 4 || lines[0].size() != 6) {
       expect(false, "notch vector file", index);
@@ -326,6 +326,7 @@ void notch_vectors(const std::string& folder) {
     shared.hold = static_cast<unsigned>(h[4]);
     shared.settle = static_cast<unsigned>(h[5]);
     kgm::NotchModel notch0(static_cast<uint32_t>(h[0]), shared), notch1(static_cast<uint32_t>(h[1]), shared);
+    uint32_t floor = 0;
     size_t count = static_cast<size_t>(lines[1][0]);
     long mismatches = 0;
     unsigned settled = 0;
@@ -335,8 +336,7 @@ void notch_vectors(const std::string& folder) {
       in.i = static_cast<int>(v[0]);
       in.q = static_cast<int>(v[1]);
       in.flags = static_cast<unsigned>(v[2]);
-      kgm::BandSample middle = notch0.sample(in);
-      kgm::BandSample out = notch1.sample(middle, notch0.open_for_next());
+      kgm::BandSample out = kgm::notch_cascade(notch0, notch1, floor, in);
       settled += (out.flags & kgm::FLAG_SETTLE) ? 1 : 0;
       if (out.i != v[3] || out.q != v[4] || static_cast<long long>(out.flags) != v[5]) {
         if (mismatches++ < 3)
@@ -351,7 +351,7 @@ void notch_vectors(const std::string& folder) {
       const std::vector<long long>& s = lines[count + 2 + k];
       const kgm::NotchModel& m = *notches[k];
       state_ok = s.size() == 13 && m.z_i == s[0] && m.z_q == s[1] && m.u_i == s[2] && m.u_q == s[3] && m.n == s[4] &&
-                 m.a_in == s[5] && m.a_out == s[6] && m.count == s[7] && m.engaged == (s[8] != 0) && m.settle == s[9] &&
+                 m.a == s[5] && floor == s[6] && m.count == s[7] && m.engaged == (s[8] != 0) && m.settle == s[9] &&
                  m.depth == s[10] && m.frequency() == s[11] && m.status() == s[12];
     }
     expect(state_ok, "notch state, FREQ and STATUS at the end", index);
@@ -560,9 +560,11 @@ void chirp_vectors(const std::string& folder) {
     for (unsigned k = 0; k < 9; k++)
       if (fields[k] != lines[2][k] && mismatches++ < 5)
         std::printf("chirp case %lld field %u: model %lld, reference %lld\n", index, k, fields[k], lines[2][k]);
-    bool tests_equal = out.flip_test.size() == lines[3].size();
-    for (size_t m = 0; tests_equal && m < lines[3].size(); m++) tests_equal = out.flip_test[m] == lines[3][m];
-    expect(tests_equal, "chirp flip test t_m against the reference", static_cast<long>(index));
+    std::vector<int64_t> steps = out.flip_test;
+    steps.insert(steps.end(), out.flip_across.begin(), out.flip_across.end());
+    bool tests_equal = steps.size() == lines[3].size();
+    for (size_t m = 0; tests_equal && m < lines[3].size(); m++) tests_equal = steps[m] == lines[3][m];
+    expect(tests_equal, "chirp flip steps t_m and q_m against the reference", static_cast<long>(index));
     long outputs = 0;
     for (unsigned j = 0; j < 512; j++)
       outputs += out.outputs[j].re != lines[4][2 * j] || out.outputs[j].im != lines[4][2 * j + 1] ||

@@ -154,8 +154,9 @@ class Notch:
         self.z = [0, 0]
         self.z1 = [0, 0]
         self.u = [0, 0]
-        self.n = self.a_in = self.a_out = self.c = self.t = self.depth = 0
+        self.n = self.a = self.c = self.t = self.depth = 0
         self.e = False
+        self.updated = False
 
     def open_for_next(self):
         return self.e or not self.ctrl & 1 or bool(self.ctrl & 4)
@@ -167,19 +168,24 @@ class Notch:
         m = v.bit_length() - 1
         return 16 * m + ((v << 4) >> m & 15)
 
-    def step(self, x, flags, previous_open):
+    def step(self, x, p, flags):
+        """Filter input x, pass input p; returns the output, the shadow output and the output flags."""
+        self.updated = False
         if not self.ctrl & 1:
             self.__init__(self.ctrl, self.shared)
-            return x, flags
+            return list(p), list(x), flags
         k = min(max((self.ctrl >> 4) & 15, 3), 10)
         st = (self.ctrl >> 8) & 15
         w = complex_floor(self.z1, 7)
-        p = (w[0] * self.u[0] - w[1] * self.u[1], w[0] * self.u[1] + w[1] * self.u[0])
-        r = [v // 2 ** 17 for v in p]
-        y = [x[i] - p[i] // 2 ** (17 + k) for i in range(2)]
+        prod = (w[0] * self.u[0] - w[1] * self.u[1], w[0] * self.u[1] + w[1] * self.u[0])
+        r = [v >> 17 for v in prod]
+        d = [v >> (17 + k) for v in prod]
+        y = [x[i] - d[i] for i in range(2)]
         held = bool(flags & 7)
         v = [min(max((r[i] if held else y[i] + r[i]), -32768), 32767) for i in range(2)]
-        out = x if (held or not self.e or self.ctrl & 4) else [min(max(y[i], -127), 127) for i in range(2)]
+        bypass = bool(self.ctrl & 4)
+        out = list(p) if (held or not self.e or bypass) else [min(max(p[i] - d[i], -127), 127) for i in range(2)]
+        shadow = list(x) if (held or bypass) else [min(max(y[i], -127), 127) for i in range(2)]
         oflags = flags | (8 if self.t else 0)
         self.t = max(self.t - 1, 0)
         self.z1 = list(self.z)
@@ -190,20 +196,24 @@ class Notch:
             self.z = [min(max(self.z[i] + ((g[i] * 2 ** 17 // 2 ** s) + 1) // 2, -2 ** 24), 2 ** 24 - 1)
                       for i in range(2)]
             self.n += max(abs(v[0]), abs(v[1])) - self.n // 16
-            self.a_in += abs(x[0]) + abs(x[1]) - self.a_in // 1024
-            self.a_out += abs(y[0]) + abs(y[1]) - self.a_out // 1024
-            self.depth = self.lg(self.a_in) - self.lg(self.a_out)
-            hold = max(self.shared["hold"], 1)
-            if not self.e:
-                self.c = self.c + 1 if self.depth >= self.shared["engage"] and previous_open else 0
-                if self.c == hold:
-                    self.e, self.c, self.t = True, 0, self.shared["settle"]
-            else:
-                self.c = self.c + 1 if self.depth < self.shared["release"] else 0
-                if self.c == hold:
-                    self.e, self.c = False, 0
+            self.a += abs(d[0]) + abs(d[1]) - self.a // 1024
+            self.updated = True
         self.u = v
-        return list(out), oflags
+        return out, shadow, oflags
+
+    def decide(self, floor, previous_open):
+        if not self.updated:
+            return
+        self.depth = self.lg(self.a) - self.lg(floor)
+        hold = max(self.shared["hold"], 1)
+        if not self.e:
+            self.c = self.c + 1 if self.depth >= self.shared["engage"] and previous_open else 0
+            if self.c == hold:
+                self.e, self.c, self.t = True, 0, self.shared["settle"]
+        else:
+            self.c = self.c + 1 if self.depth < self.shared["release"] else 0
+            if self.c == hold:
+                self.e, self.c = False, 0
 
     def freq(self):
         x, y = complex_floor(self.z, 7)
@@ -232,9 +242,13 @@ def notch_cases(rng, folder):
     cases = [
         (0x461, 0x461, dict(engage=6, release=3, hold=64, settle=300), [(1.2e6, 40.0, 0, 30000)]),
         (0x461, 0x461, dict(engage=4, release=2, hold=32, settle=100), [(-3.1e6, 45.0, 0, 30000),
-                                                                         (2.2e6, 25.0, 5000, 30000)]),
+                                                                         (2.2e6, 40.0, 5000, 30000)]),
         (0x465, 0x463, dict(engage=6, release=3, hold=0, settle=50), [(0.4e6, 40.0, 0, 15000)]),
         (0x0F1, 0x0E1, dict(engage=-3, release=-5, hold=10, settle=5), [(9.0e6, 35.0, 2000, 20000)]),
+        (0x461, 0x461, dict(engage=6, release=3, hold=128, settle=2048), [(2.3e6, 40.0, 0, 30000),
+                                                                           (3.3e6, 40.0, 0, 30000)]),
+        (0x461, 0x461, dict(engage=6, release=3, hold=128, settle=2048), [(-4.1e6, 40.0, 0, 30000),
+                                                                           (-3.9e6, 40.0, 0, 30000)]),
     ]
     for index, (ctrl0, ctrl1, shared, tones) in enumerate(cases):
         count = 30000
@@ -254,11 +268,17 @@ def notch_cases(rng, folder):
             if flags[at] & 5:
                 xi[at] = xq[at] = 0
         n0, n1 = Notch(ctrl0, shared), Notch(ctrl1, shared)
+        floor = 0
         rows = []
         engaged_seen = 0
         for k in range(count):
-            o0, f0 = n0.step([int(xi[k]), int(xq[k])], int(flags[k]), True)
-            o1, f1 = n1.step(o0, f0, n0.open_for_next())
+            x = [int(xi[k]), int(xq[k])]
+            o0, s0, f0 = n0.step(x, x, int(flags[k]))
+            o1, s1, f1 = n1.step(s0, o0, f0)
+            if not f1 & 7:
+                floor += abs(s1[0]) + abs(s1[1]) - floor // 1024
+            n0.decide(floor, True)
+            n1.decide(floor, n0.open_for_next())
             engaged_seen |= int(n0.e) | int(n1.e) << 1
             rows.append((int(xi[k]), int(xq[k]), int(flags[k]), o1[0], o1[1], f1))
         # the notch is about 200 kHz wide at POLE 6; its frequency lies within a tenth of that
@@ -268,13 +288,21 @@ def notch_cases(rng, folder):
         if index == 1:
             check(engaged_seen & 2 and abs(n1.freq() - tones[1][0]) < 20e3,
                   f"notch case 1: notch 1 on the second tone, FREQ {n1.freq()}")
+        # two tones of equal power are taken one by each notch; 200 kHz apart each zero is
+        # pulled towards the other tone
+        if index >= 4:
+            found = sorted([n0.freq(), n1.freq()])
+            pull = 30e3 if index == 4 else 50e3
+            check(n0.e and n1.e, f"notch case {index}: both notches engaged on two equal tones")
+            check(all(abs(a - b) < pull for a, b in zip(found, sorted(t[0] for t in tones))),
+                  f"notch case {index}: FREQ {found} on the tones")
         with open(os.path.join(folder, f"notch_{index}.txt"), "w") as f:
             f.write(f"{ctrl0} {ctrl1} {shared['engage']} {shared['release']} {shared['hold']} {shared['settle']}\n")
             f.write(f"{count}\n")
             for row in rows:
                 f.write(" ".join(str(v) for v in row) + "\n")
             for nt in (n0, n1):
-                f.write(" ".join(str(v) for v in [nt.z[0], nt.z[1], nt.u[0], nt.u[1], nt.n, nt.a_in, nt.a_out, nt.c,
+                f.write(" ".join(str(v) for v in [nt.z[0], nt.z[1], nt.u[0], nt.u[1], nt.n, nt.a, floor, nt.c,
                                                   int(nt.e), nt.t, nt.depth, nt.freq(), nt.status()]) + "\n")
 
 
@@ -938,7 +966,9 @@ def chirp_reference(y_re, y_im):
     w_im = a_im[1:] * a_re[:-1] - a_re[1:] * a_im[:-1]
     total_re, total_im = int(w_re.sum()) >> 18, int(w_im.sum()) >> 18
     tests = (w_re >> 14) * total_re + (w_im >> 14) * total_im
-    flip = int(tests.min()) < 0
+    across = (w_im >> 14) * total_re - (w_re >> 14) * total_im
+    noise, common, lowest = int(np.abs(across).sum()), int(tests.sum()), int(tests.min())
+    flip = lowest < 0 and 4 * (ms - 1) * lowest + 3 * noise < 0 and 2 * common > 3 * noise
     boundary = int(np.argmin(tests)) + 1 if flip else 0
     if flip:
         y_re[64 * boundary:], y_im[64 * boundary:] = -y_re[64 * boundary:], -y_im[64 * boundary:]
@@ -971,7 +1001,8 @@ def chirp_reference(y_re, y_im):
             delta = -delta if high < low else delta
     offset = 1000 * (peak - 256) + (125 * delta + 16) // 32
     return dict(flip=int(flip), boundary=boundary, c=c, e_h=e_h, e_g=e_g, e_i=e_i, peak=peak, delta=delta,
-                offset=offset, tests=[int(v) for v in tests], out_re=out_re, out_im=out_im, power=power,
+                offset=offset, tests=[int(v) for v in tests] + [int(v) for v in across], out_re=out_re,
+                out_im=out_im, power=power,
                 corrected=(y_re, y_im))
 
 
@@ -1031,6 +1062,8 @@ def chirp_cases(rng, folder):
     check(chirp_reference(*cases[1])["boundary"] in (4, 5), "chirp case 1: the flip at 4.27 ms is found")
     check(chirp_reference(*cases[10])["boundary"] == 2, "chirp case 10: the flip at 2.4 ms is found")
     check(chirp_reference(*cases[0])["flip"] == 0, "chirp case 0: no flip on a clean tone")
+    check(chirp_reference(*cases[3])["flip"] == 0 and chirp_reference(*cases[12])["flip"] == 0,
+          "chirp cases 3 and 12: no flip on Gaussian noise")
     print(f"model_vectors: chirp SQNR at least {worst[640]:.1f} dB (10 ms), {worst[256]:.1f} dB (4 ms)")
     with open(os.path.join(folder, "chirp_count.txt"), "w") as f:
         f.write(f"{len(cases)}\n")
