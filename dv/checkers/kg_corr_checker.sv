@@ -259,6 +259,68 @@ module kg_corr_lane_checker (
 
 endmodule
 
+// start preparation at the scheduler: a pending preparation holds the grant, and a start
+// taken in the cycle of its channel's grant is handed back with no service and no deadline
+module kg_corr_sched_prep_checker #(
+    parameter int NCH = 64,
+    parameter int NLANE = 4,
+    parameter int LANE_CNT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic grant,
+    input logic [5:0] pick,
+    input logic [NCH-1:0] prep_pend,
+    input logic start_valid,
+    input logic [5:0] start_chan,
+    input logic hand_back,
+    input logic [5:0] hand_back_chan,
+    input logic [NLANE-1:0] svc_valid,
+    input logic [NCH-1:0] in_lane_q,
+    input logic [LANE_CNT_W-1:0] late_count,
+    input logic [LANE_CNT_W-1:0] deadline_count
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  localparam int IDX_W = $clog2(NCH);
+
+  wire [IDX_W-1:0] pick_idx = pick[IDX_W-1:0];
+  wire [IDX_W-1:0] start_idx = start_chan[IDX_W-1:0];
+  wire [IDX_W-1:0] back_idx = hand_back_chan[IDX_W-1:0];
+
+  // the cycle before, for the checks of a start and of a hand-back
+  logic [NCH-1:0] pend_q;
+  logic back_q;
+  logic [IDX_W-1:0] back_idx_q;
+  logic [LANE_CNT_W-1:0] late_q;
+
+  always_ff @(posedge clk) begin
+    pend_q <= prep_pend;
+    back_q <= hand_back;
+    back_idx_q <= back_idx;
+    late_q <= late_count;
+  end
+
+  prep_holds_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      grant |-> !prep_pend[pick_idx]);
+
+  prep_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      start_valid |-> !pend_q[start_idx]);
+
+  hand_back_clean :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      back_q |-> svc_valid == '0 && !start_valid && !in_lane_q[back_idx_q] &&
+      deadline_count == late_q);
+
+endmodule
+
 bind kg_corr_top kg_corr_top_checker #(
     .NLANE(NLANE),
     .NCH  (NCH)
@@ -332,4 +394,24 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .dump_valid(dump_valid),
     .dump_ack(dump_ack),
     .service_start(st_idle & svc_valid)
+);
+
+bind kg_corr_sched kg_corr_sched_prep_checker #(
+    .NCH(NCH),
+    .NLANE(NLANE),
+    .LANE_CNT_W(LANE_CNT_W)
+) u_corr_sched_prep_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant(grant),
+    .pick(pick),
+    .prep_pend(prep_pend),
+    .start_valid(start_valid),
+    .start_chan(start_chan),
+    .hand_back(r1_valid_band & r1_wait),
+    .hand_back_chan(r1_chan),
+    .svc_valid(svc_valid),
+    .in_lane_q(in_lane_q),
+    .late_count(late_count),
+    .deadline_count(deadline_count)
 );

@@ -10,6 +10,7 @@ cover: mode cover
 cover: depth 80
 bmc: mode bmc
 bmc: depth 40
+timeout 1200
 
 [engines]
 prove: smtbmc yices
@@ -22,8 +23,8 @@ prep -top kg_acq_queue_prove
 flatten
 
 [files]
-include/kg_defs.vh rtl/include/kg_defs.vh
-rtl/lib/kg_lib_ram_1r1w.v
-rtl/acq/kg_acq_queue.v
-dv/formal/kg_acq_queue_ref.v
-dv/formal/kg_acq_queue_prove.sv
+include/kg_defs.vh @ROOT@/rtl/include/kg_defs.vh
+@ROOT@/rtl/lib/kg_lib_ram_1r1w.v
+@ROOT@/rtl/acq/kg_acq_queue.v
+@ROOT@/dv/formal/kg_acq_queue_ref.v
+@ROOT@/dv/formal/kg_acq_queue_prove.sv

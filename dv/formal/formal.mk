@@ -2,16 +2,25 @@
 # the same properties written as concurrent assertions
 FORMAL_DIR := dv/formal
 FORMAL_BUILD = $(BUILD)/formal
+FORMAL_JOBS ?= $(JOBS)
+empty :=
+space := $(empty) $(empty)
+
+# the scheduler's own files are taken from the correlator's file list, so a new
+# kg_corr_sched_* submodule needs no edit here; the start preparation is checked with them
+FORMAL_CORR_FILES := $(shell sed -e 's/\/\/.*//' rtl/corr/corr.f)
+FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
+  $(addprefix rtl/corr/,$(filter kg_corr_sched%.v kg_corr_prep.v,$(FORMAL_CORR_FILES)))
 
 # sby file and task of every proof
-FORMAL_PROOFS := acq_queue:prove acq_queue:cover corr_sched:one_band corr_sched:two_bands \
-  corr_sched:lane_abort corr_sched:band_reset corr_sched:cover
+FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band corr_sched.two_bands \
+  corr_sched.lane_abort corr_sched.band_reset corr_sched.cover
 
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \
   $(FORMAL_DIR)/tb_formal_acq_queue.sv
-FORMAL_SCHED_SIM = +incdir+rtl/include +incdir+rtl/corr rtl/lib/kg_lib_ram_1r1w.v \
-  rtl/corr/kg_corr_sched_pick.v rtl/corr/kg_corr_sched.v $(FORMAL_DIR)/kg_corr_sched_env.v $(FORMAL_DIR)/kg_corr_sched_ref.v \
+FORMAL_SCHED_SIM = +incdir+rtl/include +incdir+rtl/corr $(FORMAL_SCHED_RTL) rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_jump.v \
+  $(FORMAL_DIR)/kg_corr_sched_env.v $(FORMAL_DIR)/kg_corr_sched_ref.v \
   $(FORMAL_DIR)/kg_corr_sched_sva.sv $(FORMAL_DIR)/tb_formal_corr_sched.sv
 
 # simulator runs: name, top, seed, options
@@ -24,73 +33,70 @@ FORMAL_SIM_sched_two_bands = $(call sim_run,tb_formal_corr_sched,3,$(FORMAL_SCHE
 FORMAL_SIM_sched_reset = $(call sim_run,tb_formal_corr_sched,4,$(FORMAL_SCHED_SIM) \
   +define+KG_FORMAL_NB=2 +define+KG_FORMAL_BREAK_RACES=1 +cycles=400000)
 
-.PHONY: formal formal-proofs formal-sva formal-planted formal-corr
+.PHONY: formal formal-proofs formal-sva formal-planted formal-corr formal-sby
+
+# the sby files name the scheduler's files through @RTL@ and @RTL_FILES@
+$(FORMAL_BUILD)/%.sby: $(FORMAL_DIR)/%.sby rtl/corr/corr.f $(FORMAL_DIR)/formal.mk
+	@mkdir -p $(FORMAL_BUILD)
+	sed -e 's#@RTL@#$(notdir $(FORMAL_SCHED_RTL))#' \
+	  -e 's#@RTL_FILES@#$(subst $(space),,$(foreach file,$(abspath $(FORMAL_SCHED_RTL)),$(file)\n))#' \
+	  -e 's#@ROOT@#$(abspath .)#g' $< > $@
+
+formal-sby: $(FORMAL_BUILD)/acq_queue.sby $(FORMAL_BUILD)/corr_sched.sby
 
 # a proof passes only on PASS; FAIL, UNKNOWN, ERROR and TIMEOUT count as failed
-define formal_proof
-	@file=$(firstword $(subst :, ,$(1))); task=$(lastword $(subst :, ,$(1))); \
-	dir=$(FORMAL_BUILD)/$$file-$$task; mkdir -p $(FORMAL_BUILD); \
-	$(SBY) -f -d $$dir $(FORMAL_DIR)/$$file.sby $$task > $$dir.log 2>&1; \
+$(addprefix formal-proof-,$(FORMAL_PROOFS)): formal-proof-%: formal-sby
+	@mkdir -p $(FORMAL_BUILD)/results; file=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	dir=$(FORMAL_BUILD)/$$file-$$task; start=$$(date +%s); \
+	$(SBY) -f -d $$dir $(FORMAL_BUILD)/$$file.sby $$task > $$dir.log 2>&1; \
 	status=$$(grep -o "DONE ([A-Z]*" $$dir.log | tail -1 | cut -c7-); \
+	seconds=$$(( $$(date +%s) - start )); \
 	if [ "$$status" = "PASS" ]; then \
-	  echo "formal $$file $$task: pass"; echo pass >> $(FORMAL_BUILD)/results; \
+	  echo "formal $$file $$task: pass, $$seconds s"; echo pass > $(FORMAL_BUILD)/results/$*; \
 	else \
-	  echo "formal $$file $$task: $${status:-no result}, see $$dir.log"; \
-	  grep "failed assertion\|cover statement" $$dir.log | head -5; \
-	  echo fail >> $(FORMAL_BUILD)/results; \
+	  echo "formal $$file $$task: $${status:-no result} after $$seconds s, see $$dir.log"; \
+	  grep "failed assertion\|cover statement\|ERROR" $$dir.log | head -5; \
+	  echo fail > $(FORMAL_BUILD)/results/$*; \
 	fi
-
-endef
 
 # a simulator run passes on exit 0 and its own summary line with nothing failed
-define formal_sim
-	@mkdir -p $(FORMAL_BUILD); \
-	if $(FORMAL_SIM_$(1)) > $(FORMAL_BUILD)/sim_$(1).log 2>&1 && \
-	  grep -q "^formal_.*: [0-9]* passed, 0 failed" $(FORMAL_BUILD)/sim_$(1).log; then \
-	  echo "formal sva $(1): pass, $$(grep -h 'passed,' $(FORMAL_BUILD)/sim_$(1).log)"; \
-	  echo pass >> $(FORMAL_BUILD)/results; \
+$(addprefix formal-sim-,$(FORMAL_SIMS)): formal-sim-%:
+	@mkdir -p $(FORMAL_BUILD)/results; start=$$(date +%s); \
+	if $(FORMAL_SIM_$*) > $(FORMAL_BUILD)/sim_$*.log 2>&1 && \
+	  grep -q "^formal_.*: [0-9]* passed, 0 failed" $(FORMAL_BUILD)/sim_$*.log; then \
+	  echo "formal sva $*: pass, $$(( $$(date +%s) - start )) s, $$(grep -h 'passed,' $(FORMAL_BUILD)/sim_$*.log)"; \
+	  echo pass > $(FORMAL_BUILD)/results/sim_$*; \
 	else \
-	  echo "formal sva $(1): failed, see $(FORMAL_BUILD)/sim_$(1).log"; \
-	  grep -A1 "ERROR\|FAIL" $(FORMAL_BUILD)/sim_$(1).log | head -6; \
-	  echo fail >> $(FORMAL_BUILD)/results; \
+	  echo "formal sva $*: failed, see $(FORMAL_BUILD)/sim_$*.log"; \
+	  grep -A1 "ERROR\|FAIL" $(FORMAL_BUILD)/sim_$*.log | head -6; \
+	  echo fail > $(FORMAL_BUILD)/results/sim_$*; \
 	fi
 
+# every check of a list runs in parallel, then the list is counted; a check without a
+# result counts as failed
+define formal_all
+	@rm -rf $(FORMAL_BUILD)/results && mkdir -p $(FORMAL_BUILD)/results
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(1) || true
+	@passed=$$(cat $(FORMAL_BUILD)/results/* 2>/dev/null | grep -c pass); \
+	total=$(words $(1)); \
+	echo "formal: $$passed passed, $$(( total - passed )) failed"; test $$passed -eq $$total
 endef
 
 formal:
-	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_BUILD)/results
-	$(foreach proof,$(FORMAL_PROOFS),$(call formal_proof,$(proof)))
-	$(foreach run,$(FORMAL_SIMS),$(call formal_sim,$(run)))
-	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
-	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
-	echo "formal: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0 -a $$passed -eq $(words $(FORMAL_PROOFS) $(FORMAL_SIMS))
+	$(call formal_all,$(addprefix formal-proof-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_SIMS)))
 
 formal-proofs:
-	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_BUILD)/results
-	$(foreach proof,$(FORMAL_PROOFS),$(call formal_proof,$(proof)))
-	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
-	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
-	echo "formal: $$passed passed, $$failed failed"; test $$failed -eq 0
+	$(call formal_all,$(addprefix formal-proof-,$(FORMAL_PROOFS)))
 
 formal-sva:
-	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_BUILD)/results
-	$(foreach run,$(FORMAL_SIMS),$(call formal_sim,$(run)))
-	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
-	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
-	echo "formal: $$passed passed, $$failed failed"; test $$failed -eq 0
+	$(call formal_all,$(addprefix formal-sim-,$(FORMAL_SIMS)))
 
 # the scheduler's proofs and simulator runs alone
 formal-corr:
-	@mkdir -p $(FORMAL_BUILD) && rm -f $(FORMAL_BUILD)/results
-	$(foreach proof,$(filter corr_sched:%,$(FORMAL_PROOFS)),$(call formal_proof,$(proof)))
-	$(foreach run,$(filter sched_%,$(FORMAL_SIMS)),$(call formal_sim,$(run)))
-	@passed=$$(grep -c pass $(FORMAL_BUILD)/results); \
-	failed=$$(grep -c fail $(FORMAL_BUILD)/results); \
-	echo "formal: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0 -a $$passed -eq $(words $(filter corr_sched:%,$(FORMAL_PROOFS)) \
-	  $(filter sched_%,$(FORMAL_SIMS)))
+	$(call formal_all,$(addprefix formal-proof-,$(filter corr_sched.%,$(FORMAL_PROOFS))) \
+	  $(addprefix formal-sim-,$(filter sched_%,$(FORMAL_SIMS))))
 
 # each planted fault, on a copy of the RTL, must fail its proof and its simulator run
-formal-planted:
-	SBY="$(SBY)" SIM_RUN="$(SIM) $(SIM_FLAGS)" bash $(FORMAL_DIR)/planted.sh $(FORMAL_BUILD)
+formal-planted: formal-sby
+	SBY="$(SBY)" SIM_RUN="$(SIM) $(SIM_FLAGS)" SCHED_RTL="$(FORMAL_SCHED_RTL)" \
+	  bash $(FORMAL_DIR)/planted.sh $(FORMAL_BUILD)

@@ -6,7 +6,8 @@ module kg_corr_sched_env #(
     parameter integer CH_W = 6,
     parameter integer HOLD = 16,
     parameter integer STEP_W = 3,
-    parameter integer BREAK_RACES = 1
+    parameter integer BREAK_RACES = 1,
+    parameter integer RESTARTS = 1
 ) (
     clk,
     rst_n,
@@ -22,6 +23,13 @@ module kg_corr_sched_env #(
     lane_stop,
     lane_late,
     ch_sched,
+    ch_band,
+    ch_next,
+    ch_in_lane,
+    cmd_clear,
+    cmd_clear_chan,
+    cmd_drop,
+    cmd_drop_chan,
     svc_valid,
     svc_chan,
     lane_abort,
@@ -34,6 +42,11 @@ module kg_corr_sched_env #(
     sched_chan,
     sched_band,
     sched_block,
+    cmd_pend,
+    cmd_op,
+    cmd_block,
+    prep_take,
+    prep_chan,
     save_valid,
     save_chan,
     save_stop,
@@ -41,6 +54,7 @@ module kg_corr_sched_env #(
 );
 
   localparam integer HOLD_W = 6;
+  localparam [1:0] OP_START = 2'd1;
   localparam [BLK_W-1:0] COUNT_CAP = {2'b01, {(BLK_W - 2) {1'b0}}};
 
   input wire clk;
@@ -57,6 +71,13 @@ module kg_corr_sched_env #(
   input wire [NLANE-1:0] lane_stop;
   input wire [NLANE-1:0] lane_late;
   input wire [NCH-1:0] ch_sched;
+  input wire [NCH-1:0] ch_band;
+  input wire [NCH*BLK_W-1:0] ch_next;
+  input wire [NCH-1:0] ch_in_lane;
+  input wire cmd_clear;
+  input wire [CH_W-1:0] cmd_clear_chan;
+  input wire cmd_drop;
+  input wire [CH_W-1:0] cmd_drop_chan;
   input wire [NLANE-1:0] svc_valid;
   input wire [CH_W-1:0] svc_chan;
   input wire [NLANE-1:0] lane_abort;
@@ -69,6 +90,11 @@ module kg_corr_sched_env #(
   output reg [CH_W-1:0] sched_chan;
   output reg sched_band;
   output reg [BLK_W-1:0] sched_block;
+  output reg [NCH-1:0] cmd_pend;
+  output wire [NCH*2-1:0] cmd_op;
+  output wire [NCH*BLK_W-1:0] cmd_block;
+  output reg prep_take;
+  output reg [CH_W-1:0] prep_chan;
   output wire [NLANE-1:0] save_valid;
   output wire [NLANE*CH_W-1:0] save_chan;
   output wire [NLANE-1:0] save_stop;
@@ -155,10 +181,36 @@ module kg_corr_sched_env #(
   wire [BLK_W-1:0] req_count = count_q[req_band_in];
   wire [BLK_W-1:0] req_block = (req_count + req_offset < 3) ? {BLK_W{1'b0}} :
       req_count + req_offset - 3;
-  wire req_ok = req && (req_chan < NCH) && (req_band < NB) && !ch_sched[req_chan] &&
-      !(sched_req && sched_chan == req_chan) && !band_rst_q[req_band_in] &&
-      !band_broken[req_band_in] && !ring_gen[req_band_in] &&
-      (BREAK_RACES != 0 || (!(|(ring_rst & ~band_rst_q)) && quiet_q == 3'd0 && !req_in_lane));
+  wire req_in_range = (req_chan < NCH) && (req_band < NB);
+  wire req_band_ok = !band_rst_q[req_band_in] && !band_broken[req_band_in] &&
+      !ring_gen[req_band_in] &&
+      (BREAK_RACES != 0 || (!(|(ring_rst & ~band_rst_q)) && quiet_q == 3'd0));
+  wire req_free = req_in_range && !cmd_pend[req_chan] && !(sched_req && sched_chan == req_chan) &&
+      !(prep_take && prep_chan == req_chan);
+
+  // a start for a channel that is not scheduled
+  wire req_new = req && req_free && req_band_ok && !ch_sched[req_chan] &&
+      (BREAK_RACES != 0 || !req_in_lane);
+
+  // a start for a running channel: same band, at its next block or later, refused as passed
+  // at its next block once the channel is in a lane
+  wire [BLK_W-1:0] req_next = ch_next[req_chan*BLK_W+:BLK_W];
+  wire [BLK_W-1:0] restart_block = req_next + req_offset[1:0];
+  wire req_restart = (RESTARTS != 0) && req && req_free && req_band_ok && ch_sched[req_chan] &&
+      (ch_band[req_chan] == req_band_in) && !(restart_block == req_next && ch_in_lane[req_chan]);
+
+  // command slots: a start is pending from its acceptance until the scheduler clears or
+  // drops it, or its band breaks
+  reg [BLK_W-1:0] slot_block_q[0:NCH-1];
+  reg [NCH-1:0] slot_band_q;
+  integer c;
+
+  generate
+    for (g = 0; g < NCH; g = g + 1) begin : g_slot
+      assign cmd_op[g*2+:2] = OP_START;
+      assign cmd_block[g*BLK_W+:BLK_W] = slot_block_q[g];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,11 +218,31 @@ module kg_corr_sched_env #(
       sched_chan  <= {CH_W{1'b0}};
       sched_band  <= 1'b0;
       sched_block <= {BLK_W{1'b0}};
+      prep_take   <= 1'b0;
+      prep_chan   <= {CH_W{1'b0}};
+      cmd_pend    <= {NCH{1'b0}};
+      slot_band_q <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        slot_block_q[c] <= {BLK_W{1'b0}};
+      end
     end else begin
-      sched_req   <= req_ok;
+      sched_req   <= req_new;
       sched_chan  <= req_chan;
       sched_band  <= req_band;
       sched_block <= req_block;
+      prep_take   <= req_new | req_restart;
+      prep_chan   <= req_chan;
+      for (c = 0; c < NCH; c = c + 1) begin
+        if ((cmd_clear && cmd_clear_chan == c) || (cmd_drop && cmd_drop_chan == c) ||
+            band_broken[slot_band_q[c]]) begin
+          cmd_pend[c] <= 1'b0;
+        end
+      end
+      if (req_new | req_restart) begin
+        cmd_pend[req_chan] <= 1'b1;
+        slot_block_q[req_chan] <= req_new ? req_block : restart_block;
+        slot_band_q[req_chan] <= req_band_in;
+      end
     end
   end
 

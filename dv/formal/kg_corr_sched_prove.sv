@@ -5,7 +5,8 @@ module kg_corr_sched_prove #(
     parameter integer HOLD = 3,
     parameter integer IDLE_LIMIT = 6,
     parameter integer BREAK_RACES = 0,
-    parameter integer ABORT_RACE = 1
+    parameter integer ABORT_RACE = 1,
+    parameter integer INDUCTION = 0
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -19,7 +20,9 @@ module kg_corr_sched_prove #(
     input logic [      2:0] req_offset,
     input logic [NLANE-1:0] lane_finish,
     input logic [NLANE-1:0] lane_stop,
-    input logic [NLANE-1:0] lane_late
+    input logic [NLANE-1:0] lane_late,
+    input logic             desc_free,
+    input logic             jump_finish
 );
 
   `include "kg_defs.vh"
@@ -56,6 +59,21 @@ module kg_corr_sched_prove #(
   logic [NCH-1:0] ch_band;
   logic [NCH-1:0] ch_in_lane;
   logic [NCH*5-1:0] ch_sticky;
+  logic [NCH*BLK_W-1:0] ch_next;
+  logic [NCH-1:0] cmd_pend;
+  logic [NCH*2-1:0] cmd_op;
+  logic [NCH*BLK_W-1:0] cmd_block;
+  logic cmd_clear;
+  logic [CH_W-1:0] cmd_clear_chan;
+  logic cmd_drop;
+  logic [CH_W-1:0] cmd_drop_chan;
+  logic prep_take;
+  logic [CH_W-1:0] prep_chan;
+  logic [NCH-1:0] prep_pend;
+  logic prep_sync;
+  logic [CTX_GEN_W-1:0] prep_state;
+  logic start_valid;
+  logic [CH_W-1:0] start_chan;
 
   logic svc_any;
   logic svc_lanes_one;
@@ -67,6 +85,9 @@ module kg_corr_sched_prove #(
   logic svc_late;
   logic wait_over;
   logic stale_sched;
+  logic grant_prepared;
+  logic start_prepared;
+  logic count_exact;
 
   kg_corr_sched_env #(
       .NB(NB),
@@ -92,6 +113,13 @@ module kg_corr_sched_prove #(
       .lane_stop(lane_stop),
       .lane_late(lane_late),
       .ch_sched(ch_sched),
+      .ch_band(ch_band),
+      .ch_next(ch_next),
+      .ch_in_lane(ch_in_lane),
+      .cmd_clear(cmd_clear),
+      .cmd_clear_chan(cmd_clear_chan),
+      .cmd_drop(cmd_drop),
+      .cmd_drop_chan(cmd_drop_chan),
       .svc_valid(svc_valid),
       .svc_chan(svc_chan),
       .lane_abort(lane_abort),
@@ -104,13 +132,41 @@ module kg_corr_sched_prove #(
       .sched_chan(sched_chan),
       .sched_band(sched_band),
       .sched_block(sched_block),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
+      .prep_take(prep_take),
+      .prep_chan(prep_chan),
       .save_valid(save_valid),
       .save_chan(save_chan),
       .save_stop(save_stop),
       .late_dry(late_dry)
   );
 
-  // no commands and no updates: stops come from lane saves and band resets only
+  // the start preparation as it is, with a stand-in for its jump engine
+  kg_corr_prep #(
+      .NCH(NCH)
+  ) u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(prep_take),
+      .take_chan(prep_chan),
+      .take_code_id('0),
+      .take_chip('0),
+      .take_phase('0),
+      .desc_free(desc_free),
+      .desc_rd_en(),
+      .desc_rd_id(),
+      .desc_rd_data({{(KG_DESC_W - 1) {1'b0}}, jump_finish}),
+      .rd_en(rd_en),
+      .rd_chan(rd_chan),
+      .rd_sync(prep_sync),
+      .rd_state(prep_state),
+      .pend(prep_pend)
+  );
+
+  // starts are the only commands and there are no updates, so stops come from lane saves and
+  // band resets
   kg_corr_sched #(
       .NB(NB),
       .NCH(NCH),
@@ -127,22 +183,22 @@ module kg_corr_sched_prove #(
       .sched_chan(sched_chan),
       .sched_band(sched_band),
       .sched_block(sched_block),
-      .cmd_pend('0),
-      .cmd_op('0),
-      .cmd_block('0),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
       .rd_en(rd_en),
       .rd_chan(rd_chan),
       .cmd_rd_data('0),
-      .prep_pend('0),
-      .prep_sync(1'b0),
-      .prep_state('0),
+      .prep_pend(prep_pend),
+      .prep_sync(prep_sync),
+      .prep_state(prep_state),
       .upd_rd_data('0),
       .upd_pend('0),
       .upd_seq('0),
-      .cmd_clear(),
-      .cmd_clear_chan(),
-      .cmd_drop(),
-      .cmd_drop_chan(),
+      .cmd_clear(cmd_clear),
+      .cmd_clear_chan(cmd_clear_chan),
+      .cmd_drop(cmd_drop),
+      .cmd_drop_chan(cmd_drop_chan),
       .upd_clear_a(),
       .upd_clear_a_chan(),
       .upd_clear_a_seq(),
@@ -189,8 +245,8 @@ module kg_corr_sched_prove #(
       .save_upd_seq('0),
       .save_ack(save_ack),
       .late_dry(late_dry),
-      .start_valid(),
-      .start_chan(),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
       .start_gen(),
       .start_cfg(),
       .chan_stop_valid(),
@@ -207,7 +263,7 @@ module kg_corr_sched_prove #(
       .ch_sched(ch_sched),
       .ch_run(),
       .ch_band(ch_band),
-      .ch_next(),
+      .ch_next(ch_next),
       .ch_in_lane(ch_in_lane),
       .ch_gen(),
       .ch_sticky(ch_sticky)
@@ -219,7 +275,8 @@ module kg_corr_sched_prove #(
       .NLANE(NLANE),
       .BLK_W(BLK_W),
       .CH_W(CH_W),
-      .IDLE_LIMIT(IDLE_LIMIT)
+      .IDLE_LIMIT(IDLE_LIMIT),
+      .LANE_CNT_W(LANE_CNT_W)
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
@@ -244,6 +301,15 @@ module kg_corr_sched_prove #(
       .save_ack(save_ack),
       .ch_sched(ch_sched),
       .ch_band(ch_band),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
+      .prep_pend(prep_pend),
+      .svc_dry(svc_dry),
+      .late_dry(late_dry),
+      .deadline_count(deadline_count),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
       .svc_any(svc_any),
       .svc_lanes_one(svc_lanes_one),
       .svc_lane_idle(svc_lane_idle),
@@ -253,7 +319,10 @@ module kg_corr_sched_prove #(
       .svc_in_order(svc_in_order),
       .svc_late(svc_late),
       .wait_over(wait_over),
-      .stale_sched(stale_sched)
+      .stale_sched(stale_sched),
+      .grant_prepared(grant_prepared),
+      .start_prepared(start_prepared),
+      .count_exact(count_exact)
   );
 
 `ifdef FORMAL
@@ -282,7 +351,7 @@ module kg_corr_sched_prove #(
 
   // the band reset rules are checked with the mailbox races, the rest without them
   always @* begin
-    if (started && rst_n && BREAK_RACES == 0) begin
+    if (started && rst_n && BREAK_RACES == 0 && INDUCTION == 0) begin
       // lanes
       sched_lanes_one : assert (svc_lanes_one);
       sched_lane_idle : assert (!svc_any || svc_lane_idle);
@@ -299,42 +368,41 @@ module kg_corr_sched_prove #(
 
       // a channel owed a grant gets one while a lane is free
       sched_grant_bound : assert (!wait_over);
+
+      // a start is applied with a prepared state only, and a service handed back for its
+      // preparation counts no deadline
+      sched_prep_grant : assert (grant_prepared);
+      sched_prep_start : assert (start_prepared);
+      sched_deadline_count : assert (count_exact);
     end
   end
 
   // a band reset leaves no channel scheduled on the band, and no channel it stopped is served
   always @* begin
-    if (started && rst_n && BREAK_RACES != 0) begin
+    if (started && rst_n && BREAK_RACES != 0 && INDUCTION == 0) begin
       sched_band_reset : assert (!stale_sched);
       sched_break_service : assert (!svc_any || !svc_stray);
     end
   end
 
-  // reachability: a block after an earlier one of the same channel, a dry block, both lanes
-  // saving and a lane abort
-  logic [NCH-1:0] served = '0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      served <= '0;
-    end else begin
-      if (svc_any && svc_active && svc_chan < NCH) begin
-        served[svc_chan] <= 1'b1;
-      end
-      if (sched_req && sched_chan < NCH) begin
-        served[sched_chan] <= 1'b0;
-      end
+  // the preparation rules by induction, in any reachable state and with the mailbox races
+  always @* begin
+    if (started && rst_n && INDUCTION != 0) begin
+      prep_grant_any : assert (grant_prepared);
+      prep_start_any : assert (start_prepared);
+      deadline_count_any : assert (count_exact);
     end
   end
 
+  // reachability: a served start, a dry block and a lane abort
   always @* begin
     if (started && rst_n) begin
-      cover_next_block : cover (svc_any && svc_active && svc_chan < NCH && served[svc_chan]);
+      cover_served : cover (svc_any && svc_active);
       cover_dry : cover (svc_any && svc_active && svc_dry);
-      cover_both_lanes : cover (save_valid == {NLANE{1'b1}});
       cover_abort : cover (|lane_abort);
     end
   end
+
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module kg_corr_sched_ref #(
     parameter integer NLANE = 2,
     parameter integer BLK_W = 37,
     parameter integer CH_W = 6,
-    parameter integer IDLE_LIMIT = 6
+    parameter integer IDLE_LIMIT = 6,
+    parameter integer LANE_CNT_W = 3
 ) (
     clk,
     rst_n,
@@ -29,6 +30,15 @@ module kg_corr_sched_ref #(
     save_ack,
     ch_sched,
     ch_band,
+    cmd_pend,
+    cmd_op,
+    cmd_block,
+    prep_pend,
+    svc_dry,
+    late_dry,
+    deadline_count,
+    start_valid,
+    start_chan,
     svc_any,
     svc_lanes_one,
     svc_lane_idle,
@@ -38,11 +48,15 @@ module kg_corr_sched_ref #(
     svc_in_order,
     svc_late,
     wait_over,
-    stale_sched
+    stale_sched,
+    grant_prepared,
+    start_prepared,
+    count_exact
 );
 
   localparam integer WAIT_W = 8;
   localparam integer HIST = 6;
+  localparam [1:0] OP_START = 2'd1;
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +81,15 @@ module kg_corr_sched_ref #(
   input wire [NLANE-1:0] save_ack;
   input wire [NCH-1:0] ch_sched;
   input wire [NCH-1:0] ch_band;
+  input wire [NCH-1:0] cmd_pend;
+  input wire [NCH*2-1:0] cmd_op;
+  input wire [NCH*BLK_W-1:0] cmd_block;
+  input wire [NCH-1:0] prep_pend;
+  input wire svc_dry;
+  input wire [NLANE-1:0] late_dry;
+  input wire [LANE_CNT_W-1:0] deadline_count;
+  input wire start_valid;
+  input wire [CH_W-1:0] start_chan;
   output wire svc_any;
   output reg svc_lanes_one;
   output reg svc_lane_idle;
@@ -77,6 +100,9 @@ module kg_corr_sched_ref #(
   output reg svc_late;
   output reg wait_over;
   output reg stale_sched;
+  output reg grant_prepared;
+  output reg start_prepared;
+  output reg count_exact;
 
   integer c;
   integer l;
@@ -102,6 +128,13 @@ module kg_corr_sched_ref #(
   // complete counts of the last cycles, newest first
   reg [BLK_W-1:0] count_hist[0:1][0:HIST-1];
   reg [1:0] broken_q;
+
+  // preparations and late blocks of the cycle before, and stops seen at the save that take
+  // effect a cycle later
+  reg [NCH-1:0] prep_q;
+  reg [LANE_CNT_W-1:0] late_q;
+  reg [NCH-1:0] stop_rel;
+  reg [LANE_CNT_W-1:0] late_sum;
 
   // band signals widened to two bands, the second one idle in a one-band build
   wire [BLK_W-1:0] count_now[0:1];
@@ -170,6 +203,20 @@ module kg_corr_sched_ref #(
         stale_sched = 1'b1;
       end
     end
+
+    // no grant and no start while the channel's preparation is pending, and the deadline
+    // count holds the late blocks and the dry services, so a service handed back counts none
+    grant_prepared = !(rd_en && rd_chan < NCH && prep_q[rd_chan]);
+    start_prepared = !(start_valid && start_chan < NCH && prep_q[start_chan]);
+    count_exact = (broken_q != 2'b00) ||
+        (deadline_count == late_q + {{(LANE_CNT_W - 1) {1'b0}}, svc_any && svc_dry});
+  end
+
+  always @(*) begin
+    late_sum = {LANE_CNT_W{1'b0}};
+    for (l = 0; l < NLANE; l = l + 1) begin
+      late_sum = late_sum + {{(LANE_CNT_W - 1) {1'b0}}, late_dry[l]};
+    end
   end
 
   // a channel owed a grant: active, idle, its next block complete and past the epoch hold
@@ -178,7 +225,8 @@ module kg_corr_sched_ref #(
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       count_sel = count_now[band_of[c]];
-      owed[c] = active[c] && !in_lane[c] && !in_flight[c] && !in_reset2[band_of[c]] &&
+      owed[c] = active[c] && !in_lane[c] && !in_flight[c] && !prep_pend[c] &&
+          !stop_rel[c] && !in_reset2[band_of[c]] &&
           !broken2[band_of[c]] && (count_sel > next_block[c]) &&
           ((count_sel > next_block[c] + 1'b1) || hold_ok2[band_of[c]]);
     end
@@ -209,8 +257,26 @@ module kg_corr_sched_ref #(
       end
       broken_q   <= 2'b00;
       break_stop <= {NCH{1'b0}};
+      prep_q     <= {NCH{1'b0}};
+      late_q     <= {LANE_CNT_W{1'b0}};
+      stop_rel   <= {NCH{1'b0}};
     end else begin
       broken_q <= broken2;
+      prep_q   <= prep_pend;
+      late_q   <= late_sum;
+
+      // a stop takes effect at the release, a cycle after the save; a start pending then
+      // keeps the channel scheduled for the start's block
+      stop_rel <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (stop_rel[c]) begin
+          if (cmd_pend[c] && cmd_op[c*2+:2] == OP_START) begin
+            next_block[c] <= cmd_block[c*BLK_W+:BLK_W];
+          end else begin
+            active[c] <= 1'b0;
+          end
+        end
+      end
       for (c = 0; c < 2; c = c + 1) begin
         count_hist[c][0] <= count_now[c];
         for (h = 1; h < HIST; h = h + 1) begin
@@ -255,7 +321,7 @@ module kg_corr_sched_ref #(
         end
         if (save_ack[l] && lane_busy[l] && lane_chan[l] < NCH) begin
           if (save_stop[l]) begin
-            active[lane_chan[l]] <= 1'b0;
+            stop_rel[lane_chan[l]] <= 1'b1;
           end else begin
             next_block[lane_chan[l]] <= next_block[lane_chan[l]] + 1'b1;
           end
@@ -281,6 +347,7 @@ module kg_corr_sched_ref #(
           active[c] <= 1'b0;
           in_lane[c] <= 1'b0;
           in_flight[c] <= 1'b0;
+          stop_rel[c] <= 1'b0;
           if (active[c] || (sched_req && sched_chan == c)) begin
             break_stop[c] <= 1'b1;
             break_age[c]  <= 3'd0;

@@ -33,7 +33,14 @@ module kg_corr_sched_sva #(
     input logic [LANE_CNT_W-1:0] deadline_count,
     input logic [       NCH-1:0] ch_sched,
     input logic [       NCH-1:0] ch_band,
-    input logic [     NCH*5-1:0] ch_sticky
+    input logic [     NCH*5-1:0] ch_sticky,
+    input logic [       NCH-1:0] cmd_pend,
+    input logic [     NCH*2-1:0] cmd_op,
+    input logic [ NCH*BLK_W-1:0] cmd_block,
+    input logic [       NCH-1:0] prep_pend,
+    input logic [     NLANE-1:0] late_dry,
+    input logic                  start_valid,
+    input logic [      CH_W-1:0] start_chan
 );
 
   logic svc_any;
@@ -46,6 +53,9 @@ module kg_corr_sched_sva #(
   logic svc_late;
   logic wait_over;
   logic stale_sched;
+  logic grant_prepared;
+  logic start_prepared;
+  logic count_exact;
 
   kg_corr_sched_ref #(
       .NB(NB),
@@ -53,7 +63,8 @@ module kg_corr_sched_sva #(
       .NLANE(NLANE),
       .BLK_W(BLK_W),
       .CH_W(CH_W),
-      .IDLE_LIMIT(IDLE_LIMIT)
+      .IDLE_LIMIT(IDLE_LIMIT),
+      .LANE_CNT_W(LANE_CNT_W)
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
@@ -78,6 +89,15 @@ module kg_corr_sched_sva #(
       .save_ack(save_ack),
       .ch_sched(ch_sched),
       .ch_band(ch_band),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
+      .prep_pend(prep_pend),
+      .svc_dry(svc_dry),
+      .late_dry(late_dry),
+      .deadline_count(deadline_count),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
       .svc_any(svc_any),
       .svc_lanes_one(svc_lanes_one),
       .svc_lane_idle(svc_lane_idle),
@@ -87,7 +107,10 @@ module kg_corr_sched_sva #(
       .svc_in_order(svc_in_order),
       .svc_late(svc_late),
       .wait_over(wait_over),
-      .stale_sched(stale_sched)
+      .stale_sched(stale_sched),
+      .grant_prepared(grant_prepared),
+      .start_prepared(start_prepared),
+      .count_exact(count_exact)
   );
 
   // failed assertions, reported at the end of the run
@@ -166,6 +189,29 @@ module kg_corr_sched_sva #(
         failures++;
         $error("sched_grant_bound");
       end
+
+      // a start is applied with a prepared state only, and a service handed back for its
+      // preparation counts no deadline
+      sched_prep_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) grant_prepared)
+      else begin
+        failures++;
+        $error("sched_prep_grant");
+      end
+
+      sched_prep_start :
+      assert property (@(posedge clk) disable iff (!rst_n) start_prepared)
+      else begin
+        failures++;
+        $error("sched_prep_start");
+      end
+
+      sched_deadline_count :
+      assert property (@(posedge clk) disable iff (!rst_n) count_exact)
+      else begin
+        failures++;
+        $error("sched_deadline_count");
+      end
     end else begin : g_band_reset
       // a band reset leaves no channel scheduled on the band, and no channel it stopped is served
       sched_band_reset :
@@ -189,8 +235,36 @@ module kg_corr_sched_sva #(
   int dry_services = 0;
   int aborts = 0;
   int stops = 0;
+  int starts = 0;
+  int restarts = 0;
+  int hand_backs = 0;
+  logic [NCH-1:0] running = '0;
+  logic [1:0] rd_hist = '0;
+  logic [CH_W-1:0] rd_chan_hist[2];
+  logic [2:0] break_hist = '0;
+
+  // a grant whose service does not follow, with no band break, while its start is prepared
+  wire handed_back = rd_hist[1] && !svc_any && break_hist == 3'b000 && !(|band_broken) &&
+      rd_chan_hist[1] < NCH && cmd_pend[rd_chan_hist[1]] && prep_pend[rd_chan_hist[1]];
 
   always @(posedge clk) begin
+    rd_hist <= {rd_hist[0], rd_en};
+    rd_chan_hist[0] <= rd_chan;
+    rd_chan_hist[1] <= rd_chan_hist[0];
+    break_hist <= {break_hist[1:0], |band_broken};
+    if (!rst_n) begin
+      running <= '0;
+    end else begin
+      if (start_valid && start_chan < NCH) begin
+        starts <= starts + 1;
+        if (running[start_chan]) restarts <= restarts + 1;
+        running[start_chan] <= 1'b1;
+      end
+      for (int c = 0; c < NCH; c++) begin
+        if (!ch_sched[c]) running[c] <= 1'b0;
+      end
+      if (handed_back) hand_backs <= hand_backs + 1;
+    end
     if (rst_n) begin
       if (svc_any) services <= services + 1;
       if (svc_any && svc_dry) dry_services <= dry_services + 1;

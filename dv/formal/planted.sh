@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # planted faults, each on a copy of one RTL file; each must fail its proof and its
 # simulator run
-# usage: planted.sh BUILD_DIR, with SBY and SIM_RUN (the simulator command) set
+# usage: planted.sh BUILD_DIR, with SBY, SIM_RUN (the simulator command) and SCHED_RTL (the
+# scheduler's files) set; the sby files written by formal.mk are in BUILD_DIR
 set -uo pipefail
 
 build=$1
 sby=${SBY:-sby}
 sim_run=${SIM_RUN:?simulator command}
+sched_rtl=${SCHED_RTL:?scheduler files}
 root=$(pwd)
-out=$build/planted
+out=$root/$build/planted
 mkdir -p "$out"
 
 queue=rtl/acq/kg_acq_queue.v
@@ -25,6 +27,8 @@ faults=(
   "sched_next|$sched|corr_sched:one_band|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
   "sched_dry|$pick|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
   "sched_round_robin|$pick|corr_sched:one_band|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
+  "sched_prep_hold|$pick|corr_sched:one_band|s/~prep_pend\[c\];/1'b1;/"
+  "sched_hand_back|$sched|corr_sched:prep|s/wire r1_wait = r1_start \& prep_pend\[r1_chan\];/wire r1_wait = 1'b0;/"
 )
 
 caught=0
@@ -43,8 +47,8 @@ for fault in "${faults[@]}"; do
     continue
   fi
 
-  # the bounded check, with the copy in place of the file
-  sed "s#^$file\$#$(basename "$file") $copy#" "dv/formal/$sby_file.sby" >"$dir/$sby_file.sby"
+  # the proof, with the copy in place of the file
+  sed "s#^$root/$file\$#$(basename "$file") $copy#" "$root/$build/$sby_file.sby" >"$dir/$sby_file.sby"
   (cd "$root" && $sby -f -d "$dir/proof" "$dir/$sby_file.sby" "$task") >"$dir/proof.log" 2>&1
   proof=$(grep -o "DONE ([A-Z]*" "$dir/proof.log" | tail -1 | cut -c7-)
 
@@ -55,8 +59,9 @@ for fault in "${faults[@]}"; do
     top=tb_formal_acq_queue
   else
     sources="+incdir+rtl/include +incdir+rtl/corr +define+KG_FORMAL_NB=1
-      +define+KG_FORMAL_BREAK_RACES=0 rtl/lib/kg_lib_ram_1r1w.v
-      $(echo "$pick $sched" | sed "s#$file#$copy#") dv/formal/kg_corr_sched_env.v dv/formal/kg_corr_sched_ref.v dv/formal/kg_corr_sched_sva.sv
+      +define+KG_FORMAL_BREAK_RACES=0 $(echo "$sched_rtl" | sed "s#$file#$copy#")
+      rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_jump.v dv/formal/kg_corr_sched_env.v
+      dv/formal/kg_corr_sched_ref.v dv/formal/kg_corr_sched_sva.sv
       dv/formal/tb_formal_corr_sched.sv +cycles=200000"
     top=tb_formal_corr_sched
   fi
@@ -64,7 +69,10 @@ for fault in "${faults[@]}"; do
   $sim_run --top $top --seed 5 $sources >"$dir/sim.log" 2>&1
   sim_rc=$?
 
-  if [ "$proof" = FAIL ] && [ $sim_rc -ne 0 ]; then
+  # a bounded check must fail with a trace; an induction that no longer closes (UNKNOWN) is
+  # also no proof
+  if { [ "$proof" = FAIL ] || { [ "$task" = prep ] && [ "$proof" = UNKNOWN ]; }; } &&
+    [ $sim_rc -ne 0 ]; then
     echo "planted $name: caught (proof $proof, simulator exit $sim_rc)"
     caught=$((caught + 1))
   else

@@ -31,6 +31,9 @@ module tb_formal_corr_sched;
   logic [NLANE-1:0] lane_finish = '0;
   logic [NLANE-1:0] lane_stop = '0;
   logic [NLANE-1:0] lane_late = '0;
+  logic desc_free = 1'b1;
+  logic [15:0] take_chip = '0;
+  logic [KG_DESC_W-1:0] desc_word = '0;
 
   logic [NB*BLK_W-1:0] band_count;
   logic [NB-1:0] band_hold_ok;
@@ -51,6 +54,21 @@ module tb_formal_corr_sched;
   logic [NLANE-1:0] save_ack;
   logic [NLANE-1:0] late_dry;
   logic [NCH-1:0] ch_sched;
+  logic [NCH-1:0] ch_band;
+  logic [NCH*BLK_W-1:0] ch_next;
+  logic [NCH-1:0] ch_in_lane;
+  logic [NCH-1:0] cmd_pend;
+  logic [NCH*2-1:0] cmd_op;
+  logic [NCH*BLK_W-1:0] cmd_block;
+  logic cmd_clear;
+  logic [CH_W-1:0] cmd_clear_chan;
+  logic cmd_drop;
+  logic [CH_W-1:0] cmd_drop_chan;
+  logic prep_take;
+  logic [CH_W-1:0] prep_chan;
+  logic [NCH-1:0] prep_pend;
+  logic prep_sync;
+  logic [CTX_GEN_W-1:0] prep_state;
 
   always #1 clk = ~clk;
 
@@ -78,6 +96,13 @@ module tb_formal_corr_sched;
       .lane_stop(lane_stop),
       .lane_late(lane_late),
       .ch_sched(ch_sched),
+      .ch_band(ch_band),
+      .ch_next(ch_next),
+      .ch_in_lane(ch_in_lane),
+      .cmd_clear(cmd_clear),
+      .cmd_clear_chan(cmd_clear_chan),
+      .cmd_drop(cmd_drop),
+      .cmd_drop_chan(cmd_drop_chan),
       .svc_valid(svc_valid),
       .svc_chan(svc_chan),
       .lane_abort(lane_abort),
@@ -90,10 +115,37 @@ module tb_formal_corr_sched;
       .sched_chan(sched_chan),
       .sched_band(sched_band),
       .sched_block(sched_block),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
+      .prep_take(prep_take),
+      .prep_chan(prep_chan),
       .save_valid(save_valid),
       .save_chan(save_chan),
       .save_stop(save_stop),
       .late_dry(late_dry)
+  );
+
+  // the start preparation with its jump engine, on random descriptor words
+  kg_corr_prep #(
+      .NCH(NCH)
+  ) u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(prep_take),
+      .take_chan(prep_chan),
+      .take_code_id('0),
+      .take_chip(take_chip),
+      .take_phase('0),
+      .desc_free(desc_free),
+      .desc_rd_en(),
+      .desc_rd_id(),
+      .desc_rd_data(desc_word),
+      .rd_en(rd_en),
+      .rd_chan(rd_chan),
+      .rd_sync(prep_sync),
+      .rd_state(prep_state),
+      .pend(prep_pend)
   );
 
   kg_corr_sched #(
@@ -112,22 +164,22 @@ module tb_formal_corr_sched;
       .sched_chan(sched_chan),
       .sched_band(sched_band),
       .sched_block(sched_block),
-      .cmd_pend('0),
-      .cmd_op('0),
-      .cmd_block('0),
+      .cmd_pend(cmd_pend),
+      .cmd_op(cmd_op),
+      .cmd_block(cmd_block),
       .rd_en(rd_en),
       .rd_chan(rd_chan),
       .cmd_rd_data('0),
-      .prep_pend('0),
-      .prep_sync(1'b0),
-      .prep_state('0),
+      .prep_pend(prep_pend),
+      .prep_sync(prep_sync),
+      .prep_state(prep_state),
       .upd_rd_data('0),
       .upd_pend('0),
       .upd_seq('0),
-      .cmd_clear(),
-      .cmd_clear_chan(),
-      .cmd_drop(),
-      .cmd_drop_chan(),
+      .cmd_clear(cmd_clear),
+      .cmd_clear_chan(cmd_clear_chan),
+      .cmd_drop(cmd_drop),
+      .cmd_drop_chan(cmd_drop_chan),
       .upd_clear_a(),
       .upd_clear_a_chan(),
       .upd_clear_a_seq(),
@@ -191,9 +243,9 @@ module tb_formal_corr_sched;
       .desc_stop_ev(),
       .ch_sched(ch_sched),
       .ch_run(),
-      .ch_band(),
-      .ch_next(),
-      .ch_in_lane(),
+      .ch_band(ch_band),
+      .ch_next(ch_next),
+      .ch_in_lane(ch_in_lane),
       .ch_gen(),
       .ch_sticky()
   );
@@ -205,6 +257,12 @@ module tb_formal_corr_sched;
   int missing = 0;
 
   task automatic drive();
+    desc_free <= ($urandom_range(3) != 0);
+    take_chip <= 16'($urandom_range(1022));
+    for (int w = 0; w < KG_DESC_W / 32; w++) begin
+      desc_word[w*32+:32] <= $urandom();
+    end
+    desc_word[31:16] <= 16'd1023;
     for (int b = 0; b < NB; b++) begin
       ring_done[b] <= ($urandom_range(block_rate - 1) == 0);
       ring_step[b*3+:3] <= ($urandom_range(40) == 0) ? 3'($urandom_range(7)) : 3'd0;
@@ -219,6 +277,14 @@ module tb_formal_corr_sched;
     req_chan <= CH_W'($urandom_range(NCH));
     req_band <= 1'($urandom_range(NB - 1));
     req_offset <= 3'($urandom_range(7));
+    // now and then a start for the block of a channel in the cycle of its grant, which has
+    // no prepared state at the restore and is handed back
+    if (u_sched.grant && $urandom_range(3) == 0) begin
+      req <= 1'b1;
+      req_chan <= CH_W'(u_sched.pick);
+      req_band <= ch_band[u_sched.pick];
+      req_offset <= 3'd0;
+    end
     for (int l = 0; l < NLANE; l++) begin
       lane_finish[l] <= ($urandom_range(finish_rate - 1) == 0);
       lane_stop[l]   <= ($urandom_range(30) == 0);
@@ -248,8 +314,12 @@ module tb_formal_corr_sched;
     if (u_sched.u_sva.dry_services == 0) missing++;
     if (u_sched.u_sva.aborts == 0) missing++;
     if (u_sched.u_sva.stops == 0) missing++;
+    if (u_sched.u_sva.restarts == 0) missing++;
+    if (u_sched.u_sva.hand_backs == 0) missing++;
     $display("services %0d, dry %0d, lane aborts %0d, lane stops %0d", u_sched.u_sva.services,
              u_sched.u_sva.dry_services, u_sched.u_sva.aborts, u_sched.u_sva.stops);
+    $display("starts %0d, of running channels %0d, services handed back %0d", u_sched.u_sva.starts,
+             u_sched.u_sva.restarts, u_sched.u_sva.hand_backs);
     $display("formal_corr_sched_sva: %0d passed, %0d failed", u_sched.u_sva.services,
              missing + u_sched.u_sva.failures);
     if (missing != 0) $error("a checked case was never reached");
@@ -293,5 +363,12 @@ bind kg_corr_sched kg_corr_sched_sva #(
     .deadline_count(deadline_count),
     .ch_sched(ch_sched),
     .ch_band(ch_band),
-    .ch_sticky(ch_sticky)
+    .ch_sticky(ch_sticky),
+    .cmd_pend(cmd_pend),
+    .cmd_op(cmd_op),
+    .cmd_block(cmd_block),
+    .prep_pend(prep_pend),
+    .late_dry(late_dry),
+    .start_valid(start_valid),
+    .start_chan(start_chan)
 );
