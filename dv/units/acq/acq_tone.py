@@ -136,18 +136,23 @@ def cmd_loss(args):
 
 
 def cmd_search(args):
-    """The search model on target 4 snapshots: the peak, its bin and the CFAR test."""
+    """The search model on target 4 snapshots and on the same trials without the tone."""
     wrong_old = wrong_new = right = refused = 0
+    clear_refused = clear_right = 0
+    clear_ratio = 0.0
     for seed in range(args.first, args.first + args.count):
-        path, truth = analog(args.gen, args.dir, seed, True)
-        levels, info = snapshot(args.tool, path, os.path.join(args.dir, "search.bin"),
-                                ["--level", str(args.level), "--setpoint", str(args.setpoint)])
-        os.remove(path)
-        os.remove(path + ".json")
-        result = model.search(levels, 1, BINS, SPACING, MS_SEARCH)
-        phase = truth_phase(info)
-        distance = abs(result["peak_phase"] - phase)
-        distance = min(distance, N - distance)
+        outcome = {}
+        for tone in (True, False):
+            path, truth = analog(args.gen, args.dir, seed, tone)
+            levels, info = snapshot(args.tool, path, os.path.join(args.dir, "search.bin"),
+                                    ["--level", str(args.level), "--setpoint", str(args.setpoint)])
+            os.remove(path)
+            os.remove(path + ".json")
+            result = model.search(levels, 1, BINS, SPACING, MS_SEARCH)
+            phase = truth_phase(info)
+            distance = abs(result["peak_phase"] - phase)
+            outcome[tone] = (result, phase, min(distance, N - distance))
+        result, phase, distance = outcome[True]
         # a peak at three quarters of the factor can still be confirmed by the second-chance
         # dwell, so it counts as a possible detection
         passed = result["cfar_ratio"] >= 0.75 * CFAR
@@ -156,18 +161,30 @@ def cmd_search(args):
             wrong_old += 1
             wrong_new += not result["bin_refused"]
         right += passed and distance <= 1 and not result["bin_refused"]
+        clear, _, clear_distance = outcome[False]
+        clear_refused += clear["bin_refused"]
+        clear_ratio = max(clear_ratio, clear["bin_ratio"])
+        clear_right += (clear["cfar_ratio"] >= 0.75 * CFAR and clear_distance <= 1 and
+                        not clear["bin_refused"])
         print("  seed %d: peak %d in bin %d (truth %.1f), peak over surface mean %.2f, bin sum "
-              "over the smallest %.3f%s" % (seed, result["peak_phase"], result["peak_bin"], phase,
-                                            result["cfar_ratio"], result["bin_ratio"],
-                                            ", refused" if result["bin_refused"] else ""))
+              "over the smallest %.3f%s; without the tone %.2f and %.3f%s"
+              % (seed, result["peak_phase"], result["peak_bin"], phase, result["cfar_ratio"],
+                 result["bin_ratio"], ", refused" if result["bin_refused"] else "",
+                 clear["cfar_ratio"], clear["bin_ratio"],
+                 ", refused" if clear["bin_refused"] else ""))
     print("acq_tone search: %d trials, %d peaks away from the satellite reached three quarters "
           "of the CFAR factor, %d of them in a bin not refused; %d peak bins refused; %d peaks "
           "within one sample of the satellite that could be detected"
           % (args.count, wrong_old, wrong_new, refused, right))
+    print("acq_tone search: the same trials without the tone: %d peaks within one sample of the "
+          "satellite at three quarters of the CFAR factor or more, %d peak bins refused, peak bin "
+          "sum at most %.3f times the smallest" % (clear_right, clear_refused, clear_ratio))
     allowed = args.count // 100
-    print("acq_tone search: at most %d detection%s away from the satellite allowed: %s"
-          % (allowed, "" if allowed == 1 else "s", "pass" if wrong_new <= allowed else "FAIL"))
-    return 0 if wrong_new <= allowed else 1
+    ok = wrong_new <= allowed and clear_refused == 0
+    print("acq_tone search: at most %d detection%s away from the satellite with the tone and no "
+          "refusal without it: %s" % (allowed, "" if allowed == 1 else "s",
+                                      "pass" if ok else "FAIL"))
+    return 0 if ok else 1
 
 
 def main():
