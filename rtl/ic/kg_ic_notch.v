@@ -70,6 +70,7 @@ module kg_ic_notch (
   localparam integer MANT_W = 4;
   localparam [LEAD_W-1:0] LEAD_MIN = 6;
 
+  localparam [LEVEL_W-1:0] DEPTH_NONE = {1'b1, {(LEVEL_W - 1) {1'b0}}};
   localparam signed [Y_W-1:0] OUT_MAX = 127;
   localparam signed [Y_W-1:0] OUT_MIN = -127;
   localparam signed [T_W-1:0] U_MAX = (1 << (U_W - 1)) - 1;
@@ -444,6 +445,7 @@ module kg_ic_notch (
   reg [SHIFT_W-1:0] c2_shift;
   reg [LG_W-1:0] c2_lg_removed;
   reg [LG_W-1:0] c2_lg_floor;
+  reg c2_none_removed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -452,6 +454,7 @@ module kg_ic_notch (
       c2_shift <= {SHIFT_W{1'b0}};
       c2_lg_removed <= {LG_W{1'b0}};
       c2_lg_floor <= {LG_W{1'b0}};
+      c2_none_removed <= 1'b0;
     end else begin
       c2_valid <= c1_valid & ~clear;
       if (c1_valid) begin
@@ -459,6 +462,7 @@ module kg_ic_notch (
         c2_shift <= c1_shift;
         c2_lg_removed <= magnitude_log(removed_q);
         c2_lg_floor <= magnitude_log({{(A_W - F_W) {1'b0}}, floor_sum});
+        c2_none_removed <= (removed_q == {A_W{1'b0}});
       end
     end
   end
@@ -513,7 +517,7 @@ module kg_ic_notch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) depth <= {LEVEL_W{1'b0}};
     else if (clear) depth <= {LEVEL_W{1'b0}};
-    else if (c2_valid & c2_update) depth <= depth_diff[LEVEL_W-1:0];
+    else if (c2_valid & c2_update) depth <= c2_none_removed ? DEPTH_NONE : depth_diff[LEVEL_W-1:0];
   end
 
   // stage e1: hysteresis, and the low half of the coefficient sum {Z, 1} + delta

@@ -71,8 +71,8 @@ module kg_ic_regs (
   localparam [TARGET_W-1:0] REQ_TARGET_RESET = 128;
   localparam [CTRL_W-1:0] NOTCH_CTRL_RESET = 12'h000;
   localparam [CTRL_W-1:0] CTRL_MASK = 12'hFF7;
-  localparam [LEVEL_W-1:0] ENGAGE_RESET = 6;
-  localparam [LEVEL_W-1:0] RELEASE_RESET = 3;
+  localparam [LEVEL_W-1:0] ENGAGE_RESET = -10'sd7;
+  localparam [LEVEL_W-1:0] RELEASE_RESET = -10'sd11;
   localparam [COUNT_W-1:0] HOLD_RESET = 256;
   localparam [SETTLE_W-1:0] SETTLE_RESET = 2048;
 

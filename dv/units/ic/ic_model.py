@@ -9,6 +9,9 @@ COEF_MAX = (1 << 24) - 1
 STATE_MAX = (1 << 15) - 1
 NORM_SHIFT = 4
 AVERAGE_SHIFT = 10
+DEPTH_NONE = -512
+ENGAGE_RESET = -7
+RELEASE_RESET = -11
 CORDIC_ITER = 16
 CORDIC_DW = 20
 BAND_HZ = 40920000
@@ -69,8 +72,8 @@ def frequency_hz(wi, wq):
 
 class Shared:
     def __init__(self):
-        self.engage = 6
-        self.release = 3
+        self.engage = ENGAGE_RESET
+        self.release = RELEASE_RESET
         self.hold = 256
         self.settle = 2048
 
@@ -166,7 +169,7 @@ class Notch:
         if not self.pending:
             return (0, 0)
         self.pending = False
-        self.depth = magnitude_log(self.removed) - floor_log
+        self.depth = magnitude_log(self.removed) - floor_log if self.removed else DEPTH_NONE
         hold = max(shared.hold, 1)
         if not self.engaged:
             self.count = self.count + 1 if allowed and self.depth >= shared.engage else 0

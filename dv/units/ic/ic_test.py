@@ -212,8 +212,8 @@ def gen_requant(st):
                           (NOTCH_SETTLE, 0xFFFFFFFF), (NOTCH[0], 0xFFFF)):
         st.write(offset, value)
         st.read(offset)
-    st.write(NOTCH_ENGAGE, 6)
-    st.write(NOTCH_RELEASE, 3)
+    st.write(NOTCH_ENGAGE, m.ENGAGE_RESET & 0x3FF)
+    st.write(NOTCH_RELEASE, m.RELEASE_RESET & 0x3FF)
     st.write(NOTCH_HOLD, 256)
     st.write(NOTCH_SETTLE, 2048)
     enable_both(st)
@@ -311,7 +311,8 @@ def gen_sweep(st):
 
 
 def gen_weak(st):
-    """noise alone, a weak satellite-like spread signal, and a tone 6 dB below the noise"""
+    """noise alone, a weak satellite-like spread signal, a tone 6 dB below the noise, and
+    zero samples after a band reset"""
     enable_both(st)
     count = 8000
     chips = np.repeat(st.rng.choice([-1.0, 1.0], count // 40 + 1), 40)[:count]
@@ -322,6 +323,10 @@ def gen_weak(st):
     signal = st.noise(count, 25.0) + st.tone(count, 2.2e6, 25.0 / math.sqrt(2.0))
     st.mark("weak tone")
     st.samples(signal)
+    st.report()
+    st.band_reset()
+    st.mark("zeros")
+    st.samples(np.zeros(count, dtype=complex))
     st.report()
 
 
@@ -404,8 +409,8 @@ def gen_controls(st):
     st.write(NOTCH_HOLD, 0)
     run()
     st.report()
-    st.write(NOTCH_ENGAGE, 6)
-    st.write(NOTCH_RELEASE, 3)
+    st.write(NOTCH_ENGAGE, m.ENGAGE_RESET & 0x3FF)
+    st.write(NOTCH_RELEASE, m.RELEASE_RESET & 0x3FF)
     st.write(NOTCH_HOLD, 5000)
     run(2)
     st.write(NOTCH_HOLD, 10)
@@ -602,10 +607,12 @@ def check_equal_tones(res, trace, reads, events, settle_limit):
         res.expect(supp > (15.0 if separation > 5e5 else 10.0),
                    f"{seg}: suppression {supp:.1f} dB")
         after = [t for t in trace if t[0] == "vanished " + seg]
+        released = [next((k for k in range(len(after)) if not any(r[4][j] for r in after[k:])),
+                         None) for j in (0, 1)]
         regs = last_reads(reads, "vanished " + seg)
         still = [bool(regs.get(NOTCH[k] + STATUS, 0) & 1) for k in (0, 1)]
         print(f"  vanished {seg}: engaged {still}, FREQ "
-              f"{[freq_of(regs, k) for k in (0, 1)]} Hz")
+              f"{[freq_of(regs, k) for k in (0, 1)]} Hz, released {released} samples after")
         if n == 0:
             # one tone is left: one notch stays on it, the other is released
             res.expect(sum(still) == 1, f"vanished {seg}: engaged {still}")
@@ -675,9 +682,12 @@ def check_properties(name, res, trace, reads, events):
                    "sweep: a notch engaged after the tone vanished")
     elif name == "weak":
         res.expect(not events, f"weak: events {events[:4]}")
-        for seg in ("noise", "weak tone"):
+        for seg in ("noise", "weak tone", "zeros"):
             regs = last_reads(reads, seg)
             print(f"  {seg}: DEPTH {[to_signed(regs.get(NOTCH[n] + DEPTH, 0), 32) for n in (0, 1)]}")
+        regs = last_reads(reads, "zeros")
+        res.expect(all(to_signed(regs.get(NOTCH[n] + DEPTH, 0), 32) == m.DEPTH_NONE
+                       for n in (0, 1)), "zeros: DEPTH not at its lowest value")
     elif name == "late_tone":
         engages = [e for e in events if e[0] & 1]
         res.expect(engages and engages[0][1] >= 204600,
