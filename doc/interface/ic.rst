@@ -146,27 +146,28 @@ Measured behaviour
 With the control word 0x461 and the reset values of the shared registers (HOLD 128 in
 ``test-ic-tones``), ``make test-ic`` measured the following on 8-bit input. A tone 40 dB
 above the noise, quantized like the front-end stream, at 31 kHz, 5.3 MHz, -12.7 MHz,
-20.1 MHz or -20.3 MHz settles 2,351 to 2,402 samples after its onset, against 81,840 for
+20.1 MHz or -20.3 MHz settles 2,305 to 2,355 samples after its onset, against 81,840 for
 target 4. It is suppressed by 22.6 to 22.7 dB, where the rest is the quantization of the
 input, and FREQ is within 140 Hz of the tone (``test-ic-tones``).
 
 Two tones of equal power, together 40 dB above the noise, are taken one by each notch
-(``test-ic-equal_tones``). At 2.3 and 3.3 MHz the notches settle 2,328 and 2,583 samples
+(``test-ic-equal_tones``). At 2.3 and 3.3 MHz the notches settle 2,324 and 2,579 samples
 after the onset, FREQ is within 17 kHz of the tones and the pair is suppressed by 22.1 dB.
-When the 3.3 MHz tone vanishes, notch 1 is released 4,595 samples later and notch 0 stays
-on the other tone. At -4.1 and -3.9 MHz, 200 kHz apart, the notches settle 2,372 and 2,627
-samples after the onset, but each zero is pulled about 6 to 26 kHz towards the other tone,
-so the pair is suppressed by only 11.7 dB. Both notches are released 4,040 and 4,297
-samples after both tones vanish. Two tones 6 dB apart are suppressed by 22.5 dB
-(``test-ic-two_tones``).
+When the 3.3 MHz tone vanishes, notch 1 is released 5,587 samples later and notch 0 stays
+on the other tone. At -4.1 and -3.9 MHz, 200 kHz apart, the notches settle 2,365 and 2,620
+samples after the onset, but each zero is pulled 6 to 26 kHz towards the other tone, so
+the pair is suppressed by only 11.7 dB. After both tones vanish, notch 1 is released
+6,095 samples later and notch 0 7,142 samples later. Two tones 6 dB apart are suppressed
+by 22.5 dB (``test-ic-two_tones``).
 
 A tone sweeping at 20 MHz/ms through 30 MHz stays engaged with 11.3 dB suppression, and
-both notches are released 2,364 samples after it vanishes (``test-ic-sweep``). White
-noise with a spread signal 25 dB below it leaves DEPTH at -79 and -83, and a tone 6 dB
-below the noise at -12 (``test-ic-weak``). 5 ms of noise engage no notch before a late
-tone does, which is then suppressed by 17.0 dB (``test-ic-late_tone``). Across a
-2,048-sample blanking burst a settled notch stays engaged and suppresses the tone by
-22.0 dB over the first 64 samples after the burst (``test-ic-held``).
+both notches are released 3,203 samples after it vanishes (``test-ic-sweep``). White
+noise with a spread signal 25 dB below it leaves DEPTH at -79 and -83, a tone 6 dB below
+the noise at -12, and zero samples at -512, and none of them engages a notch
+(``test-ic-weak``). 5 ms of noise engage no notch before a late tone does, which is then
+suppressed by 17.0 dB (``test-ic-late_tone``). Across a 2,048-sample blanking burst a
+settled notch stays engaged and suppresses the tone by 22.0 dB over the first 64 samples
+after the burst (``test-ic-held``).
 
 Held samples
 ^^^^^^^^^^^^
