@@ -97,6 +97,25 @@ $(DV_NOTCH_SWEEP): dv/gen/kg_gen.py
 	  --sat prn=2,cn0=50,doppler=-800,delay=12345,phase=0.2 \
 	  --sweep f0=-3000000,f1=3000000,db=30,start=0,stop=286440
 
+# two tones of equal power, together 40 dB above the noise (37 dB each), from 0.5 ms on, 1 MHz
+# and 200 kHz apart
+DV_NOTCH_TONES_1M := $(DV_OUT)/cases/notch_tones_1m.bin
+$(DV_NOTCH_TONES_1M): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 250000 --seed 55 --noise 0.0707 \
+	  --cw freq=1800000,db=36.99,start=20460 --cw freq=2800000,db=36.99,start=20460,phase=1.3
+DV_NOTCH_TONES_200K := $(DV_OUT)/cases/notch_tones_200k.bin
+$(DV_NOTCH_TONES_200K): dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_GEN) analog --out $@ --samples 250000 --seed 56 --noise 0.0707 \
+	  --cw freq=-4100000,db=36.99,start=20460 --cw freq=-3900000,db=36.99,start=20460,phase=2.1
+
+DV_ARGS_notch_tones_1m = --analog $(DV_NOTCH_TONES_1M) --tone-a 1800000 --tone-b 2800000 --onset 20460 --pull 30000
+DV_DEPS_notch_tones_1m = $(DV_NOTCH_TONES_1M)
+DV_ARGS_notch_tones_200k = --analog $(DV_NOTCH_TONES_200K) --tone-a -4100000 --tone-b -3900000 --onset 20460 \
+  --pull 50000
+DV_DEPS_notch_tones_200k = $(DV_NOTCH_TONES_200K)
+
 DV_ARGS_notch_quiet = --analog $(DV_NOTCH_QUIET)
 DV_DEPS_notch_quiet = $(DV_NOTCH_QUIET)
 DV_ARGS_notch_blank = --analog $(DV_NOTCH_BLANK)
@@ -108,7 +127,8 @@ DV_DEPS_notch_sweep = $(DV_NOTCH_SWEEP)
 
 DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
-$(foreach t,notch_quiet notch_blank notch_late notch_sweep,$(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED))))
+$(foreach t,notch_quiet notch_blank notch_late notch_sweep notch_tones_1m notch_tones_200k,\
+  $(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED))))
 DV_NOTCH_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_NOTCH_TARGETS)
 

@@ -453,3 +453,90 @@ KG_TEST(notch_sweep) {
                         "after the jammer: code lock and the code phase within half a chip (%.4f)", error);
   }
 }
+
+namespace {
+
+// Two CW tones of equal power, together 40 dB above the band noise, from --onset on, with the
+// AGC's faster set-up and both notches at the canceller section's control word: each notch
+// must take one tone (FREQ within --pull Hz of its own tone) and read settled within 2 ms of
+// the onset. The port's samples are recorded and run through the model of the front end and
+// the notch cascade: each notch's settled sample must lie within one poll interval before the
+// one seen, and DEPTH, STATUS and FREQ of both notches must equal the model's at the end.
+void run_equal_tones(kg::Bench& bench, const char* name) {
+  const int band = 0;
+  if (!load_analog(bench, band, "--analog", 240000)) return;
+  double tone_a = std::atof(kgt::option("--tone-a").c_str()), tone_b = std::atof(kgt::option("--tone-b").c_str());
+  double onset = std::atof(kgt::option("--onset").c_str()), pull = std::atof(kgt::option("--pull").c_str());
+  if (!bench.checks.expect(tone_a != tone_b && onset > 0 && pull > 0, "tones, onset and pull on the command line"))
+    return;
+
+  bench.power_on();
+  enable_notches(bench, band);
+  fast_agc(bench, band);
+  bench.write(KG_IRQ_STATUS, 0xFFFFFFFF);
+  bench.fe[band].record = true;
+  bench.fe[band].enabled = true;
+  NotchWatch watch;
+  const uint64_t poll_cycles = 1000;
+  watch.run_to(bench, band, static_cast<uint64_t>(onset), poll_cycles);
+  bool early = watch.first_engaged != ~0ull;
+  watch.run_to(bench, band, bench.fe[band].analog.size() / 2, poll_cycles);
+  bench.run(40000);
+  uint32_t irq = bench.read(KG_IRQ_STATUS);
+
+  // the model on the samples the port took
+  std::vector<uint8_t>& taken = bench.fe[band].taken;
+  kgm::FrontEndModel fe(kgm::FeSettings{});
+  kgm::NotchShared shared;
+  const uint32_t ctrl = KG_IC_NOTCH_CTRL_ENABLE | KG_IC_NOTCH_CTRL_POLE(6) | KG_IC_NOTCH_CTRL_STEP(4);
+  kgm::NotchModel notch0(ctrl, shared), notch1(ctrl, shared);
+  kgm::NotchModel* models[2] = {&notch0, &notch1};
+  uint32_t floor = 0;
+  uint64_t model_settled[2] = {~0ull, ~0ull};
+  for (size_t n = 0; n < taken.size(); n++) {
+    kgm::notch_cascade(notch0, notch1, floor, fe.sample(taken[n]));
+    for (unsigned k = 0; k < 2; k++) {
+      if (!models[k]->engaged) model_settled[k] = ~0ull;
+      else if (models[k]->settle == 0 && model_settled[k] == ~0ull) model_settled[k] = n + 1;
+    }
+  }
+
+  double settle_ms[2];
+  int32_t freq[2];
+  for (unsigned k = 0; k < 2; k++) {
+    const uint32_t base = KG_IC_BASE(band) + KG_IC_NOTCH_BASE(k);
+    uint32_t status = bench.read(base + KG_IC_NOTCH_STATUS);
+    freq[k] = static_cast<int32_t>(bench.read(base + KG_IC_NOTCH_FREQ));
+    settle_ms[k] = watch.settled_at[k] == ~0ull ? -1.0 : (watch.settled_at[k] - onset) / kgs::kBandRate * 1e3;
+    double model_ms = model_settled[k] == ~0ull ? -1.0 : (model_settled[k] - onset) / kgs::kBandRate * 1e3;
+    std::printf("%s: notch %u: FREQ %d Hz, settled %.3f ms after the onset (model %.3f ms), DEPTH %d, "
+                "STATUS 0x%08x\n",
+                name, k, freq[k], settle_ms[k], model_ms, static_cast<int32_t>(bench.read(base + KG_IC_NOTCH_DEPTH)), status);
+    bench.checks.expect(status & KG_IC_NOTCH_STATUS_ENGAGED, "notch %u engaged at the end, STATUS 0x%08x", k, status);
+    bench.checks.expect(watch.settled_at[k] != ~0ull && watch.settled_at[k] <= onset + kTwoMs,
+                        "notch %u settled within 2 ms of the onset: %.3f ms", k, settle_ms[k]);
+    bench.checks.expect(model_settled[k] != ~0ull && watch.settled_at[k] != ~0ull &&
+                            watch.settled_at[k] >= model_settled[k] && watch.settled_at[k] <= model_settled[k] + 300,
+                        "notch %u settled at sample %lld, the model at %lld", k,
+                        static_cast<long long>(watch.settled_at[k]), static_cast<long long>(model_settled[k]));
+    kgt::expect_read(bench, base + KG_IC_NOTCH_DEPTH, static_cast<uint32_t>(models[k]->depth), "NOTCH_DEPTH");
+    kgt::expect_read(bench, base + KG_IC_NOTCH_STATUS, models[k]->status(), "NOTCH_STATUS");
+    kgt::expect_read(bench, base + KG_IC_NOTCH_FREQ, static_cast<uint32_t>(models[k]->frequency()), "NOTCH_FREQ");
+  }
+
+  // one tone each
+  bool straight = std::fabs(freq[0] - tone_a) <= pull && std::fabs(freq[1] - tone_b) <= pull;
+  bool crossed = std::fabs(freq[0] - tone_b) <= pull && std::fabs(freq[1] - tone_a) <= pull;
+  bench.checks.expect(straight || crossed, "one notch on each tone: FREQ %d and %d Hz, tones %.0f and %.0f Hz, %.0f Hz "
+                      "allowed", freq[0], freq[1], tone_a, tone_b, pull);
+  bench.checks.expect(!early, "no notch engaged before the onset");
+  bench.checks.expect(irq & KG_IRQ_IC(band, KG_IC_EVT_ENGAGE), "ENGAGE event, IRQ_STATUS 0x%08x", irq);
+  bench.checks.expect(taken.size() == bench.fe[band].delivered, "%zu samples recorded, %llu delivered", taken.size(),
+                      static_cast<unsigned long long>(bench.fe[band].delivered));
+}
+
+}  // namespace
+
+KG_TEST(notch_tones_1m) { run_equal_tones(bench, "notch_tones_1m"); }
+
+KG_TEST(notch_tones_200k) { run_equal_tones(bench, "notch_tones_200k"); }
