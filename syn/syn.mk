@@ -120,3 +120,50 @@ $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
 
 $(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
 	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages)
+
+# gate level: the small build's whole top, synthesized, under the top-level testbench and from X
+GATE_OUT = $(SYN_OUT)/gate
+GATE_NETLIST = $(GATE_OUT)/syn/kg_top.v
+
+.PHONY: gate-synth
+
+gate-synth: $(GATE_NETLIST)
+
+GATE_CELL_MODELS = $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(SYN_PLATFORM)/verilog/stdcell/empty.v
+GATE_INCLUDES = +incdir+$(RTL_DIR)/include +incdir+$(RTL_DIR)/include/small
+GATE_RESET_TB = dv/gate/kg_gate_reset_tb.sv
+
+.PHONY: gate-reset gate-reset-rtl
+
+# the netlist from X: timing checks off, so a flop holds X until its reset or data clears it
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(GATE_OUT)/logs
+	$(call DV_CHECK_RUN,$(call sim_run,kg_gate_reset_tb,1,-nospecify $(GATE_INCLUDES) \
+	  $(GATE_RESET_TB) $(GATE_NETLIST) $(GATE_CELL_MODELS) -F $(RTL_DIR)/lib/models/models.f),\
+	  $(GATE_OUT)/logs/gate-reset.log,gate_reset)
+
+# the same bench on the RTL of the small build, four states and no random start
+gate-reset-rtl:
+	$(call DV_CHECK_RUN,$(call sim_run,kg_gate_reset_tb,1,$(GATE_RESET_TB) -F $(FILELIST_small)),\
+	  $(GATE_OUT)/logs/gate-reset-rtl.log,gate_reset)
+
+$(GATE_NETLIST): $(DV_RTL) syn/kg_top.sdc
+	@$(call synth_run,kg_top,$(GATE_OUT)/syn,syn/kg_top.sdc,$(FILELIST_small))
+
+# the top-level testbench on the netlist, through the simulator's Verilator front end
+GATE_BENCH = $(GATE_OUT)/bench/kg_top_bench
+GATE_TOP_TEST = regs
+
+.PHONY: gate-top
+
+$(GATE_BENCH): $(GATE_NETLIST) $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS)
+	@mkdir -p $(dir $@)
+	$(SIM_VERILATE) $(call DV_VFLAGS,small) -Mdir $(dir $@) -o kg_top_bench $(GATE_INCLUDES) \
+	  $(GATE_NETLIST) $(GATE_CELL_MODELS) -F $(RTL_DIR)/lib/models/models.f \
+	  $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP)) > $(GATE_OUT)/bench.log 2>&1 \
+	  || { grep -m 20 -E '%(Error|Warning)' $(GATE_OUT)/bench.log; exit 1; }
+
+gate-top: $(GATE_BENCH)
+	$(call DV_CHECK_RUN,$(GATE_BENCH) --test $(GATE_TOP_TEST) --seed 1 $(call DV_RANDOM_STATE,1),\
+	  $(GATE_OUT)/logs/gate-top-$(GATE_TOP_TEST).log,$(GATE_TOP_TEST))
