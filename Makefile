@@ -16,6 +16,12 @@ TOP_TESTS :=
 .DEFAULT_GOAL := all
 include tools/tools.mk
 
+# every simulator run of a make target is timed into $(BUILD)/times.tsv under the target's
+# name, and fails after DV_TIMEOUT seconds
+DV_SIM_TOOL := $(SIM)
+SIM = $(PYTHON) $(abspath dv/timed.py) --table $(abspath $(BUILD))/times.tsv --timeout $(DV_TIMEOUT) \
+  --label $@ -- $(DV_SIM_TOOL)
+
 .PHONY: all lint test unit-test top-test mutants simrate clean
 
 all: lint elab test

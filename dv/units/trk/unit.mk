@@ -32,8 +32,8 @@ TRK_FIGURES = grep -E '^(jitter|C/N0 estimate|pull-in)'
 $(TRK_VL_BIN): $(filter-out +% -F,$(TRK_SOURCES)) $(wildcard rtl/trk/*.v rtl/trk/*.vh) \
   $(RTL_DIR)/lint_waivers.vlt
 	mkdir -p $(TRK_VL_OUT)
-	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  --timescale 1ns/1ps -O2 -j 3 --top-module tb_trk -Mdir $(TRK_VL_OUT)/obj -o tb_trk \
+	+$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps -O2 --top-module tb_trk -Mdir $(TRK_VL_OUT)/obj -o tb_trk \
 	  $(CURDIR)/$(RTL_DIR)/lint_waivers.vlt $(TRK_SOURCES) > $(TRK_VL_OUT)/build.log 2>&1 \
 	  || { grep -E '^%(Error|Warning)' $(TRK_VL_OUT)/build.log | head -20; exit 1; }
 
