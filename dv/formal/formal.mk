@@ -96,7 +96,8 @@ formal-corr:
 	$(call formal_all,$(addprefix formal-proof-,$(filter corr_sched.%,$(FORMAL_PROOFS))) \
 	  $(addprefix formal-sim-,$(filter sched_%,$(FORMAL_SIMS))))
 
-# each planted fault, on a copy of the RTL, must fail its proof and its simulator run
+# each planted fault, on a copy of the RTL, must fail its proof and its simulator run;
+# PLANTED names a subset
 formal-planted: formal-sby
 	SBY="$(SBY)" SIM_RUN="$(SIM) $(SIM_FLAGS)" SCHED_RTL="$(FORMAL_SCHED_RTL)" \
-	  bash $(FORMAL_DIR)/planted.sh $(FORMAL_BUILD)
+	  bash $(FORMAL_DIR)/planted.sh $(FORMAL_BUILD) $(PLANTED)

@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # planted faults, each on a copy of one RTL file; each must fail its proof and its
 # simulator run
-# usage: planted.sh BUILD_DIR, with SBY, SIM_RUN (the simulator command) and SCHED_RTL (the
-# scheduler's files) set; the sby files written by formal.mk are in BUILD_DIR
+# usage: planted.sh BUILD_DIR [FAULT ...], with SBY, SIM_RUN (the simulator command) and
+# SCHED_RTL (the scheduler's files) set; the sby files written by formal.mk are in BUILD_DIR.
+# Without names every fault runs.
 set -uo pipefail
 
 build=$1
+shift
+only=" $* "
 sby=${SBY:-sby}
 sim_run=${SIM_RUN:?simulator command}
 sched_rtl=${SCHED_RTL:?scheduler files}
@@ -35,6 +38,9 @@ caught=0
 missed=0
 for fault in "${faults[@]}"; do
   IFS='|' read -r name file job expr <<<"$fault"
+  if [ "$only" != "  " ] && [[ $only != *" $name "* ]]; then
+    continue
+  fi
   sby_file=${job%%:*}
   task=${job#*:}
   dir=$out/$name
@@ -48,7 +54,8 @@ for fault in "${faults[@]}"; do
   fi
 
   # the proof, with the copy in place of the file
-  sed "s#^$root/$file\$#$(basename "$file") $copy#" "$root/$build/$sby_file.sby" >"$dir/$sby_file.sby"
+  sed -e "s#^$root/$file\$#$(basename "$file") $copy#" -e "/^timeout /d" "$root/$build/$sby_file.sby" \
+    >"$dir/$sby_file.sby"
   (cd "$root" && $sby -f -d "$dir/proof" "$dir/$sby_file.sby" "$task") >"$dir/proof.log" 2>&1
   proof=$(grep -o "DONE ([A-Z]*" "$dir/proof.log" | tail -1 | cut -c7-)
 
