@@ -353,8 +353,7 @@ the steps, and the sum T of t_m over all boundaries their common part. Let t_min
 smallest t_m. A data-bit flip is flagged (result bit 22) when all of these hold:
 
 * t_min < 0;
-* 4 (P - 1) t_min + 3 S < 0, so t_min lies further below zero than three quarters of
-  the mean |q_m|;
+* (P - 1) t_min + S < 0, so t_min lies further below zero than the mean |q_m|;
 * 2 T > 3 S, so the window holds a signal.
 
 F is then the lowest m with t_m = t_min. Every y(n) with n >= 64F is negated before the

@@ -53,6 +53,9 @@ module kg_acq_chirp_flip #(
   reg signed [Q_W-1:0] wq_im;
   reg signed [ACC_W-1:0] lowest;
   reg [3:0] candidate;
+  reg sum_low_step;
+  reg sum_high_step;
+  reg [5:0] finish;
   reg signed [ACC_W-1:0] along_q;
   reg [ACC_W-1:0] across_q;
   reg [SUM_W-1:0] along_sum;
@@ -202,8 +205,16 @@ module kg_acq_chirp_flip #(
       flip <= 1'b0;
       boundary <= 4'd0;
       candidate <= 4'd0;
+      sum_low_step <= 1'b0;
+      sum_high_step <= 1'b0;
+      finish <= 6'd0;
     end else begin
       done <= 1'b0;
+
+      // registered steps of the sums, so that no count decode sits in front of an add
+      sum_low_step <= (state == ST_TEST) && (term == 5'd21);
+      sum_high_step <= sum_low_step;
+      finish <= {finish[4:0], (state == ST_TEST) && (term == 5'd23) && (item == ms_count - 1'b1)};
       op_valid <= step_issue || test_issue;
       case (state)
         ST_IDLE: begin
@@ -257,18 +268,16 @@ module kg_acq_chirp_flip #(
           end
         end
 
-        // the lowest step must lie further below zero than three quarters of the mean step
-        // across, and the steps along must exceed one and a half times those across; the
-        // sums take two counts each, the decision is made at count 5
+        // the lowest step must lie further below zero than the mean step across, and the steps
+        // along must exceed one and a half times those across; the sums take two cycles each,
+        // the decision is made in the sixth
         ST_DECIDE: begin
-          term <= term + 1'b1;
-          if (term == 5'd5) begin
+          if (finish[5]) begin
             if ((candidate != 4'd0) && threshold[SUM_W-1] && !margin[SUM_W-1] &&
                 (margin != {SUM_W{1'b0}})) begin
               flip <= 1'b1;
               boundary <= candidate;
             end
-            term  <= 5'd0;
             state <= ST_END;
           end
         end
@@ -325,47 +334,47 @@ module kg_acq_chirp_flip #(
       along_q  <= test;
       across_q <= across_abs;
     end
-    if (state == ST_TEST && term == 5'd22) begin
+    if (sum_low_step) begin
       {along_carry, along_sum[SUM_HALF-1:0]} <= {1'b0, along_sum[SUM_HALF-1:0]} +
           {1'b0, along_wide[SUM_HALF-1:0]};
       {across_carry, across_sum[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
           {1'b0, across_wide[SUM_HALF-1:0]};
     end
-    if (state == ST_TEST && term == 5'd23) begin
+    if (sum_high_step) begin
       along_sum[SUM_W-1:SUM_HALF] <= along_sum[SUM_W-1:SUM_HALF] +
           along_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, along_carry};
       across_sum[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
           across_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, across_carry};
     end
 
-    // 4 (P - 1) times the lowest step as 32 + 4 or 8 + 4 times it, the windows having 9 or 3
+    // P - 1 times the lowest step as 8 + 1 or 2 + 1 times it, the windows having 9 or 3
     // boundaries, and three times the sum across; then the threshold sum and the margin of
     // twice the sum along over three times the sum across, each add in two halves
-    if (state == ST_DECIDE && term == 5'd0) begin
-      scaled_a <= (ms_count > 4'd4) ? (lowest_wide << 5) : (lowest_wide << 3);
-      scaled_b <= lowest_wide << 2;
+    if (finish[0]) begin
+      scaled_a <= (ms_count > 4'd4) ? (lowest_wide << 3) : (lowest_wide << 1);
+      scaled_b <= lowest_wide;
     end
-    if (state == ST_DECIDE && term == 5'd1) begin
+    if (finish[1]) begin
       {scaled_carry, lowest_scaled[SUM_HALF-1:0]} <= {1'b0, scaled_a[SUM_HALF-1:0]} +
           {1'b0, scaled_b[SUM_HALF-1:0]};
       {three_carry, across_three[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
           {1'b0, across_sum[SUM_HALF-2:0], 1'b0};
     end
-    if (state == ST_DECIDE && term == 5'd2) begin
+    if (finish[2]) begin
       lowest_scaled[SUM_W-1:SUM_HALF] <= scaled_a[SUM_W-1:SUM_HALF] +
           scaled_b[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, scaled_carry};
       across_three[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
           across_sum[SUM_W-2:SUM_HALF-1] + {{(SUM_HALF - 1) {1'b0}}, three_carry};
     end
-    if (state == ST_DECIDE && term == 5'd3) begin
+    if (finish[3]) begin
       {threshold_carry, threshold[SUM_HALF-1:0]} <= {1'b0, lowest_scaled[SUM_HALF-1:0]} +
-          {1'b0, across_three[SUM_HALF-1:0]};
+          {1'b0, across_sum[SUM_HALF-1:0]};
       {margin_carry, margin[SUM_HALF-1:0]} <= {1'b0, along_two[SUM_HALF-1:0]} +
           {1'b0, three_not[SUM_HALF-1:0]} + {{SUM_HALF{1'b0}}, 1'b1};
     end
-    if (state == ST_DECIDE && term == 5'd4) begin
+    if (finish[4]) begin
       threshold[SUM_W-1:SUM_HALF] <= lowest_scaled[SUM_W-1:SUM_HALF] +
-          across_three[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, threshold_carry};
+          across_sum[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, threshold_carry};
       margin[SUM_W-1:SUM_HALF] <= along_two[SUM_W-1:SUM_HALF] +
           three_not[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, margin_carry};
     end

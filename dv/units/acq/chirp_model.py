@@ -105,7 +105,7 @@ def flip_sums(y_re, y_im):
         if test[m] < lowest:
             lowest = int(test[m])
             boundary = m + 1
-    if 4 * (ms - 1) * lowest + 3 * noise >= 0 or 2 * along <= 3 * noise:
+    if (ms - 1) * lowest + noise >= 0 or 2 * along <= 3 * noise:
         boundary = 0
     return boundary, test, across, noise, along
 

@@ -67,7 +67,7 @@ def main():
             if boundary:
                 flagged[offset].append(label)
             # the lowest step in units of the flag threshold: the flag needs more than 1
-            ratio = -4 * (len(test)) * int(test.min()) / (3 * noise) if noise else -np.inf
+            ratio = -len(test) * int(test.min()) / noise if noise else -np.inf
             if ratio > worst[0]:
                 worst = (ratio, label, offset)
             if offset == 0 and (boundary != 0) != bool((words[0] >> 22) & 1):

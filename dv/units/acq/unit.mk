@@ -33,7 +33,7 @@ define acq_directed
 endef
 
 .PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-energy-proof \
-  acq-flip-margin
+  acq-flip-margin acq-flip-study
 
 test-acq:
 	@mkdir -p $(ACQ_BUILD)
@@ -87,6 +87,11 @@ test-acq-target1:
 
 test-acq-target1-100:
 	$(call acq_target1,100)
+
+# flip test of the model on windows of its own at 40 and 45 dB-Hz, with and without a flip
+acq-flip-study:
+	$(PYTHON) $(ACQ_DIR)/flip_study.py --cn0 40
+	$(PYTHON) $(ACQ_DIR)/flip_study.py --cn0 45 --count 200 --first 20000
 
 # flip test of the detected target 1 trials with the code wiped at the job's delay and one
 # sample either side, from the records and snapshots of a trial run
