@@ -91,18 +91,29 @@ void soft_reset_held(kg::Bench& bench, const char* when, const std::function<voi
                       "%s: %zu unit reads, %u refused while the units were held, reset value read after", when,
                       reads.size(), refused);
 
-  // the drain issued nothing and every accepted burst was answered before the reset step
+  // The abort step writes the status 7 records and lets a load go on, and it ends once the
+  // result buffer is empty, that is one cycle after the last result record's OKAY response.
+  // From two cycles after that response the drain must issue nothing.
   uint64_t done_cycle = watch.irq_cycle - 1;
+  uint64_t abort_end = ctrl_cycle;
+  for (const kg::WriteRecord& write : bench.mem.writes) {
+    if (write.id != KG_RING_RESULT || write.b_cycle <= ctrl_cycle || write.b_cycle >= done_cycle) continue;
+    // the response is taken at the first B handshake from the cycle it was ready
+    uint64_t taken = UINT64_MAX;
+    for (uint64_t cycle : bench.mem.b_handshakes)
+      if (cycle >= write.b_cycle) taken = std::min(taken, cycle);
+    abort_end = std::max(abort_end, (taken == UINT64_MAX ? write.b_cycle : taken) + 2);
+  }
   for (size_t i = aw_before; i < bench.mem.aw_handshakes.size(); i++)
-    bench.checks.expect(bench.mem.aw_handshakes[i] <= ctrl_cycle || bench.mem.aw_handshakes[i] >= done_cycle,
-                        "%s: write burst issued @%llu during the soft reset (@%llu to @%llu)", when,
+    bench.checks.expect(bench.mem.aw_handshakes[i] <= abort_end || bench.mem.aw_handshakes[i] >= done_cycle,
+                        "%s: write burst issued @%llu during the drain (@%llu to @%llu)", when,
                         static_cast<unsigned long long>(bench.mem.aw_handshakes[i]),
-                        static_cast<unsigned long long>(ctrl_cycle), static_cast<unsigned long long>(done_cycle));
+                        static_cast<unsigned long long>(abort_end), static_cast<unsigned long long>(done_cycle));
   for (size_t i = ar_before; i < bench.mem.ar_handshakes.size(); i++)
-    bench.checks.expect(bench.mem.ar_handshakes[i] <= ctrl_cycle || bench.mem.ar_handshakes[i] >= done_cycle,
-                        "%s: read burst issued @%llu during the soft reset (@%llu to @%llu)", when,
+    bench.checks.expect(bench.mem.ar_handshakes[i] <= abort_end || bench.mem.ar_handshakes[i] >= done_cycle,
+                        "%s: read burst issued @%llu during the drain (@%llu to @%llu)", when,
                         static_cast<unsigned long long>(bench.mem.ar_handshakes[i]),
-                        static_cast<unsigned long long>(ctrl_cycle), static_cast<unsigned long long>(done_cycle));
+                        static_cast<unsigned long long>(abort_end), static_cast<unsigned long long>(done_cycle));
   uint64_t last_response = 0;
   for (uint64_t cycle : bench.mem.b_handshakes)
     if (cycle < done_cycle) last_response = std::max(last_response, cycle);

@@ -127,7 +127,7 @@ class Traffic {
   // blocked that long first, and release() then unblocks it. must_abort_from marks the pending
   // jobs from that position in the pending list on as ones that must end with status 7.
   void soft_reset(const char* when, uint64_t hold_cycles = 0, const std::function<void()>& release = nullptr,
-                  size_t must_abort_from = SIZE_MAX, bool probe = false) {
+                  size_t must_abort_from = SIZE_MAX, bool probe = false, bool ring_blocked = true) {
     bench_.write(KG_IRQ_STATUS, KG_IRQ_SOFT_RESET_DONE | KG_IRQ_ACQ(KG_ACQ_EVT_JOB_DONE) | KG_IRQ_RESULT);
     uint32_t visible = bench_.read(kRing + KG_RING_WR_INDEX);
     for (size_t i = visible; i < accepted.size(); i++) {
@@ -157,7 +157,7 @@ class Traffic {
       uint32_t status = bench_.read(KG_STATUS);
       bench_.checks.expect(status & KG_STATUS_SOFT_RST_BUSY,
                            "%s: SOFT_RST_BUSY holds while the result ring is blocked, STATUS 0x%08x", when, status);
-      kgt::expect_read(bench_, kRing + KG_RING_WR_INDEX, wr_before, "WR_INDEX of the blocked ring");
+      if (ring_blocked) kgt::expect_read(bench_, kRing + KG_RING_WR_INDEX, wr_before, "WR_INDEX of the blocked ring");
       if (release) release();
     }
 
@@ -249,7 +249,7 @@ KG_TEST(host_softrst_jobs) {
                   "100 read beats");
   bench.run(50);
   traffic.accepted.back().must_abort = true;
-  traffic.soft_reset("load with held read bursts", 2000, [&] { bench.mem.r_beat_stop = -1; });
+  traffic.soft_reset("load with held read bursts", 2000, [&] { bench.mem.r_beat_stop = -1; }, SIZE_MAX, false, false);
 
   // a full queue behind a load, without and with FLUSH
   for (int with_flush = 0; with_flush < 2; with_flush++) {
