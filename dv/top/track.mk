@@ -1,33 +1,23 @@
-# target 3 through the top level: 200 ms of live L1 samples with 24 satellites, eight at each
-# of 35, 40 and 45 dB-Hz, tracked by the 15 Hz PLL on 1 ms dumps; 90 million core cycles in
-# Verilator on the large build took 58 minutes of processor time (97 minutes on a loaded
-# machine), so it runs outside make test
+# target 3 through the top level: 200 ms of live L1 samples with 12 satellites, four at each
+# of 35, 40 and 45 dB-Hz, tracked by the 15 Hz PLL on 1 ms dumps, outside make test for its
+# 90 million core cycles. The Dopplers lie 1000/12 Hz apart modulo 1 kHz, so that no two
+# satellites beat within 83 Hz of a multiple of 1 kHz, where the C/A codes' cross-correlation
+# lines would fall inside the loop's bandwidth and add to the thermal jitter
+# (target3_xcorr.py predicts the pooled ratios of a list).
 DV_TRACK_T3_BAND := $(DV_OUT)/cases/track_target3_band.bin
 DV_TRACK_T3_SATS := \
-  --sat prn=1,cn0=35,doppler=-3663.5,delay=7919,phase=0.1,data=1,bit_offset=0 \
-  --sat prn=2,cn0=40,doppler=-3326.5,delay=15838,phase=1.0,data=1,bit_offset=1 \
-  --sat prn=3,cn0=45,doppler=-2989.5,delay=23757,phase=1.9,data=1,bit_offset=2 \
-  --sat prn=4,cn0=35,doppler=-2652.5,delay=31676,phase=2.8,data=1,bit_offset=3 \
-  --sat prn=5,cn0=40,doppler=-2315.5,delay=39595,phase=3.7,data=1,bit_offset=4 \
-  --sat prn=6,cn0=45,doppler=-1978.5,delay=6594,phase=4.6,data=1,bit_offset=5 \
-  --sat prn=7,cn0=35,doppler=-1641.5,delay=14513,phase=5.5,data=1,bit_offset=6 \
-  --sat prn=8,cn0=40,doppler=-1304.5,delay=22432,phase=0.12,data=1,bit_offset=7 \
-  --sat prn=9,cn0=45,doppler=-967.5,delay=30351,phase=1.02,data=1,bit_offset=8 \
-  --sat prn=10,cn0=35,doppler=-630.5,delay=38270,phase=1.92,data=1,bit_offset=9 \
-  --sat prn=11,cn0=40,doppler=-293.5,delay=5269,phase=2.82,data=1,bit_offset=10 \
-  --sat prn=12,cn0=45,doppler=43.5,delay=13188,phase=3.72,data=1,bit_offset=11 \
-  --sat prn=13,cn0=35,doppler=380.5,delay=21107,phase=4.62,data=1,bit_offset=12 \
-  --sat prn=14,cn0=40,doppler=717.5,delay=29026,phase=5.52,data=1,bit_offset=13 \
-  --sat prn=15,cn0=45,doppler=1054.5,delay=36945,phase=0.14,data=1,bit_offset=14 \
-  --sat prn=16,cn0=35,doppler=1391.5,delay=3944,phase=1.04,data=1,bit_offset=15 \
-  --sat prn=17,cn0=40,doppler=1728.5,delay=11863,phase=1.94,data=1,bit_offset=16 \
-  --sat prn=18,cn0=45,doppler=2065.5,delay=19782,phase=2.84,data=1,bit_offset=17 \
-  --sat prn=19,cn0=35,doppler=2402.5,delay=27701,phase=3.74,data=1,bit_offset=18 \
-  --sat prn=20,cn0=40,doppler=2739.5,delay=35620,phase=4.64,data=1,bit_offset=19 \
-  --sat prn=21,cn0=45,doppler=3076.5,delay=2619,phase=5.54,data=1,bit_offset=0 \
-  --sat prn=22,cn0=35,doppler=3413.5,delay=10538,phase=0.16,data=1,bit_offset=1 \
-  --sat prn=23,cn0=40,doppler=3750.5,delay=18457,phase=1.06,data=1,bit_offset=2 \
-  --sat prn=24,cn0=45,doppler=4087.5,delay=26376,phase=1.96,data=1,bit_offset=3
+  --sat prn=1,cn0=35,doppler=-5000.0,delay=7919,phase=0.1,data=1,bit_offset=0 \
+  --sat prn=2,cn0=40,doppler=-3916.7,delay=15838,phase=1.0,data=1,bit_offset=1 \
+  --sat prn=3,cn0=45,doppler=-2833.3,delay=23757,phase=1.9,data=1,bit_offset=2 \
+  --sat prn=4,cn0=35,doppler=-1750.0,delay=31676,phase=2.8,data=1,bit_offset=3 \
+  --sat prn=5,cn0=40,doppler=-666.7,delay=39595,phase=3.7,data=1,bit_offset=4 \
+  --sat prn=6,cn0=45,doppler=416.7,delay=6594,phase=4.6,data=1,bit_offset=5 \
+  --sat prn=7,cn0=35,doppler=1500.0,delay=14513,phase=5.5,data=1,bit_offset=6 \
+  --sat prn=8,cn0=40,doppler=2583.3,delay=22432,phase=0.12,data=1,bit_offset=7 \
+  --sat prn=9,cn0=45,doppler=3666.7,delay=30351,phase=1.02,data=1,bit_offset=8 \
+  --sat prn=10,cn0=35,doppler=4750.0,delay=38270,phase=1.92,data=1,bit_offset=9 \
+  --sat prn=11,cn0=40,doppler=-4166.7,delay=5269,phase=2.82,data=1,bit_offset=10 \
+  --sat prn=12,cn0=45,doppler=4916.7,delay=13188,phase=3.72,data=1,bit_offset=11
 
 $(DV_TRACK_T3_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
@@ -40,6 +30,11 @@ DV_TRACK_T3_BUILD ?= large
 track-target3: $(call DV_BIN,$(DV_TRACK_T3_SIM),$(DV_TRACK_T3_BUILD)) $(DV_TRACK_T3_BAND)
 	$(call DV_CHECK_RUN,$(call DV_BIN,$(DV_TRACK_T3_SIM),$(DV_TRACK_T3_BUILD)) --test track_target3 --seed $(DV_SEED) \
 	  --band $(DV_TRACK_T3_BAND) $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-target3.log,track_target3)
+
+# the jitter ratios that thermal noise and the codes' cross-correlation predict for the list
+.PHONY: track-target3-xcorr
+track-target3-xcorr:
+	$(PYTHON) dv/top/target3_xcorr.py $(subst --sat ,--sat=,$(DV_TRACK_T3_SATS))
 
 # the top-level tests of this group share a header that top.mk does not list
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_BIN,$(s),$(b)): dv/top/top_track_util.h dv/top/kg_top_util.h)))
