@@ -19,7 +19,7 @@ DV_TRACK_T3_SATS := \
   --sat prn=11,cn0=40,doppler=-4166.7,delay=5269,phase=2.82,data=1,bit_offset=10 \
   --sat prn=12,cn0=45,doppler=4916.7,delay=13188,phase=3.72,data=1,bit_offset=11
 
-$(DV_TRACK_T3_BAND): dv/gen/kg_gen.py
+$(DV_TRACK_T3_BAND): dv/gen/kg_gen.py dv/top/track.mk
 	@mkdir -p $(dir $@)
 	$(DV_GEN) track --out $@ --samples 8200000 --seed 33 $(DV_TRACK_T3_SATS)
 
