@@ -16,6 +16,7 @@ import shutil
 import subprocess
 import sys
 import concurrent.futures
+import time
 
 TABLE_FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
@@ -173,6 +174,12 @@ KILL_WORDS = re.compile(r"(assertion failed|assert.*fail|watchdog|\$error|%Error
 
 
 def run_one(row, root, build, timeout):
+    start = time.monotonic()
+    row, verdict, log_path = test_one(row, root, build, timeout)
+    return row, verdict, log_path, time.monotonic() - start
+
+
+def test_one(row, root, build, timeout):
     dest = os.path.join(build, "m%s" % row["id"], "src")
     copy_tree(root, dest)
     path = os.path.join(dest, row["file"])
@@ -220,16 +227,20 @@ def run(args):
     if not rows:
         sys.exit("no mutants for units %s" % " ".join(args.units))
     os.makedirs(args.build, exist_ok=True)
+    waived = {row["id"] for row in read_table(args.waivers)} if args.waivers else set()
+    proved = {row["id"]: row["proof"] for row in read_table(args.equivalent)} if args.equivalent else {}
+    # a survivor runs every case of its test, so the listed survivors start first and the
+    # short runs of killed rows fill the jobs behind them
+    rows.sort(key=lambda row: row["id"] not in waived and row["id"] not in proved)
+    started = time.monotonic()
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.root, args.build, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             outcomes.append(future.result())
     outcomes.sort(key=lambda item: int(item[0]["id"]))
-    waived = {row["id"] for row in read_table(args.waivers)} if args.waivers else set()
-    proved = {row["id"]: row["proof"] for row in read_table(args.equivalent)} if args.equivalent else {}
     bad = 0
-    for row, verdict, log_path in outcomes:
+    for row, verdict, log_path, seconds in outcomes:
         note = ""
         if verdict != "killed":
             if row["id"] in proved and verdict == "survived":
@@ -238,8 +249,10 @@ def run(args):
                 note = " (waived)"
             else:
                 bad += 1
-        print("mutant %s %s %s:%s %s%s" % (row["id"], row["unit"], row["file"], row["line"], verdict, note))
-    killed = sum(1 for _, verdict, _ in outcomes if verdict == "killed")
+        print("mutant %s %s %s:%s %s%s, %d s" % (row["id"], row["unit"], row["file"], row["line"], verdict,
+                                             note, seconds))
+    killed = sum(1 for _, verdict, _, _ in outcomes if verdict == "killed")
+    print("mutants: wall time %d s at %d jobs" % (time.monotonic() - started, args.jobs))
     print("mutants: %d passed, %d failed" % (killed, len(outcomes) - killed))
     return 1 if bad else 0
 
