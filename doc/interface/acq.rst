@@ -572,7 +572,8 @@ the AGC at its reset values. In every trial the peak lay in a bin raised by the 
 products, away from the satellite, at 6.83 to 8.59 times the mean of the surface, so every
 one passed the CFAR test at 6.0 without the refusal. Its bin sum was 2.75 to 3.59 times the
 smallest, and every peak was refused. The satellite's cell was the peak in none of the
-trials, so it was not detected either. Its post-correlation SNR under the tone is 15.0 dB
+trials, so it was not detected either. In the same 100 trials without the tone no peak's bin
+was refused, and its bin sum was at most 1.070 times the smallest. Its post-correlation SNR under the tone is 15.0 dB
 below that of the same trials without it (``make acq-tone-loss``, front-end section).
 
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
