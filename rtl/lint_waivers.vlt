@@ -54,6 +54,10 @@ lint_off -rule WIDTHTRUNC -file "*corr/kg_corr_*.v" -match "*requires * bit inde
 lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_*.v" -match "*chan'?5:4?"
 // correlator: the accumulators wrap, so the carry out of their adders is not used
 lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_lane_acc.v" -match "*'sum_?'*"
+// correlator: the carrier high word and the latch's copies of it wrap, and the code mixed rate
+// sum stays below 2^32, so the carry out of their adders is not used
+lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_lane_nco.v" -match "*'*_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_lane_latch.v" -match "*'lat_hi*_sum'*"
 // correlator: the context and command layouts are shared by several modules, each using its own fields
 lint_off -rule UNUSEDPARAM -file "*corr/kg_corr_*.vh" -match "*"
 // reset synchronizers: the last stage drives asynchronous resets while the earlier stages

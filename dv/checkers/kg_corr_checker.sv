@@ -181,6 +181,7 @@ module kg_corr_lane_checker (
     input logic step,
     input logic applied,
     input logic due_q,
+    input logic apply0_q,
     input logic epoch0_q,
     input logic epoch1,
     input logic [31:0] frac_q,
@@ -188,6 +189,8 @@ module kg_corr_lane_checker (
     input logic [15:0] last_chip_q,
     input logic [31:0] carr_lo_q,
     input logic [31:0] carr_hi_q,
+    input logic carr_up_q,
+    input logic carr_down_q,
     input logic [31:0] code_a,
     input logic [31:0] code_b,
     input logic [31:0] carr_a,
@@ -199,7 +202,8 @@ module kg_corr_lane_checker (
     input logic acc_dump_new,
     input logic dump_valid,
     input logic dump_ack,
-    input logic service_start
+    input logic service_start,
+    input logic save_valid
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -214,17 +218,24 @@ module kg_corr_lane_checker (
   update_at_epoch :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) step && applied |-> due_q && (epoch0_q || epoch1));
 
+  // the registered apply flag of the pair's first sample follows its definition
+  apply0_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) apply0_q == (epoch0_q && due_q));
+
   // code and carrier phase advance by exactly the rates in force over the pair
   logic [63:0] code_total;
   logic [63:0] period_len;
   logic [63:0] code_next;
   logic [63:0] carr_next;
+  logic [31:0] carr_hi_now;
 
+  // the high word register trails by the carry or borrow of the last pair step
   always_comb begin
+    carr_hi_now = carr_hi_q + {31'd0, carr_up_q} - {31'd0, carr_down_q};
     period_len = {15'd0, last_chip_q + 17'd1, 32'd0};
     code_total = {16'd0, chip_q, frac_q} + {33'd0, code_a[30:0]} + {33'd0, code_b[30:0]};
     code_next  = (code_total >= period_len) ? code_total - period_len : code_total;
-    carr_next  = {carr_hi_q, carr_lo_q} + {{32{carr_a[31]}}, carr_a} + {{32{carr_b[31]}}, carr_b};
+    carr_next  = {carr_hi_now, carr_lo_q} + {{32{carr_a[31]}}, carr_a} + {{32{carr_b[31]}}, carr_b};
   end
 
   code_phase_step :
@@ -234,9 +245,14 @@ module kg_corr_lane_checker (
   ));
   carrier_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) step && !cancel |=>
-      {carr_hi_q, carr_lo_q} == $past(
+      {carr_hi_now, carr_lo_q} == $past(
       carr_next
   ));
+
+  carrier_carry_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !(carr_up_q && carr_down_q));
+  carrier_settled_at_save :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) save_valid |-> !carr_up_q && !carr_down_q);
 
   // the one-entry dump and latch registers are free when a new one is formed
   dump_register_free :
@@ -313,6 +329,7 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .step(step),
     .applied(applied),
     .due_q(u_nco.due_q),
+    .apply0_q(u_nco.apply0_q),
     .epoch0_q(epoch0_q),
     .epoch1(epoch1),
     .frac_q(frac_q),
@@ -320,6 +337,8 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .last_chip_q(last_chip_q),
     .carr_lo_q(carr_lo_q),
     .carr_hi_q(carr_hi_q),
+    .carr_up_q(carr_up_q),
+    .carr_down_q(carr_down_q),
     .code_a(code_a),
     .code_b(code_b),
     .carr_a(carr_a),
@@ -331,5 +350,6 @@ bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (
     .acc_dump_new(u_acc.valid_s3 & u_acc.epoch_s3),
     .dump_valid(dump_valid),
     .dump_ack(dump_ack),
-    .service_start(st_idle & svc_valid)
+    .service_start(st_idle & svc_valid),
+    .save_valid(save_valid)
 );

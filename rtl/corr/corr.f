@@ -10,6 +10,7 @@ kg_corr_lane_latch.v
 kg_corr_lane_fetch.v
 kg_corr_lane_nco.v
 kg_corr_lane.v
+kg_corr_first.v
 kg_corr_sched_pick.v
 kg_corr_sched_svc.v
 kg_corr_sched.v

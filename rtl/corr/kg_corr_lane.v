@@ -168,6 +168,8 @@ module kg_corr_lane (
   wire [RATE_W-1:0] code_rate_q;
   wire [KG_NCO_W-1:0] carr_lo_q;
   wire [KG_NCO_W-1:0] carr_hi_q;
+  wire carr_up_q;
+  wire carr_down_q;
   wire [RATE_W-1:0] carr_rate_q;
   wire [RATE_W-1:0] into_code_q;
   wire [RATE_W-1:0] into_carr_q;
@@ -374,6 +376,8 @@ module kg_corr_lane (
       .code_rate_q(code_rate_q),
       .carr_lo_q(carr_lo_q),
       .carr_hi_q(carr_hi_q),
+      .carr_up_q(carr_up_q),
+      .carr_down_q(carr_down_q),
       .carr_rate_q(carr_rate_q),
       .into_code_q(into_code_q),
       .into_carr_q(into_carr_q),
@@ -562,6 +566,8 @@ module kg_corr_lane (
       .phase0({chip_q, frac_q}),
       .phase1({chip1, frac1}),
       .carr_hi(carr_hi_q),
+      .carr_up(carr_up_q),
+      .carr_down(carr_down_q),
       .carr_lo(carr_lo_q),
       .carr_a(carr_a),
       .carr_b(carr_b),

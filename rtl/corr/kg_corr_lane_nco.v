@@ -22,6 +22,8 @@ module kg_corr_lane_nco (
     code_rate_q,
     carr_lo_q,
     carr_hi_q,
+    carr_up_q,
+    carr_down_q,
     carr_rate_q,
     into_code_q,
     into_carr_q,
@@ -73,6 +75,8 @@ module kg_corr_lane_nco (
   output reg [RATE_W-1:0] code_rate_q;
   output reg [KG_NCO_W-1:0] carr_lo_q;
   output reg [KG_NCO_W-1:0] carr_hi_q;
+  output reg carr_up_q;
+  output reg carr_down_q;
   output reg [RATE_W-1:0] carr_rate_q;
   output reg [RATE_W-1:0] into_code_q;
   output reg [RATE_W-1:0] into_carr_q;
@@ -121,7 +125,11 @@ module kg_corr_lane_nco (
 
   wire chip_end = (chip_q == last_chip);
   wire [CTX_CHIP_W-1:0] chip_inc = chip_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
-  wire apply0 = epoch0_q & due_q;
+  // the flag that the update applies at the pair's first sample, epoch0_q & due_q, is kept as
+  // a register of its own, set from the next values of both, so that its wide fan-out starts
+  // at a register rather than behind a gate
+  reg apply0_q;
+  wire apply0 = apply0_q;
 
   wire [KG_CPH_FRAC_W:0] f1_cur;
   wire [KG_CPH_FRAC_W:0] f1_new;
@@ -170,7 +178,18 @@ module kg_corr_lane_nco (
   wire epoch2 = carry2 & ~carry1 & chip_end;
   assign applied = apply0 | apply1;
 
-  assign carr_a  = apply0 ? carr_new_q : carr_rate_q;
+  wire due_next = upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
+  wire epoch0_next = load ? load_ctx[CTX_EPOCH0] : ((~prepare & step) ? epoch2 : epoch0_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply0_q <= 1'b0;
+    end else begin
+      apply0_q <= epoch0_next & due_next;
+    end
+  end
+
+  assign carr_a = apply0 ? carr_new_q : carr_rate_q;
   // the table index of the second sample needs only the top bits of its carrier phase
   wire carr_low_carry = (carr_a[24:0] > ~carr_lo_q[24:0]);
   assign carr_top1 = carr_lo_q[31:25] + carr_a[31:25] + {6'd0, carr_low_carry};
@@ -199,23 +218,62 @@ module kg_corr_lane_nco (
 
   wire [KG_NCO_W-1:0] carr_lo2 = apply0 ? carr_sum_nn[KG_NCO_W-1:0] :
       (apply1 ? carr_sum_cn[KG_NCO_W-1:0] : carr_sum_cc[KG_NCO_W-1:0]);
-  wire [KG_NCO_W-1:0] carr_hi_up = carr_hi_q + 1'b1;
-  wire [KG_NCO_W-1:0] carr_hi_down = carr_hi_q - 1'b1;
-  // the high word of each of the three steps is chosen before the epoch is known: a positive
-  // step carries into it, a negative one borrows from it unless the low word carries
-  wire [KG_NCO_W-1:0] carr_hi_cc = carr_twice_q[RATE_W] ?
-      (carr_sum_cc[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_cc[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi_cn = carr_mixed_q[RATE_W] ?
-      (carr_sum_cn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_cn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi_nn = carr_twice_new_q[RATE_W] ?
-      (carr_sum_nn[KG_NCO_W] ? carr_hi_q : carr_hi_down) :
-      (carr_sum_nn[KG_NCO_W] ? carr_hi_up : carr_hi_q);
-  wire [KG_NCO_W-1:0] carr_hi2 = apply0 ? carr_hi_nn : (apply1 ? carr_hi_cn : carr_hi_cc);
+  // the high word follows one cycle behind the low word, from the carry or borrow of each
+  // pair step, because the low word's carry and the epoch select leave no time for its add;
+  // the lane saves the context and the latch completes its high word only after that cycle
+  wire carr_up_cc = ~carr_twice_q[RATE_W] & carr_sum_cc[KG_NCO_W];
+  wire carr_up_cn = ~carr_mixed_q[RATE_W] & carr_sum_cn[KG_NCO_W];
+  wire carr_up_nn = ~carr_twice_new_q[RATE_W] & carr_sum_nn[KG_NCO_W];
+  wire carr_down_cc = carr_twice_q[RATE_W] & ~carr_sum_cc[KG_NCO_W];
+  wire carr_down_cn = carr_mixed_q[RATE_W] & ~carr_sum_cn[KG_NCO_W];
+  wire carr_down_nn = carr_twice_new_q[RATE_W] & ~carr_sum_nn[KG_NCO_W];
+  wire carr_up2 = apply0 ? carr_up_nn : (apply1 ? carr_up_cn : carr_up_cc);
+  wire carr_down2 = apply0 ? carr_down_nn : (apply1 ? carr_down_cn : carr_down_cc);
+
+  wire [KG_NCO_W:0] carr_hi_sum;
+
+  kg_corr_add32 u_add_carr_hi (
+      .a  (carr_hi_q),
+      .b  ({{(KG_NCO_W - 1) {carr_down_q}}, carr_up_q | carr_down_q}),
+      .sum(carr_hi_sum)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carr_hi_q   <= {KG_NCO_W{1'b0}};
+      carr_up_q   <= 1'b0;
+      carr_down_q <= 1'b0;
+    end else if (load) begin
+      carr_hi_q   <= load_ctx[CTX_CARR_HI+:KG_NCO_W];
+      carr_up_q   <= 1'b0;
+      carr_down_q <= 1'b0;
+    end else begin
+      carr_up_q   <= step & carr_up2;
+      carr_down_q <= step & carr_down2;
+      carr_hi_q   <= carr_hi_sum[KG_NCO_W-1:0];
+    end
+  end
+
   assign code_a = apply0 ? code_new_q : code_rate_q;
   assign code_b = applied ? code_new_q : code_rate_q;
   assign carr_b = applied ? carr_new_q : carr_rate_q;
+
+  // the mixed rate sums: the carrier's is signed, so its top bit takes the carry of the
+  // unsigned sum of the low words
+  wire [RATE_W:0] code_mixed_sum;
+  wire [RATE_W:0] carr_mixed_sum;
+
+  kg_corr_add32 u_add_code_mixed (
+      .a  ({1'b0, code_rate_q[RATE_W-2:0]}),
+      .b  ({1'b0, code_new_q[RATE_W-2:0]}),
+      .sum(code_mixed_sum)
+  );
+
+  kg_corr_add32 u_add_carr_mixed (
+      .a  (carr_rate_q),
+      .b  (carr_new_q),
+      .sum(carr_mixed_sum)
+  );
 
   // nco state
   always @(posedge clk or negedge rst_n) begin
@@ -230,7 +288,6 @@ module kg_corr_lane_nco (
       code_twice_new_q <= {RATE_W{1'b0}};
       code_mixed_q <= {RATE_W{1'b0}};
       carr_lo_q <= {KG_NCO_W{1'b0}};
-      carr_hi_q <= {KG_NCO_W{1'b0}};
       carr_rate_q <= {RATE_W{1'b0}};
       carr_new_q <= {RATE_W{1'b0}};
       carr_twice_q <= {(RATE_W + 1) {1'b0}};
@@ -245,7 +302,7 @@ module kg_corr_lane_nco (
       due_q <= 1'b0;
       late_q <= 1'b0;
     end else begin
-      due_q  <= upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
+      due_q  <= due_next;
       late_q <= (upd_dist != {KG_EPOCH_TAG_W{1'b0}});
       if (load) begin
         frac_q <= load_ctx[CTX_FRAC+:KG_CPH_FRAC_W];
@@ -255,7 +312,6 @@ module kg_corr_lane_nco (
         code_rate_q <= load_ctx[CTX_CODE_RATE+:RATE_W];
         code_new_q <= load_code_new;
         carr_lo_q <= load_ctx[CTX_CARR_LO+:KG_NCO_W];
-        carr_hi_q <= load_ctx[CTX_CARR_HI+:KG_NCO_W];
         carr_rate_q <= load_ctx[CTX_CARR_RATE+:RATE_W];
         carr_new_q <= load_carr_new;
         into_code_q <= load_into_code;
@@ -268,16 +324,18 @@ module kg_corr_lane_nco (
         // rate sums for the pair step, one add per cycle
         code_twice_q <= {code_rate_q[RATE_W-2:0], 1'b0};
         code_twice_new_q <= {code_new_q[RATE_W-2:0], 1'b0};
-        code_mixed_q <= {1'b0, code_rate_q[RATE_W-2:0]} + {1'b0, code_new_q[RATE_W-2:0]};
+        code_mixed_q <= code_mixed_sum[RATE_W-1:0];
         carr_twice_q <= {carr_rate_q, 1'b0};
         carr_twice_new_q <= {carr_new_q, 1'b0};
-        carr_mixed_q <= {carr_rate_q[RATE_W-1], carr_rate_q} + {carr_new_q[RATE_W-1], carr_new_q};
+        carr_mixed_q <= {
+          carr_rate_q[RATE_W-1] ^ carr_new_q[RATE_W-1] ^ carr_mixed_sum[RATE_W],
+          carr_mixed_sum[RATE_W-1:0]
+        };
       end else if (step) begin
         frac_q <= f2[KG_CPH_FRAC_W-1:0];
         chip_q <= chip2;
         epoch0_q <= epoch2;
         carr_lo_q <= carr_lo2;
-        carr_hi_q <= carr_hi2;
         into_code_q <= code_b;
         into_carr_q <= carr_b;
         if (epoch0_q | epoch1) begin

@@ -280,8 +280,9 @@ module kg_corr_mbox (
       end
       if (host_req) begin
         chk_pend_q <= 1'b1;
-        desc_rd_id <= (host_op == OP_RECONFIG[1:0]) ? code_of_q[host_chan[CH_AW-1:0]] :
-            host_payload[CMD_CODE_ID+:KG_CODE_ID_W];
+        desc_rd_id <= (host_op != OP_RECONFIG[1:0]) ? host_payload[CMD_CODE_ID+:KG_CODE_ID_W] :
+            (prep_take & (prep_chan[CH_AW-1:0] == host_chan[CH_AW-1:0])) ? prep_code_id :
+            code_of_q[host_chan[CH_AW-1:0]];
       end
     end
   end
@@ -409,8 +410,10 @@ module kg_corr_mbox (
         block_q[t_chan] <= t_block;
         band_q[t_chan] <= t_band_b;
       end
-      if (t_accept & (t_op == OP_START[1:0])) begin
-        code_of_q[t_chan] <= t_payload[CMD_CODE_ID+:KG_CODE_ID_W];
+      // an accepted start's code is written from the preparation's copy a cycle late, for
+      // the clock; a reconfiguration checked in that cycle takes the copy itself
+      if (prep_take) begin
+        code_of_q[prep_chan[CH_AW-1:0]] <= prep_code_id;
       end
 
 

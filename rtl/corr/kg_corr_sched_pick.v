@@ -166,25 +166,37 @@ module kg_corr_sched_pick (
   // round-robin pick, starting after the last channel granted
   reg [NCH-1:0] upper_q;
   reg [NCH-1:0] upper;
-  reg pick_valid;
+  wire pick_valid;
+  wire upper_valid;
+  wire [KG_CH_W-1:0] pick_low;
+  wire [KG_CH_W-1:0] pick_upper;
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       upper[c] = elig[c] & upper_q[c];
     end
-    pick_valid = 1'b0;
-    pick = {KG_CH_W{1'b0}};
-    for (c = NCH - 1; c >= 0; c = c - 1) begin
-      if (elig[c]) begin
-        pick_valid = 1'b1;
-        pick = c[KG_CH_W-1:0];
-      end
-    end
-    for (c = NCH - 1; c >= 0; c = c - 1) begin
-      if (upper[c]) begin
-        pick = c[KG_CH_W-1:0];
-      end
-    end
+  end
+
+  kg_corr_first #(
+      .W(NCH),
+      .INDEX_W(KG_CH_W)
+  ) u_first_low (
+      .bits (elig),
+      .any  (pick_valid),
+      .index(pick_low)
+  );
+
+  kg_corr_first #(
+      .W(NCH),
+      .INDEX_W(KG_CH_W)
+  ) u_first_upper (
+      .bits (upper),
+      .any  (upper_valid),
+      .index(pick_upper)
+  );
+
+  always @(*) begin
+    pick = upper_valid ? pick_upper : pick_low;
   end
 
   assign grant = lane_free & pick_valid;
