@@ -186,9 +186,15 @@ struct AcqSettings {
   uint32_t dwell_factor = 0x30;
 };
 
+// the bin sums of a search and whether the peak's bin was refused as interference
+struct SearchTrace {
+  std::vector<uint64_t> bin_sums;
+  bool refused = false;
+};
+
 // the search, dwell and result words of a completed job on a snapshot in the buffer
 Record search_result(const Job& job, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
-                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings);
+                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings, SearchTrace* trace = nullptr);
 
 // the words of search_result that the model predicts: all but 9 (cycles) and 15 (handoff block)
 uint16_t search_result_mask();

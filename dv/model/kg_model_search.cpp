@@ -50,7 +50,7 @@ Complex wipe(const std::vector<uint8_t>& snapshot, size_t index, uint32_t phase)
 uint16_t search_result_mask() { return static_cast<uint16_t>(0xFFFF & ~(1u << 9) & ~(1u << 15)); }
 
 Record search_result(const Job& job, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
-                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings) {
+                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings, SearchTrace* trace) {
   const unsigned size = job.rate() ? 16384 : 4096;
   const unsigned n = job.rate() ? 14 : 12;
   const unsigned ms = job.ms();
@@ -150,6 +150,10 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   // a peak in a bin raised well above the quietest one is taken as interference
   uint64_t quietest = *std::min_element(bin_sum.begin(), bin_sum.end());
   bool refused = 4 * static_cast<unsigned __int128>(bin_sum[peak_bin]) > 5 * static_cast<unsigned __int128>(quietest);
+  if (trace) {
+    trace->bin_sums = bin_sum;
+    trace->refused = refused;
+  }
 
   bool any = cell_sum != 0;
   unsigned __int128 left = static_cast<unsigned __int128>(profile[peak]) * bins << (n + 4);

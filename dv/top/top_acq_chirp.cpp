@@ -8,6 +8,9 @@ namespace {
 constexpr uint32_t kRingBase = 0x00440000;
 constexpr uint32_t kSnapshotBase[2] = {0x01000000, 0x01100000};
 constexpr double kFineLimitHz = 25.0;
+constexpr uint32_t kRefusalRing = 0x00480000;
+constexpr uint32_t kRefusalSnapshot = 0x01200000;
+constexpr unsigned kRefusalDescriptor = 7;
 
 double truth_number(const std::string& json_path, const char* key) {
   std::vector<uint8_t> bytes = kgt::read_file(json_path);
@@ -119,3 +122,56 @@ KG_TEST(acq_flip_coarse) { run_corner(bench, "acq_flip_coarse", {77, 263, false}
 
 // a peak across the circular code-phase wrap with the chirp stage on
 KG_TEST(acq_wrap) { run_corner(bench, "acq_wrap", {77, 263, false}); }
+
+// The bin refusal of the detection test: a load job of five bins 500 Hz apart on the snapshot
+// of --snapshot, satellite 1 at 45 dB-Hz with a CW tone 3 dB over the noise on a line of its
+// code's spectrum, and on --snapshot-b, the same satellite without the tone. The result is
+// compared with the model word by word; the model must refuse the peak's bin of the first and
+// keep that of the second, and the second must be detected at the true code phase.
+KG_TEST(acq_refusal) {
+  const char* options[2] = {"--snapshot", "--snapshot-b"};
+  bench.power_on();
+  bench.mem.set_latency(2, 30);
+  bench.mem.set_backpressure(0.8);
+  kgt::setup_ring(bench, KG_RING_RESULT, kRefusalRing, 3, true);
+  kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(1);
+  kgt::write_descriptor(bench, kRefusalDescriptor, desc);
+  kgm::AcqSettings settings;
+  settings.sched_code = KG_ACQ_SCHED_CODE_RESET;
+  settings.sched_fwd = KG_ACQ_SCHED_FWD_RESET;
+  settings.sched_inv = KG_ACQ_SCHED_INV_RESET;
+
+  for (unsigned n = 0; n < 2; n++) {
+    std::string path = kgt::option(options[n]);
+    std::vector<uint8_t> snapshot = kgt::read_file(path);
+    if (!bench.checks.expect(snapshot.size() == 6 * 4096, "6 ms snapshot '%s'", path.c_str())) continue;
+    bench.mem.load(kRefusalSnapshot, snapshot);
+    kgm::Job job = kgm::Job::make(0x30 + n, 0, 0, KG_JOB_SRC_LOAD, kRefusalDescriptor, 4, 5, 500, 0);
+    job.word[0] |= 1u << 22;
+    job.word[1] = (job.word[1] & 0x00FFFFFFu) | (0x60u << 24);
+    job.word[4] = kRefusalSnapshot;
+    job.word[5] = static_cast<uint32_t>(snapshot.size() / 16);
+    bench.checks.expect(kgt::push_job(bench, job) == kg::RESP_OKAY, "job push");
+    bench.run_until([&] { return bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX) >= n + 1; }, 600000, "the result");
+    kgm::Record record = kgt::read_record(bench, kRefusalRing + 64 * n);
+
+    kgm::SearchTrace trace;
+    kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings, &trace);
+    kgt::expect_record(bench, record, expected, kgm::search_result_mask(), path.c_str());
+    std::printf("acq_refusal: %s: word 0 0x%08x, bin %u, code phase %u, word 14 0x%08x, model refused %d, bin sums",
+                path.c_str(), record[0], record[1] >> 24, record[2] & 0xFFFF, record[14], trace.refused ? 1 : 0);
+    for (uint64_t sum : trace.bin_sums) std::printf(" %llu", static_cast<unsigned long long>(sum));
+    std::printf("\n");
+    if (n == 0) {
+      bench.checks.expect(trace.refused, "the model refuses the peak's bin with the tone");
+      bench.checks.expect(!(record[0] & (1u << 19)) && !(record[14] & (3u << 16)),
+                          "a refused peak fails the CFAR test and gets no dwell: words 0x%08x and 0x%08x", record[0],
+                          record[14]);
+    } else {
+      bench.checks.expect(!trace.refused, "the model keeps the peak's bin without the tone");
+      bench.checks.expect((record[0] & (1u << 19)) && (record[2] & 0xFFFF) == 1000,
+                          "detected at code phase 1000 without the tone: word 0 0x%08x, word 2 0x%08x", record[0],
+                          record[2]);
+    }
+  }
+}
