@@ -33,13 +33,14 @@ $(DV_MODEL_TRACK_BAND): dv/gen/kg_gen.py
 	$(DV_GEN) band --out $@ --samples 215000 --seed 23 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
 	  --pulse period=100000,width=25,start=30000,amplitude=40
 
-# live L1 samples for the notches: satellite 17 with a tone 2 dB over the noise from sample
-# 20,000 and a second one 2 dB under it from sample 60,000, 4.9 ms
+# live L1 samples for the notches: satellite 17 with a tone 5 dB over the noise from sample
+# 20,000 and a second one 2 dB under it from sample 60,000, 4.9 ms; both stand above the
+# engage depth of the canceller's reset values, about 1.2 dB over the noise
 DV_MODEL_NOTCH_BAND := $(DV_OUT)/cases/model_notch_band.bin
 $(DV_MODEL_NOTCH_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) band --out $@ --samples 200000 --seed 25 --sat prn=17,cn0=47,doppler=-2100,delay=7000,phase=1.1 \
-	  --cw freq=1100000,db=2,start=20000 --cw freq=-2300000,db=-2,start=60000
+	  --cw freq=1100000,db=5,start=20000 --cw freq=-2300000,db=3,start=60000
 
 # the large build captures at 16,384 samples per millisecond, the small one at 4,096
 DV_ARGS_model_capture = --band $(DV_MODEL_CAPTURE_BAND) --band-long $(DV_MODEL_CAPTURE_LONG)
