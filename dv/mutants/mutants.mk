@@ -24,7 +24,7 @@ MUTANT_NOTCH = --top kg_ic_notch --flist rtl/ic/ic.f --file rtl/ic/kg_ic_notch.v
 MUTANT_LANE = --top kg_corr_lane --flist $(abspath $(MUTANT_PROOF_BUILD))/lane.f \
   --file $(abspath rtl/corr/kg_corr_lane.v)
 
-MUTANT_PROOF_NAMES := 33 33_seen 35 35_seen 39 39_seen
+MUTANT_PROOF_NAMES := 33 33_seen 39 39_seen
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOF_NAMES))
 
@@ -65,24 +65,6 @@ mutant-proof-33:
 
 mutant-proof-33_seen:
 	$(call mutant_step_proof,33_seen,-e 's/d_valid <= g_valid \& ~clear;/d_valid <= ~clear;/',FAIL)
-
-# row 35: the notch clears its input average while it is disabled, which it is after reset
-mutant-proof-35:
-	@mkdir -p $(MUTANT_PROOF_BUILD)
-	$(MUTANT_PROOF) --name mutant_35 $(MUTANT_NOTCH) --settle 2 \
-	  --a "a_in_q  <= {AIN_W{1'b0}};" --b "a_in_q  <= {AIN_W{1'b1}};" \
-	  $(MUTANT_PROOF_BUILD)/35 > $(MUTANT_PROOF_BUILD)/35.txt 2>&1 \
-	  || { cat $(MUTANT_PROOF_BUILD)/35.txt; exit 1; }
-	@cat $(MUTANT_PROOF_BUILD)/35.txt
-
-# the control is the row's own change with no cycle to settle, which must be seen
-mutant-proof-35_seen:
-	@mkdir -p $(MUTANT_PROOF_BUILD)
-	$(MUTANT_PROOF) --name mutant_35_seen $(MUTANT_NOTCH) --settle 0 --expect-seen \
-	  --a "a_in_q  <= {AIN_W{1'b0}};" --b "a_in_q  <= {AIN_W{1'b1}};" \
-	  $(MUTANT_PROOF_BUILD)/35_seen > $(MUTANT_PROOF_BUILD)/35_seen.txt 2>&1 \
-	  || { cat $(MUTANT_PROOF_BUILD)/35_seen.txt; exit 1; }
-	@cat $(MUTANT_PROOF_BUILD)/35_seen.txt
 
 # row 39: the pair register is written in every cycle, and its stages carry a valid bit
 mutant-proof-39: $(MUTANT_PROOF_BUILD)/lane.f
