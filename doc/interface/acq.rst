@@ -556,7 +556,7 @@ false-alarm rate of 0.2 %.
 
 The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
 one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
-the chirp stage every job took 642,112 to 674,936 cycles, and the fine Doppler RMS error was
+the chirp stage every job took 642,112 to 675,032 cycles, and the fine Doppler RMS error was
 4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
 the same trials without the second-chance dwell, made before the chirp stage was built,
 detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
@@ -568,8 +568,20 @@ and the false-alarm count is at its limit of 1 in 100.
 The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
 all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
 error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
-flagged a data-bit flip. Every job took 645,658 to 674,936 cycles, the longer ones with the
+flagged a data-bit flip. Every job took 645,658 to 675,032 cycles, the longer ones with the
 chirp stage.
+
+The flip test is measured on the windows of these trials by ``make acq-flip-margin`` after
+``make test-acq-target1-100``. It rebuilds the chirp window of each of the 99 detected
+signals from its snapshot, with the code wiped at the job's delay and one sample either
+side, and applies the model's flip test, whose flag at the job's delay matches the record in
+every trial. None of the 297 windows is flagged. The closest is trial 73 with the code wiped
+one sample late, whose lowest step lies at 0.75 of the threshold. ``make acq-flip-study``
+applies the model to windows of its own seeds. At 40 dB-Hz it flags 1 of 400 windows without
+a flip with the code wiped one sample early, none at the true delay and none one sample
+late, 340 of 400 windows whose data bit flips at a code period 1,000 samples into a
+millisecond, and 13 of 400 windows of noise alone. At 45 dB-Hz it flags all 200 such flips
+and none of the windows without one.
 
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
 FFT engine with 31 decimated sequences and checks every chirp output, exponent, flip flag
