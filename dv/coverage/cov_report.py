@@ -168,7 +168,9 @@ def main():
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--units", default="")
     parser.add_argument("--tops", default="")
-    parser.add_argument("--top-builds", default="", help="builds of the top level")
+    parser.add_argument("--top-data", default="", help="data of make test's top-level runs")
+    parser.add_argument("--top-labels", default="", help="runs that must have left top-level data")
+    parser.add_argument("--top-records", default="", help="RTL read by each top-level build")
     parser.add_argument("--gaps", type=int, default=40, help="uncovered ranges to print")
     options = parser.parse_args()
     root = os.getcwd()
@@ -212,9 +214,7 @@ def main():
     # be merged by line number
     versions = collections.defaultdict(set)
     records = [path[:-len(".tsv")] + ".rtl" for path in builds]
-    records += [os.path.join(options.logs, f"build-top-{build}.rtl")
-                for build in options.top_builds.split()
-                if glob.glob(os.path.join(options.data, "*-kg_top-*.dat"))]
+    records += options.top_records.split()
     for record in records:
         if not os.path.exists(record):
             failures.append(f"{record}: no record of the RTL the build read")
@@ -228,8 +228,19 @@ def main():
         failures.append("RTL changed between builds, so their points do not merge: "
                         + " ".join(changed))
 
+    # make test's top-level runs
+    top_files = sorted(glob.glob(os.path.join(options.top_data, "*.dat"))) if options.top_data else []
+    top_names = {os.path.basename(path) for path in top_files}
+    missing = [label for label in options.top_labels.split()
+               if not any(name.startswith(label + "-kg_top-") for name in top_names)]
+    say(f"top-level runs with data: {len(options.top_labels.split()) - len(missing)} of "
+        f"{len(options.top_labels.split())}")
+    for label in missing:
+        failures.append(f"{label}: no top-level coverage data (make test and make coverage "
+                        f"leave it in {options.top_data})")
+
     # merge and annotate
-    data_files = sorted(glob.glob(os.path.join(options.data, "*.dat")))
+    data_files = sorted(glob.glob(os.path.join(options.data, "*.dat"))) + top_files
     if not data_files:
         say("no coverage data")
         sys.exit(1)
@@ -253,6 +264,24 @@ def main():
         key = (source, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
         counts[key] += count
         spans[key] = fields.get("S", "")
+
+    # cover properties of the bound cover files, summed over instances and builds
+    cover_points = collections.OrderedDict()
+    for fields, count in read_points(merged_path):
+        source = fields.get("f", "")
+        if fields.get("t") == "user" and re.search(r"dv/checkers/kg_\w+_cover\.sv$", source):
+            key = (source, fields.get("o", ""))
+            cover_points[key] = cover_points.get(key, 0) + count
+    say()
+    say(f"cover points of dv/checkers/*_cover.sv: {len(cover_points)}")
+    for (source, name), count in sorted(cover_points.items()):
+        say(f"  {os.path.basename(source):24s} {name:40s} {'hit ' + str(count) if count else 'MISSED'}")
+        if not count:
+            failures.append(f"cover point {name} ({source}) missed")
+    cover_files = sorted(glob.glob("dv/checkers/kg_*_cover.sv"))
+    for source in cover_files:
+        if not any(key[0] == source for key in cover_points):
+            failures.append(f"{source}: no cover point in the data")
 
     line_hits = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])

@@ -20,9 +20,25 @@ DV_NB_small := 1
 DV_FRONT_verilator = $(VERILATOR)
 DV_FRONT_sim = $(SIM_VERILATE)
 
+# the Verilator build counts line, branch and user coverage, so make test leaves the data that
+# make coverage merges, one file per run in DV_COV_DATA. The generated set-up code is compiled
+# without optimization (see cov_cxx.sh).
+DV_COV_DATA := $(abspath $(DV_OUT)/coverage-data)
+DV_COV_SOURCES_verilator = $(abspath dv/coverage/kg_cov_final.sv dv/coverage/kg_cov_final.cpp)
+DV_COV_FLAGS_verilator = --coverage-line --coverage-user $(DV_COV_SOURCES_verilator)
+DV_COV_MAKE_verilator = -MAKEFLAGS CXX=$(abspath dv/coverage/cov_cxx.sh)
+DV_COV_ENV = COV_DATA_DIR=$(DV_COV_DATA) COV_LABEL=$(1)
+DV_COV_CLEAR = rm -f $(DV_COV_DATA)/$(1)-kg_top-*.dat
+
+# every test run is timed into DV_TIMES and stopped after DV_TIMEOUT seconds, which fails it
+DV_TIMES := $(abspath $(BUILD))/times.tsv
+DV_TIMEOUT ?= 7200
+DV_TIMED = $(PYTHON) $(abspath dv/timed.py) --table $(DV_TIMES) --timeout $(DV_TIMEOUT) --label $(1) --
+
 # warnings stay fatal except those the lint waivers list with their reasons; the simulator's
-# front end takes the same options
-DV_VFLAGS = --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+# front end takes the same options. The builds take no -j of their own: their make joins the
+# job server of the calling make (the + of the rules), so make -jN runs N compiles in all.
+DV_VFLAGS = --cc --exe --build --assert --x-assign unique --x-initial unique \
   --top-module kg_top -O2 \
   -CFLAGS "-O2 -std=c++17 -DKG_NB=$(DV_NB_$(1)) -I$(abspath $(DV_HARNESS)) -I$(abspath dv/model) \
   -I$(abspath sw/include)"
@@ -39,7 +55,8 @@ endef
 # $(call DV_CHECK_RUN,command,log,test name): the result line must be present and show no failure
 define DV_CHECK_RUN
 	@mkdir -p $(dir $(2))
-	@status=0; $(1) > $(2) 2>&1 || status=$$?; cat $(2); \
+	@mkdir -p $(DV_COV_DATA); $(call DV_COV_CLEAR,$@)
+	@status=0; $(call DV_COV_ENV,$@) $(call DV_TIMED,$@) $(1) > $(2) 2>&1 || status=$$?; cat $(2); \
 	line=$$(grep -E '^$(3): [0-9]+ passed, [0-9]+ failed$$' $(2) | tail -n 1); \
 	if [ -z "$$line" ]; then echo "$(3): no result line (exit $$status)"; exit 1; fi; \
 	if ! echo "$$line" | grep -qE ', 0 failed$$'; then exit 1; fi; \
@@ -47,14 +64,17 @@ define DV_CHECK_RUN
 endef
 
 define DV_BUILD_RULES
-$(call DV_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS) $(DV_RTL)
-	@mkdir -p $$(dir $$@)
-	$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
-	  -F rtl/kg_$(2).f $(RTL_DIR)/lint_waivers.vlt $(CHECKERS) $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP))
+$(call DV_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS) $(DV_RTL) $(DV_COV_SOURCES_$(1))
+	@mkdir -p $$(dir $$@) $(DV_COV_DATA)
+	@rm -f $(DV_COV_DATA)/*-$(1)-$(2)-*.dat
+	@sha1sum $$(sort $$(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/include/*/*.vh)) > $$(dir $$@)rtl.sha1
+	+$(call DV_TIMED,build-$(1)-$(2)) $(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) $(DV_COV_FLAGS_$(1)) $(DV_COV_MAKE_$(1)) \
+	  -Mdir $$(dir $$@) -o kg_top_bench -F rtl/kg_$(2).f $(RTL_DIR)/lint_waivers.vlt $(CHECKERS) \
+	  $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP))
 
 $(call DV_SELFTEST_BIN,$(1),$(2)): $(DV_HARNESS_CPP) $(DV_SELFTEST)/selftest.cpp $(DV_SELFTEST)/kg_top.v $(DV_HEADERS)
 	@mkdir -p $$(dir $$@)
-	$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
+	+$(DV_FRONT_$(1)) $(call DV_VFLAGS,$(2)) -Mdir $$(dir $$@) -o kg_top_bench \
 	  +incdir+rtl/include +incdir+rtl/include/$(2) $(DV_SELFTEST)/kg_top.v \
 	  $(abspath $(DV_HARNESS_CPP) $(DV_SELFTEST)/selftest.cpp)
 
@@ -187,7 +207,9 @@ DV_T1_ARGS_noise := --noise-only 1
 define DV_T1_TRIAL_RULES
 $(DV_OUT)/target1-$(1)-$(2)/%.log: $(DV_OUT)/cases/t1-%.bin $(call DV_BIN,$(1),$(2))
 	@mkdir -p $$(dir $$@)
+	@mkdir -p $(DV_COV_DATA); $(call DV_COV_CLEAR,target1-$(1)-$(2)-$$*)
 	@trial=$$*; seed=$$$${trial#*-}; args=; [ $$$${trial%-*} = noise ] && args="--noise-only 1"; \
+	  $(call DV_COV_ENV,target1-$(1)-$(2)-$$*) $(call DV_TIMED,target1-$(1)-$(2)-$$*) \
 	  $(call DV_BIN,$(1),$(2)) --test target1 --seed $$$$seed --snapshot $$< $$$$args \
 	    $(call DV_RANDOM_STATE,$$$$seed) > $$@.run 2>&1; \
 	  echo "exit $$$$?" >> $$@.run; mv $$@.run $$@; \
