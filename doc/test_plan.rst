@@ -17,10 +17,78 @@ and are written below as ``top-<test>``. A test given as "none yet" does not exi
 Cover points come in two kinds. A name in capitals is a register counter or status field of
 the unit, which exists in the RTL; the test must read it at the end of its run and require a
 non-zero value. A name in lower case is a ``cover property`` or a covergroup bin to be placed
-in the unit's bound checker in ``dv/checkers``. No cover property or covergroup has been
-written yet, so every lower-case cover point below is still to be built, and no test reads
-the counters for this purpose yet. The design review's rows R1 to R20 are listed with the
-unit that holds their fix.
+in a bound cover file ``dv/checkers/kg_<unit>_cover.sv``. The cover points written so far
+are those of the table below, on the ports of ``kg_top`` and the boundary ports of the host
+interface. Every other lower-case name in the unit tables is still to be written, and no
+test reads the counters for this purpose yet. The design review's rows R1 to R20 are listed
+with the unit that holds their fix.
+
+Cover properties
+================
+
+The cover properties are compiled into both builds of the top level, so ``make test``
+counts them in its Verilator runs and ``make coverage`` reports each one as hit or missed.
+A missed cover property fails ``make coverage``. Their counts are summed over both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - cover property
+     - file
+     - case
+   * - top_read_after_reset
+     - ``kg_top_cover.sv``
+     - a register access in the first cycle after the core reset
+   * - top_core_reset_in_traffic
+     - ``kg_top_cover.sv``
+     - the core reset alone (front-end resets high) while a DMA burst is open
+   * - top_soft_reset_in_traffic
+     - ``kg_top_cover.sv``
+     - a CTRL.SOFT_RST write answered OKAY while a DMA burst is open
+   * - top_fe_reset_in_traffic_l1, top_fe_reset_in_traffic_l5
+     - ``kg_top_cover.sv``
+     - a band reset alone, asserted while its port takes samples
+   * - top_access_after_fe_reset_l1, top_access_after_fe_reset_l5
+     - ``kg_top_cover.sv``
+     - a register access in the first cycle after a band reset
+   * - top_job_push_refused
+     - ``kg_top_cover.sv``
+     - a JOB_PUSH answered SLVERR (a full queue, or a soft reset under way)
+   * - top_result_ring_slverr, top_result_ring_decerr, top_dump_ring_slverr,
+       top_dump_ring_decerr, top_meas_ring_slverr, top_meas_ring_decerr
+     - ``kg_top_cover.sv``
+     - an error response of each kind on a record write of each ring
+   * - top_load_error
+     - ``kg_top_cover.sv``
+     - an error response on a snapshot load beat
+   * - top_irq_raised, top_epoch_pulse, top_time_mark_epoch
+     - ``kg_top_cover.sv``
+     - the interrupt rising, a periodic epoch, an epoch within 64 cycles of a time mark
+   * - host_access_after_soft_reset
+     - ``kg_host_cover.sv``
+     - a register access in the first cycle after the engine reset of a soft reset
+   * - host_result_stall
+     - ``kg_host_cover.sv``
+     - a result held for 64 cycles by the DMA engine, as a full result ring holds it
+   * - acq_status_done, acq_status_reject_reuse, acq_status_abort_band, acq_status_flushed,
+       acq_status_load_error, acq_status_bad_job, acq_status_abort_no_samples,
+       acq_status_abort_soft_reset
+     - ``kg_host_cover.sv``
+     - a result of each status taken by the host interface
+   * - acq_detected, acq_flip_in_chirp_window, acq_peak_at_wrap
+     - ``kg_host_cover.sv``
+     - a detection, a detection with the data-bit flip flag, a detection whose code phase
+       lies within one sample of the transform's wrap
+   * - host_load_done, host_load_error
+     - ``kg_host_cover.sv``
+     - a snapshot load that ends with ``ld_done`` and one that ends with ``ld_err``
+
+These cases of the requirements have no cover property yet, because the signals that show
+them are not ports of the top or of the host interface: a data-bit flip inside a coherent
+millisecond, Doppler at the edge of the search window, a jammer sweeping through a notch and
+vanishing, a FIFO overflow and a saturation burst while channels are tracked, an epoch at a
+block boundary and during a context switch, a full dump or measurement ring.
 
 Top level
 =========
@@ -46,22 +114,23 @@ Top level
      - top_high_word_latched
    * - each front-end reset alone in mid-traffic: timeline, sample count, BREAK, gain held
      - ``top-resets``
-     - top_fe_reset_in_traffic
+     - top_fe_reset_in_traffic_l1, top_fe_reset_in_traffic_l5
    * - core reset with records in flight, memory reset alongside (R1)
      - ``top-resets``
-     - top_core_reset_burst_open
+     - top_core_reset_in_traffic
    * - soft reset while records are written
      - ``top-resets``
-     - top_soft_reset_burst_open
+     - top_soft_reset_in_traffic
    * - result ring full, wrap, disable, RESTART at the same index (R4)
      - ``top-rings``
      - top_ring_full, top_ring_wrap, STATUS.STOPPED
    * - SLVERR and DECERR on record writes
      - ``top-rings``
-     - top_ring_error_kind
+     - top_result_ring_slverr, top_result_ring_decerr and the same of the dump and
+       measurement rings
    * - full job queue, flush, one result per job
      - ``top-rings``
-     - acquisition STATUS.FULL, top_flush_nonempty
+     - top_job_push_refused, acquisition STATUS.FULL, top_flush_nonempty
    * - dump and measurement records of a tracked channel on live L1 samples
      - ``top-records``, ``top-records_l5``
      - top_dump_record, top_meas_record
@@ -70,25 +139,31 @@ Top level
      - host DROPS of rings 1 and 2
    * - a load job end to end, result word by word against the model
      - ``top-job``
-     - top_result_status_done
+     - acq_status_done
    * - capture on a band held in reset, reuse rejections (R7, R20)
      - ``top-corners``
-     - top_result_status (1, 2)
+     - acq_status_reject_reuse, acq_status_abort_band
    * - random initial state, reset values and one record
      - ``top-random_init``
      - top_random_start
    * - target 1 on a generated 40 dB-Hz snapshot
      - ``top-target1``, ``target1``
-     - top_detected, top_noise_trial
+     - acq_detected, top_noise_trial
    * - band ports at a clock above 40.92 MHz with bursts
      - none yet
      - fe_port_burst
    * - interrupts: sticky bits, enable, clear meeting an event
      - none yet at the top level (``test-host-irq`` in the unit)
      - top_irq_raised
-   * - targets 2 to 4 through the top level
-     - none yet
-     - none yet
+   * - target 2 through the top level
+     - ``target2``
+     - acq_flip_in_chirp_window
+   * - target 4: model front end, canceller and resampler, snapshot searched by the RTL
+     - ``target4``, ``target4-full``
+     - acq_detected
+   * - target 4 through the whole top, model and RTL agreeing on one trial
+     - ``top-target4_top``, ``target4-top20``, ``target4-top-full``
+     - acq_detected
 
 Host interface and DMA
 ======================
