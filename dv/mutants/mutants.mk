@@ -6,8 +6,9 @@ space := $(empty) $(empty)
 YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
 
-mutants: mutant-proofs
+mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
+	$(MAKE) --no-print-directory -j$(JOBS) mutant-proofs
 	$(PYTHON) dv/mutants/mutate.py run $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv
 
