@@ -7,10 +7,11 @@ empty :=
 space := $(empty) $(empty)
 
 # the scheduler's own files are taken from the correlator's file list, so a new
-# kg_corr_sched_* submodule needs no edit here; the start preparation is checked with them
+# kg_corr_sched_* submodule needs no edit here; the start preparation is checked with them,
+# and the round-robin search kg_corr_first is named here
 FORMAL_CORR_FILES := $(shell sed -e 's/\/\/.*//' rtl/corr/corr.f)
 FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
-  $(addprefix rtl/corr/,$(filter kg_corr_sched%.v kg_corr_prep.v,$(FORMAL_CORR_FILES)))
+  $(addprefix rtl/corr/,$(filter kg_corr_sched%.v kg_corr_first.v kg_corr_prep.v,$(FORMAL_CORR_FILES)))
 
 # sby file and task of every proof
 FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band corr_sched.two_bands \
