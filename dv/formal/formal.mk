@@ -13,8 +13,9 @@ FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
   $(addprefix rtl/corr/,$(filter kg_corr_sched%.v kg_corr_prep.v,$(FORMAL_CORR_FILES)))
 
 # sby file and task of every proof
-FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band corr_sched.two_bands \
-  corr_sched.lane_abort corr_sched.band_reset corr_sched.cover
+FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band \
+  corr_sched.one_lane corr_sched.two_bands corr_sched.lane_abort corr_sched.band_reset \
+  corr_sched.cover
 
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \

@@ -27,7 +27,7 @@ faults=(
   "queue_flush_pop|$queue|acq_queue:bmc|s/flush_count <= depth - {{(DEPTH_W - 1) {1'b0}}, do_pop};/flush_count <= depth;/"
   "queue_reacq_first|$queue|acq_queue:bmc|s/assign wr_word = host_push ?/assign wr_word = !reacq_valid ?/"
   "sched_in_lane|$sched|corr_sched:one_band|s/in_lane_q\[pick\] <= 1'b1;/in_lane_q[pick] <= 1'b0;/"
-  "sched_next|$sched|corr_sched:one_band|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
+  "sched_next|$sched|corr_sched:one_lane|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
   "sched_dry|$pick|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
   "sched_round_robin|$pick|corr_sched:one_band|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
   "sched_prep_hold|$pick|corr_sched:one_band|s/~prep_pend\[c\];/1'b1;/"
@@ -54,8 +54,8 @@ for fault in "${faults[@]}"; do
   fi
 
   # the proof, with the copy in place of the file
-  sed -e "s#^$root/$file\$#$(basename "$file") $copy#" -e "/^timeout /d" "$root/$build/$sby_file.sby" \
-    >"$dir/$sby_file.sby"
+  sed -e "s#^$root/$file\$#$(basename "$file") $copy#" -e "/^timeout /d" -e "s/--keep-going //" \
+    "$root/$build/$sby_file.sby" >"$dir/$sby_file.sby"
   (cd "$root" && $sby -f -d "$dir/proof" "$dir/$sby_file.sby" "$task") >"$dir/proof.log" 2>&1
   proof=$(grep -o "DONE ([A-Z]*" "$dir/proof.log" | tail -1 | cut -c7-)
 
