@@ -157,3 +157,42 @@ that covers it. A row whose test does not exist yet says so.
      - A capture aborts with its one result whenever its band is in reset, including at the
        job's start, or delivers no sample within a programmed time.
      - test-rs (abort with the band in reset at the start, reset during a capture, silent band time-out) and test-acq (abort without samples)
+   * - R21
+     - Two CW tones of equal power, together 40 dB over the noise. A notch that removes one of
+       them sees its output power fall by only 2 to 3 dB, because the other tone remains,
+       so neither notch engages.
+     - high
+     - Notch 1 filters the shadow output of notch 0, so the cascade removes both tones while
+       notch 0 is still released. Each notch engages on what its filter removes against the
+       residual floor of the cascade.
+     - test-ic (equal_tones: 1 MHz and 200 kHz apart, settle times, release when one tone
+       vanishes); top-level notch_tones_1m and notch_tones_200k tests against the model
+   * - R22
+     - A CW tone 40 dB over the noise leaves converter products and residue lines that raise
+       the correlation surface of a few bins. Their largest cells pass the CFAR test away
+       from the satellite, and a wrong code phase is handed off.
+     - high
+     - The bin sums of the search are kept. A peak whose bin sum exceeds the smallest bin sum
+       by a quarter is refused as interference and gets no dwell.
+     - test-acq (a tone snapshot with a refused and a kept peak, bin sums against the model);
+       top-level acq_refusal test; make acq-tone-search (100 target 4 snapshots from the
+       models); make target4
+   * - R23
+     - A soft reset resets the acquisition controller, so queued jobs, the running job and an
+       abandoned load end without a result.
+     - high
+     - The soft reset starts with an abort step. Every accepted job ends with one result of
+       status 7 in queue order before the DMA engine drains, and the step waits while the
+       result ring is stopped, disabled or full.
+     - test-acq (a soft reset in each phase of a job), test-host (abort with the result ring
+       full, stopped and disabled); top-level host_softrst and host_softrst_jobs tests
+   * - R24
+     - The chirp stage's data-bit flip test flags a flip on a window without one when the
+       wipe-off delay is one sample off, and on noise, so the fine Doppler moves by tens of
+       hertz.
+     - medium
+     - The flip decision compares each millisecond step with a threshold formed from the
+       mean step of the window, with no divider.
+     - test-acq-chirp (flips on every millisecond boundary, windows without a flip);
+       make acq-flip-margin after make test-acq-target1-100 (no flag in 297 windows at the
+       job's delay and one sample either side)
