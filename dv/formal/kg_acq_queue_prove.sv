@@ -1,6 +1,7 @@
 module kg_acq_queue_prove (
     input logic         clk,
     input logic         rst_n,
+    input logic         sr_abort,
     input logic         host_push,
     input logic [255:0] host_job,
     input logic         reacq_valid,
@@ -47,6 +48,7 @@ module kg_acq_queue_prove (
   kg_acq_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -73,6 +75,7 @@ module kg_acq_queue_prove (
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -131,7 +134,7 @@ module kg_acq_queue_prove (
       // counts
       queue_depth : assert (depth == ref_depth);
       queue_full : assert (full == ref_full);
-      queue_reacq_ready : assert (reacq_ready == (!ref_full && !host_push));
+      queue_reacq_ready : assert (reacq_ready == (!ref_full && !host_push && !sr_abort));
       queue_jobs_in : assert (jobs_in == ref_jobs_in);
       queue_pop_valid : assert (pop_valid == ref_pop_valid);
 

@@ -5,6 +5,7 @@ module kg_acq_queue_ref #(
 ) (
     clk,
     rst_n,
+    sr_abort,
     host_push,
     host_job,
     reacq_valid,
@@ -36,6 +37,7 @@ module kg_acq_queue_ref #(
 
   input wire clk;
   input wire rst_n;
+  input wire sr_abort;
   input wire host_push;
   input wire [JOB_W-1:0] host_job;
   input wire reacq_valid;
@@ -72,7 +74,7 @@ module kg_acq_queue_ref #(
   // acceptance as the queue rules give it
   assign ref_full = (ref_depth == SIZE[COUNT_W-1:0]);
   assign host_taken = host_push && !ref_full;
-  assign reacq_taken = reacq_valid && !host_push && !ref_full;
+  assign reacq_taken = reacq_valid && !host_push && !ref_full && !sr_abort;
   assign ref_push = host_taken || reacq_taken;
   assign ref_pop = pop && (ref_depth != {COUNT_W{1'b0}});
   assign push_word = host_taken ? {1'b0, host_job} : {1'b1, reacq_job};

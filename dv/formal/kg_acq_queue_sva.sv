@@ -3,6 +3,7 @@ module kg_acq_queue_sva #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             sr_abort,
     input logic             host_push,
     input logic [JOB_W-1:0] host_job,
     input logic             reacq_valid,
@@ -54,6 +55,7 @@ module kg_acq_queue_sva #(
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -100,7 +102,7 @@ module kg_acq_queue_sva #(
   end
 
   queue_reacq_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) reacq_ready == (!ref_full && !host_push))
+  assert property (@(posedge clk) disable iff (!rst_n) reacq_ready == (!ref_full && !host_push && !sr_abort))
   else begin
     failures++;
     $error("queue_reacq_ready");

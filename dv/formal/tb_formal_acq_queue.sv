@@ -5,6 +5,7 @@ module tb_formal_acq_queue;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic sr_abort = 1'b0;
   logic host_push = 1'b0;
   logic [JOB_W-1:0] host_job = '0;
   logic reacq_valid = 1'b0;
@@ -26,6 +27,7 @@ module tb_formal_acq_queue;
   kg_acq_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -90,7 +92,7 @@ module tb_formal_acq_queue;
       end
 
       host_taken  = host_push && expected.size() < SIZE;
-      reacq_taken = reacq_valid && !host_push && expected.size() < SIZE;
+      reacq_taken = reacq_valid && !host_push && !sr_abort && expected.size() < SIZE;
       pop_taken   = pop && expected.size() > 0;
       pop_due <= pop_taken;
       if (pop_taken) popped <= expected.pop_front();
@@ -146,6 +148,8 @@ module tb_formal_acq_queue;
       reacq_valid <= ($urandom_range(99) < fill / 2);
       reacq_job   <= random_job();
     end
+    // a soft reset abort holds the tracking unit's pushes off for a while
+    if ($urandom_range(999) == 0) sr_abort <= !sr_abort;
     pop   <= ($urandom_range(99) < drain);
     flush <= ($urandom_range(flush_rate) == 0);
   endtask
@@ -159,6 +163,7 @@ module tb_formal_acq_queue;
       if (cycle % 500 == 0) mode = $urandom_range(3);
       if ($urandom_range(20_000) == 0) begin
         rst_n <= 1'b0;
+        sr_abort <= 1'b0;
         host_push <= 1'b0;
         reacq_valid <= 1'b0;
         pop <= 1'b0;
@@ -189,6 +194,7 @@ endmodule
 bind kg_acq_queue kg_acq_queue_sva u_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .sr_abort(sr_abort),
     .host_push(host_push),
     .host_job(host_job),
     .reacq_valid(reacq_valid),
