@@ -117,30 +117,39 @@ notch: $(DV_NOTCH_TARGETS)
 
 TOP_TESTS += $(DV_NOTCH_TARGETS)
 
-# target 4: each trial plays its own analog file (generator seed n) through the L1 port, with
-# the tone at 1.3 MHz, and runs one capture job of the target 1 worked case. A trial takes
-# about nine million core cycles. make test runs 20 trials, target4-full all 100.
+# target 4: the analog file of trial n (generator seed n) holds the target 1 worked case with a
+# CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test) and
+# target4-full (100) form each trial's snapshot with the front-end, canceller and resampler
+# models, load it by DMA and search it in the RTL, about 700,000 core cycles a trial.
+# target4-top (trial 1, in make test) runs the whole path through the RTL and checks that the
+# models agree with it. target4-top20 and target4-top-full play every trial through the whole
+# top, about nine million core cycles a trial, outside make test.
 DV_T4_SIM ?= verilator
 DV_T4_BUILD ?= large
-DV_T4_FULL_SIM ?= verilator
-DV_T4_FULL_BUILD ?= large
+DV_T4_TOP_SIM ?= verilator
+DV_T4_TOP_BUILD ?= large
 
 $(DV_OUT)/cases/t4-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) analog --out $@ --samples 770000 --seed $* --noise 0.0707 \
 	  --sat prn=1,cn0=40,doppler=3200,delay=30459.7 --cw freq=1300000,db=40
 
+.PRECIOUS: $(DV_OUT)/cases/t4-%.bin
+
+# $(call DV_T4_TRIAL_RULES,sim,build,folder,test)
 define DV_T4_TRIAL_RULES
-$(DV_OUT)/target4-$(1)-$(2)/trial-%.log: $(DV_OUT)/cases/t4-%.bin $(call DV_BIN,$(1),$(2))
-	@mkdir -p $$(dir $$@)
-	@$(call DV_BIN,$(1),$(2)) --test target4 --seed $$* --analog $$< $(call DV_RANDOM_STATE,$$*) > $$@.run 2>&1; \
+$(DV_OUT)/$(3)-$(1)-$(2)/trial-%.log: $(DV_OUT)/cases/t4-%.bin $(call DV_BIN,$(1),$(2))
+	@mkdir -p $$(dir $$@) $(DV_COV_DATA); $(call DV_COV_CLEAR,$(3)-$(1)-$(2)-$$*)
+	@$(call DV_COV_ENV,$(3)-$(1)-$(2)-$$*) $(call DV_TIMED,$(3)-$(1)-$(2)-$$*) \
+	  $(call DV_BIN,$(1),$(2)) --test $(4) --seed $$* --analog $$< $(call DV_RANDOM_STATE,$$*) > $$@.run 2>&1; \
 	  echo "exit $$$$?" >> $$@.run; mv $$@.run $$@; \
 	  grep -E '^target4: trial' $$@ || echo "target4 trial $$*: no result line"
 endef
 
-$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_T4_TRIAL_RULES,$(s),$(b)))))
+$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_T4_TRIAL_RULES,$(s),$(b),target4,target4_model))\
+  $(eval $(call DV_T4_TRIAL_RULES,$(s),$(b),target4top,target4))))
 
-DV_T4_LOGS = $(foreach n,$(3),$(DV_OUT)/target4-$(1)-$(2)/trial-$(n).log)
+DV_T4_LOGS = $(foreach n,$(4),$(DV_OUT)/$(3)-$(1)-$(2)/trial-$(n).log)
 
 # detection within one sample of the true code phase in at least 95 of 100 trials, scaled to
 # the trial count and rounded down (a detection elsewhere is a miss); every trial's notch
@@ -164,11 +173,25 @@ DV_T4_AWK = \
       name, other, broken, other + broken == 0 ? "pass" : "FAIL"; \
     exit (det_ok && set_ok && other + broken == 0) ? 0 : 1 }
 
-.PHONY: target4 target4-full
-target4: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),$(shell seq 1 20))
+.PHONY: target4 target4-full target4-top target4-top20 target4-top-full
+target4: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),target4,$(shell seq 1 20))
 	@awk -v name=target4 -v worst=-1 '$(DV_T4_AWK)' $^
 
-target4-full: $(call DV_T4_LOGS,$(DV_T4_FULL_SIM),$(DV_T4_FULL_BUILD),$(shell seq 1 100))
+target4-full: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),target4,$(shell seq 1 100))
 	@awk -v name=target4-full -v worst=-1 '$(DV_T4_AWK)' $^
 
-TOP_TESTS += target4
+target4-top20: $(call DV_T4_LOGS,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 20))
+	@awk -v name=target4-top20 -v worst=-1 '$(DV_T4_AWK)' $^
+
+target4-top-full: $(call DV_T4_LOGS,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 100))
+	@awk -v name=target4-top-full -v worst=-1 '$(DV_T4_AWK)' $^
+
+DV_ARGS_target4_top = --analog $(DV_OUT)/cases/t4-1.bin
+DV_DEPS_target4_top = $(DV_OUT)/cases/t4-1.bin
+DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
+DV_TOP_TARGETS :=
+$(eval $(call DV_TOP_RULE,target4_top,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),1))
+target4-top: $(DV_TOP_TARGETS)
+DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_TOP_TARGETS)
+
+TOP_TESTS += target4 target4-top

@@ -32,15 +32,19 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line RTL mutants of dv/mutants/mutants.tsv, each against its test |
 | `make formal` | SymbiYosys proofs of the job queue and the scheduler |
-| `make coverage` | Verilator line and branch coverage |
+| `make coverage` | Verilator line, branch and cover-property coverage, merged with the data of `make test` |
 | `make synth`, `make synth-unit-<unit>` | synthesis at the ASAP7 slow corner, figures in build/syn |
 | `make pnr-<unit>` | layout of a unit under the OpenROAD flow |
 | `make simrate` | simulated core cycles per second of each build's top level |
 | `make target1-full`, `make target2-full`, `make target4-full` | the 100-trial runs of targets 1, 2 and 4, outside `make test` |
+| `make target4-top20`, `make target4-top-full` | target 4's 20 and 100 trials through the whole top level, outside `make test` |
 | `make track-target3`, `make track-handoff`, `make acq-live`, `make model-top-all` | long top-level runs outside `make test`: target 3 over 200 ms, handoffs into restarted and contended channels, a live chirp trial, the model comparisons on the simulator and the small build |
 
-`.ci/run` installs the Python packages the tests import and runs lint, elab, test and
-mutants; a failed target passes only when dv/known_failures.tsv lists it. Which tool runs
+`.ci/run` installs the system and Python packages the tests use and runs lint, elab,
+`make test`, coverage, formal and mutants, each under `make -k` with a time-out. A failed
+target passes only when dv/known_failures.tsv lists it. The log ends with the wall and CPU
+time of every step and every test run, and with one line `N passed, N failed` counting the
+steps. Which tool runs
 each step is given in tools/README.rst. The interface is specified in doc/interface.rst,
 the design in doc/design.rst, the review in doc/design_review.rst and the test plan in
 doc/test_plan.rst. The register header is sw/include/kg_regs.h.
@@ -95,8 +99,9 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 75.0 dB worst (10 ms), 82.8 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
 | target 3 end to end, 200 ms, 8 channels per level, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45) | `make track-target3` |
-| target 4, notch settling after the tone's onset | <= 2 ms | 0.076 to 0.094 ms in trials 1 to 3 | `make target4` |
-| target 4, detection with the tone (20 trials) | >= 95 of 100 | 0 of 3 trials (1 to 3) detected within one sample | `make target4` |
+| target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.072 to 0.098 ms | `make target4` |
+| target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample (14 detections 97 to 975 samples off) | `make target4` |
+| target 4, trial 1 through the whole top against the model | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.094 ms (polled) | `make target4-top` |
 | notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.29 ms (11,996 samples), residue 5.6 dB over the floor | `make notch` (notch_late) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
@@ -116,11 +121,15 @@ correlator), +20 ps by the synthesis tool's layout estimate.
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- Target 4 is missed: in the first three trials of `make target4` the notch settled 0.076
-  to 0.094 ms after the tone's onset, with the tone left 13 to 14 dB over the floor, but no
-  trial detected the satellite within one sample (two peaks lay 625 and 1,899 samples off).
-  The other 17 trials had not finished when this list was written. The architecture expects this at 4-bit samples, because a
-  tone 40 dB above the noise no longer lets the noise dither the quantizer (review row R11).
+- Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.098 ms
+  of the tone's onset, but no trial detected the satellite within one sample of its code
+  phase. 14 trials detected a peak elsewhere, most often 624 to 632 or 883 samples off, and
+  6 detected nothing. The figure comes from snapshots formed by the front-end, canceller and
+  resampler models and searched by the RTL; `make target4-top` shows on trial 1 that the RTL
+  path gives the models' result word for word. The architecture expects this at 4-bit
+  samples, because a tone 40 dB above the noise no longer lets the noise dither the
+  quantizer (review row R11). The 100 trials of `make target4-full` and the whole-top runs
+  `make target4-top20` and `make target4-top-full` were not run in this release.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
   formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
   97 of 100 in `make test-trk-jitter-all`. `make trk-jitter-study` gives the same figures
