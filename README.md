@@ -160,8 +160,11 @@ dv/known_failures.tsv, which CI reads.
   start preparation done, so its wait and hand-back are checked only by the unit tests, and
   `make formal-planted` was not run after the scheduler changes. Formal runs outside CI.
 - Line and branch coverage was last measured before this release at 96.9% of lines and
-  86.5% of branches (`make coverage`), against 90% for both; it was not measured again, and
-  no cover point of doc/test_plan.rst is written yet. The correlator's testbench now runs
+  86.5% of branches (`make coverage`), against 90% for both, and was not measured again.
+  33 cover properties are written on the top-level ports and the host interface boundary
+  (doc/test_plan.rst); the other cover points of the test plan, among them the requirements'
+  corner cases inside the units, are not written yet. `make coverage` was not run in full,
+  so whether every cover property is hit is not known. The correlator's testbench now runs
   in Verilator (`make test-corr-verilator`).
 - Files past about 600 lines: kg_acq_ctrl.v (782), kg_acq_feed.v (702), kg_corr_sched.v
   (799), kg_corr_top.v (763, mostly instance wiring) and kg_corr_lane.v (752).
@@ -173,8 +176,12 @@ dv/known_failures.tsv, which CI reads.
   (notch) and 39 (lane) also survive: each changes the reset value of a register that is
   cleared or written before it is read, but their equivalence proofs at the notch and lane
   ports had not finished, so `make mutants` fails.
-- Coverage and the formal proofs are not yet run by CI, which runs lint, elab, `make test`
-  and all mutants.
+- CI is not expected to finish within 120 minutes on two cores: the 160 target 1 and 80
+  target 4 trials that `make coverage` adds past `make test`'s 20 take about 11,200 CPU
+  seconds (48 and 44.5 s a trial), and each coverage build of the top level took over 1,500
+  CPU seconds. The whole of `.ci/run` has not been timed; its log prints every step's and
+  run's CPU time. `test-trk-jitter` still runs its seeds under `xargs -P` beside the other
+  jobs of `make -j`.
 - The front end's free-clock equivalence proof of the count reset value gave no answer
   after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
