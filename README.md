@@ -178,8 +178,8 @@ dv/known_failures.tsv, which CI reads.
   ports had not finished, so `make mutants` fails.
 - CI is not expected to finish within 120 minutes on two cores: the 160 target 1 and 80
   target 4 trials that `make coverage` adds past `make test`'s 20 take about 11,200 CPU
-  seconds (48 and 44.5 s a trial), and each coverage build of the top level took over 1,500
-  CPU seconds. The whole of `.ci/run` has not been timed; its log prints every step's and
+  seconds (48 and 44.5 s a trial), and a clean coverage build of the small top level had
+  taken over 1,500 CPU seconds without finishing when it was measured. The whole of `.ci/run` has not been timed; its log prints every step's and
   run's CPU time. `test-trk-jitter` still runs its seeds under `xargs -P` beside the other
   jobs of `make -j`.
 - The front end's free-clock equivalence proof of the count reset value gave no answer
