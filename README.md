@@ -34,7 +34,9 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 | `make formal` | SymbiYosys proofs of the job queue and the scheduler |
 | `make coverage` | Verilator line and branch coverage |
 | `make synth`, `make synth-unit-<unit>` | synthesis at the ASAP7 slow corner, figures in build/syn |
-| `make pnr-<unit>` | layout of a unit under the OpenROAD flow |
+| `make pnr`, `make pnr-<unit>`, `make pnr-table` | synthesis and layout of every unit, or of one, under the OpenROAD flow at the slow and fast corners, and the table of their reports |
+| `make equiv-unit-<unit>`, `make equiv-pnr-<unit>` | equivalence of a unit's synthesized or routed netlist with its RTL |
+| `make gate-reset`, `make gate-top` | the small build's synthesized top started from X through reset, and under the register test |
 | `make simrate` | simulated core cycles per second of each build's top level |
 | `make target1-full`, `make target2-full`, `make target4-full` | the 100-trial runs of targets 1, 2 and 4, outside `make test` |
 | `make track-target3`, `make track-handoff`, `make acq-live`, `make model-top-all` | long top-level runs outside `make test`: target 3 over 200 ms, handoffs into restarted and contended channels, a live chirp trial, the model comparisons on the simulator and the small build |
@@ -111,6 +113,37 @@ release. The whole large build (`make synth`, before the last correlator timing 
 815,420 cells, -445.4 ps with ideal clocks (every one of the 1,000 worst endpoints in the
 correlator), +20 ps by the synthesis tool's layout estimate.
 
+### Layout
+
+Each unit is synthesized and laid out on its own by `make pnr-<unit>` from syn/config.mk and
+syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the front end,
+and on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period.
+Slack is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past
+40,000 cells is laid out at a reduced size. The figures below are those of `make pnr-table`
+(syn/pnr_table.py). Cells are the placed standard cells and macros without fill, and area
+is in square micrometres.
+
+| unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| meas | full (NB=2, NCH=64) | 10,708 | 1,451.6 | 50.6% | +259.8 ps | +32.6 ps | +803.8 ps | +17.4 ps | 10,559 of 10,559 | 0 | proved |
+| host | full | 53,904 | 7,114.3 | 53.7% | +686.7 ps | +44.0 ps | +1,237.0 ps | +20.9 ps | 54,450 of 54,450 | 0 | no answer (Known issues) |
+| fe | full (one band) | 11,682 | 1,634.2 | 47.9% | +680.4 ps | +51.7 ps | +1,278.0 ps | +16.1 ps | 11,280 of 11,280 | 0 | proved |
+| rs | full (NB=2, 16,384 points) | 27,893 | 30,023.9 | 46.0% | +326.0 ps | +42.1 ps | +958.7 ps | +15.5 ps | 22,932 of 22,932 | 0 | proved |
+| trk | NCH=16 | 58,617 | 9,068.7 | 48.5% | +315.6 ps | +44.8 ps | +628.8 ps | +12.1 ps | 59,246 of 59,246 | 0 | no answer (Known issues) |
+| ic | full (one band) | 37,659 | 5,539.5 | 47.7% | +343.9 ps | +56.8 ps | +951.4 ps | +19.2 ps | 40,682 of 40,682 | 0 | proved |
+| cg | NLANE=1 | not routed clean (Known issues) | | | | | | | | 331 | not run |
+
+The host synthesizes to 39,464 cells and is laid out whole. The tracking unit synthesizes
+to 51,066 cells at 64 channels and 49,250 at 16, and the code generator to 99,035 at four
+lanes and 71,305 at one, so both are still past 40,000 cells at their smallest sizes. The
+equivalence proofs are `make equiv-pnr-<unit>`.
+
+The small build's synthesized top (`make gate-synth`, 636,705 cells) passes the register
+test of the top-level testbench (`make gate-top`, 874 checks). Started from X with no
+initial values and timing checks off (`make gate-reset`), it drives no bus valid or ready
+in reset, every control output (epoch pulse, interrupt, gain word, AXI valids and readies)
+is known in each of the 400 cycles after release, and the gain word reads 32.
+
 ## Known issues
 
 Each line gives the issue and its reason. Failing make targets are also listed in
@@ -135,9 +168,21 @@ dv/known_failures.tsv, which CI reads.
 - Timing: with ideal clocks the FFT engine misses by 56.9 ps after six attempts and the
   correlator by 95.2 ps (`make synth-unit-fft`, `make synth-unit-corr`), and the whole top
   misses by 445 ps in the correlator. The canceller and acquisition margins (+21.5 and
-  +2.5 ps) moved by tens of picoseconds between runs. Only the front end and the host were
-  placed and routed in an earlier release, and only the canceller, resampler and front end
-  were proved equivalent (`make equiv-unit-<unit>`). No gate-level simulation was run.
+  +2.5 ps) moved by tens of picoseconds between runs. Layout figures are given under Layout.
+- The code generator's layout (`make pnr-cg`, one lane, 71,305 cells) does not route clean.
+  With 2 um macro halos the router left 331 violations, spacing faults and shorts on M4
+  along the pin edges of the four register-file macros, and extraction refused the layout
+  for its 51 shorts, so there is no sign-off slack. The global-route estimate was +370.8 ps
+  setup and +20.9 ps hold. A second attempt with 5 um halos left 348 violations, so the
+  halos stay at 2 um. The code generator stays past 40,000 cells at one lane because its
+  64 descriptors of 256 bits are held in registers.
+- The host's equivalence proofs give no answer (exit 2, `make equiv-pnr-host` and
+  `make equiv-unit-host`): the checker's control rule finds no partner in the RTL for the
+  soft reset request register (u_soft_rst.soft_req), which drives the engine reset through
+  rst_n & ~soft_req. One run of the checker on the routed netlist with the control rule off
+  proved it equal, but that leaves glitches on the engine reset unchecked.
+- The tracking unit's equivalence proof (`make equiv-pnr-trk`, 16 channels) gave no answer
+  within its 1,800 s budget, and neither did one run on its synthesized netlist.
 - The chirp stage's data-bit flip test flags a flip on a window without one when the
   wipe-off delay is one sample off at 40 dB-Hz (target 1 trial 14 through the top level, fine
   Doppler 3,133 Hz against 3,200), as its specification gives, and pure-noise windows can be
