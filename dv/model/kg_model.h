@@ -354,8 +354,8 @@ class RequantizerModel {
 
 // the canceller's registers shared by both notches
 struct NotchShared {
-  int engage = 6;
-  int release = 3;
+  int engage = -7;
+  int release = -11;
   unsigned hold = 256;
   unsigned settle = 2048;
 };

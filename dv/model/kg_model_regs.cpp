@@ -129,8 +129,8 @@ std::vector<RegisterReset> reset_values(const Build& build) {
     regs.push_back({ic + KG_IC_REQ_CTRL, 8, "IC REQ_CTRL"});
     regs.push_back({ic + KG_IC_REQ_TARGET, 128, "IC REQ_TARGET"});
     regs.push_back({ic + KG_IC_REQ_SCALE, 32, "IC REQ_SCALE"});
-    regs.push_back({ic + KG_IC_NOTCH_ENGAGE, 6, "IC NOTCH_ENGAGE"});
-    regs.push_back({ic + KG_IC_NOTCH_RELEASE, 3, "IC NOTCH_RELEASE"});
+    regs.push_back({ic + KG_IC_NOTCH_ENGAGE, 0x3F9, "IC NOTCH_ENGAGE"});
+    regs.push_back({ic + KG_IC_NOTCH_RELEASE, 0x3F5, "IC NOTCH_RELEASE"});
     regs.push_back({ic + KG_IC_NOTCH_HOLD, 256, "IC NOTCH_HOLD"});
     regs.push_back({ic + KG_IC_NOTCH_SETTLE, 2048, "IC NOTCH_SETTLE"});
     for (unsigned n = 0; n < 2; n++) {
