@@ -70,14 +70,14 @@ struct BandPath {
   kgm::RequantizerModel requantizer{trial_req()};
   kgm::NotchModel notch0{kNotchCtrl, kgm::NotchShared()};
   kgm::NotchModel notch1{kNotchCtrl, kgm::NotchShared()};
+  uint32_t floor = 0;
   std::vector<kgm::BandSample> stream;
   SettleWatch watch;
   uint32_t req_scale_at_push = 0;
 
   void take(uint8_t codes) {
     kgm::BandSample sample = fe.sample(codes);
-    sample = notch0.sample(sample);
-    sample = notch1.sample(sample, notch0.open_for_next());
+    sample = kgm::notch_cascade(notch0, notch1, floor, sample);
     stream.push_back(sample);
     requantizer.code(sample);
     const kgm::NotchModel* notches[2] = {&notch0, &notch1};
