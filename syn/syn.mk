@@ -80,17 +80,31 @@ ram-map-check:
 	  status=$$?; tail -3 $(SYN_OUT)/ram_check/macro.log; test $$status -eq 0
 	grep -q 'ram_check_macro: [0-9]* passed, 0 failed' $(SYN_OUT)/ram_check/macro.log
 
-# layout of small units from their synthesized netlists, at the slow and fast corners
-PNR_UNITS = fe ic meas host
-PNR_CORES ?= 4
+# layout of every unit from its own synthesis, at the slow and fast corners; units past 40,000
+# cells are laid out at the reduced sizes below, which the README lists
+PNR_UNITS = $(SYN_UNITS)
+PNR_PARAMS_cg = NLANE=1
+PNR_PARAMS_trk = NCH=16
+PNR_PARAMS_fft = LOG2_MAX=12
+PNR_PARAMS_acq = NB=1 NCH=16 FFT_LOG2_MAX=12
+PNR_PARAMS_corr = NB=1 NCH=16 NLANE=1
+$(foreach unit,$(PNR_UNITS),$(eval PNR_PARAMS_$(unit) ?= $(SYN_PARAMS_$(unit))))
+PNR_OUT = $(SYN_OUT)/pnr
+PNR_CORES ?= 3
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-table $(addprefix pnr-,$(PNR_UNITS))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-unit-%
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(SYN_OUT)/pnr/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  PNR_UNIT=$* PNR_TOP=$(SYN_TOP_$*) PNR_NETLIST=$(SYN_OUT)/$*/$(SYN_TOP_$*).v \
-	  PNR_SDC=$(CURDIR)/syn/kg_unit.sdc
+pnr:
+	$(MAKE) -k -j2 $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	  $(PYTHON) syn/pnr_table.py $(PNR_OUT) $(PNR_UNITS) && test $$status -eq 0
+
+pnr-table:
+	$(PYTHON) syn/pnr_table.py $(PNR_OUT) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
+	@$(call synth_run,$(SYN_TOP_$*),$(PNR_OUT)/$*/syn,syn/kg_unit.sdc,$<,$(PNR_PARAMS_$*),stages=$(PNR_OUT)/$*/stages)
+	@$(call pnr_run,$*,$(SYN_TOP_$*),$(PNR_OUT)/$*,$(PNR_OUT)/$*/syn/$(SYN_TOP_$*).v,$(CURDIR)/syn/kg_unit.sdc)
+	$(PYTHON) syn/pnr_table.py $(PNR_OUT) $*
 
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
@@ -100,3 +114,56 @@ EQ_UNITS = $(SYN_UNITS)
 
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
 	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk))
+
+# equivalence of one unit's routed netlist with its RTL at the size it was laid out
+.PHONY: $(addprefix equiv-pnr-,$(PNR_UNITS))
+
+$(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
+	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages)
+
+# gate level: the small build's whole top, synthesized, under the top-level testbench and from X
+GATE_OUT = $(SYN_OUT)/gate
+GATE_NETLIST = $(GATE_OUT)/syn/kg_top.v
+
+.PHONY: gate-synth
+
+gate-synth: $(GATE_NETLIST)
+
+GATE_CELL_MODELS = $(sort $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(SYN_PLATFORM)/verilog/stdcell/empty.v
+GATE_INCLUDES = +incdir+$(RTL_DIR)/include +incdir+$(RTL_DIR)/include/small
+GATE_RESET_TB = dv/gate/kg_gate_reset_tb.sv
+
+.PHONY: gate-reset gate-reset-rtl
+
+# the netlist from X: timing checks off, so a flop holds X until its reset or data clears it
+gate-reset: $(GATE_NETLIST)
+	@mkdir -p $(GATE_OUT)/logs
+	$(call DV_CHECK_RUN,$(call sim_run,kg_gate_reset_tb,1,-nospecify $(GATE_INCLUDES) \
+	  $(GATE_RESET_TB) $(GATE_NETLIST) $(GATE_CELL_MODELS) -F $(RTL_DIR)/lib/models/models.f),\
+	  $(GATE_OUT)/logs/gate-reset.log,gate_reset)
+
+# the same bench on the RTL of the small build, four states and no random start
+gate-reset-rtl:
+	$(call DV_CHECK_RUN,$(call sim_run,kg_gate_reset_tb,1,$(GATE_RESET_TB) -F $(FILELIST_small)),\
+	  $(GATE_OUT)/logs/gate-reset-rtl.log,gate_reset)
+
+$(GATE_NETLIST): $(DV_RTL) syn/kg_top.sdc
+	@$(call synth_run,kg_top,$(GATE_OUT)/syn,syn/kg_top.sdc,$(FILELIST_small))
+
+# the top-level testbench on the netlist, through the simulator's Verilator front end
+GATE_BENCH = $(GATE_OUT)/bench/kg_top_bench
+GATE_TOP_TEST = regs
+
+.PHONY: gate-top
+
+$(GATE_BENCH): $(GATE_NETLIST) $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $(DV_HEADERS)
+	@mkdir -p $(dir $@)
+	$(SIM_VERILATE) $(call DV_VFLAGS,small) -Mdir $(dir $@) -o kg_top_bench $(GATE_INCLUDES) \
+	  $(GATE_NETLIST) $(GATE_CELL_MODELS) -F $(RTL_DIR)/lib/models/models.f \
+	  $(abspath $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP)) > $(GATE_OUT)/bench.log 2>&1 \
+	  || { grep -m 20 -E '%(Error|Warning)' $(GATE_OUT)/bench.log; exit 1; }
+
+gate-top: $(GATE_BENCH)
+	$(call DV_CHECK_RUN,$(GATE_BENCH) --test $(GATE_TOP_TEST) --seed 1 $(call DV_RANDOM_STATE,1),\
+	  $(GATE_OUT)/logs/gate-top-$(GATE_TOP_TEST).log,$(GATE_TOP_TEST))

@@ -85,22 +85,34 @@ plus BUSY.
 Soft reset
 ----------
 
-``sr_abort`` is held high by the host interface from the write of CTRL.SOFT_RST until the
-engine reset. While it is high a host push answers SLVERR and changes nothing, and
-``reacq_ready`` is low. The controller ends the job in progress and then every job in the
-queue, oldest first, each with a result of status 7 that carries words 0, 1 and 9 and
-zeros elsewhere, whether or not it was marked by FLUSH. The job in progress ends in the
-cycle after ``sr_abort`` rises, whatever its phase, with these exceptions:
+The host interface raises ``sr_abort`` together with STATUS.SOFT_RST_BUSY when CTRL.SOFT_RST
+is written, and lowers it when it asserts the engine reset. While ``sr_abort`` is high a
+host push answers SLVERR and changes nothing, and ``reacq_ready`` is low. Event 1 is raised
+only for a push into a full queue, as at any other time.
 
-* a result already offered on ``res_valid`` is delivered as it is;
-* a job in its handoff step waits for ``ho_resp_valid`` or its 16-cycle time-out and
-  yields its own result.
+The controller ends the job in progress and then every job in the queue, oldest first, each
+with one result of status 7. Queued jobs leave the queue one at a time as usual, whether or
+not they were marked by FLUSH, and each is ended as it leaves, so the queue drains at one
+job per accepted result. A status 7 result carries words 0, 1 and 9 as described under
+Result record, and zeros elsewhere.
 
-A capture or load of an aborted job is abandoned, and a later ``cap_done``, ``cap_abort``,
-``ld_done`` or ``ld_err`` is ignored. ``sr_abort_done`` is high while ``sr_abort`` is high,
-the queue is empty, no job is in progress and no result is offered. The engine reset then
-clears FLUSHING without raising FLUSH_DONE. JOB_DONE is raised for every status 7 result as
-for any other.
+Let t be the first cycle in which ``sr_abort`` is high. The job in progress offers its
+status 7 result on ``res_valid`` from cycle t + 2, or from t + 3 when its read from the
+queue is still under way in cycle t, whatever step it is in, with these exceptions:
+
+* a result offered on ``res_valid`` in cycle t + 1 or earlier was decided before the abort
+  and is delivered as it is;
+* a job that has reached its handoff step (the handoff decision, the start command and the
+  wait for ``ho_resp_valid`` or the 16-cycle time-out) finishes it and yields its own
+  result.
+
+No capture, load, search, profile pass, dwell or chirp stage is started from cycle t + 1
+on. A capture or load of an aborted job is abandoned, and a later ``cap_done``,
+``cap_abort``, ``ld_done`` or ``ld_err`` is ignored. ``sr_abort_done`` is high in every
+cycle in which ``sr_abort`` is high, the queue is empty and no job is in progress, which
+includes that no result is offered. JOB_DONE is raised for every status 7 result as for any
+other. FLUSH_DONE is never raised for a status 7 result, and STATUS.FLUSHING reads 1 until
+the result of the last marked job is accepted, as for a flush.
 
 Job checks
 ----------
@@ -248,12 +260,27 @@ exponent are the squared correlation magnitudes of the engine's unscaled transfo
 Detection test
 --------------
 
-The CFAR test passes when
+Let F_b be the bin sum of bin b, the sum of the final sums A of its N cells, exact in 46
+bits. The cell sum is the sum of all F_b. With F_min the smallest bin sum of the M bins and
+F_p the bin sum of the peak's bin, the peak's bin is refused as interference when
+
+  4 F_p > 5 F_min.
+
+The CFAR test passes when the peak's bin is not refused and
 
   peak x M x 2^(n+4) >= CFAR x cell sum,
 
 with CFAR the job's factor (word 1 bits [31:24], four fraction bits). A job whose search
 found every cell zero fails.
+
+Noise and satellite signals raise every bin alike, so the bin sums of a search lie within a
+few percent of each other. A strong CW tone leaves lines in the snapshot that the notches
+do not remove, namely the products of the 4-bit converter and the tone's residue. Such a
+line raises the bins that bring it near a line of the code's spectrum, and in those bins
+its correlation with the code varies with the code phase, so its largest cells stand well
+above the mean of the surface. The refusal keeps such a cell from being reported as a
+satellite. A satellite whose own bin is raised, or whose cells are weaker than a cell of a
+refused bin, is not detected.
 
 Verification dwell
 ------------------
@@ -278,7 +305,8 @@ W = floor(E_a / 2^20) + floor(E_b / 2^20), the dwell confirms when
 For noise alone 16 Q / W has a median of about 20 (Q / W about 1.3), so DWELL_FACTOR is
 the threshold in units of the noise power.
 
-A job whose peak fails the CFAR test but passes it at three quarters of the CFAR factor,
+A job whose peak's bin is not refused and whose peak fails the CFAR test but passes it at
+three quarters of the CFAR factor,
 
   4 x peak x M x 2^(n+4) >= 3 x CFAR x cell sum,
 
@@ -287,7 +315,8 @@ factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR
 full factor, and bits 17 and 20 report the dwell and its decision.
 
 The signal is detected (word 0 bit 19) when the CFAR test passes and, with the dwell
-enabled, the dwell confirms, or when the second-chance dwell above confirms.
+enabled, the dwell confirms, or when the second-chance dwell above confirms. A peak whose
+bin is refused as interference gets no dwell and is not detected.
 
 Chirp stage
 -----------
@@ -331,12 +360,23 @@ zero) and a_m = z_m >> max(b - 14, 0), arithmetic shifts of each part. For each 
 and with the sums over all boundaries W = (floor(sum of Re w_m / 2^18), floor(sum of Im w_m /
 2^18)),
 
-  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W.
+  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W,
 
-When the smallest t_m is negative, a data-bit flip is flagged (result bit 22) at boundary F,
-the lowest m that has the smallest t_m. Every y(n) with n >= 64F is then negated before the
+  q_m = floor(Im w_m / 2^14) Re W - floor(Re w_m / 2^14) Im W.
+
+t_m is the step of boundary m along the summed step and q_m the step across it. Without a
+flip q_m holds only noise, so the sum S of |q_m| over all boundaries measures the noise of
+the steps, and the sum T of t_m over all boundaries their common part. Let t_min be the
+smallest t_m. A data-bit flip is flagged (result bit 22) when all of these hold:
+
+* t_min < 0;
+* (P - 1) t_min + S < 0, so t_min lies further below zero than the mean |q_m|;
+* 2 T > 3 S, so the window holds a signal.
+
+F is then the lowest m with t_m = t_min. Every y(n) with n >= 64F is negated before the
 transforms, so the fine Doppler is that of the window with the flip removed. Without a flip
-F is 0 and y(n) is used as it is.
+F is 0 and y(n) is used as it is. Every quantity above is an exact integer, |t_m| and |q_m|
+below 2^31 and S and |T| below 2^35, so the rule needs no division.
 
 Transforms
 ~~~~~~~~~~
@@ -533,7 +573,7 @@ false-alarm rate of 0.2 %.
 
 The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
 one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
-the chirp stage every job took 642,112 to 674,936 cycles, and the fine Doppler RMS error was
+the chirp stage every job took 642,112 to 675,032 cycles, and the fine Doppler RMS error was
 4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
 the same trials without the second-chance dwell, made before the chirp stage was built,
 detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
@@ -545,17 +585,45 @@ and the false-alarm count is at its limit of 1 in 100.
 The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
 all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
 error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
-flagged a data-bit flip. Every job took 645,658 to 674,936 cycles, the longer ones with the
+flagged a data-bit flip. Every job took 645,658 to 675,032 cycles, the longer ones with the
 chirp stage.
 
+Target 4 places a CW tone 40 dB above the noise next to the target 1 signal.
+``make acq-tone-search`` runs the search model on the snapshots of trials 1 to 100 of ``make
+target4``, produced by the models of the front end, the canceller and the resampler with
+the AGC at its reset values. In every trial the peak lay in a bin raised by the tone's
+products, away from the satellite, at 6.83 to 8.59 times the mean of the surface, so every
+one passed the CFAR test at 6.0 without the refusal. Its bin sum was 2.75 to 3.59 times the
+smallest, and every peak was refused. The satellite's cell was the peak in none of the
+trials, so it was not detected either. In the same 100 trials without the tone no peak's bin
+was refused, and its bin sum was at most 1.070 times the smallest. Its post-correlation SNR under the tone is 15.0 dB
+below that of the same trials without it (``make acq-tone-loss``, front-end section).
+
+The flip test is measured on the windows of these trials by ``make acq-flip-margin`` after
+``make test-acq-target1-100``. It rebuilds the chirp window of each of the 99 detected
+signals from its snapshot, with the code wiped at the job's delay and one sample either
+side, and applies the model's flip test, whose flag at the job's delay matches the record in
+every trial. None of the 297 windows is flagged. The closest is trial 73 with the code wiped
+one sample late, whose lowest step lies at 0.75 of the threshold. ``make acq-flip-study``
+applies the model to windows of its own seeds. At 40 dB-Hz it flags 1 of 400 windows without
+a flip with the code wiped one sample early, none at the true delay and none one sample
+late, 340 of 400 windows whose data bit flips at a code period 1,000 samples into a
+millisecond, and 13 of 400 windows of noise alone. At 45 dB-Hz it flags all 200 such flips
+and none of the windows without one.
+
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
-FFT engine with 13 decimated sequences and checks every chirp output, exponent, flip flag
+FFT engine with 31 decimated sequences and checks every chirp output, exponent, flip flag
 and fine Doppler against the model. Its outputs are compared with SciPy's czt of the
 sequence after the flip correction. The sequences are, for both window lengths, full-scale
 uniform noise, full-scale values at the corners of the square, Gaussian noise of standard
 deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and a tone in
-noise whose sign flips 4.27 ms into a 10 ms window. The lowest SQNR of the three passes
-together was 75.0 dB with the 10 ms window (Gaussian noise) and 82.8 dB with the 4 ms
-window, whose data fill a sixteenth of the transform. The chirp stage took 28,200 to 28,203
-cycles from its start to its fine Doppler with the 10 ms window and 34,122 to 34,125 with
-the 4 ms window in that bench, where the window arrives at one beat a cycle.
+noise whose sign flips 4.27 ms into a 10 ms window. For the flip test there are also, for
+both window lengths, a tone in noise with the millisecond-sum signal to noise ratio of a
+45 dB-Hz signal (31.6) whose sign flips at each millisecond boundary in turn, and three
+tones at the ratio of a 40 dB-Hz signal (10) without a flip. The model flags every one of
+these flips at its own boundary and none of the windows without a flip or of Gaussian noise,
+and the bench matches the model in each case. The lowest SQNR of the three passes together
+was 74.6 dB with the 10 ms window (Gaussian noise) and 82.9 dB with the 4 ms window, whose
+data fill a sixteenth of the transform. The chirp stage took 28,296 to 28,299 cycles from
+its start to its fine Doppler with the 10 ms window and 34,158 to 34,161 with the 4 ms
+window in that bench, where the window arrives at one beat a cycle.

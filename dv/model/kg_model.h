@@ -142,7 +142,14 @@ class JobQueueModel {
   uint8_t push(const Job& job);
   void flush();
   bool pop(Job& job, bool& was_flushed);
+
+  // a soft reset: the queued jobs, oldest first, each to end with a status 7 result; the
+  // queue and its counts are left as the engine reset leaves them
+  std::vector<Job> soft_reset();
 };
+
+// the result of a job ended by a soft reset: words 0 and 1 as for an early result, word 9 left zero
+Record soft_reset_result(const Job& job, bool reacquisition = false);
 
 }  // namespace kgm
 
@@ -179,12 +186,39 @@ struct AcqSettings {
   uint32_t dwell_factor = 0x30;
 };
 
+// the bin sums of a search and whether the peak's bin was refused as interference
+struct SearchTrace {
+  std::vector<uint64_t> bin_sums;
+  bool refused = false;
+};
+
 // the search, dwell and result words of a completed job on a snapshot in the buffer
 Record search_result(const Job& job, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
-                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings);
+                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings, SearchTrace* trace = nullptr);
 
 // the words of search_result that the model predicts: all but 9 (cycles) and 15 (handoff block)
 uint16_t search_result_mask();
+
+// the chirp stage's decimated window y(n); code holds one period of code samples at the job rate
+std::vector<Complex> chirp_window(const std::vector<uint8_t>& snapshot, const std::vector<uint8_t>& code,
+                                  unsigned rate, uint32_t increment, unsigned delay);
+
+struct ChirpResult {
+  bool flip = false;
+  unsigned flip_boundary = 0;
+  std::vector<int64_t> flip_test;    // t_m of boundaries 1 to P-1
+  std::vector<int64_t> flip_across;  // q_m
+  unsigned scale_bits = 0;
+  unsigned e_h = 0, e_g = 0, e_i = 0;
+  std::vector<Complex> outputs;  // Z(j)
+  std::vector<uint32_t> powers;
+  unsigned peak = 0;
+  int delta = 0;
+  int32_t offset = 0;  // fine Doppler less word 3, in 1/256 Hz
+};
+
+// flip test, chirp transforms and interpolation of a decimated window of 640 or 256 samples
+ChirpResult chirp_transform(const std::vector<Complex>& decimated);
 
 }  // namespace kgm
 
@@ -331,8 +365,11 @@ class NotchModel {
  public:
   NotchModel(uint32_t ctrl, const NotchShared& shared) : ctrl_(ctrl), shared_(shared) {}
 
+  // steps 1 to 8 of one sample: x is the filter input, p the pass input with the flags
+  void filter(const BandSample& x, const BandSample& p, BandSample& out, BandSample& shadow);
+  // depth and hysteresis from the band's floor after the sample, when the estimators moved;
   // previous_open: for notch 1, notch 0 is engaged, disabled or bypassed after the same sample
-  BandSample sample(const BandSample& in, bool previous_open = true);
+  void decide(uint32_t floor, bool previous_open);
 
   bool enabled() const { return ctrl_ & 1; }
   bool open_for_next() const { return engaged || !enabled() || (ctrl_ & 4); }
@@ -343,8 +380,8 @@ class NotchModel {
   int64_t z1_i = 0, z1_q = 0;
   int64_t u_i = 0, u_q = 0;
   uint32_t n = 0;
-  uint32_t a_in = 0;
-  uint32_t a_out = 0;
+  uint32_t a = 0;
+  bool updated = false;
   unsigned count = 0;
   bool engaged = false;
   uint32_t settle = 0;
@@ -356,6 +393,10 @@ class NotchModel {
   uint32_t ctrl_;
   NotchShared shared_;
 };
+
+// one sample through both notches of a band, notch 1 on the shadow output of notch 0; floor is
+// the band's residual floor F
+BandSample notch_cascade(NotchModel& notch0, NotchModel& notch1, uint32_t& floor, const BandSample& in);
 
 // the 8-bit stream and the ring codes of a band from its delivered sample bytes
 struct BandStream {

@@ -50,7 +50,7 @@ Complex wipe(const std::vector<uint8_t>& snapshot, size_t index, uint32_t phase)
 uint16_t search_result_mask() { return static_cast<uint16_t>(0xFFFF & ~(1u << 9) & ~(1u << 15)); }
 
 Record search_result(const Job& job, const CodeDescriptor& desc, const std::vector<uint32_t>& code_memory,
-                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings) {
+                     const std::vector<uint8_t>& snapshot, const AcqSettings& settings, SearchTrace* trace) {
   const unsigned size = job.rate() ? 16384 : 4096;
   const unsigned n = job.rate() ? 14 : 12;
   const unsigned ms = job.ms();
@@ -75,6 +75,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   std::vector<uint32_t> profile(size, 0);
   std::vector<unsigned> profile_bin(size, 0);
   unsigned __int128 cell_sum = 0;
+  std::vector<uint64_t> bin_sum(bins, 0);
   int s0 = 0;
   for (unsigned b = 0; b < bins; b++) {
     uint32_t d = d0 + b * dstep;
@@ -111,6 +112,7 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
         profile_bin[k] = b;
       }
       cell_sum += a;
+      bin_sum[b] += a;
     }
   }
 
@@ -145,12 +147,20 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   record[7] = static_cast<uint32_t>(floor_sum >> n);
   record[8] = static_cast<uint32_t>(2 * (static_cast<int>(e_c) + s0) + 62) & 0xFF;
 
+  // a peak in a bin raised well above the quietest one is taken as interference
+  uint64_t quietest = *std::min_element(bin_sum.begin(), bin_sum.end());
+  bool refused = 4 * static_cast<unsigned __int128>(bin_sum[peak_bin]) > 5 * static_cast<unsigned __int128>(quietest);
+  if (trace) {
+    trace->bin_sums = bin_sum;
+    trace->refused = refused;
+  }
+
   bool any = cell_sum != 0;
   unsigned __int128 left = static_cast<unsigned __int128>(profile[peak]) * bins << (n + 4);
   unsigned __int128 right = static_cast<unsigned __int128>(job.cfar()) * cell_sum;
-  bool cfar = any && left >= right;
+  bool cfar = any && !refused && left >= right;
   // a peak that passes at three quarters of the factor gets a dwell at twice its factor
-  bool second_chance = any && !cfar && 4 * left >= 3 * right;
+  bool second_chance = any && !refused && !cfar && 4 * left >= 3 * right;
 
   // verification dwell at the peak's bin and three lags
   bool dwell_ran = (cfar || second_chance) && job.dwell();
@@ -195,6 +205,16 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
     record[14] = best_lag;
   }
   bool detected = (cfar && (!job.dwell() || confirmed)) || (second_chance && dwell_ran && confirmed);
+
+  // chirp stage at the best dwell lag, or at the peak without the dwell
+  bool chirp = detected && ((job.word[0] >> 23) & 1);
+  if (chirp) {
+    unsigned delay = dwell_ran ? record[14] & 0xFFFF : peak;
+    ChirpResult fine = chirp_transform(chirp_window(snapshot, code, job.rate(), d0 + peak_bin * dstep, delay));
+    record[0] |= (1u << 21) | (fine.flip ? 1u << 22 : 0);
+    record[4] = record[3] + static_cast<uint32_t>(fine.offset);
+    reused = reused || job.rate() == 1 || ms > 6;
+  }
   record[0] |= (detected ? 1u << 19 : 0) | (confirmed ? 1u << 20 : 0) | (reused ? 1u << 23 : 0);
   if (job.handoff()) record[0] |= (job.source() == KG_JOB_SRC_LOAD || !detected ? (detected ? 3u : 5u) : 0u) << 24;
   record[14] |= (cfar ? 1u << 16 : 0) | (dwell_ran ? 1u << 17 : 0) | ((e_c & 0x3F) << 24);

@@ -91,18 +91,29 @@ void soft_reset_held(kg::Bench& bench, const char* when, const std::function<voi
                       "%s: %zu unit reads, %u refused while the units were held, reset value read after", when,
                       reads.size(), refused);
 
-  // the drain issued nothing and every accepted burst was answered before the reset step
+  // The abort step writes the status 7 records and lets a load go on, and it ends once the
+  // result buffer is empty, that is one cycle after the last result record's OKAY response.
+  // From two cycles after that response the drain must issue nothing.
   uint64_t done_cycle = watch.irq_cycle - 1;
+  uint64_t abort_end = ctrl_cycle;
+  for (const kg::WriteRecord& write : bench.mem.writes) {
+    if (write.id != KG_RING_RESULT || write.b_cycle <= ctrl_cycle || write.b_cycle >= done_cycle) continue;
+    // the response is taken at the first B handshake from the cycle it was ready
+    uint64_t taken = UINT64_MAX;
+    for (uint64_t cycle : bench.mem.b_handshakes)
+      if (cycle >= write.b_cycle) taken = std::min(taken, cycle);
+    abort_end = std::max(abort_end, (taken == UINT64_MAX ? write.b_cycle : taken) + 2);
+  }
   for (size_t i = aw_before; i < bench.mem.aw_handshakes.size(); i++)
-    bench.checks.expect(bench.mem.aw_handshakes[i] <= ctrl_cycle || bench.mem.aw_handshakes[i] >= done_cycle,
-                        "%s: write burst issued @%llu during the soft reset (@%llu to @%llu)", when,
+    bench.checks.expect(bench.mem.aw_handshakes[i] <= abort_end || bench.mem.aw_handshakes[i] >= done_cycle,
+                        "%s: write burst issued @%llu during the drain (@%llu to @%llu)", when,
                         static_cast<unsigned long long>(bench.mem.aw_handshakes[i]),
-                        static_cast<unsigned long long>(ctrl_cycle), static_cast<unsigned long long>(done_cycle));
+                        static_cast<unsigned long long>(abort_end), static_cast<unsigned long long>(done_cycle));
   for (size_t i = ar_before; i < bench.mem.ar_handshakes.size(); i++)
-    bench.checks.expect(bench.mem.ar_handshakes[i] <= ctrl_cycle || bench.mem.ar_handshakes[i] >= done_cycle,
-                        "%s: read burst issued @%llu during the soft reset (@%llu to @%llu)", when,
+    bench.checks.expect(bench.mem.ar_handshakes[i] <= abort_end || bench.mem.ar_handshakes[i] >= done_cycle,
+                        "%s: read burst issued @%llu during the drain (@%llu to @%llu)", when,
                         static_cast<unsigned long long>(bench.mem.ar_handshakes[i]),
-                        static_cast<unsigned long long>(ctrl_cycle), static_cast<unsigned long long>(done_cycle));
+                        static_cast<unsigned long long>(abort_end), static_cast<unsigned long long>(done_cycle));
   uint64_t last_response = 0;
   for (uint64_t cycle : bench.mem.b_handshakes)
     if (cycle < done_cycle) last_response = std::max(last_response, cycle);
@@ -142,21 +153,21 @@ KG_TEST(host_softrst) {
       [&] { return bench.mem.w_beats == 2; });
   bench.mem.set_latency(1, 20);
 
-  // records issued before the reset and those still queued are whole results, in order, each once
+  // every job has one whole result, in order: status 5 if it ended before the soft reset, 7 if
+  // the soft reset ended it
   bench.run(20000);
   uint32_t wr_index = bench.read(KG_RING_BASE(0) + KG_RING_WR_INDEX);
   std::vector<const kg::WriteRecord*> writes = kgt::ring_writes(bench, kRingBase, 4);
-  bench.checks.expect(writes.size() == wr_index && wr_index >= 1, "%zu records written, WR_INDEX %u", writes.size(),
-                      wr_index);
-  unsigned last_tag = 0x4F;
+  bench.checks.expect(writes.size() == wr_index && wr_index == 6, "%zu records written, WR_INDEX %u, 6 jobs pushed",
+                      writes.size(), wr_index);
   for (size_t i = 0; i < writes.size(); i++) {
     kgm::Record record = kgt::read_record(bench, kRingBase + 64 * i);
-    unsigned tag = (record[0] >> 8) & 0xFF;
-    bench.checks.expect(writes[i]->addr == kRingBase + 64 * i && tag > last_tag && tag < 0x56,
-                        "record %zu at 0x%llx with tag 0x%02x after 0x%02x", i,
-                        static_cast<unsigned long long>(writes[i]->addr), tag, last_tag);
-    last_tag = tag;
-    kgt::expect_record(bench, record, kgm::early_result(invalid_job(tag), KG_RES_BAD_JOB), kgm::early_result_mask(),
+    unsigned tag = (record[0] >> 8) & 0xFF, status = (record[0] >> 16) & 7;
+    bench.checks.expect(writes[i]->addr == kRingBase + 64 * i && tag == 0x50 + i &&
+                            (status == KG_RES_BAD_JOB || status == KG_RES_ABORT_SOFT_RESET),
+                        "record %zu at 0x%llx with tag 0x%02x and status %u", i,
+                        static_cast<unsigned long long>(writes[i]->addr), tag, status);
+    kgt::expect_record(bench, record, kgm::early_result(invalid_job(tag), status), kgm::early_result_mask(),
                        "record around the soft reset");
   }
   uint32_t jobs_in = bench.read(KG_ACQ_BASE + KG_ACQ_JOBS_IN);
@@ -180,11 +191,14 @@ KG_TEST(host_softrst) {
       bench, "soft reset in mid-read", [&] { bench.mem.r_beat_stop = -1; },
       [&] { return bench.mem.reads_open() > 0; });
 
-  // every accepted burst returned all its beats, and the abandoned load gives no result
+  // every accepted burst returned all its beats, and the abandoned load's job ends with status 7
   bench.run(20000);
   bench.checks.expect(bench.mem.idle(), "memory idle after the soft reset");
   bench.checks.expect(bench.mem.reads.size() > reads_before, "the load issued read bursts");
-  kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, wr_index, "no result for the abandoned load");
+  kgt::expect_read(bench, KG_RING_BASE(0) + KG_RING_WR_INDEX, wr_index + 1, "one result for the abandoned load");
+  kgt::expect_record(bench, kgt::read_record(bench, kRingBase + 64 * (wr_index & 15)), kgm::soft_reset_result(job),
+                     kgm::early_result_mask(), "result of the abandoned load");
+  wr_index++;
   uint32_t status = bench.read(KG_STATUS);
   bench.checks.expect(!(status & (KG_STATUS_LOAD_BUSY | KG_STATUS_LOAD_ERROR)), "host STATUS 0x%08x after the abandoned load",
                       status);

@@ -20,12 +20,15 @@ module kg_acq_chirp_flip #(
   localparam integer ACC_W = 34;
   localparam integer HALF_W = ACC_W / 2;
   localparam integer Q_W = 16;
+  localparam integer SUM_W = 40;
+  localparam integer SUM_HALF = SUM_W / 2;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SCAN = 3'd1;
   localparam [2:0] ST_STEP = 3'd2;
   localparam [2:0] ST_TEST = 3'd3;
   localparam [2:0] ST_END = 3'd4;
+  localparam [2:0] ST_DECIDE = 3'd5;
 
   // The products run through one multiply of 16 by 9 bits: each 15- or 16-bit product is two
   // terms, one operand times the upper and the lower byte of the other. A term is added to
@@ -45,15 +48,36 @@ module kg_acq_chirp_flip #(
   reg signed [W_W-1:0] w_im[1:MS_MAX-1];
   reg signed [Q_W-1:0] total_re_q;
   reg signed [Q_W-1:0] total_im_q;
+  reg signed [Q_W-1:0] total_im_neg_q;
   reg signed [Q_W-1:0] wq_re;
   reg signed [Q_W-1:0] wq_im;
   reg signed [ACC_W-1:0] lowest;
+  reg [3:0] candidate;
+  reg sum_low_step;
+  reg sum_high_step;
+  reg [5:0] finish;
+  reg signed [ACC_W-1:0] along_q;
+  reg [ACC_W-1:0] across_q;
+  reg [SUM_W-1:0] along_sum;
+  reg [SUM_W-1:0] across_sum;
+  reg along_carry;
+  reg across_carry;
+  reg [SUM_W-1:0] scaled_a;
+  reg [SUM_W-1:0] scaled_b;
+  reg [SUM_W-1:0] lowest_scaled;
+  reg [SUM_W-1:0] across_three;
+  reg [SUM_W-1:0] threshold;
+  reg [SUM_W-1:0] margin;
+  reg scaled_carry;
+  reg three_carry;
+  reg threshold_carry;
+  reg margin_carry;
 
   // multiply and accumulate
   wire [4:0] term_less_two = term - 5'd2;
   wire [2:0] slot = term_less_two[3:1];
   wire step_issue = (state == ST_STEP) && (term >= 5'd2) && (term <= 5'd16) && !term[0];
-  wire test_issue = (state == ST_TEST) && (term >= 5'd2) && (term <= 5'd8) && !term[0];
+  wire test_issue = (state == ST_TEST) && (term >= 5'd2) && (term <= 5'd16) && !term[0];
   reg signed [OP_A_W-1:0] op_a;
   reg signed [OP_B_W-1:0] op_b;
   reg op_upper;
@@ -95,6 +119,13 @@ module kg_acq_chirp_flip #(
       {{(ACC_W - PROD_W - 8) {product[PROD_W-1]}}, product, 8'd0} :
       {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
   wire signed [ACC_W-1:0] test = $signed(acc[0]);
+  wire signed [ACC_W-1:0] across = $signed(acc[1]);
+  wire [ACC_W-1:0] across_abs = across[ACC_W-1] ? -across : across;
+  wire [SUM_W-1:0] lowest_wide = {{(SUM_W - ACC_W) {lowest[ACC_W-1]}}, lowest};
+  wire [SUM_W-1:0] along_wide = {{(SUM_W - ACC_W) {along_q[ACC_W-1]}}, along_q};
+  wire [SUM_W-1:0] across_wide = {{(SUM_W - ACC_W) {1'b0}}, across_q};
+  wire [SUM_W-1:0] along_two = along_sum << 1;
+  wire [SUM_W-1:0] three_not = ~across_three;
   wire test_below = ($signed(
       test[ACC_W-1:HALF_W]
   ) < $signed(
@@ -173,8 +204,17 @@ module kg_acq_chirp_flip #(
       done <= 1'b0;
       flip <= 1'b0;
       boundary <= 4'd0;
+      candidate <= 4'd0;
+      sum_low_step <= 1'b0;
+      sum_high_step <= 1'b0;
+      finish <= 6'd0;
     end else begin
       done <= 1'b0;
+
+      // registered steps of the sums, so that no count decode sits in front of an add
+      sum_low_step <= (state == ST_TEST) && (term == 5'd21);
+      sum_high_step <= sum_low_step;
+      finish <= {finish[4:0], (state == ST_TEST) && (term == 5'd23) && (item == ms_count - 1'b1)};
       op_valid <= step_issue || test_issue;
       case (state)
         ST_IDLE: begin
@@ -183,6 +223,7 @@ module kg_acq_chirp_flip #(
             item <= 4'd0;
             flip <= 1'b0;
             boundary <= 4'd0;
+            candidate <= 4'd0;
           end
         end
 
@@ -211,19 +252,33 @@ module kg_acq_chirp_flip #(
           end
         end
 
-        // boundary tests against the summed step: four terms, then the comparison at count 13
+        // boundary tests against the summed step: four terms along it and four across it, the
+        // comparison at count 21 and the sums at counts 22 and 23
         ST_TEST: begin
           term <= term + 1'b1;
-          if (term == 5'd13) begin
-            if (test_below) begin
-              boundary <= item;
-              flip <= 1'b1;
-            end
+          if (term == 5'd21 && test_below) begin
+            candidate <= item;
+          end
+          if (term == 5'd23) begin
             term <= 5'd0;
             item <= item + 1'b1;
             if (item == ms_count - 1'b1) begin
-              state <= ST_END;
+              state <= ST_DECIDE;
             end
+          end
+        end
+
+        // the lowest step must lie further below zero than the mean step across, and the steps
+        // along must exceed one and a half times those across; the sums take two cycles each,
+        // the decision is made in the sixth
+        ST_DECIDE: begin
+          if (finish[5]) begin
+            if ((candidate != 4'd0) && threshold[SUM_W-1] && !margin[SUM_W-1] &&
+                (margin != {SUM_W{1'b0}})) begin
+              flip <= 1'b1;
+              boundary <= candidate;
+            end
+            state <= ST_END;
           end
         end
         ST_END: begin
@@ -242,6 +297,8 @@ module kg_acq_chirp_flip #(
       total[0] <= {ACC_W{1'b0}};
       total[1] <= {ACC_W{1'b0}};
       lowest <= {ACC_W{1'b0}};
+      along_sum <= {SUM_W{1'b0}};
+      across_sum <= {SUM_W{1'b0}};
     end
     if (state == ST_SCAN) begin
       z_or <= z_or | abs_re | abs_im;
@@ -266,10 +323,60 @@ module kg_acq_chirp_flip #(
       wq_im <= w_im_q[Q_W-1:0];
       total_re_q <= total_re_shifted[Q_W-1:0];
       total_im_q <= total_im_shifted[Q_W-1:0];
+      total_im_neg_q <= -total_im_shifted[Q_W-1:0];
       acc[0] <= {ACC_W{1'b0}};
+      acc[1] <= {ACC_W{1'b0}};
     end
-    if (state == ST_TEST && term == 5'd13 && test_below) begin
-      lowest <= test;
+    if (state == ST_TEST && term == 5'd21) begin
+      if (test_below) begin
+        lowest <= test;
+      end
+      along_q  <= test;
+      across_q <= across_abs;
+    end
+    if (sum_low_step) begin
+      {along_carry, along_sum[SUM_HALF-1:0]} <= {1'b0, along_sum[SUM_HALF-1:0]} +
+          {1'b0, along_wide[SUM_HALF-1:0]};
+      {across_carry, across_sum[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
+          {1'b0, across_wide[SUM_HALF-1:0]};
+    end
+    if (sum_high_step) begin
+      along_sum[SUM_W-1:SUM_HALF] <= along_sum[SUM_W-1:SUM_HALF] +
+          along_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, along_carry};
+      across_sum[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
+          across_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, across_carry};
+    end
+
+    // P - 1 times the lowest step as 8 + 1 or 2 + 1 times it, the windows having 9 or 3
+    // boundaries, and three times the sum across; then the threshold sum and the margin of
+    // twice the sum along over three times the sum across, each add in two halves
+    if (finish[0]) begin
+      scaled_a <= (ms_count > 4'd4) ? (lowest_wide << 3) : (lowest_wide << 1);
+      scaled_b <= lowest_wide;
+    end
+    if (finish[1]) begin
+      {scaled_carry, lowest_scaled[SUM_HALF-1:0]} <= {1'b0, scaled_a[SUM_HALF-1:0]} +
+          {1'b0, scaled_b[SUM_HALF-1:0]};
+      {three_carry, across_three[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
+          {1'b0, across_sum[SUM_HALF-2:0], 1'b0};
+    end
+    if (finish[2]) begin
+      lowest_scaled[SUM_W-1:SUM_HALF] <= scaled_a[SUM_W-1:SUM_HALF] +
+          scaled_b[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, scaled_carry};
+      across_three[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
+          across_sum[SUM_W-2:SUM_HALF-1] + {{(SUM_HALF - 1) {1'b0}}, three_carry};
+    end
+    if (finish[3]) begin
+      {threshold_carry, threshold[SUM_HALF-1:0]} <= {1'b0, lowest_scaled[SUM_HALF-1:0]} +
+          {1'b0, across_sum[SUM_HALF-1:0]};
+      {margin_carry, margin[SUM_HALF-1:0]} <= {1'b0, along_two[SUM_HALF-1:0]} +
+          {1'b0, three_not[SUM_HALF-1:0]} + {{SUM_HALF{1'b0}}, 1'b1};
+    end
+    if (finish[4]) begin
+      threshold[SUM_W-1:SUM_HALF] <= lowest_scaled[SUM_W-1:SUM_HALF] +
+          across_sum[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, threshold_carry};
+      margin[SUM_W-1:SUM_HALF] <= along_two[SUM_W-1:SUM_HALF] +
+          three_not[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, margin_carry};
     end
 
     // operands of a term
@@ -279,10 +386,13 @@ module kg_acq_chirp_flip #(
       op_upper <= !slot[0];
       op_imaginary <= slot[2];
     end else if (test_issue) begin
-      op_a <= slot[1] ? wq_im : wq_re;
-      op_b <= byte_of(slot[1] ? total_im_q : total_re_q, !slot[0]);
+      op_a <= (slot[2] ^ slot[1]) ? wq_im : wq_re;
+      op_b <= byte_of(
+          slot[2] ? (slot[1] ? total_im_neg_q : total_re_q) : (slot[1] ? total_im_q : total_re_q),
+          !slot[0]
+      );
       op_upper <= !slot[0];
-      op_imaginary <= 1'b0;
+      op_imaginary <= slot[2];
     end
 
     // the 9-bit operand in a signed upper 4 and an unsigned lower 5 bits

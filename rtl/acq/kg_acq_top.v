@@ -76,6 +76,8 @@ module kg_acq_top (
     ho_carr_rate,
     ho_resp_valid,
     ho_resp_status,
+    sr_abort,
+    sr_abort_done,
     evt
 );
 
@@ -170,6 +172,8 @@ module kg_acq_top (
   output wire [KG_NCO_W-1:0] ho_carr_rate;
   input wire ho_resp_valid;
   input wire [KG_HO_ST_W-1:0] ho_resp_status;
+  input wire sr_abort;
+  output wire sr_abort_done;
   output wire [KG_ACQ_EVT_W-1:0] evt;
 
   // registers and queue
@@ -208,6 +212,7 @@ module kg_acq_top (
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .rb_req(rb_req),
       .rb_write(rb_write),
       .rb_addr(rb_addr),
@@ -239,6 +244,7 @@ module kg_acq_top (
   kg_acq_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
       .host_push(host_push),
       .host_job(host_job),
       .reacq_valid(reacq_valid),
@@ -284,6 +290,7 @@ module kg_acq_top (
   wire [FFT_LOG2_MAX-1:0] second_phase;
   wire [31:0] floor_value;
   wire [53:0] cell_sum;
+  wire peak_refused;
   wire [31:0] dwell_power;
   wire [1:0] dwell_best;
   wire [31:0] dwell_energy;
@@ -301,6 +308,8 @@ module kg_acq_top (
   ) u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .sr_abort(sr_abort),
+      .sr_abort_done(sr_abort_done),
       .queue_depth(queue_depth),
       .pop(pop),
       .pop_valid(pop_valid),
@@ -370,6 +379,7 @@ module kg_acq_top (
       .second_phase(second_phase),
       .floor_value(floor_value),
       .cell_sum(cell_sum),
+      .peak_refused(peak_refused),
       .dwell_power(dwell_power),
       .dwell_best(dwell_best),
       .dwell_energy(dwell_energy),
@@ -616,7 +626,8 @@ module kg_acq_top (
       .second_value(second_value),
       .second_phase(second_phase),
       .floor_value(floor_value),
-      .cell_sum(cell_sum)
+      .cell_sum(cell_sum),
+      .peak_refused(peak_refused)
   );
 
   // verification dwell

@@ -72,6 +72,13 @@ def decimate(wiped, rate):
 
 def flip_test(y_re, y_im):
     """Millisecond sums, phase steps and the flip boundary (0 for none)."""
+    boundary, test, _, _, _ = flip_sums(y_re, y_im)
+    return boundary, test
+
+
+def flip_sums(y_re, y_im):
+    """The flip boundary, the steps along and across the summed step, the sum S of the steps
+    across in magnitude and the sum T of the steps along."""
     ms = len(y_re) // PER_MS
     z_re = y_re.reshape(ms, PER_MS).sum(axis=1)
     z_im = y_im.reshape(ms, PER_MS).sum(axis=1)
@@ -88,13 +95,19 @@ def flip_test(y_re, y_im):
     wq_re = w_re >> 14
     wq_im = w_im >> 14
     test = wq_re * total_re + wq_im * total_im
+    # the part of each step across the summed step is noise, and sets the threshold
+    across = wq_im * total_re - wq_re * total_im
+    noise = int(np.abs(across).sum())
+    along = int(test.sum())
     boundary = 0
     lowest = 0
     for m in range(ms - 1):
         if test[m] < lowest:
             lowest = int(test[m])
             boundary = m + 1
-    return boundary, test
+    if (ms - 1) * lowest + noise >= 0 or 2 * along <= 3 * noise:
+        boundary = 0
+    return boundary, test, across, noise, along
 
 
 def prechirp_phase(n):
