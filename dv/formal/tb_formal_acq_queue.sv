@@ -141,6 +141,7 @@ module tb_formal_acq_queue;
         flush_rate = 1000;
       end
     endcase
+    sr_abort  <= ($urandom_range(199) == 0);
     host_push <= ($urandom_range(99) < fill / 2);
     host_job  <= random_job();
     // the tracking unit holds its job until it is taken
