@@ -40,7 +40,6 @@ module kg_acq_queue_ref #(
   input wire sr_abort;
   input wire host_push;
   input wire [JOB_W-1:0] host_job;
-  input wire sr_abort;
   input wire reacq_valid;
   input wire [JOB_W-1:0] reacq_job;
   input wire flush;

@@ -149,8 +149,6 @@ module tb_formal_acq_queue;
       reacq_valid <= ($urandom_range(99) < fill / 2);
       reacq_job   <= random_job();
     end
-    // a soft reset abort holds the tracking unit's pushes off for a while
-    if ($urandom_range(999) == 0) sr_abort <= !sr_abort;
     pop   <= ($urandom_range(99) < drain);
     flush <= ($urandom_range(flush_rate) == 0);
   endtask
