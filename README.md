@@ -132,11 +132,18 @@ is in square micrometres.
 | trk | NCH=16 | 58,617 | 9,068.7 | 48.5% | +315.6 ps | +44.8 ps | +628.8 ps | +12.1 ps | 59,246 of 59,246 | 0 | no answer (Known issues) |
 | ic | full (one band) | 37,659 | 5,539.5 | 47.7% | +343.9 ps | +56.8 ps | +951.4 ps | +19.2 ps | 40,682 of 40,682 | 0 | proved |
 | cg | NLANE=1 | not routed clean (Known issues) | | | | | | | | 331 | not run |
+| fft | 4,096 points | not routed (Known issues) | | | | | | | | 1,340 | not run |
+| acq | NB=1, NCH=16, 4,096 points | not routed (Known issues) | | | | | | | | 17,830 when stopped | not run |
+| corr | NB=1, NCH=16, NLANE=1 | not laid out | | | | | | | | | not run |
 
-The host synthesizes to 39,464 cells and is laid out whole. The tracking unit synthesizes
-to 51,066 cells at 64 channels and 49,250 at 16, and the code generator to 99,035 at four
-lanes and 71,305 at one, so both are still past 40,000 cells at their smallest sizes. The
-equivalence proofs are `make equiv-pnr-<unit>`.
+The host synthesizes to 39,464 cells (`make synth-unit-host`) and is laid out whole. At
+their full sizes the tracking unit synthesizes to 51,066 cells and the code generator to
+99,035 (`make synth-unit-<unit>`). At the sizes laid out (`make pnr-<unit>`) the tracking
+unit has 49,250 cells, the code generator 71,305, the FFT engine 233,369 and the
+acquisition controller 112,372, and the correlator 86,159 by `make synth-unit-corr` run with
+the parameters of its layout. The code generator stays past 40,000 cells at one lane
+because its 64 descriptors of 256 bits are held in registers. The equivalence proofs are
+`make equiv-pnr-<unit>`.
 
 The small build's synthesized top (`make gate-synth`, 636,705 cells) passes the register
 test of the top-level testbench (`make gate-top`, 874 checks). Started from X with no
@@ -170,12 +177,18 @@ dv/known_failures.tsv, which CI reads.
   misses by 445 ps in the correlator. The canceller and acquisition margins (+21.5 and
   +2.5 ps) moved by tens of picoseconds between runs. Layout figures are given under Layout.
 - The code generator's layout (`make pnr-cg`, one lane, 71,305 cells) does not route clean.
-  With 2 um macro halos the router left 331 violations, spacing faults and shorts on M4
-  along the pin edges of the four register-file macros, and extraction refused the layout
+  With 2 um macro halos the router left 331 violations, spacing faults and shorts on M4,
+  every one within 1 um of the four register-file macros, and extraction refused the layout
   for its 51 shorts, so there is no sign-off slack. The global-route estimate was +370.8 ps
   setup and +20.9 ps hold. A second attempt with 5 um halos left 348 violations, so the
-  halos stay at 2 um. The code generator stays past 40,000 cells at one lane because its
-  64 descriptors of 256 bits are held in registers.
+  halos stay at 2 um.
+- The FFT engine's layout (`make pnr-fft`, 4,096 points) stopped in detailed routing with
+  1,340 violations and unrouted nets, 1,276 of the 1,284 listed within 1 um of its 28
+  register-file macros. The global-route estimate was +427.3 ps setup and +8.1 ps hold. The
+  acquisition controller's layout (`make pnr-acq`, 176 register-file macros) still had
+  17,830 violations after three router iterations and was stopped, with +104.8 ps setup
+  and +0.8 ps hold by the global-route estimate. Each of the two was tried once. The
+  correlator was not laid out, for lack of time.
 - The host's equivalence proofs give no answer (exit 2, `make equiv-pnr-host` and
   `make equiv-unit-host`): the checker's control rule finds no partner in the RTL for the
   soft reset request register (u_soft_rst.soft_req), which drives the engine reset through
