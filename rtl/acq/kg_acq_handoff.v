@@ -125,7 +125,7 @@ module kg_acq_handoff (
   reg [32:0] frac_sum;
   reg [32:0] whole_lo;
   reg [HALF_W:0] rate_low;
-  reg [1:0] add_stage;
+  reg [2:0] add_stage;
   reg block_carry;
   reg [4:0] ho_wait;
 
@@ -193,7 +193,7 @@ module kg_acq_handoff (
       frac_sum <= 33'd0;
       whole_lo <= 33'd0;
       rate_low <= {(HALF_W + 1) {1'b0}};
-      add_stage <= 2'd0;
+      add_stage <= 3'd0;
       ho_wait <= 5'd0;
       ho_valid <= 1'b0;
       ho_timeline_gen <= {KG_GEN_W{1'b0}};
@@ -242,7 +242,7 @@ module kg_acq_handoff (
               OP_PHI0: begin
                 phi0 <= phase_of_product[KG_CPH_W-1:0];
                 state <= ST_DELTA;
-                add_stage <= 2'd0;
+                add_stage <= 3'd0;
               end
               OP_CP: begin
                 cp_frac <= product_u[47:16];
@@ -252,7 +252,7 @@ module kg_acq_handoff (
               OP_CPH: begin
                 ho_carr_phase <= product_u[47:16];
                 state <= ST_PHASE_ADD;
-                add_stage <= 2'd0;
+                add_stage <= 3'd0;
               end
               default: begin
                 ho_code_phase <= {remainder, frac_sum[31:0]};
@@ -272,22 +272,26 @@ module kg_acq_handoff (
           state <= ST_OP;
         end
 
-        // start block in two halves, then the interval from the origin
+        // start block in two halves, then the interval from the origin in three parts
         ST_DELTA: begin
           add_stage <= add_stage + 1'b1;
           case (add_stage)
-            2'd0: begin
+            3'd0: begin
               {block_carry, start_block[18:0]} <= {1'b0, block_now[18:0]} + {12'd0, ho_lead};
             end
-            2'd1: begin
+            3'd1: begin
               start_block[BLOCK_W-1:19] <= block_now[BLOCK_W-1:19] +
                   {{(BLOCK_W - 20) {1'b0}}, block_carry};
             end
-            2'd2: begin
+            3'd2: begin
               {delta_borrow, delta[31:0]} <= {1'b0, block_start[31:0]} - {1'b0, origin[31:0]};
             end
+            3'd3: begin
+              {delta_borrow, delta[47:32]} <= {1'b0, block_start[47:32]} - {1'b0, origin[47:32]} -
+                  {16'd0, delta_borrow};
+            end
             default: begin
-              delta[63:32] <= block_start[63:32] - origin[63:32] - {31'd0, delta_borrow};
+              delta[63:48] <= block_start[63:48] - origin[63:48] - {15'd0, delta_borrow};
               op <= OP_CP;
               state <= ST_OP;
             end
@@ -296,8 +300,8 @@ module kg_acq_handoff (
         ST_PHASE_ADD: begin
           add_stage <= add_stage + 1'b1;
           case (add_stage)
-            2'd0: frac_sum <= {1'b0, cp_frac} + {1'b0, phi0[31:0]};
-            2'd1: whole_lo <= {1'b0, cp_whole[31:0]} + {17'd0, phi0[47:32]} + {32'd0, frac_sum[32]};
+            3'd0: frac_sum <= {1'b0, cp_frac} + {1'b0, phi0[31:0]};
+            3'd1: whole_lo <= {1'b0, cp_whole[31:0]} + {17'd0, phi0[47:32]} + {32'd0, frac_sum[32]};
             default: begin
               cp_whole <= {cp_whole[47:32] + {15'd0, whole_lo[32]}, whole_lo[31:0]};
               op <= OP_MOD;
