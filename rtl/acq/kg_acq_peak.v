@@ -345,6 +345,9 @@ module kg_acq_peak #(
   reg [LOG2_MAX-1:0] cand_index;
   reg [BIN_W-1:0] cand_sum;
   reg [BIN_W-1:0] min_sum;
+  reg min_seen;
+  reg min_due;
+  reg min_lower;
   reg [FIVE_LOW_W-1:0] five_lo;
   reg five_carry;
   reg [BIN_W+2-FIVE_LOW_W:0] five_hi_a;
@@ -352,7 +355,8 @@ module kg_acq_peak #(
   reg [BIN_W+2:0] min_sum5;
 
   // five times the smallest bin sum, the add split at bit 24 with its carry registered; the
-  // refusal settles three cycles after the last bin, during the profile pass
+  // smallest sum takes a bin one cycle after its end from a registered compare, so the
+  // refusal settles four cycles after the last bin, during the profile pass
   always @(posedge clk) begin
     {five_carry, five_lo} <= {1'b0, min_sum[FIVE_LOW_W-3:0], 2'b00} +
         {1'b0, min_sum[FIVE_LOW_W-1:0]};
@@ -367,6 +371,9 @@ module kg_acq_peak #(
       cand_index <= {LOG2_MAX{1'b0}};
       cand_sum <= {BIN_W{1'b0}};
       min_sum <= {BIN_W{1'b0}};
+      min_seen <= 1'b0;
+      min_due <= 1'b0;
+      min_lower <= 1'b0;
       min_sum5 <= {(BIN_W + 3) {1'b0}};
       peak_refused <= 1'b0;
     end else if (search_start) begin
@@ -375,6 +382,9 @@ module kg_acq_peak #(
       cand_index <= {LOG2_MAX{1'b0}};
       cand_sum <= {BIN_W{1'b0}};
       min_sum <= {BIN_W{1'b0}};
+      min_seen <= 1'b0;
+      min_due <= 1'b0;
+      min_lower <= 1'b0;
       min_sum5 <= {(BIN_W + 3) {1'b0}};
       peak_refused <= 1'b0;
     end else begin
@@ -385,9 +395,12 @@ module kg_acq_peak #(
           cand_index <= bin_peak_index;
           cand_sum   <= bin_sum;
         end
-        if (!cand_seen || (bin_sum < min_sum)) begin
-          min_sum <= bin_sum;
-        end
+        min_seen <= 1'b1;
+      end
+      min_due <= bin_done;
+      min_lower <= !min_seen || (bin_sum < min_sum);
+      if (min_due && min_lower) begin
+        min_sum <= bin_sum;
       end
       min_sum5 <= {
         five_hi_a + {2'b00, five_hi_b} + {{(BIN_W + 2 - FIVE_LOW_W) {1'b0}}, five_carry}, five_lo

@@ -41,6 +41,9 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 | `make target1-full`, `make target2-full`, `make target4-full` | the 100-trial runs of targets 1, 2 and 4, outside `make test` |
 | `make target4-top20`, `make target4-top-full` | target 4's 20 and 100 trials through the whole top level, outside `make test` |
 | `make track-target3`, `make track-handoff`, `make acq-live`, `make model-top-all` | long top-level runs outside `make test`: target 3 over 200 ms, handoffs into restarted and contended channels, a live chirp trial, the model comparisons on the simulator and the small build |
+| `make acq-tone-loss`, `make acq-tone-search` | the satellite's loss under the target 4 tone over a sweep of the tone's level, and the search model on 100 target 4 snapshots, both from the front-end, canceller and resampler models |
+| `make acq-flip-margin`, `make acq-flip-study` | the chirp flip test on the windows of the 100 target 1 trials, and on windows of its own seeds with and without flips |
+| `make track-target3-xcorr` | the jitter ratios that thermal noise and the codes' cross-correlation predict for the target 3 satellite list |
 
 `.ci/run` installs the system and Python packages the tests use and runs lint, elab,
 `make test`, coverage, formal and mutants, each under `make -k` with a time-out. A failed
@@ -58,9 +61,11 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   removal, AGC loop driving the 6-bit gain word, one gain step per window with a fast
   attack of sixteen steps after an overloaded window.
 - Canceller: two cascaded complex LMS notches per band (one-pole, one-zero, normalized step)
-  that adapt as their own shadow while released, engage and release with hysteresis, hold on
-  flagged samples, flag settling samples and report frequency, depth and state; requantizer
-  to 4-bit ring codes with a power-tracking scale.
+  that adapt as their own shadow while released, the second on the shadow output of the
+  first, so that two tones of equal power are taken one by each. A notch engages and
+  releases with hysteresis on what its filter removes against the residual floor of the
+  cascade, holds on flagged samples, flags settling samples and reports frequency, depth
+  and state. A requantizer gives 4-bit ring codes with a power-tracking scale.
 - Resampler and capture: carrier mixer, moving-sum prefilter and Farrow interpolator to
   4.096 or 16.384 Msps with an exact band-sample mapping, a 65,536-sample snapshot buffer
   with per-millisecond flags and metadata, capture abort on a reset or silent band, load
@@ -72,10 +77,12 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   forward and inverse, stage-scaling schedule and block exponent.
 - Acquisition: 32-entry job queue, capture, reuse and load sources, coarse search by
   circular correlation over Doppler bins, non-coherent sums, CFAR test without a divider,
-  peak and second peak, verification dwell, chirp stage (code and carrier wipe-off over
-  10 ms, CORDIC chirps, three 4,096-point engine passes, outputs read from offset N-1,
-  interpolated fine Doppler, data-bit flip detection), result records and handoff with exact
-  phase propagation from the fine Doppler.
+  refusal of a peak in a bin raised by interference, peak and second peak, verification
+  dwell, chirp stage (code and carrier wipe-off over 10 ms, CORDIC chirps, three 4,096-point
+  engine passes, outputs read from offset N-1, interpolated fine Doppler, data-bit flip
+  detection against the mean millisecond step), result records and handoff with exact
+  phase propagation from the fine Doppler. Every accepted job yields one result, a soft
+  reset included.
 - Correlator: per-band sample rings, round-robin scheduler with deadline detection, start
   states prepared by an LFSR jump before the first service, lanes of two samples per cycle
   with five complex taps, context switch in 15 cycles, channel mailbox with command and
@@ -85,7 +92,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   C/N0 and lock estimators, bit-edge histogram, loss of lock and reacquisition jobs.
 - Measurement: periodic and time-mark epochs, latch collection with time-out, records.
 - Host: AXI4-Lite registers and interrupts, three DMA record rings with drop counts,
-  error stop and restart, snapshot load, soft reset that drains the DMA engine.
+  error stop and restart, snapshot load, soft reset that first ends every accepted job with
+  its result and then drains the DMA engine.
 
 ## Measured results
 
@@ -94,29 +102,34 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 1, detection (20 seeds, unit) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
 | target 1, false alarms (20 seeds, unit) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
 | target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms | `make test-acq-target1-100` |
-| target 1, cycles per job with the chirp stage | < 800,000 | 645,658 to 674,936 (20), 642,112 to 674,936 (100) | `make test-acq-target1`, `make test-acq-target1-100` |
-| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,027 cycles | `make target1` |
+| target 1, cycles per job with the chirp stage | < 800,000 | 645,658 to 675,032 (20), 642,112 to 675,032 (100) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,141 cycles, every result word by word against the model | `make target1` |
 | target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.28 Hz (20), 4.30 Hz (99 detections) | `make test-acq-target1`, `make test-acq-target1-100` |
-| target 2 through the top level (20 trials) | <= 25 Hz | 15.25 Hz, worst 66.7 Hz (one trial with a false flip flag, see Known issues) | `make target2` |
-| chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 75.0 dB worst (10 ms), 82.8 dB (4 ms) | `make test-acq-chirp` |
+| target 2 through the top level (20 trials) | <= 25 Hz | 3.19 Hz, worst 5.96 Hz, no flip flagged | `make target2` |
+| chirp flip test on windows without a flip, wiped at the job's delay and one sample either side (99 detected trials) | | 0 of 297 windows flagged, closest at 0.75 of the threshold | `make acq-flip-margin` |
+| chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 82.9 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
-| target 3 end to end, 200 ms, 8 channels per level, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45) | `make track-target3` |
+| target 3 end to end, 200 ms, pooled per level | within 25% | T3_FIGURES | `make track-target3` |
 | target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.072 to 0.098 ms | `make target4` |
-| target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample (14 detections 97 to 975 samples off) | `make target4` |
+| target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample | `make target4` |
+| target 4, detections away from the satellite (100 model trials) | none | 0 of 100; every peak raised by the tone (100 of 100) refused as interference | `make acq-tone-search` |
+| target 4, the satellite's post-correlation loss under the tone (20 model trials) | | 15.0 dB with the AGC at its reset values | `make acq-tone-loss` |
 | target 4, trial 1 through the whole top against the model | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.094 ms (polled) | `make target4-top` |
-| notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.29 ms (11,996 samples), residue 5.6 dB over the floor | `make notch` (notch_late) |
+| two tones of equal power, together 40 dB over the noise, settling of both notches | <= 2 ms | 0.101 ms (1 MHz apart), 0.081 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
+| notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.27 ms (11,081 samples), residue 5.8 dB over the floor | `make notch` (notch_late) |
+| one result per job across soft resets (26 soft resets over 145 random jobs) | every tag once | each of the 145 tags in exactly one record, 107 of them with status 7 | `make test` (host_softrst_jobs) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
-| simulated core cycles per second, large build | | 18,909 (simulator), 48,524 (Verilator), measured before this release's units were added | `make simrate` |
+| simulated core cycles per second, large build | | SIMRATE | `make simrate` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
-(`make synth-unit-<unit>`): front end +471 ps, canceller +21.5 ps, code generator +93 ps,
-acquisition +2.5 ps, tracking +38.6 ps, measurement +18.9 ps, host +62.2 ps, FFT engine
--56.9 ps and correlator -95.2 ps. The resampler's figure was not measured again in this
-release. The whole large build (`make synth`, before the last correlator timing changes):
-815,420 cells, -445.4 ps with ideal clocks (every one of the 1,000 worst endpoints in the
-correlator), +20 ps by the synthesis tool's layout estimate.
+(`make synth-unit-<unit>`): UNIT_SLACKS The whole large build (`make synth`): 865,728 cells and
+-160.3 ps with ideal clocks. Its worst paths are the tracking discriminator's state sum
+(-160.3 ps, a 30-bit carry chain behind a register of fan-out 29), the correlator lanes'
+carrier NCO low word (-140.1 ps) and the measurement unit's epoch index into the
+correlator's epoch latch (-111.2 ps). The synthesis tool's layout estimate meets the clock
+by 3.9 ps.
 
 ### Layout
 
@@ -163,28 +176,38 @@ dv/known_failures.tsv, which CI reads.
 
 - Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.098 ms
   of the tone's onset, but no trial detected the satellite within one sample of its code
-  phase. 14 trials detected a peak elsewhere, most often 624 to 632 or 883 samples off, and
-  6 detected nothing. The figure comes from snapshots formed by the front-end, canceller and
-  resampler models and searched by the RTL; `make target4-top` shows on trial 1 that the RTL
-  path gives the models' result word for word. The architecture expects this at 4-bit
-  samples, because a tone 40 dB above the noise no longer lets the noise dither the
-  quantizer (review row R11). The 100 trials of `make target4-full` and the whole-top runs
-  `make target4-top20` and `make target4-top-full` were not run in this release.
+  phase. The satellite's post-correlation SNR under the tone is 15.0 dB below that of the
+  same trials without it (`make acq-tone-loss`). The loss falls to 9.4 to 12.1 dB only where
+  the tone's peak lands on one of the converter's decision levels, each about 2% wide
+  against a 6% gain step, so no AGC level holds the tone there and the AGC keeps its reset
+  values. The architecture expects this at 4-bit samples, because a tone 40 dB above the
+  noise no longer lets the noise dither the quantizer (review row R11). The figure comes
+  from snapshots formed by the front-end, canceller and resampler models and searched by
+  the RTL; `make target4-top` shows on trial 1 that the RTL path gives the models' result
+  word for word. The 100 trials of `make target4-full` and the whole-top runs `make
+  target4-top20` and `make target4-top-full` were not run in this release.
+- A tone whose peak reaches full scale leaves no satellite signal, because saturated
+  samples pass the notches unfiltered (`make acq-tone-loss`, tone peak 1.0 to 2.0 times full
+  scale).
+- The bin refusal compares a peak's bin with the quietest bin. In a search of few bins that a
+  tone raises alike, the tone's peak is kept and goes to the dwell (the five-bin tone_kept
+  case of `make test-acq`). A satellite whose own bin is raised by the tone is not detected,
+  and no peak of another bin is searched in its place.
+- Through the modelled front end and resampler without a tone, 72 of 100 satellite peaks of
+  the target 1 case stand within one sample at three quarters of the CFAR factor or above
+  (`make acq-tone-search`), fewer than with the ideal snapshots of the target 1 trials; the
+  target 1 figures come from snapshots written by the generator.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
   formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
   97 of 100 in `make test-trk-jitter-all`. `make trk-jitter-study` gives the same figures
   with an exact arctangent and a pooled 0.999 with a linear discriminator, so the excess
   comes from the arctangent discriminator at a 5 dB dump SNR, not from the fixed-point
   arithmetic. The C/N0 estimator reads 0.22 dB low on average at 35 dB-Hz.
-- `make track-target3` (200 ms end to end, outside `make test` for its 90 million cycles)
-  meets the jitter figure, but one of its own checks fails: one channel's C/N0 estimate
-  read 30.8 dB-Hz at 35 dB-Hz against a 3 dB bound. The run used the correlator from
-  before its start-up and word 11 changes and was not repeated. The 40 and 45 dB-Hz ratios
-  lie near the 25% limit.
-- Timing: with ideal clocks the FFT engine misses by 56.9 ps after six attempts and the
-  correlator by 95.2 ps (`make synth-unit-fft`, `make synth-unit-corr`), and the whole top
-  misses by 445 ps in the correlator. The canceller and acquisition margins (+21.5 and
-  +2.5 ps) moved by tens of picoseconds between runs. Layout figures are given under Layout.
+- T3_ISSUE
+- Timing: the correlator misses by 101.9 ps with ideal clocks on its code NCO carry into
+  the code generator's shift (`make synth-unit-corr`, best run -83.0 ps) after two attempts,
+  and the whole large build by 160.3 ps (`make synth`, paths above). Results of similar RTL
+  moved by tens and up to 200 ps between synthesis runs.
 - The code generator's layout (`make pnr-cg`, one lane, 71,305 cells) does not route clean.
   With 2 um macro halos the router left 331 violations, spacing faults and shorts on M4,
   every one within 1 um of the four register-file macros, and extraction refused the layout
@@ -205,43 +228,39 @@ dv/known_failures.tsv, which CI reads.
   proved it equal, but that leaves glitches on the engine reset unchecked.
 - The tracking unit's equivalence proof (`make equiv-pnr-trk`, 16 channels) gave no answer
   within its 1,800 s budget, and neither did one run on its synthesized netlist.
-- The chirp stage's data-bit flip test flags a flip on a window without one when the
-  wipe-off delay is one sample off at 40 dB-Hz (target 1 trial 14 through the top level, fine
-  Doppler 3,133 Hz against 3,200), as its specification gives, and pure-noise windows can be
-  flagged. The C++ model has no chirp stage, so the top-level chirp tests judge word 4 and
-  the flip flag against the truth; the unit bench compares them bit for bit with a Python
-  model.
-- Two CW tones of equal power engage neither notch with the reset thresholds (depth about
-  4 against ENGAGE 6); tones 6 dB apart are taken one by each notch (`make test-ic`).
-  Sweeps faster than 20 MHz/ms are not tested.
-- The formal scheduler proofs pass at depth 20 (`make formal-corr`), but they hold the
-  start preparation done, so its wait and hand-back are checked only by the unit tests, and
-  `make formal-planted` was not run after the scheduler changes. Formal runs outside CI.
-- Line and branch coverage was last measured before this release at 96.9% of lines and
-  86.5% of branches (`make coverage`), against 90% for both, and was not measured again.
-  33 cover properties are written on the top-level ports and the host interface boundary
-  (doc/test_plan.rst); the other cover points of the test plan, among them the requirements'
-  corner cases inside the units, are not written yet. `make coverage` was not run in full,
-  so whether every cover property is hit is not known. The correlator's testbench now runs
-  in Verilator (`make test-corr-verilator`).
-- Files past about 600 lines: kg_acq_ctrl.v (782), kg_acq_feed.v (702), kg_corr_sched.v
-  (799), kg_corr_top.v (763, mostly instance wiring) and kg_corr_lane.v (752).
-- A soft reset resets the acquisition controller, so queued jobs and an abandoned load end
-  without a result, contrary to one result per job; the specification does not say so yet.
-- Mutant rows 9, 18, 19, 29 and 30 survive their tests but are proved equivalent at the
-  unit's ports (dv/mutants/equivalent.tsv names each proof). Rows 3 and 32 are waived as
-  equivalent by reasoning (dv/mutants/waivers.tsv), with no proof run. Rows 33 and 35
-  (notch) and 39 (lane) also survive: each changes the reset value of a register that is
-  cleared or written before it is read, but their equivalence proofs at the notch and lane
-  ports had not finished, so `make mutants` fails.
-- CI is not expected to finish within 120 minutes on two cores: the 160 target 1 and 80
-  target 4 trials that `make coverage` adds past `make test`'s 20 take about 11,200 CPU
-  seconds (48 and 44.5 s a trial), and a clean coverage build of the small top level had
-  taken over 1,500 CPU seconds without finishing when it was measured. The whole of `.ci/run` has not been timed; its log prints every step's and
-  run's CPU time. `test-trk-jitter` still runs its seeds under `xargs -P` beside the other
-  jobs of `make -j`.
+- The gate-level top-level run is the register test (`make gate-top`), not the main path
+  from a job through handoff to a tracked channel's records.
+- The chirp stage's flip test flags 13 of 400 noise-only windows at 40 dB-Hz, and 340 of
+  400 windows whose data bit flips at a code period 1,000 samples into a millisecond
+  (`make acq-flip-study`). By reasoning, its 30-bit step and 16-bit quantized step overflow
+  when both parts of two successive millisecond sums sit at -2^14.
+- Two equal tones 200 kHz apart each take one notch, but each notch is pulled 6 to 26 kHz
+  toward the other tone, so the pair is suppressed by 11.7 dB against 22.1 dB at 1 MHz
+  apart (`make test-ic`, equal_tones). A single tone can engage notch 1 briefly while notch
+  0 is still settling. Sweeps faster than 20 MHz/ms are not tested.
+- The soft reset's exception for a job in its handoff step is covered by the unit bench
+  only (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The
+  specification gives no cycle at which the abort step ends, and host_softrst assumes two
+  cycles after the last result record's response.
+- The model's bin refusal has no second implementation in NumPy; it is checked against the
+  RTL only (acq_refusal, target 1, job).
+- The scheduler proofs are bounded at depths 16 to 24 (`make formal`); the three rules of
+  the start preparation are proved unbounded by induction. Hand-backs and restarts lie past
+  the bounded depths and are checked by the induction rules and the simulator runs. The
+  preparation's 47-cycle bound is not checked. `make formal-planted` catches 9 of 10
+  planted faults (sched_round_robin only in the simulator) and was last run before the
+  scheduler's paths were shortened.
+- COVERAGE_ISSUE
+- kg_corr_sched.v holds 610 lines of logic (754 in all) and kg_corr_top.v 763 lines, mostly
+  instance wiring.
+- Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests but are proved equivalent
+  (dv/mutants/equivalent.tsv names each proof). Row 33's proof relies on its two reads
+  lying under d_valid, which was read from the RTL, not checked by a tool. Rows 3 and 32 are
+  waived as equivalent by reasoning (dv/mutants/waivers.tsv), with no proof run. Row 35
+  left the table with its line. MUTANTS_ISSUE
+- CI_ISSUE
 - The front end's free-clock equivalence proof of the count reset value gave no answer
   after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
-  FFT engine's latency (4,149 cycles) exceeds one transform, so four spectrum slots are
+  FFT engine's latency (4,155 cycles) exceeds one transform, so four spectrum slots are
   used per 4,096-point job. A handoff start takes overlay phase 0.
