@@ -18,6 +18,9 @@ COV_UNIT_TARGETS ?= $(patsubst test-trk-jitter,test-trk-jitter-all,$(UNIT_TESTS)
 # statistical targets past make test's 20, whose logs make test left in place.
 COV_TOP_TARGETS ?= $(foreach t,$(DV_TOP_TARGETS),$(if $(findstring -verilator-,$(t)),$(t)))
 COV_STAT_TARGETS ?= target1-full target4-full
+# trials of each statistical target whose data the report requires; CI passes 20 with no
+# extra trials, because the 80 more of targets 1 and 4 take about 11,000 CPU seconds
+COV_STAT_SEEDS ?= 100
 COV_STAT_OVERRIDES = DV_T1_FULL_SIM=verilator DV_T1_FULL_BUILD=$(DV_T1_BUILD)
 COV_TOP_BUILDS ?= $(sort $(foreach t,$(COV_TOP_TARGETS),$(word 4,$(subst -, ,$(t)))) $(DV_T1_BUILD) $(DV_T4_BUILD))
 
@@ -60,7 +63,7 @@ coverage-report:
 	$(PYTHON) $(COV_DIR)/cov_report.py --data $(COV_DATA) --logs $(COV_LOGS) \
 	  --runs $(COV_OUT)/units-obj --out $(COV_OUT)/report \
 	  --top-data $(DV_COV_DATA) --top-records "$(foreach b,$(COV_TOP_BUILDS),$(DV_OUT)/verilator-$(b)/rtl.sha1)" \
-	  --top-labels "$(COV_TOP_TARGETS) $(foreach n,$(shell seq 1 100),target1-verilator-$(DV_T1_BUILD)-signal-$(n) \
+	  --top-labels "$(COV_TOP_TARGETS) $(foreach n,$(shell seq 1 $(COV_STAT_SEEDS)),target1-verilator-$(DV_T1_BUILD)-signal-$(n) \
 	    target1-verilator-$(DV_T1_BUILD)-noise-$(n) target4-$(DV_T4_SIM)-$(DV_T4_BUILD)-$(n))" \
 	  --exclusions $(COV_DIR)/exclusions.tsv --min $(COV_MIN) \
 	  --verilator-coverage $(VERILATOR_COVERAGE) \
