@@ -109,7 +109,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | chirp flip test on windows without a flip, wiped at the job's delay and one sample either side (99 detected trials) | | 0 of 297 windows flagged, closest at 0.75 of the threshold | `make acq-flip-margin` |
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 82.9 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
-| target 3 end to end, 200 ms, pooled per level | within 25% | T3_FIGURES | `make track-target3` |
+| target 3 end to end, 200 ms, 8 channels per level of the earlier 24-satellite list, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45); the 12-satellite list now in the make target was not run to the end (Known issues) | `make track-target3` |
 | target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.072 to 0.098 ms | `make target4` |
 | target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample | `make target4` |
 | target 4, detections away from the satellite (100 model trials) | none | 0 of 100; every peak raised by the tone (100 of 100) refused as interference | `make acq-tone-search` |
@@ -121,10 +121,12 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
-| simulated core cycles per second, large build | | SIMRATE | `make simrate` |
+| simulated core cycles per second in the simulator, large and small build | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
-(`make synth-unit-<unit>`): UNIT_SLACKS The whole large build (`make synth`): 865,728 cells and
+(`make synth-unit-<unit>`): front end +471.3 ps, canceller +133.0 ps, resampler +29.1 ps,
+code generator +93.0 ps, FFT engine +155.7 ps, acquisition +8.4 ps, correlator -101.9 ps,
+tracking +38.6 ps, measurement +18.9 ps and host +319.2 ps. The whole large build (`make synth`): 865,728 cells and
 -160.3 ps with ideal clocks. Its worst paths are the tracking discriminator's state sum
 (-160.3 ps, a 30-bit carry chain behind a register of fan-out 29), the correlator lanes'
 carrier NCO low word (-140.1 ps) and the measurement unit's epoch index into the
@@ -203,7 +205,16 @@ dv/known_failures.tsv, which CI reads.
   with an exact arctangent and a pooled 0.999 with a linear discriminator, so the excess
   comes from the arctangent discriminator at a 5 dB dump SNR, not from the fixed-point
   arithmetic. The C/N0 estimator reads 0.22 dB low on average at 35 dB-Hz.
-- T3_ISSUE
+- Target 3 end to end is not shown. `make track-target3` ran on the current RTL with its
+  earlier list of 24 satellites 337 Hz apart and gave pooled ratios of 1.02, 1.24 and 1.21
+  at 35, 40 and 45 dB-Hz, and one channel's C/N0 estimate read 30.8 dB-Hz at 35 against
+  its 3 dB bound. In that list every pair 3, 6, 9 or more satellites apart beats within 11
+  to 55 Hz of a multiple of 1 kHz, so the C/A codes' cross-correlation lines fall inside the
+  15 Hz loop's bandwidth. `make track-target3-xcorr`, from thermal noise and the
+  cross-correlation alone, predicts 1.03, 1.10 and 1.28 for that list, close to what was
+  measured. The make target now runs 12 satellites, four per level, whose Dopplers keep every
+  pair at least 83 Hz from a multiple of 1 kHz (predicted 1.004, 1.006 and 1.002), but its
+  200 ms run on the new list had not finished when this release was cut.
 - Timing: the correlator misses by 101.9 ps with ideal clocks on its code NCO carry into
   the code generator's shift (`make synth-unit-corr`, best run -83.0 ps) after two attempts,
   and the whole large build by 160.3 ps (`make synth`, paths above). Results of similar RTL
@@ -250,15 +261,32 @@ dv/known_failures.tsv, which CI reads.
   preparation's 47-cycle bound is not checked. `make formal-planted` catches 9 of 10
   planted faults (sched_round_robin only in the simulator) and was last run before the
   scheduler's paths were shortened.
-- COVERAGE_ISSUE
+- Coverage was not measured in full in this release. CI's coverage stage reads the runs of
+  `make test`, with 20 trials of each statistical target, and the Verilator unit runs; `make
+  coverage` alone adds the trials of targets 1 and 4 up to 100, about 11,000 CPU seconds.
+  33 cover properties are written on the top-level ports and the host interface boundary
+  (doc/test_plan.rst). The cover points of the requirements' corner cases inside the units (a
+  data-bit flip inside a coherent millisecond, Doppler at the window edge, a jammer sweeping
+  through and vanishing, FIFO overflow and saturation during tracking, an epoch at a block
+  boundary and during a context switch, a full dump or measurement ring) are not written
+  yet. The last full measurement, before this release, gave 96.9% of lines and 86.5% of
+  branches against 90% for both. `make coverage` is listed in dv/known_failures.tsv until it
+  has run in full.
 - kg_corr_sched.v holds 610 lines of logic (754 in all) and kg_corr_top.v 763 lines, mostly
   instance wiring.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests but are proved equivalent
   (dv/mutants/equivalent.tsv names each proof). Row 33's proof relies on its two reads
   lying under d_valid, which was read from the RTL, not checked by a tool. Rows 3 and 32 are
   waived as equivalent by reasoning (dv/mutants/waivers.tsv), with no proof run. Row 35
-  left the table with its line. MUTANTS_ISSUE
-- CI_ISSUE
+  left the table with its line.
+  `make mutants` was last run whole before the canceller and correlator lines moved (2,805 s
+  at two jobs, 26 killed, 9 listed as equivalent or waived), and row 30's proof, which runs
+  all 40 correlator cases, ran past its 900 s limit on a loaded machine.
+- CI has not been timed whole, on eight cores or on two, and is not expected to fit 120
+  minutes on two: the runs measured so far add up to about 6,900 CPU seconds beside the unit
+  tests, the simulator builds and the mutants. The Verilator top-level build with coverage
+  lies on the critical path of `make test`. `test-trk-jitter` still runs its seeds under
+  `xargs -P` beside the other jobs of `make -j`.
 - The front end's free-clock equivalence proof of the count reset value gave no answer
   after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
