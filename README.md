@@ -117,7 +117,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 4, trial 1 through the whole top against the model | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.094 ms (polled) | `make target4-top` |
 | two tones of equal power, together 40 dB over the noise, settling of both notches | <= 2 ms | 0.101 ms (1 MHz apart), 0.081 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
 | notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.27 ms (11,081 samples), residue 5.8 dB over the floor | `make notch` (notch_late) |
-| one result per job across soft resets (26 soft resets over 145 random jobs) | every tag once | each of the 145 tags in exactly one record, 107 of them with status 7 | `make test` (host_softrst_jobs) |
+| one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test` (host_softrst_jobs) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
