@@ -30,23 +30,23 @@ Ports
 
 Band ports are vectors sized by the band count NB. Bits ``[b*W +: W]`` belong to band b.
 
-===============  =====  ===========  ============  ===========================================
-port             dir    width        clock         description
-===============  =====  ===========  ============  ===========================================
-clk              in     1            core          core clock, 450.12 MHz
-rst_n            in     1            async         core reset, active low, also ARESETn of
-                                                   both AXI interfaces
-fe_clk           in     NB           own           sample clock of each band
-fe_rst_n         in     NB           async         front-end reset of each band, active low
-fe_valid         in     NB           fe_clk[b]     the I and Q codes hold a sample
-fe_i, fe_q       in     4 NB         fe_clk[b]     two's complement sample codes
-fe_gain          out    6 NB         fe_clk[b]     gain word to the front end, reset 32
-time_mark        in     1            async         time mark, rising edge counts
-epoch_pulse      out    1            core          one cycle at each measurement epoch
-irq              out    1            core          level, OR of enabled sticky status bits
-s_axil_*         --     32-bit data  core          AXI4-Lite slave, 16-bit byte address
-m_axi_*          --     128-bit data core          AXI4 master, 32-bit address, 4-bit ID
-===============  =====  ===========  ============  ===========================================
+===============  =====  ============  ============  ===========================================
+port             dir    width         clock         description
+===============  =====  ============  ============  ===========================================
+clk              in     1             core          core clock, 450.12 MHz
+rst_n            in     1             async         core reset, active low, also ARESETn of
+                                                    both AXI interfaces
+fe_clk           in     NB            own           sample clock of each band
+fe_rst_n         in     NB            async         front-end reset of each band, active low
+fe_valid         in     NB            fe_clk[b]     the I and Q codes hold a sample
+fe_i, fe_q       in     4 NB          fe_clk[b]     two's complement sample codes
+fe_gain          out    6 NB          fe_clk[b]     gain word to the front end, reset 32
+time_mark        in     1             async         time mark, rising edge counts
+epoch_pulse      out    1             core          one cycle at each measurement epoch
+irq              out    1             core          level, OR of enabled sticky status bits
+s_axil_*         --     32-bit data   core          AXI4-Lite slave, 16-bit byte address
+m_axi_*          --     128-bit data  core          AXI4 master, 32-bit address, 4-bit ID
+===============  =====  ============  ============  ===========================================
 
 Outputs reset to zero except where stated. The AXI4-Lite slave ignores the protection
 signals. The AXI4 master issues INCR bursts of 16-byte beats (``AxSIZE`` = 4), cache
@@ -88,8 +88,10 @@ soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result,
                             acquisition section says otherwise. Then the DMA engine
                             stops issuing, completes every accepted burst and waits for
                             every response, and every unit except the host interface is
-                            reset for 16 cycles. AXI4-Lite requests accepted meanwhile are
-                            answered normally, and the ring registers keep their values.
+                            reset for 16 cycles. Requests to the host window are answered
+                            normally throughout, requests to the unit windows are answered
+                            with SLVERR while the units are held (see the host interface
+                            section), and the ring registers keep their values.
                             STATUS.SOFT_RST_BUSY reads 1 until it is done, and the
                             interrupt status bit SOFT_RESET_DONE is set.
 ==========================  ==============================================================
@@ -145,7 +147,7 @@ offset   name            access  reset     description
 0x080    ring 2          --      --        measurement ring registers
 =======  ==============  ======  ========  ===================================================
 
-Each ring has eight registers at its base.
+Each ring has seven registers at its base.
 
 =======  ==============  ======  ========  ===================================================
 offset   name            access  reset     description
@@ -186,7 +188,7 @@ Interrupts
 
 IRQ_STATUS bits are set by one-cycle events and stay set until the host writes a one to
 them. A write of one and a new event in the same cycle leave the bit set. irq is the OR of
-IRQ_STATUS and IRQ_ENABLE.
+the IRQ_STATUS bits whose IRQ_ENABLE bit is set.
 
 =====  ==================  ==========================================================
 bit    name                event

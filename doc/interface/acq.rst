@@ -21,39 +21,39 @@ register, an access to an offset not listed, a write with ``rb_wstrb`` other tha
 a push into a full queue are answered with SLVERR and change nothing. Every request is
 answered two cycles after ``rb_req``.
 
-=======  ==============  ======  ==========  ===============================================
-offset   name            access  reset       description
-=======  ==============  ======  ==========  ===============================================
-0x000    JOB0 to JOB7    RW      0           staging words 0 to 7 of the job descriptor, at
- to                                          0x000 + 4 w
+=======  ==============  ======  ===========  ===============================================
+offset   name            access  reset        description
+=======  ==============  ======  ===========  ===============================================
+0x000    JOB0 to JOB7    RW      0            staging words 0 to 7 of the job descriptor, at
+ to                                           0x000 + 4 w
 0x01C
-0x020    JOB_PUSH        WO      --          any write pushes the eight staging words as one
-                                             job, SLVERR when the queue is full
-0x024    FLUSH           WO      --          [0] write 1 to flush every queued job
-0x028    STATUS          RO      0           [5:0] DEPTH, jobs in the queue; [8] BUSY, a job
-                                             has left the queue and its result is not yet
-                                             accepted; [9] FULL; [10] FLUSHING
-0x02C    JOBS_IN         RO      0           jobs pushed by the host and the tracking unit,
-                                             free-running
-0x030    JOBS_DONE       RO      0           result records accepted on the result port,
-                                             free-running
-0x034    SCHED_CODE      RW      0x007F      [13:0] stage-scaling schedule of the code
-                                             transform
-0x038    SCHED_FWD       RW      0           [13:0] schedule of the forward transforms
-0x03C    SCHED_INV       RW      0x0001      [13:0] schedule of the inverse transforms
-0x040    DWELL_FACTOR    RW      0x30        [7:0] dwell threshold, unsigned with four
-                                             fraction bits
-0x044    HO_LEAD         RW      2           [7:0] blocks between the band's current block
-                                             and the handoff start block, 1 to 255
-0x100    CODE_PERIOD(b)  RW      1,023 (b0)  [15:0] code period in chips of band b, at
-                                 10,230 (b1) 0x100 + 0x10 b
-0x104    CODE_RATE(b)    RW      107374182   code rate word of band b at zero Doppler
+0x020    JOB_PUSH        WO      --           any write pushes the eight staging words as one
+                                              job, SLVERR when the queue is full
+0x024    FLUSH           WO      --           [0] write 1 to flush every queued job
+0x028    STATUS          RO      0            [5:0] DEPTH, jobs in the queue; [8] BUSY, a job
+                                              has left the queue and its result is not yet
+                                              accepted; [9] FULL; [10] FLUSHING
+0x02C    JOBS_IN         RO      0            jobs pushed by the host and the tracking unit,
+                                              free-running
+0x030    JOBS_DONE       RO      0            result records accepted on the result port,
+                                              free-running
+0x034    SCHED_CODE      RW      0x007F       [13:0] stage-scaling schedule of the code
+                                              transform
+0x038    SCHED_FWD       RW      0            [13:0] schedule of the forward transforms
+0x03C    SCHED_INV       RW      0x0001       [13:0] schedule of the inverse transforms
+0x040    DWELL_FACTOR    RW      0x30         [7:0] dwell threshold, unsigned with four
+                                              fraction bits
+0x044    HO_LEAD         RW      2            [7:0] blocks between the band's current block
+                                              and the handoff start block, 1 to 255
+0x100    CODE_PERIOD(b)  RW      1,023 (b0)   [15:0] code period in chips of band b, at
+                                 10,230 (b1)  0x100 + 0x10 b
+0x104    CODE_RATE(b)    RW      107374182    code rate word of band b at zero Doppler
                                  (b0)
                                  1073741824
                                  (b1)
-0x108    CODE_AID(b)     RW      4,467 (b0)  [15:0] code rate change per 1/256 Hz of Doppler
-                                 59,814 (b1) in 2^-56 chips per 40.92 Msps sample
-=======  ==============  ======  ==========  ===============================================
+0x108    CODE_AID(b)     RW      4,467 (b0)   [15:0] code rate change per 1/256 Hz of Doppler
+                                 59,814 (b1)  in 2^-56 chips per 40.92 Msps sample
+=======  ==============  ======  ===========  ===============================================
 
 The band registers of a band that the build does not have are not defined. A schedule is
 passed to the FFT engine with the first beat of every transform of its kind. At the 16,384
@@ -351,7 +351,7 @@ Data-bit flip
 ~~~~~~~~~~~~~
 
 The millisecond sums are z_m = sum of y(n) over n = 64m to 64m + 63, for m = 0 to P - 1. Let
-b be the bit length of the OR of |Re z_m| and |Im z_m| over all m (zero when all are
+b be the bit length of the OR of \|Re z_m\| and \|Im z_m\| over all m (zero when all are
 zero) and a_m = z_m >> max(b - 14, 0), arithmetic shifts of each part. For each boundary m
 = 1 to P - 1, with a_m = (u, v) and a_(m-1) = (u', v'),
 
@@ -365,18 +365,18 @@ and with the sums over all boundaries W = (floor(sum of Re w_m / 2^18), floor(su
   q_m = floor(Im w_m / 2^14) Re W - floor(Re w_m / 2^14) Im W.
 
 t_m is the step of boundary m along the summed step and q_m the step across it. Without a
-flip q_m holds only noise, so the sum S of |q_m| over all boundaries measures the noise of
+flip q_m holds only noise, so the sum S of \|q_m\| over all boundaries measures the noise of
 the steps, and the sum T of t_m over all boundaries their common part. Let t_min be the
 smallest t_m. A data-bit flip is flagged (result bit 22) when all of these hold:
 
 * t_min < 0;
-* (P - 1) t_min + S < 0, so t_min lies further below zero than the mean |q_m|;
+* (P - 1) t_min + S < 0, so t_min lies further below zero than the mean \|q_m\|;
 * 2 T > 3 S, so the window holds a signal.
 
 F is then the lowest m with t_m = t_min. Every y(n) with n >= 64F is negated before the
 transforms, so the fine Doppler is that of the window with the flip removed. Without a flip
-F is 0 and y(n) is used as it is. Every quantity above is an exact integer, |t_m| and |q_m|
-below 2^31 and S and |T| below 2^35, so the rule needs no division.
+F is 0 and y(n) is used as it is. Every quantity above is an exact integer, \|t_m\| and \|q_m\|
+below 2^31 and S and \|T\| below 2^35, so the rule needs no division.
 
 Transforms
 ~~~~~~~~~~
@@ -402,7 +402,7 @@ scale at the inverse output.
 
 The rotations are computed as by ``kg_lib_cordic`` in rotation mode with 22-bit data and 20
 iterations, as specified with the tracking unit. Let c be the bit length of the OR of
-|Re y(n)| and |Im y(n)| over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c)
+\|Re y(n)\| and \|Im y(n)\| over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c)
 (so every part lies within plus or minus 2^19). The data input is
 
   g(n) = CORDIC(y'(n), theta_g(n)) for n < Q, zero for n >= Q,
@@ -437,7 +437,7 @@ search (a 32-bit value). The peak J is the largest m_j, ties resolved towards th
 With A = m_(J-1), B = m_J and C = m_(J+1), the interpolation offset in 1/256 of an output
 spacing is
 
-  delta = floor(128 |C - A| / (2B - A - C)), negated when C < A,
+  delta = floor(128 \|C - A\| / (2B - A - C)), negated when C < A,
 
 and zero when J is 0 or M - 1 or when 2B - A - C is zero. It lies within plus or minus 128.
 The fine Doppler (result word 4, in 1/256 Hz) is
