@@ -2,15 +2,16 @@
 Kriens-GNSS design
 ==================
 
-Kriens-GNSS is one core clock domain fed by two front-end clock domains. Each band's samples
-cross into the core through an asynchronous FIFO and run through a sample path (front-end
-interface, interference canceller) that never stalls. The canceller output of each band is
-written into a sample ring, from which the correlator lanes serve the channels in
-2,048-sample blocks. The same stream feeds the resampler, which captures snapshots for the
-acquisition controller. The acquisition controller runs jobs on the shared FFT engine and
-hands detected signals to channels. Dumps from the lanes go to the tracking unit, whose NCO
-updates go back to the channels. The measurement unit latches every channel at an epoch,
-and the host interface writes three record streams to memory.
+Kriens-GNSS is one core clock domain fed by one front-end clock domain per band (two in the
+large build, one in the small build). Each band's samples cross into the core through an
+asynchronous FIFO and run through a sample path (front-end interface, interference
+canceller) that never stalls. The canceller output of each band is written into a sample
+ring, from which the correlator lanes serve the channels in 2,048-sample blocks. The same
+stream feeds the resampler, which captures snapshots for the acquisition controller. The
+acquisition controller runs jobs on the shared FFT engine and hands detected signals to
+channels. Dumps from the lanes go to the tracking unit, whose NCO updates go back to the
+channels. The measurement unit latches every channel at an epoch, and the host interface
+writes three record streams to memory.
 
 ::
 
@@ -25,30 +26,31 @@ and the host interface writes three record streams to memory.
 Units
 =====
 
-==========================  ======  ===========================================================
-unit                        prefix  contents
-==========================  ======  ===========================================================
-front-end interface         kg_fe   CDC FIFO with gap markers, blanking, DC removal, histogram,
-                                    AGC loop, gain word
-interference canceller      kg_ic   two LMS notches per band, requantizer to ring codes
-resampler and capture       kg_rs   carrier mixer, prefilter, Farrow interpolator, snapshot
-code generator              kg_cg   descriptors, code memory, acquisition generator
-FFT engine                  kg_fft  radix-2^2 pipeline, four samples per cycle
-acquisition controller      kg_acq  job queue, search, CFAR, peaks, dwell, chirp stage, result,
-                                    handoff
-correlator engine           kg_corr sample rings, scheduler, lanes, context RAM, mailbox
-tracking unit               kg_trk  discriminators, loops, C/N0, lock, reacquisition
-measurement unit            kg_meas epoch generator, time mark, latch collection, records
-host interface and DMA      kg_host AXI4-Lite registers, interrupts, AXI4 master, rings
-shared blocks               kg_lib  RAM wrappers, synchronizers, CDC FIFO, CORDIC
-==========================  ======  ===========================================================
+==========================  =======  ===========================================================
+unit                        prefix   contents
+==========================  =======  ===========================================================
+front-end interface         kg_fe    CDC FIFO with gap markers, blanking, DC removal, histogram,
+                                     AGC loop, gain word
+interference canceller      kg_ic    two LMS notches per band, requantizer to ring codes
+resampler and capture       kg_rs    carrier mixer, prefilter, Farrow interpolator, snapshot
+code generator              kg_cg    descriptors, code memory, acquisition generator
+FFT engine                  kg_fft   radix-2^2 pipeline, four samples per cycle
+acquisition controller      kg_acq   job queue, search, CFAR, peaks, dwell, chirp stage, result,
+                                     handoff
+correlator engine           kg_corr  sample rings, scheduler, lanes, context RAM, mailbox
+tracking unit               kg_trk   discriminators, loops, C/N0, lock, reacquisition
+measurement unit            kg_meas  epoch generator, time mark, latch collection, records
+host interface and DMA      kg_host  AXI4-Lite registers, interrupts, AXI4 master, rings
+shared blocks               kg_lib   RAM wrappers, synchronizers, CDC FIFO, CORDIC
+==========================  =======  ===========================================================
 
 Unit boundaries
 ===============
 
 The boundaries below are internal to the block and are given here for the designers and
-for the bound checkers. Every unit takes the core clock and the engine reset, which is the
-core reset combined with the soft reset of the host interface.
+for the bound checkers. Every unit other than the host interface takes the core clock and
+the engine reset, which is the core reset combined with the soft reset of the host
+interface. The host interface takes the core reset alone.
 
 Register bus
 ------------
