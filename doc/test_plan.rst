@@ -20,7 +20,7 @@ non-zero value. A name in lower case is a ``cover property`` or a covergroup bin
 in a bound cover file ``dv/checkers/kg_<unit>_cover.sv``. The cover points written so far
 are those of the table below, on the ports of ``kg_top`` and the boundary ports of the host
 interface. Every other lower-case name in the unit tables is still to be written, and no
-test reads the counters for this purpose yet. The design review's rows R1 to R20 are listed
+test reads the counters for this purpose yet. The design review's rows R1 to R24 are listed
 with the unit that holds their fix.
 
 Cover properties
@@ -135,7 +135,7 @@ Top level
      - ``top-records``, ``top-records_l5``
      - top_dump_record, top_meas_record
    * - dump and measurement rings full, drops, errors and restart
-     - none yet
+     - ``top-host_live``
      - host DROPS of rings 1 and 2
    * - a load job end to end, result word by word against the model
      - ``top-job``
@@ -150,10 +150,10 @@ Top level
      - ``top-target1``, ``target1``
      - acq_detected, top_noise_trial
    * - band ports at a clock above 40.92 MHz with bursts
-     - none yet
+     - ``top-sample_overflow``
      - fe_port_burst
    * - interrupts: sticky bits, enable, clear meeting an event
-     - none yet at the top level (``test-host-irq`` in the unit)
+     - ``top-host_irq``
      - top_irq_raised
    * - target 2 through the top level
      - ``target2``
@@ -164,6 +164,65 @@ Top level
    * - target 4 through the whole top, model and RTL agreeing on one trial
      - ``top-target4_top``, ``target4-top20``, ``target4-top-full``
      - acq_detected
+   * - the main path: a capture job with the dwell and a handoff, the channel it starts, its
+       dumps and measurement records, then a reuse job whose handoff is refused after a band
+       reset
+     - ``top-mainpath`` (``make mainpath``)
+     - acq_detected
+   * - core reset after two of four W beats and in a load, requests waiting through the
+       release (R1)
+     - ``top-host_corerst``, ``top-host_reset_accept``
+     - top_core_reset_in_traffic, top_read_after_reset
+   * - soft reset: drain, unit windows refused while the units are held, one result per
+       accepted job in every phase of a job (R23)
+     - ``top-host_softrst``, ``top-host_softrst_jobs``
+     - top_soft_reset_in_traffic, host_access_after_soft_reset, acq_status_abort_soft_reset
+   * - one result per job through a four-entry result ring under random latency, reordered
+       IDs and error responses (R4)
+     - ``top-host_results``
+     - top_result_ring_slverr, top_result_ring_decerr
+   * - core and front-end resets released in either order
+     - ``top-power_order``
+     - none yet
+   * - sample path: pulse blanking, a front-end reset with the port busy, a load and its reuse,
+       a capture's flags, origin and clip count (R9, R18)
+     - ``top-sample_pulse``, ``top-sample_fe_reset``, ``top-sample_load``,
+       ``top-sample_capture``
+     - top_fe_reset_in_traffic_l1
+   * - AGC loop closed through the gain port from gains 24, 36 and 48 (R10)
+     - ``top-sample_agc24``, ``top-sample_agc36``, ``top-sample_agc48``
+     - none yet
+   * - canceller on the band port: quiet band, blanking burst, late tone, sweep, two equal
+       tones 1 MHz and 200 kHz apart (R5, R6, R21)
+     - ``top-notch_quiet``, ``top-notch_blank``, ``top-notch_late``, ``top-notch_sweep``,
+       ``top-notch_tones_1m``, ``top-notch_tones_200k`` (``make notch``)
+     - none yet
+   * - acquisition corners: fine Doppler far from the bin centre, Doppler beyond the outermost
+       bin, a flip in the chirp window and in the coarse search, a peak at the code wrap, the
+       bin refusal (R15, R22)
+     - ``top-acq_chirp_span``, ``top-acq_window_edge``, ``top-acq_flip_chirp``,
+       ``top-acq_flip_coarse``, ``top-acq_wrap``, ``top-acq_refusal``
+     - acq_flip_in_chirp_window, acq_peak_at_wrap, acq_detected
+   * - a live capture trial of target 2
+     - ``top-acq_live`` (``make acq-live``)
+     - acq_detected
+   * - every channel started for one block, epochs around a stop and a start, record word 11
+       and epochs during a context switch, starts inside an overlay (R3)
+     - ``top-track_starts``, ``top-track_epochs``, ``top-track_word11``,
+       ``top-track_overlay`` (``make track``)
+     - top_epoch_pulse, top_time_mark_epoch
+   * - a handoff into a restarted channel, and a host command, a handoff and an update meeting
+       on one channel (R2, R8)
+     - ``top-track_restart``, ``top-track_mailbox`` (``make track-handoff``)
+     - none yet
+   * - a capture, and closed-loop tracking with and without notches, word by word against the
+       models
+     - ``top-model_capture``, ``top-model_track``, ``top-model_notch`` (``make model-top``,
+       ``make model-top-all``)
+     - none yet
+   * - target 3 end to end over 200 ms
+     - ``track-target3``
+     - none yet
 
 Host interface and DMA
 ======================
@@ -208,6 +267,9 @@ Host interface and DMA
    * - soft reset drains the DMA engine, 16-cycle unit reset, requests answered meanwhile
      - ``test-host-softrst``
      - host_soft_reset_drain
+   * - soft reset abort step with the result ring full, stopped and disabled (R23)
+     - ``test-host-abort``
+     - acq_status_abort_soft_reset
    * - interrupt status, enables, clear meeting an event
      - ``test-host-irq``
      - host_irq_clear_meets_event
@@ -256,19 +318,23 @@ Front-end interface
      - ``test-fe-agc_low``, ``test-fe-agc_mid``, ``test-fe-agc_high``
      - SATS
    * - pulse blanking with hold-off
-     - none yet
+     - ``test-fe-pipeline``, ``top-sample_pulse``
      - BLANKS, fe_blank_holdoff
    * - DC removal with every shift K, K above 20
      - none yet
      - fe_dc_shift (covergroup of K)
    * - histogram window, START while BUSY
-     - none yet
+     - ``test-fe-pipeline`` (one window; START while BUSY none yet)
      - HIST_STATUS.DONE, fe_hist_restart
    * - register write meeting a hardware update
      - none yet
      - fe_write_meets_update
    * - dominant CW tone held below full scale (R11)
+     - ``test-fe-agc_tone``, ``test-fe-agc_tone40`` (``make test-fe-agc-long``, outside
+       ``make test``)
      - none yet
+   * - overload and a tone arriving over regulated noise, the fast attack
+     - ``test-fe-agc_overload``, ``test-fe-agc_tone_arrival``
      - none yet
 
 Interference canceller
@@ -290,11 +356,13 @@ Interference canceller
    * - random initial state
      - ``test-ic-random_init``
      - ic_random_start
-   * - notch registers read zero, events never fire
+   * - notch controls (ENABLE, FREEZE, BYPASS, POLE, STEP) and a band reset in mid-adaptation
+     - ``test-ic-controls``
      - none yet
-     - ic_notch_read
-   * - notches, shadow LMS, settle flags (R5, R6)
-     - none yet, the notches are not built
+   * - notches, shadow LMS, settle flags, held samples, two tones, sweep, weak signals and a
+       late tone (R5, R6, R21)
+     - ``test-ic-tones``, ``test-ic-two_tones``, ``test-ic-equal_tones``, ``test-ic-sweep``,
+       ``test-ic-weak``, ``test-ic-late_tone``, ``test-ic-held``
      - none yet
 
 Resampler and capture
@@ -320,10 +388,10 @@ Resampler and capture
      - ``test-rs`` (second run)
      - rs_random_start
    * - aborts: band reset, generation change, time-out, no such band, superseded (R20)
-     - none yet in the unit (``top-corners`` covers a band held in reset)
+     - ``test-rs``, ``top-corners``
      - STATUS.ABORT_CAUSE (covergroup of 1 to 5)
    * - load, load error, requests that meet
-     - none yet in the unit (``top-job``, ``test-host-load``)
+     - ``test-rs``, ``top-job``, ``test-host-load``
      - LOAD_DONE_COUNT, LOAD_ERR_COUNT, rs_request_meets
    * - snapshot read in a cycle the buffer is written
      - none yet
@@ -390,7 +458,7 @@ FFT engine
      - ``test-fft-large``, ``test-fft-small`` (reset scenario)
      - fft_reset_in_flight
    * - complex multiplier proof
-     - formal proof beside the unit test
+     - none yet
      - none
 
 Acquisition controller
@@ -445,9 +513,16 @@ Acquisition controller
    * - stall on a full result ring
      - ``top-rings``
      - acq_result_stall
-   * - chirp stage, fine Doppler, bit-flip flag (R13, R15)
-     - none yet, the chirp stage is not built
+   * - chirp stage, fine Doppler, bit-flip flag (R13, R15, R24)
+     - ``test-acq-chirp``, ``test-acq`` (chirp_dwell, chirp_nodwell, chirp_flip),
+       ``test-acq-target1``, ``target2``, ``top-acq_flip_chirp``, ``top-acq_chirp_span``
+     - acq_flip_in_chirp_window
+   * - bin refusal of a peak raised by interference (R22)
+     - ``test-acq`` (tone_refused, tone_kept), ``top-acq_refusal``
      - none yet
+   * - soft reset abort in every phase of a job (R23)
+     - ``test-acq`` (softrst cases), ``top-host_softrst_jobs``
+     - acq_status_abort_soft_reset
 
 Correlator engine
 =================
@@ -496,11 +571,27 @@ Correlator engine
      - ``test-corr-meet-large``
      - corr_update_stale
    * - dump queue overrun
-     - none yet
+     - ``test-corr-overrun-*``
      - CNT_OVERRUN
    * - invalid descriptor period stops the channel
-     - none yet
+     - ``test-corr-period-*``, ``test-corr-periodcg-large``
      - corr_bad_period_stop
+   * - epochs ignored for a band whose collection is still open
+     - ``test-corr-epochign-*``
+     - CNT_EPOCH_IGN
+   * - a band restart and lost samples carry the gap flag into the dumps
+     - ``test-corr-gap-*``
+     - none yet
+   * - band resets with and after the engine reset, BAND_BROKEN events
+     - ``test-corr-startrst-*``, ``test-corr-startrst-large-random``
+     - none yet
+   * - every channel started for one block with prepared start states, starts inside an
+       overlay, starts of running channels around the grant cycle
+     - ``test-corr-starts-*``, ``test-corr-overlay-*``, ``test-corr-restart-*``
+     - none yet
+   * - the code generator on the lane ports
+     - ``test-corr-stresscg-large``, ``test-corr-basiccg-small``, ``test-corr-periodcg-large``
+     - none yet
    * - random initial state
      - ``test-corr-stress-large-random``, ``test-corr-basic-small-random``
      - corr_random_start
@@ -522,8 +613,12 @@ Tracking unit
      - ``test-trk``
      - trk_update
    * - target 3 jitter at 35, 40 and 45 dB-Hz
-     - ``test-trk``
+     - ``test-trk``, ``test-trk-jitter`` (20 seeds), ``test-trk-jitter-all`` (100 seeds,
+       outside ``make test``)
      - trk_pll_mode
+   * - the same testbench in Verilator from a random start, figures equal to the simulator's
+     - ``test-trk-verilator``
+     - none needed, checked by the make target
    * - pull-in from a 250 Hz error with a four-quadrant FLL
      - ``test-trk``
      - trk_fll_to_pll
@@ -581,5 +676,33 @@ Measurement unit
      - ``test-meas-random_init``
      - meas_random_start
    * - measurement ring full, records dropped
-     - none yet
+     - ``top-host_live``
      - host DROPS of ring 2
+
+Shared blocks and proofs
+========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - CORDIC bit-exact against its fixed-point model and within the error bounds, reset from
+       a random state
+     - ``test-cordic``
+     - none needed, checked by the script
+   * - reset values that no port shows, by equivalence of the two versions of the line with a
+       control that must be seen
+     - ``test-fe-equiv-*``, ``test-ic-equiv-full_word``, ``test-corr-equiv``,
+       ``test-acq-energy-proof`` (``test-fe-equiv-clocks`` with free clocks, outside ``make
+       test``)
+     - none needed, proof
+   * - job queue and scheduler rules, bounded and by induction, and the planted faults they
+       must catch
+     - ``make formal``, ``make formal-planted``
+     - the proofs' own cover tasks
+   * - correlator cases built in Verilator, checked as in the simulator
+     - ``test-corr-verilator`` (outside ``make test``)
+     - none needed, checked by the script
