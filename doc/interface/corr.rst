@@ -370,9 +370,10 @@ Events
 =====  ===============  ======================================================================
 bit    name             event
 =====  ===============  ======================================================================
-0      DEADLINE         a block completion found at least one channel past its deadline
+0      DEADLINE         a block past its deadline was granted, or found late by its lane
 1      LATE_UPDATE      a late NCO update was applied
-2      MISSED_CMD       a command was cleared as missed
+2      MISSED_CMD       a command was cleared as missed, or a lane stopped a channel on its
+                        descriptor checks
 3      BAND_BROKEN      a band reset broke a ring, or a band's collection was closed as idle
 =====  ===============  ======================================================================
 
