@@ -13,7 +13,7 @@ given a reason in ``dv/coverage/exclusions.tsv``.
 Tests are named by their make targets. A unit target such as ``test-fe-overflow`` runs one
 case of the unit's testbench. Top-level targets are ``top-<test>-<simulator>-<build>-<seed>``
 (``signal`` or ``noise`` in place of the seed for ``top-target1``) and are written below as
-``top-<test>``. A test given as "none yet" does not exist.
+``top-<test>``. A test or cover point given as "none yet" does not exist.
 
 Cover points come in two kinds. A name in capitals is a register counter or status field of
 the unit, which exists in the RTL; the test must read it at the end of its run and require a
