@@ -376,7 +376,7 @@ word   bits      field
 =====  ========  ==================================================================
 
 With an overlay, chip values of code period p are inverted when overlay bit (p mod
-length) is one. For the C/A code, G1 has taps at stages 3 and 10 and outputs stage 10, and
+length) is one. A length above 20 reads the missing overlay bits as zero. For the C/A code, G1 has taps at stages 3 and 10 and outputs stage 10, and
 G2 has taps at stages 2, 3, 6, 8, 9 and 10 and outputs the XOR of the two phase-select
 stages of the satellite. Both start all ones and the period is 1,023 chips.
 

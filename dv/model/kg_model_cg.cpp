@@ -102,7 +102,7 @@ std::vector<uint8_t> acq_code_samples(const CodeDescriptor& desc, const std::vec
     uint64_t chip = chip_position - p * period;
     bool second_half = fraction >= 0x80000000ull;
     unsigned length = desc.overlay_length();
-    unsigned overlay = length ? (desc.word[6] >> (p % length)) & 1 : 0;
+    unsigned overlay = length ? ((desc.word[6] & 0xFFFFFu) >> (p % length)) & 1 : 0;
     unsigned value = chips[chip] ^ overlay ^ (desc.boc() && second_half ? 1u : 0u);
     samples[k] = static_cast<uint8_t>(value & 1);
   }

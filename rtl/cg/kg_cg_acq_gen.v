@@ -37,7 +37,6 @@ module kg_cg_acq_gen (
   localparam integer OVERLAY_W = 20;
   localparam integer OVERLAY_LEN_W = 5;
   localparam [15:0] PERIOD_MAX = 16'd10230;
-  localparam [OVERLAY_LEN_W-1:0] OVERLAY_LEN_MAX = 5'd20;
 
   input wire clk;
   input wire rst_n;
@@ -139,8 +138,7 @@ module kg_cg_acq_gen (
       g2_mask_q <= desc_rd_data[159:144];
       first_chip_q <= desc_rd_data[173:160];
       overlay_q <= desc_rd_data[211:192];
-      overlay_length_q <= (desc_rd_data[216:212] > OVERLAY_LEN_MAX) ? OVERLAY_LEN_MAX :
-          desc_rd_data[216:212];
+      overlay_length_q <= desc_rd_data[216:212];
     end
     if (state_q == STATE_CLAMP) begin
       if (period_raw_q == 16'd0) begin

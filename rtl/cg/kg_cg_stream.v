@@ -115,6 +115,10 @@ module kg_cg_stream (
 
   wire overlay_on = (overlay_length != {OVERLAY_LEN_W{1'b0}});
 
+  // lengths past the overlay field read zero bits
+  localparam integer OVERLAY_SPAN = 1 << OVERLAY_LEN_W;
+  wire [OVERLAY_SPAN-1:0] overlay_bits = {{(OVERLAY_SPAN - OVERLAY_W) {1'b0}}, overlay};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= 3'd0;
@@ -131,8 +135,8 @@ module kg_cg_stream (
       sample_s1[1] <= position_q + step1;
       sample_s1[2] <= position_q + step2;
       sample_s1[3] <= position_q + step3;
-      overlay_now_s1 <= overlay_on & overlay[period_index_q];
-      overlay_next_s1 <= overlay_on & overlay[period_index_next];
+      overlay_now_s1 <= overlay_on & overlay_bits[period_index_q];
+      overlay_next_s1 <= overlay_on & overlay_bits[period_index_next];
       last_s1 <= (beat_q == last_beat);
     end
   end

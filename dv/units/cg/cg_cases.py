@@ -62,6 +62,9 @@ def main():
     descriptors[43] = cg_model.descriptor(period=20000, g1=generic(16), g2=generic(9),
                                           overlay=0x5, overlay_len=27)
     descriptors[44] = cg_model.descriptor(kind=1, boc=1, period=1023, first=300)
+    # an overlay longer than its 20 bits: periods 20 to 24 read zero bits
+    descriptors[45] = cg_model.descriptor(period=1023, g1=generic(10), g2=generic(10),
+                                          overlay=0xFFFFF, overlay_len=25)
 
     cases = []
     for prn in range(1, 33):
@@ -78,6 +81,7 @@ def main():
                   "ready": 90})
     cases.append({"desc": 44, "rate": 1, "phase": 500 << 32, "beats": 2 * 4096, "ready": 80,
                   "pre_desc": 40, "pre_beats": 3})
+    cases.append({"desc": 45, "rate": 0, "phase": 0, "beats": 27 * 1024, "ready": 100})
 
     with open(os.path.join(args.out, "writes.hex"), "w") as handle:
         for index in range(64):

@@ -120,7 +120,7 @@ def acquisition_samples(words, chips, rate, phase, count):
         whole = 0
     boc = field(words, 0, 1, 1)
     overlay = field(words, 6, 0, 20)
-    overlay_len = min(field(words, 6, 20, 5), 20)
+    overlay_len = field(words, 6, 20, 5)
     values = np.zeros(count, dtype=np.int64)
     # X(k) in units of 2^-(32 + log2n) chips, exact
     start = (whole << (32 + log2n)) + (fraction << log2n)
