@@ -30,7 +30,7 @@ module kg_acq_check (
   wire handoff_enable = job[31];
   wire [3:0] ms_minus_one = job[35:32];
   wire [7:0] bin_count = job[47:40];
-  wire [31:22] centre_top = job[127:118];
+  wire [31:23] centre_top = job[127:119];
   wire [5:0] load_align = job[133:128];
   wire [12:0] load_words = job[172:160];
 
@@ -39,7 +39,7 @@ module kg_acq_check (
     1'b0,
     job[255:173],
     job[159:134],
-    job[117:48],
+    job[118:48],
     job[39:36],
     job[30],
     job[23:14],
@@ -57,7 +57,7 @@ module kg_acq_check (
     if (!reacq && job[13:12] == 2'd3) bad = 1'b1;
     if (bin_count == 8'd0) bad = 1'b1;
     if (rate && ms_minus_one > 4'd3) bad = 1'b1;
-    if (centre_top[31:23] != {9{centre_top[22]}}) bad = 1'b1;
+    if (centre_top[31:24] != {8{centre_top[23]}}) bad = 1'b1;
     if (source == 2'd2 && (load_align != 6'd0 || load_words == 13'd0 ||
                            load_words > 13'd4096)) begin
       bad = 1'b1;

@@ -926,6 +926,22 @@ module tb_acq;
     expect_result(6, KG_RES_BAD_JOB, "load of zero words");
     load_fail = 0;
 
+    // centre Doppler at the ends of its range: a reuse with another tag passes the job
+    // checks and is rejected for the tag, a centre past the range fails them
+    for (int k = 0; k < 4; k++) begin
+      j = default_job(80 + k);
+      j.source = 1;
+      j.expected_tag = 8;
+      j.centre = (k == 0) ? 32'sh007F_FFFF : (k == 1) ? -32'sh0080_0000 :
+          (k == 2) ? 32'sh0080_0000 : -32'sh0080_0001;
+      push(j, 1'b0);
+    end
+    wait_results(4, 100000);
+    expect_result(80, KG_RES_REJECT_REUSE, "centre 2^23 - 1 Hz");
+    expect_result(81, KG_RES_REJECT_REUSE, "centre -2^23 Hz");
+    expect_result(82, KG_RES_BAD_JOB, "centre 2^23 Hz");
+    expect_result(83, KG_RES_BAD_JOB, "centre -2^23 - 1 Hz");
+
     // searches of the loaded snapshot, checked against the model afterwards
     label = "search_edge";
     j = default_job(20);
