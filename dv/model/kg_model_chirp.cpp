@@ -125,7 +125,7 @@ ChirpResult chirp_transform(const std::vector<Complex>& decimated) {
       out.flip_boundary = m;
     }
   }
-  out.flip = ms > 1 && lowest < 0 && 4 * static_cast<int64_t>(ms - 1) * lowest + 3 * across < 0 && 2 * along > 3 * across;
+  out.flip = ms > 1 && lowest < 0 && static_cast<int64_t>(ms - 1) * lowest + across < 0 && 2 * along > 3 * across;
   if (!out.flip) out.flip_boundary = 0;
   if (out.flip)
     for (unsigned n = 64 * out.flip_boundary; n < q_count; n++) y[n] = {-y[n].re, -y[n].im};

@@ -968,7 +968,7 @@ def chirp_reference(y_re, y_im):
     tests = (w_re >> 14) * total_re + (w_im >> 14) * total_im
     across = (w_im >> 14) * total_re - (w_re >> 14) * total_im
     noise, common, lowest = int(np.abs(across).sum()), int(tests.sum()), int(tests.min())
-    flip = lowest < 0 and 4 * (ms - 1) * lowest + 3 * noise < 0 and 2 * common > 3 * noise
+    flip = lowest < 0 and (ms - 1) * lowest + noise < 0 and 2 * common > 3 * noise
     boundary = int(np.argmin(tests)) + 1 if flip else 0
     if flip:
         y_re[64 * boundary:], y_im[64 * boundary:] = -y_re[64 * boundary:], -y_im[64 * boundary:]
