@@ -378,6 +378,11 @@ transforms, so the fine Doppler is that of the window with the flip removed. Wit
 F is 0 and y(n) is used as it is. Every quantity above is an exact integer, |t_m| and |q_m|
 below 2^31 and S and |T| below 2^35, so the rule needs no division.
 
+Both parts of a_m lie within -2^14 and 2^14 - 1. Re w_m lies within -2^29 + 2^15 and 2^29,
+and reaches 2^29 only when both parts of a_m and a_(m-1) are -2^14. Im w_m lies within
+plus or minus (2^29 - 2^14). Each part of w_m therefore needs 31 bits and each part of
+floor(w_m / 2^14) 17 bits, while both parts of W lie within plus or minus 18,432.
+
 Transforms
 ~~~~~~~~~~
 
@@ -620,10 +625,14 @@ deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and
 noise whose sign flips 4.27 ms into a 10 ms window. For the flip test there are also, for
 both window lengths, a tone in noise with the millisecond-sum signal to noise ratio of a
 45 dB-Hz signal (31.6) whose sign flips at each millisecond boundary in turn, and three
-tones at the ratio of a 40 dB-Hz signal (10) without a flip. The model flags every one of
-these flips at its own boundary and none of the windows without a flip or of Gaussian noise,
-and the bench matches the model in each case. The lowest SQNR of the three passes together
-was 74.6 dB with the 10 ms window (Gaussian noise) and 82.9 dB with the 4 ms window, whose
-data fill a sixteenth of the transform. The chirp stage took 28,296 to 28,299 cycles from
-its start to its fine Doppler with the 10 ms window and 34,158 to 34,161 with the 4 ms
+tones at the ratio of a 40 dB-Hz signal (10) without a flip. Three windows of each length
+hold millisecond sums at the ends of their range, whose parts after the shift are -2^14 or
+2^14 - 1: two successive sums with both parts at -2^14 among sums at -2^13, sums at
+2^14 - 1 followed by sums at -2^14 (a flip at boundary 5 of the 10 ms window and 2 of the
+4 ms window), and a sequence of mixed signs. The model flags every one of these flips at its
+own boundary and none of the windows without a flip or of Gaussian noise. The bench matches
+the model in each case, in the flag and in every w_m, t_m and q_m of the flip test. The
+lowest SQNR of the three passes together was 74.6 dB with the 10 ms window (Gaussian noise)
+and 82.9 dB with the 4 ms window, whose data fill a sixteenth of the transform. The chirp stage took 28,308 to 28,311 cycles from
+its start to its fine Doppler with the 10 ms window and 34,170 to 34,173 with the 4 ms
 window in that bench, where the window arrives at one beat a cycle.

@@ -12,9 +12,12 @@ module kg_acq_chirp_flip #(
     output reg  [             3:0] boundary
 );
 
+  // A step's real part reaches 2^29 when both parts of two successive sums are -2^14, so the
+  // steps carry one bit over twice the operand width and their quantized parts 17 bits.
   localparam integer A_W = 15;
-  localparam integer W_W = 2 * A_W;
-  localparam integer OP_A_W = 16;
+  localparam integer W_W = 2 * A_W + 1;
+  localparam integer STEP_Q_W = W_W - 14;
+  localparam integer OP_A_W = STEP_Q_W;
   localparam integer OP_B_W = 9;
   localparam integer PROD_W = OP_A_W + OP_B_W;
   localparam integer ACC_W = 34;
@@ -30,8 +33,8 @@ module kg_acq_chirp_flip #(
   localparam [2:0] ST_END = 3'd4;
   localparam [2:0] ST_DECIDE = 3'd5;
 
-  // The products run through one multiply of 16 by 9 bits: each 15- or 16-bit product is two
-  // terms, one operand times the upper and the lower byte of the other. A term is added to
+  // The products run through one multiply of 17 by 9 bits: each product is two terms, one
+  // operand times the upper and the lower byte of the 16-bit other. A term is added to
   // the accumulators in two cycles, the lower 17 bits and then the upper 17 with the carry,
   // so the loop holds no wide carry chain; it runs once per job.
   reg [2:0] state;
@@ -49,8 +52,8 @@ module kg_acq_chirp_flip #(
   reg signed [Q_W-1:0] total_re_q;
   reg signed [Q_W-1:0] total_im_q;
   reg signed [Q_W-1:0] total_im_neg_q;
-  reg signed [Q_W-1:0] wq_re;
-  reg signed [Q_W-1:0] wq_im;
+  reg signed [STEP_Q_W-1:0] wq_re;
+  reg signed [STEP_Q_W-1:0] wq_im;
   reg signed [ACC_W-1:0] lowest;
   reg [3:0] candidate;
   reg sum_low_step;
@@ -115,9 +118,8 @@ module kg_acq_chirp_flip #(
   wire signed [W_W-1:0] w_im_q = w_im[item] >>> 14;
   wire signed [ACC_W-1:0] total_re_shifted = $signed(total[0]) >>> 18;
   wire signed [ACC_W-1:0] total_im_shifted = $signed(total[1]) >>> 18;
-  wire signed [ACC_W-1:0] product_term = product_upper ?
-      {{(ACC_W - PROD_W - 8) {product[PROD_W-1]}}, product, 8'd0} :
-      {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
+  wire signed [ACC_W-1:0] product_wide = {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
+  wire signed [ACC_W-1:0] product_term = product_upper ? product_wide <<< 8 : product_wide;
   wire signed [ACC_W-1:0] test = $signed(acc[0]);
   wire signed [ACC_W-1:0] across = $signed(acc[1]);
   wire [ACC_W-1:0] across_abs = across[ACC_W-1] ? -across : across;
@@ -145,8 +147,8 @@ module kg_acq_chirp_flip #(
     term_less_two[4],
     part_low_shifted[OP_A_W+5:OP_A_W+4],
     term_less_two[0],
-    w_re_q[W_W-1:Q_W],
-    w_im_q[W_W-1:Q_W],
+    w_re_q[W_W-1:STEP_Q_W],
+    w_im_q[W_W-1:STEP_Q_W],
     1'b0
   };
 
@@ -172,10 +174,10 @@ module kg_acq_chirp_flip #(
     input signed [A_W-1:0] a_im_in;
     begin
       case (index)
-        2'd0: step_a = {a_re_in[A_W-1], a_re_in};
-        2'd1: step_a = {a_im_in[A_W-1], a_im_in};
-        2'd2: step_a = {a_im_in[A_W-1], a_im_in};
-        default: step_a = -$signed({a_re_in[A_W-1], a_re_in});
+        2'd0: step_a = {{(OP_A_W - A_W) {a_re_in[A_W-1]}}, a_re_in};
+        2'd1: step_a = {{(OP_A_W - A_W) {a_im_in[A_W-1]}}, a_im_in};
+        2'd2: step_a = {{(OP_A_W - A_W) {a_im_in[A_W-1]}}, a_im_in};
+        default: step_a = -$signed({{(OP_A_W - A_W) {a_re_in[A_W-1]}}, a_re_in});
       endcase
     end
   endfunction
@@ -319,8 +321,8 @@ module kg_acq_chirp_flip #(
       w_im[item] <= acc[1][W_W-1:0];
     end
     if (state == ST_TEST && term == 5'd0) begin
-      wq_re <= w_re_q[Q_W-1:0];
-      wq_im <= w_im_q[Q_W-1:0];
+      wq_re <= w_re_q[STEP_Q_W-1:0];
+      wq_im <= w_im_q[STEP_Q_W-1:0];
       total_re_q <= total_re_shifted[Q_W-1:0];
       total_im_q <= total_im_shifted[Q_W-1:0];
       total_im_neg_q <= -total_im_shifted[Q_W-1:0];

@@ -1042,6 +1042,15 @@ def chirp_cases(rng, folder):
         cases.append(tone(count, -1000.0, 200000, 1000))
         cases.append(tone(count, 3.90625 * 17, 200000, 0))
     cases.append((np.zeros(640, dtype=np.int64), np.zeros(640, dtype=np.int64)))
+    # millisecond sums of bit length 23 whose parts become -2^14 and 2^14 - 1 after the shift,
+    # in successive milliseconds and with mixed signs
+    top = 2 ** 23 - 1
+    for sums in ([(-top, -top)] * 4 + [(2 ** 22, 2 ** 22)] * 6,
+                 [(top, top)] * 2 + [(-top, -top)] * 2,
+                 [(-top, top), (-top, top), (top, -top), (-top, -top), (-top, -top), (top, top),
+                  (top, -top), (-top, top), (top, top), (top, top)]):
+        parts = [[z // 64 + (np.arange(64) < z % 64) for z in part] for part in zip(*sums)]
+        cases.append(tuple(np.concatenate(part).astype(np.int64) for part in parts))
     worst = {640: 1e9, 256: 1e9}
     for index, (y_re, y_im) in enumerate(cases):
         y_re = np.clip(y_re, -limit, limit)

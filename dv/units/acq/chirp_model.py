@@ -76,20 +76,25 @@ def flip_test(y_re, y_im):
     return boundary, test
 
 
-def flip_sums(y_re, y_im):
-    """The flip boundary, the steps along and across the summed step, the sum S of the steps
-    across in magnitude and the sum T of the steps along."""
+def flip_steps(y_re, y_im):
+    """The phase steps w_m of boundaries 1 to P - 1, exact."""
     ms = len(y_re) // PER_MS
-    z_re = y_re.reshape(ms, PER_MS).sum(axis=1)
-    z_im = y_im.reshape(ms, PER_MS).sum(axis=1)
+    z_re = np.asarray(y_re, dtype=np.int64).reshape(ms, PER_MS).sum(axis=1)
+    z_im = np.asarray(y_im, dtype=np.int64).reshape(ms, PER_MS).sum(axis=1)
     mag = 0
     for v in np.concatenate([z_re, z_im]):
         mag |= abs(int(v))
     shift = max(bit_length(mag) - (FLIP_W - 1), 0)
     a = z_re >> shift
     b = z_im >> shift
-    w_re = a[1:] * a[:-1] + b[1:] * b[:-1]
-    w_im = b[1:] * a[:-1] - a[1:] * b[:-1]
+    return a[1:] * a[:-1] + b[1:] * b[:-1], b[1:] * a[:-1] - a[1:] * b[:-1]
+
+
+def flip_sums(y_re, y_im):
+    """The flip boundary, the steps along and across the summed step, the sum S of the steps
+    across in magnitude and the sum T of the steps along."""
+    ms = len(y_re) // PER_MS
+    w_re, w_im = flip_steps(y_re, y_im)
     total_re = int(w_re.sum()) >> 18
     total_im = int(w_im.sum()) >> 18
     wq_re = w_re >> 14

@@ -14,11 +14,30 @@ FULL = 243840
 SQNR_DB = 60.0
 CYCLE_LIMIT = 40000
 COARSE = 3156 * 256
+PER_MS = model.PER_MS
 # noise of one part of a decimated sample, and the tone amplitudes at which a millisecond sum
 # has the signal to noise ratio of a 45 and a 40 dB-Hz signal (31.6 and 10)
 NOISE = 6000
 NOISE_45 = NOISE * math.sqrt(31.6 / 32)
 NOISE_40 = NOISE * math.sqrt(10 / 32)
+# millisecond sums of bit length 23, so that the flip test shifts by 9 and a sum of -EXTREME
+# becomes -2^14 and one of EXTREME 2^14 - 1; HALF becomes -2^13
+EXTREME = (1 << 23) - 1
+HALF = 1 << 22
+X = EXTREME
+EXTREME_SUMS = {
+    "extreme_low_10ms": [(-HALF, -HALF)] * 3 + [(-X, -X)] * 2 + [(-HALF, -HALF)] * 5,
+    "extreme_flip_10ms": [(X, X)] * 5 + [(-X, -X)] * 5,
+    "extreme_mixed_10ms": [(-X, X), (-X, X), (X, -X), (X, -X), (-X, -X), (-X, -X), (X, X), (X, X),
+                           (-X, X), (X, -X)],
+    "extreme_low_4ms": [(-HALF, -HALF), (-X, -X), (-X, -X), (-HALF, -HALF)],
+    "extreme_flip_4ms": [(X, X), (X, X), (-X, -X), (-X, -X)],
+    "extreme_mixed_4ms": [(-X, X), (-X, X), (X, -X), (-X, -X)],
+}
+# boundary the flip test must give on the extreme sums, with the steps of a steady phase
+# positive and the one across the sign change negative
+EXTREME_BOUNDARY = {"extreme_low_10ms": 0, "extreme_flip_10ms": 5, "extreme_low_4ms": 0,
+                    "extreme_flip_4ms": 2}
 
 
 def tone(count, frequency, amplitude, rng):
@@ -85,7 +104,23 @@ def cases(seed):
             re = 4 * np.clip(re // 4, -(FULL - 1), FULL - 1) + rng.integers(0, 4, len(re))
             im = 4 * np.clip(im // 4, -(FULL - 1), FULL - 1) + rng.integers(0, 4, len(im))
         result.append((name, rate, re, im))
+    # decimated samples of the extreme sums, each sum spread evenly over its millisecond; the
+    # 16,384 rate adds a remainder of 0 or 1, which the rounding drops
+    for name, sums in EXTREME_SUMS.items():
+        rate = 1 if len(sums) == 4 else 0
+        re = np.concatenate([spread(z_re) for z_re, _ in sums])
+        im = np.concatenate([spread(z_im) for _, z_im in sums])
+        if rate:
+            re = 4 * re + rng.integers(0, 2, len(re))
+            im = 4 * im + rng.integers(0, 2, len(im))
+        result.append((name, rate, re, im))
     return result
+
+
+def spread(total):
+    base = total // PER_MS
+    rest = total - base * PER_MS
+    return base + (np.arange(PER_MS) < rest).astype(np.int64)
 
 
 def decimated(rate, sums_re, sums_im):
@@ -117,6 +152,7 @@ def check(args):
     z = {}
     exps = {}
     results = {}
+    words = {}
     with open(args.results) as handle:
         for line in handle:
             parts = line.split()
@@ -124,6 +160,8 @@ def check(args):
                 z.setdefault(parts[1], []).append([int(v) for v in parts[2:5]])
             elif parts[0] == "exp":
                 exps.setdefault(parts[1], []).append(int(parts[2]))
+            elif parts[0] in ("w", "t"):
+                words.setdefault((parts[0], parts[1]), []).append([int(v) for v in parts[2:5]])
             elif parts[0] == "result":
                 results[parts[1]] = (int(parts[2], 16), int(parts[3]), int(parts[4]))
     lowest = {}
@@ -144,6 +182,15 @@ def check(args):
         expect(exact, "%s: chirp outputs (%d) against the model" % (name, len(got)))
         expect(tuple(exps.get(name, [])) == result["exps"], "%s: block exponents %s, model %s"
                % (name, exps.get(name), result["exps"]))
+        w_re, w_im = model.flip_steps(y_re, y_im)
+        _, test, across, _, _ = model.flip_sums(y_re, y_im)
+        boundaries = np.arange(1, len(w_re) + 1)
+        want = np.stack([boundaries, w_re, w_im], axis=1).tolist()
+        expect(words.get(("w", name)) == want, "%s: phase steps w_m %s, model %s"
+               % (name, words.get(("w", name)), want))
+        want = np.stack([boundaries, test, across], axis=1).tolist()
+        expect(words.get(("t", name)) == want, "%s: steps t_m and q_m %s, model %s"
+               % (name, words.get(("t", name)), want))
         fine, flip, cycles = results[name]
         expect(fine == word4, "%s: fine Doppler %08x, model %08x" % (name, fine, word4))
         expect(flip == int(boundary != 0), "%s: flip %d, model boundary %d"
@@ -154,6 +201,9 @@ def check(args):
             expect(boundary == want, "%s: model flip boundary %d, wanted %d" % (name, boundary, want))
         if name.startswith("noflip") or name.startswith("gauss"):
             expect(boundary == 0, "%s: model flip boundary %d, wanted none" % (name, boundary))
+        if name in EXTREME_BOUNDARY:
+            expect(boundary == EXTREME_BOUNDARY[name], "%s: model flip boundary %d, wanted %d"
+                   % (name, boundary, EXTREME_BOUNDARY[name]))
         if name == "flip_10ms":
             expect(boundary in (4, 5), "%s: model flip boundary %d" % (name, boundary))
             frequency = (word4 - COARSE) / 256.0

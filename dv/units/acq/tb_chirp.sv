@@ -114,6 +114,21 @@ module tb_chirp;
     end
   end
 
+  // stored phase steps w_m at the end of the flip test, and the steps t_m along and q_m across
+  // the summed step as each is formed
+  always @(posedge clk) begin
+    if (rst_n && dut.u_flip.done) begin
+      for (int m = 1; m < dut.u_flip.ms_count; m++) begin
+        $fwrite(result_file, "w %s %0d %0d %0d\n", label, m, $signed(dut.u_flip.w_re[m]),
+                $signed(dut.u_flip.w_im[m]));
+      end
+    end
+    if (rst_n && dut.u_flip.state == 3'd3 && dut.u_flip.term == 5'd21) begin
+      $fwrite(result_file, "t %s %0d %0d %0d\n", label, dut.u_flip.item, dut.u_flip.test,
+              dut.u_flip.across);
+    end
+  end
+
   // the sum behind each decimated sample enters as 64 or 256 wiped samples, spread evenly over
   // the lanes of its beats; the chips are all zero, so nothing is despread
   int y_re[$];
