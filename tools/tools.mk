@@ -2,12 +2,14 @@
 # equivalence tools; the rest of the build uses these variables
 
 # simulation: compile and run a testbench at once, exits non-zero on $error or a failed assertion
-SIM ?= poppy sim
+SIM_TOOL := poppy sim
+SIM ?= $(SIM_TOOL)
 SIM_FLAGS ?= --timescale 1ns/1ps
 # the simulator's Verilator-compatible front end, for the C++ harness
 SIM_VERILATE ?= poppy verilate
 # random initial state of the design under test: $(call SIM_RANDOM_STATE,seed,module)
-SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+SIM_TWO_STATE = --two-state=random:$(1) --two-state-module $(2)
+SIM_RANDOM_STATE = $(call SIM_TWO_STATE,$(1),$(2))
 
 # synthesis
 SYNTH ?= gatesyn
@@ -26,8 +28,11 @@ SBY ?= sby
 
 # simulator run: $(call sim_run,top,seed,sources and options)
 sim_run = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(3)
-# the same from a random initial state of one module: $(call sim_run_random,top,seed,module,sources)
-sim_run_random = $(SIM) $(SIM_FLAGS) --top $(1) --seed $(2) $(call SIM_RANDOM_STATE,$(2),$(3)) $(4)
+# the same from a random initial state of one module: $(call sim_run_random,top,seed,module,sources);
+# these runs stay in the simulator when the coverage runner takes the place of SIM
+SIM_RANDOM ?= $(SIM)
+SIM_RANDOM_FLAGS ?= --timescale 1ns/1ps
+sim_run_random = $(SIM_RANDOM) $(SIM_RANDOM_FLAGS) --top $(1) --seed $(2) $(call SIM_TWO_STATE,$(2),$(3)) $(4)
 
 # elaboration by synthesis: no latch, loop, undriven or multiply driven net
 .PHONY: elab
