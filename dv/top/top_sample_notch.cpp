@@ -7,8 +7,8 @@ constexpr uint32_t kDumpRing = 0x00600000;
 constexpr uint32_t kMeasRing = 0x00700000;
 constexpr unsigned kRingLog2 = 6;
 constexpr unsigned kFlatDescriptor = 20;
-constexpr unsigned kToneChannel = 20;
-constexpr unsigned kFloorChannel = 21;
+constexpr unsigned kToneChannel = 12;
+constexpr unsigned kFloorChannel = 13;
 constexpr double kTwoMs = 2.0e-3 * kgs::kBandRate;
 // the floor channel sits 500 kHz above the tone, outside the notch and on a null of a 1 ms dump
 constexpr double kFloorOffset = 500000.0;

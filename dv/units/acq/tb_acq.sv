@@ -786,7 +786,9 @@ module tb_acq;
       run_trials(snap_file);
       $fclose(result_file);
       $display("acq_target1_tb: %0d passed, %0d failed", passed, failed);
+      // Verilator ends the time step before it finishes, so the block must not go on
       $finish;
+      forever @(posedge clk);
     end
     if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
     $readmemh(snap_file, snap_mem);

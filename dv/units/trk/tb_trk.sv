@@ -405,7 +405,9 @@ module tb_trk;
             ));
       $display("tb_trk: %0d passed, %0d failed", passed, failed);
       if (failed != 0) $error("tb_trk failed");
+      // Verilator ends the time step before it finishes, so the block must not go on
       $finish;
+      forever @(posedge clk);
     end
 
     // slip flag: clear, then a stop sets it
