@@ -13,14 +13,26 @@ CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_TESTS :=
 TOP_TESTS :=
 
+# make test runs each directed unit testbench once, in Verilator with coverage
+# (dv/coverage/coverage.mk), so that make coverage reads its data, the 20 seeds of the
+# statistical unit targets in the simulator, where a trial runs about five times as fast
+# (make coverage runs their 100 seeds in Verilator), and the unit proofs as they are. make
+# test-<unit> runs a unit testbench in the simulator, as the mutants do.
+# test-trk-verilator, which compares the two simulators, has its own target.
+UNIT_DIRECT_TESTS := test-acq-target1 test-trk-jitter test-acq-energy-proof test-corr-equiv
+UNIT_TEST_RUNS = $(filter-out test-trk-verilator $(UNIT_DIRECT_TESTS),$(UNIT_TESTS))
+
 .DEFAULT_GOAL := all
 include tools/tools.mk
 
 # every simulator run of a make target is timed into $(BUILD)/times.tsv under the target's
 # name, and fails after DV_TIMEOUT seconds
 DV_SIM_TOOL := $(SIM)
-SIM = $(PYTHON) $(abspath dv/timed.py) --table $(abspath $(BUILD))/times.tsv --timeout $(DV_TIMEOUT) \
+TIMES_TABLE ?= $(abspath $(BUILD))/times.tsv
+SIM = $(PYTHON) $(abspath dv/timed.py) --table $(TIMES_TABLE) --timeout $(DV_TIMEOUT) \
   --label $@ -- $(DV_SIM_TOOL)
+SIM_RANDOM = $(PYTHON) $(abspath dv/timed.py) --table $(TIMES_TABLE) --timeout $(DV_TIMEOUT) \
+  --label $@-random -- $(SIM_TOOL)
 
 .PHONY: all lint test unit-test top-test mutants simrate clean
 
@@ -46,7 +58,7 @@ lint-slang-%:
 
 test: unit-test top-test
 
-unit-test: $(UNIT_TESTS)
+unit-test: $(addprefix cov-unit-,$(UNIT_TEST_RUNS)) $(UNIT_DIRECT_TESTS)
 
 top-test: $(TOP_TESTS)
 

@@ -93,4 +93,4 @@ DV_TOP_TARGETS := $(DV_ACQ_SAVED)
 .PHONY: acq-live
 acq-live: top-acq_live-$(DV_ACQ_LIVE_SIM)-$(DV_ACQ_LIVE_BUILD)-$(DV_SEED)
 
-TOP_TESTS += $(DV_ACQ_TARGETS) target2
+TOP_TESTS += $(call DV_IN_TEST,$(DV_ACQ_TARGETS))

@@ -32,4 +32,4 @@ $(foreach t,$(DV_HOST_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
 .PHONY: dv-host
 dv-host: $(DV_HOST_TARGETS)
 
-TOP_TESTS += $(DV_HOST_TARGETS)
+TOP_TESTS += $(call DV_IN_TEST,$(DV_HOST_TARGETS))

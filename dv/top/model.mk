@@ -57,12 +57,13 @@ $(foreach t,model_capture model_track model_notch,$(foreach s,$(DV_SIMS),$(forea
 DV_MODEL_TOP_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
 
-# make test runs the Verilator large build, where each test took two to three minutes of
-# processor time on a loaded machine; the simulator takes about twice as long, and the small
-# build captures 16 ms of samples, so those runs have their own target, make model-top-all
+# make test runs the capture on the large build in Verilator, so that a live capture at
+# 16,384 samples per millisecond is checked at the top level, and the tracking and notch runs
+# in the long-test pairing; make model-top-all runs all three on every simulator and build
 .PHONY: model-top model-top-all
-model-top: top-model_capture-verilator-large-$(DV_SEED) top-model_track-verilator-large-$(DV_SEED) \
-  top-model_notch-verilator-large-$(DV_SEED)
+DV_MODEL_TEST := top-model_capture-verilator-large-$(DV_SEED) \
+  $(foreach t,model_track model_notch,top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
+model-top: $(DV_MODEL_TEST)
 model-top-all: $(DV_MODEL_TOP_TARGETS)
 
-TOP_TESTS += model-top
+TOP_TESTS += $(DV_MODEL_TEST)

@@ -29,13 +29,11 @@ DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
 
 # short tests on both simulators and both builds; the overflow and pulse tests (about 2.7
-# million core cycles each) on the large build in Verilator and the small build in the
-# simulator; the capture (about 8 million) in Verilator on the large build
-$(foreach t,sample_fe_reset sample_load,$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
-  $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
-$(foreach t,sample_overflow sample_pulse,$(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED)))\
-  $(eval $(call DV_TOP_RULE,$(t),sim,small,$(DV_SEED))))
-$(eval $(call DV_TOP_RULE,sample_capture,verilator,large,$(DV_SEED)))
+# million core cycles each) and the capture (about 8 million) in make test's long-test pairing
+$(foreach t,sample_fe_reset sample_load sample_overflow sample_pulse sample_capture,\
+  $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
+DV_SAMPLE_TEST := $(call DV_IN_TEST,$(filter top-sample_fe_reset-% top-sample_load-%,$(DV_TOP_TARGETS))) \
+  $(foreach t,sample_overflow sample_pulse sample_capture,top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
 
 # the AGC loop closed through the gain port from three starting gains, noise made for gain 36
 DV_SAMPLE_AGC_ANALOG := $(DV_OUT)/cases/sample_agc_analog.bin
@@ -44,24 +42,27 @@ $(DV_SAMPLE_AGC_ANALOG): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) analog --out $@ --samples 360000 --seed 41 --noise 2.4386
 
+# $(call DV_SAMPLE_AGC_RULE,gain,sim,build)
 define DV_SAMPLE_AGC_RULE
-top-sample_agc$(1)-verilator-large-$(DV_SEED): $(call DV_BIN,verilator,large) $(DV_SAMPLE_AGC_ANALOG)
-	$$(call DV_CHECK_RUN,$(call DV_BIN,verilator,large) --test sample_agc --seed $(DV_SEED) \
+top-sample_agc$(1)-$(2)-$(3)-$(DV_SEED): $(call DV_BIN,$(2),$(3)) $(DV_SAMPLE_AGC_ANALOG)
+	$$(call DV_CHECK_RUN,$(call DV_BIN,$(2),$(3)) --test sample_agc --seed $(DV_SEED) \
 	  --analog $(DV_SAMPLE_AGC_ANALOG) --gain-start $(1) $(call DV_RANDOM_STATE,$(DV_SEED)),\
-	  $(DV_OUT)/logs/top-sample_agc$(1)-verilator-large-$(DV_SEED).log,sample_agc)
-.PHONY: top-sample_agc$(1)-verilator-large-$(DV_SEED)
-DV_TOP_TARGETS += top-sample_agc$(1)-verilator-large-$(DV_SEED)
+	  $(DV_OUT)/logs/top-sample_agc$(1)-$(2)-$(3)-$(DV_SEED).log,sample_agc)
+.PHONY: top-sample_agc$(1)-$(2)-$(3)-$(DV_SEED)
+DV_TOP_TARGETS += top-sample_agc$(1)-$(2)-$(3)-$(DV_SEED)
 endef
 
-$(foreach g,$(DV_SAMPLE_AGC_STARTS),$(eval $(call DV_SAMPLE_AGC_RULE,$(g))))
+$(foreach g,$(DV_SAMPLE_AGC_STARTS),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+  $(eval $(call DV_SAMPLE_AGC_RULE,$(g),$(s),$(b))))))
+DV_SAMPLE_TEST += $(foreach g,$(DV_SAMPLE_AGC_STARTS),top-sample_agc$(g)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
 
 DV_SAMPLE_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_SAMPLE_TARGETS)
 
 .PHONY: sample
-sample: $(DV_SAMPLE_TARGETS)
+sample: $(DV_SAMPLE_TEST)
 
-TOP_TESTS += $(DV_SAMPLE_TARGETS)
+TOP_TESTS += $(DV_SAMPLE_TEST)
 
 # canceller runs, from analog band files quantized by the driver at the port's gain word
 
@@ -127,15 +128,17 @@ DV_DEPS_notch_sweep = $(DV_NOTCH_SWEEP)
 
 DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
-$(foreach t,notch_quiet notch_blank notch_late notch_sweep notch_tones_1m notch_tones_200k,\
-  $(eval $(call DV_TOP_RULE,$(t),verilator,large,$(DV_SEED))))
+DV_NOTCH_NAMES := notch_quiet notch_blank notch_late notch_sweep notch_tones_1m notch_tones_200k
+$(foreach t,$(DV_NOTCH_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
+  $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
 DV_NOTCH_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_NOTCH_TARGETS)
+DV_NOTCH_TEST := $(foreach t,$(DV_NOTCH_NAMES),top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
 
 .PHONY: notch
-notch: $(DV_NOTCH_TARGETS)
+notch: $(DV_NOTCH_TEST)
 
-TOP_TESTS += $(DV_NOTCH_TARGETS)
+TOP_TESTS += $(DV_NOTCH_TEST)
 
 # target 4: the analog file of trial n (generator seed n) holds the target 1 worked case with a
 # CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test) and
@@ -144,10 +147,10 @@ TOP_TESTS += $(DV_NOTCH_TARGETS)
 # target4-top (trial 1, in make test) runs the whole path through the RTL and checks that the
 # models agree with it. target4-top20 and target4-top-full play every trial through the whole
 # top, about nine million core cycles a trial, outside make test.
-DV_T4_SIM ?= verilator
-DV_T4_BUILD ?= large
-DV_T4_TOP_SIM ?= verilator
-DV_T4_TOP_BUILD ?= large
+DV_T4_SIM ?= $(DV_LONG_SIM)
+DV_T4_BUILD ?= $(DV_LONG_BUILD)
+DV_T4_TOP_SIM ?= $(DV_LONG_SIM)
+DV_T4_TOP_BUILD ?= $(DV_LONG_BUILD)
 
 $(DV_OUT)/cases/t4-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
@@ -214,4 +217,4 @@ $(eval $(call DV_TOP_RULE,target4_top,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),1))
 target4-top: $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_TOP_TARGETS)
 
-TOP_TESTS += target4 target4-top
+TOP_TESTS += target4 top-target4_top-$(DV_T4_TOP_SIM)-$(DV_T4_TOP_BUILD)-1

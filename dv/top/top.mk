@@ -5,6 +5,16 @@ DV_HARNESS := dv/harness
 DV_SELFTEST := $(DV_HARNESS)/selftest
 DV_SIMS := verilator sim
 DV_SEED ?= 1
+
+# make test runs each top-level test once per build: the large build in Verilator, which
+# counts coverage, and the small build in the simulator. The long single-band tests (sample
+# path, canceller, target 4, main path) run once, in Verilator on the small build, which
+# simulates about 2.3 times as fast as the large one. Every other pairing has its own target.
+DV_TEST_CONFIGS := verilator-large sim-small
+DV_LONG_SIM ?= verilator
+DV_LONG_BUILD ?= small
+# $(call DV_IN_TEST,targets): the targets of make test's pairings
+DV_IN_TEST = $(foreach t,$(1),$(if $(strip $(foreach c,$(DV_TEST_CONFIGS),$(findstring -$(c)-,$(t)-))),$(t)))
 DV_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 DV_HARNESS_CPP := $(DV_HARNESS)/kg_bench.cpp $(DV_HARNESS)/kg_main.cpp
@@ -31,7 +41,7 @@ DV_COV_ENV = COV_DATA_DIR=$(DV_COV_DATA) COV_LABEL=$(1)
 DV_COV_CLEAR = rm -f $(DV_COV_DATA)/$(1)-kg_top-*.dat
 
 # every test run is timed into DV_TIMES and stopped after DV_TIMEOUT seconds, which fails it
-DV_TIMES := $(abspath $(BUILD))/times.tsv
+DV_TIMES := $(TIMES_TABLE)
 DV_TIMEOUT ?= 7200
 DV_TIMED = $(PYTHON) $(abspath dv/timed.py) --table $(DV_TIMES) --timeout $(DV_TIMEOUT) --label $(1) --
 
@@ -98,7 +108,7 @@ $(foreach t,$(DV_SELFTEST_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(
 .PHONY: dv-selftest $(DV_SELFTEST_TARGETS)
 dv-selftest: $(DV_SELFTEST_TARGETS)
 
-TOP_TESTS += dv-selftest
+TOP_TESTS += $(call DV_IN_TEST,$(DV_SELFTEST_TARGETS))
 
 # reference model checks, against the generator's C/A chips
 DV_MODEL_TEST := $(DV_OUT)/model/kg_model_test
@@ -169,9 +179,9 @@ $(foreach s,$(DV_SIMS),$(eval $(call DV_TOP_RULE,records_l5,$(s),large,$(DV_SEED
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach n,$(DV_RANDOM_SEEDS),\
   $(eval $(call DV_TOP_RULE,random_init,$(s),$(b),$(n))))))
 
-# the main path runs about eleven million core cycles, so it has its own target
-DV_MAINPATH_SIM ?= verilator
-DV_MAINPATH_BUILD ?= large
+# the main path runs about eleven million core cycles on the large build
+DV_MAINPATH_SIM ?= $(DV_LONG_SIM)
+DV_MAINPATH_BUILD ?= $(DV_LONG_BUILD)
 DV_TOP_LONG := $(DV_TOP_TARGETS)
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,mainpath,$(s),$(b),$(DV_SEED)))))
 DV_TOP_TARGETS := $(DV_TOP_LONG)
@@ -184,8 +194,8 @@ mainpath: top-mainpath-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
 # one made with seed 100000 + n; each trial's log ends with its exit status, and the summary
 # judges the trials. make -j runs the trials in parallel.
 DV_T1_SUMMARY := $(PYTHON) dv/top/target1_summary.py
-# the 20 and 20 trials of make test run in Verilator, where a trial takes half the time it
-# takes in the simulator; the 100 and 100 run in the simulator
+# the 20 and 20 trials run in Verilator, where a trial takes half the time it takes in the
+# simulator; the 100 and 100 run in the simulator
 DV_T1_SIM ?= verilator
 DV_T1_BUILD ?= large
 DV_T1_FULL_SIM ?= sim
@@ -244,7 +254,10 @@ $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach k,signal noise,$(eval $(c
 .PHONY: dv-top
 dv-top: $(DV_TOP_TARGETS)
 
-TOP_TESTS += $(DV_TOP_TARGETS) target1 mainpath
+# make test takes targets 1 and 2 from the acquisition unit's trials (test-acq-target1) and
+# runs one signal and one noise trial per build here; make target1 and target2 run the 20
+# and 20 trials through the whole top
+TOP_TESTS += $(call DV_IN_TEST,$(DV_TOP_TARGETS)) top-mainpath-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
 
 # the simulator's core cycle rate on each build's top level, for sizing the test plan
 DV_SIMRATE_CYCLES ?= 200000

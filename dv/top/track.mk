@@ -85,8 +85,7 @@ DV_DEPS_track_restart = $(DV_TRACK_HANDOFF_BAND)
 DV_ARGS_track_mailbox = --band $(DV_TRACK_HANDOFF_BAND)
 DV_DEPS_track_mailbox = $(DV_TRACK_HANDOFF_BAND)
 
-# short tests on every simulator and build; make test takes the Verilator runs and the
-# simulator's runs of the two shortest
+# short tests on every simulator and build; make test takes its two pairings
 DV_TRACK_SHORT := track_starts track_word11 track_epochs track_overlay
 DV_TRACK_TOP_BEFORE := $(DV_TOP_TARGETS)
 $(foreach t,$(DV_TRACK_SHORT),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
@@ -99,8 +98,7 @@ $(foreach t,$(DV_TRACK_LONG),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
 DV_TOP_TARGETS := $(DV_TRACK_TOP_BEFORE)
 
-DV_TRACK_TESTS := $(foreach t,$(DV_TRACK_SHORT),$(foreach b,$(BUILDS),top-$(t)-verilator-$(b)-$(DV_SEED))) \
-  $(foreach t,track_starts track_epochs,$(foreach b,$(BUILDS),top-$(t)-sim-$(b)-$(DV_SEED)))
+DV_TRACK_TESTS := $(foreach t,$(DV_TRACK_SHORT),$(foreach c,$(DV_TEST_CONFIGS),top-$(t)-$(c)-$(DV_SEED)))
 
 .PHONY: track track-handoff
 track: $(DV_TRACK_TESTS)

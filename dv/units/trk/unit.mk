@@ -52,25 +52,30 @@ test-trk-verilator: $(TRK_VL_BIN) test-trk
 	diff $(TRK_VL_OUT)/figures_sim.txt $(TRK_VL_OUT)/figures_verilator.txt
 	@grep '^tb_trk:' $(TRK_VL_OUT)/tb_trk.log
 
-# target 3 on many seeds in parallel, the jitter part alone, one log per seed
-# $(call trk_jitter,name,seeds)
-define trk_jitter
-	rm -rf $(BUILD)/trk/$(1) && mkdir -p $(BUILD)/trk/$(1)
-	seq 1 $(2) | xargs -P $(JOBS) -I{} sh -c 'mkdir -p $(BUILD)/trk/$(1)/seed{} && \
-	  cd $(BUILD)/trk/$(1)/seed{} && { $(call sim_run,tb_trk,{},$(TRK_SOURCES) +trial={} \
-	  +jitter_only) > tb_trk.log 2>&1; echo "exit $$?" >> tb_trk.log; }'
-	$(PYTHON) dv/units/trk/jitter_summary.py trk_$(1) $(2) $(BUILD)/trk/$(1)/seed*/tb_trk.log
+# target 3 on many seeds, the jitter part alone, one make target and log per seed, so that
+# make -j runs the seeds beside the other jobs
+TRK_JITTER_SEEDS := $(shell seq 1 100)
+
+define trk_jitter_seed
+.PHONY: trk-jitter-seed$(1)
+trk-jitter-seed$(1):
+	rm -rf $(BUILD)/trk/jitter/seed$(1) && mkdir -p $(BUILD)/trk/jitter/seed$(1)
+	cd $(BUILD)/trk/jitter/seed$(1) && { $$(call sim_run,tb_trk,$(1),$$(TRK_SOURCES) +trial=$(1) \
+	  +jitter_only) > tb_trk.log 2>&1; echo "exit $$$$?" >> tb_trk.log; }
 endef
+
+$(foreach n,$(TRK_JITTER_SEEDS),$(eval $(call trk_jitter_seed,$(n))))
 
 .PHONY: test-trk-jitter test-trk-jitter-all
 UNIT_TESTS += test-trk-jitter
 
-test-trk-jitter:
-	$(call trk_jitter,jitter,20)
+test-trk-jitter: $(foreach n,$(shell seq 1 20),trk-jitter-seed$(n))
+	$(PYTHON) dv/units/trk/jitter_summary.py trk_jitter 20 $(foreach n,$(shell seq 1 20),$(BUILD)/trk/jitter/seed$(n)/tb_trk.log)
 
-# the hundred seeds of the coverage stage, about five times as long
-test-trk-jitter-all:
-	$(call trk_jitter,jitter_all,100)
+# the hundred seeds of make coverage
+test-trk-jitter-all: $(addprefix trk-jitter-seed,$(TRK_JITTER_SEEDS))
+	$(PYTHON) dv/units/trk/jitter_summary.py trk_jitter_all 100 \
+	  $(foreach n,$(TRK_JITTER_SEEDS),$(BUILD)/trk/jitter/seed$(n)/tb_trk.log)
 
 # target 3 on the fixed-point model alone: the design's discriminator against an exact
 # arctangent and a linear one, pooled over 100 seeds, and seed 19 in detail (figures only)

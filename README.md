@@ -27,18 +27,18 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 
 | command | what it does |
 |---|---|
-| `make test` | unit and top-level tests (the test command CI runs) |
+| `make test` | the unit testbenches in Verilator with coverage, and each top-level test once per build (the test command CI runs); `make test-<unit>` runs one unit testbench in the simulator |
 | `make lint` | Verilator -Wall and slang (its default warnings, as errors) on both builds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line RTL mutants of dv/mutants/mutants.tsv, each against its test |
 | `make formal` | SymbiYosys proofs of the job queue and the scheduler |
-| `make coverage` | Verilator line, branch and cover-property coverage, merged with the data of `make test` |
+| `make coverage`, `make coverage-report` | `make test` and the 100-seed trials of targets 1 to 4, then line, branch and cover-property coverage; the report alone judges the data `make test` left (CI's coverage step) |
 | `make synth`, `make synth-unit-<unit>` | synthesis at the ASAP7 slow corner, figures in build/syn |
 | `make pnr`, `make pnr-<unit>`, `make pnr-table` | synthesis and layout of every unit, or of one, under the OpenROAD flow at the slow and fast corners, and the table of their reports |
 | `make equiv-unit-<unit>`, `make equiv-pnr-<unit>` | equivalence of a unit's synthesized or routed netlist with its RTL |
 | `make gate-reset`, `make gate-top` | the small build's synthesized top started from X through reset, and under the register test |
 | `make simrate` | simulated core cycles per second of each build's top level |
-| `make target1-full`, `make target2-full`, `make target4-full` | the 100-trial runs of targets 1, 2 and 4, outside `make test` |
+| `make target1`, `make target2`, `make target1-full`, `make target2-full`, `make target4-full` | the 20- and 100-trial runs of targets 1 and 2 through the whole top, and target 4's 100 trials, outside `make test` |
 | `make target4-top20`, `make target4-top-full` | target 4's 20 and 100 trials through the whole top level, outside `make test` |
 | `make track-target3`, `make track-handoff`, `make acq-live`, `make model-top-all` | long top-level runs outside `make test`: target 3 over 200 ms, handoffs into restarted and contended channels, a live chirp trial, the model comparisons on the simulator and the small build |
 | `make acq-tone-loss`, `make acq-tone-search` | the satellite's loss under the target 4 tone over a sweep of the tone's level, and the search model on 100 target 4 snapshots, both from the front-end, canceller and resampler models |
@@ -125,7 +125,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 (`make synth-unit-<unit>`): front end +471.3 ps, canceller +133.0 ps, resampler +29.1 ps,
-code generator +93.0 ps, FFT engine +155.7 ps, acquisition +8.4 ps, correlator -101.9 ps,
+code generator +93.0 ps, FFT engine +155.7 ps, acquisition +3.8 ps (after the flip test's steps were widened), correlator -101.9 ps,
 tracking +38.6 ps, measurement +18.9 ps and host +319.2 ps. The whole large build (`make synth`): 865,728 cells and
 -160.3 ps with ideal clocks. Its worst paths are the tracking discriminator's state sum
 (-160.3 ps, a 30-bit carry chain behind a register of fan-out 29), the correlator lanes'
@@ -243,8 +243,10 @@ dv/known_failures.tsv, which CI reads.
   from a job through handoff to a tracked channel's records.
 - The chirp stage's flip test flags 13 of 400 noise-only windows at 40 dB-Hz, and 340 of
   400 windows whose data bit flips at a code period 1,000 samples into a millisecond
-  (`make acq-flip-study`). By reasoning, its 30-bit step and 16-bit quantized step overflow
-  when both parts of two successive millisecond sums sit at -2^14.
+  (`make acq-flip-study`).
+- The chirp stage keeps its own rotation-only CORDIC. With the library CORDIC in its place
+  the chirp tests pass bit for bit, but the acquisition unit misses timing by 13.0 ps on the
+  dwell's energy sum (`make synth-unit-acq`).
 - Two equal tones 200 kHz apart each take one notch, but each notch is pulled 6 to 26 kHz
   toward the other tone, so the pair is suppressed by 11.7 dB against 22.1 dB at 1 MHz
   apart (`make test-ic`, equal_tones). A single tone can engage notch 1 briefly while notch
