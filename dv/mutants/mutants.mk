@@ -6,9 +6,9 @@ space := $(empty) $(empty)
 YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
 
+# a row listed in equivalent.tsv runs the make targets of its proof in its copy, not its test
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
-	$(MAKE) --no-print-directory -j$(JOBS) mutant-proofs
 	$(PYTHON) dv/mutants/mutate.py run $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv
 

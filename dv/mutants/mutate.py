@@ -3,15 +3,17 @@
 
 draw: picks lines of a unit's RTL with shuf and applies the first operator of a fixed list
 that matches the line, then appends rows to the table. run: applies each row to a copy of
-the tree and runs the row's test there. A mutant is killed only when the test itself
-reports a failure (a failed count, an assertion or the cycle watchdog); a build error or a
-wall-clock time-out is not a kill.
+the tree and runs the row's test there, stopping at its first failure. A mutant is killed
+only when the test itself reports a failure (a failed count, an assertion or the cycle
+watchdog); a build error or a wall-clock time-out is not a kill. A row proved equivalent
+runs its proof targets in its copy instead, since no test can fail on it.
 """
 
 import argparse
 import csv
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -173,13 +175,13 @@ KILL_LINE = re.compile(r"^\S*:?\s*(\d+) passed, (\d+) failed", re.MULTILINE)
 KILL_WORDS = re.compile(r"(assertion failed|assert.*fail|watchdog|\$error|%Error: .*Assertion)", re.IGNORECASE)
 
 
-def run_one(row, root, build, timeout):
+def run_one(row, root, build, timeout, proof):
     start = time.monotonic()
-    row, verdict, log_path = test_one(row, root, build, timeout)
-    return row, verdict, log_path, time.monotonic() - start
+    row, verdict, log_path, where = test_one(row, root, build, timeout, proof)
+    return row, verdict, log_path, where, time.monotonic() - start
 
 
-def test_one(row, root, build, timeout):
+def test_one(row, root, build, timeout, proof):
     dest = os.path.join(build, "m%s" % row["id"], "src")
     copy_tree(root, dest)
     path = os.path.join(dest, row["file"])
@@ -191,20 +193,20 @@ def test_one(row, root, build, timeout):
         # was drawn is taken
         matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
         if not matches:
-            return row, "line gone", ""
+            return row, "line gone", "", ""
         number = min(matches, key=lambda index: abs(index - number))
+    where = "%s:%d" % (row["file"], number + 1)
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     log_path = os.path.join(build, "m%s" % row["id"], "test.log")
+    targets = proof.split() if proof else [row["test"]]
+    # one job and no -k, whatever the calling make passes down, so the run stops at the
+    # first failing target
+    command = ["make", "-j1", "-S", "-C", dest] + targets + ["BUILD=%s" % os.path.join(dest, "build")]
     try:
-        result = subprocess.run(
-            ["make", "-C", dest, row["test"], "BUILD=%s" % os.path.join(dest, "build")],
-            capture_output=True,
-            text=True,
-            timeout=timeout,
-        )
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as error:
@@ -213,13 +215,16 @@ def test_one(row, root, build, timeout):
     with open(log_path, "w") as handle:
         handle.write(output)
     if code is None:
-        return row, "time-out", log_path
+        return row, "time-out", log_path, where
     failed = [int(match.group(2)) for match in KILL_LINE.finditer(output)]
+    if proof:
+        passed = code == 0 and failed and not any(failed)
+        return row, "proved" if passed else "proof failed", log_path, where
     if code != 0 and (any(count > 0 for count in failed) or KILL_WORDS.search(output)):
-        return row, "killed", log_path
+        return row, "killed", log_path, where
     if code == 0:
-        return row, "survived", log_path
-    return row, "no verdict", log_path
+        return row, "survived", log_path, where
+    return row, "no verdict", log_path, where
 
 
 def run(args):
@@ -229,31 +234,48 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     waived = {row["id"] for row in read_table(args.waivers)} if args.waivers else set()
     proved = {row["id"]: row["proof"] for row in read_table(args.equivalent)} if args.equivalent else {}
-    # a survivor runs every case of its test, so the listed survivors start first and the
-    # short runs of killed rows fill the jobs behind them
-    rows.sort(key=lambda row: row["id"] not in waived and row["id"] not in proved)
+    # the longest runs start first, by the times of the last run; a row without one is taken
+    # as long, and among those the proofs and the waived rows, which run every case of their
+    # tests, start first
+    times_path = os.path.join(args.build, "times.tsv")
+    last = {}
+    if os.path.exists(times_path):
+        with open(times_path, newline="") as handle:
+            last = {row["id"]: float(row["seconds"]) for row in csv.DictReader(handle, delimiter="\t")}
+    rows.sort(key=lambda row: (row["id"] in last, -last.get(row["id"], 0),
+                              row["id"] not in waived and row["id"] not in proved))
     started = time.monotonic()
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.root, args.build, args.timeout) for row in rows]
+        futures = [pool.submit(run_one, row, args.root, args.build, args.timeout, proved.get(row["id"], ""))
+                   for row in rows]
         for future in concurrent.futures.as_completed(futures):
             outcomes.append(future.result())
+    wall = time.monotonic() - started
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     outcomes.sort(key=lambda item: int(item[0]["id"]))
+    with open(times_path, "w") as handle:
+        handle.write("id\tseconds\n")
+        handle.writelines("%s\t%.0f\n" % (row["id"], seconds) for row, _, _, _, seconds in outcomes)
+    counts = {}
     bad = 0
-    for row, verdict, log_path, seconds in outcomes:
+    for row, verdict, log_path, where, seconds in outcomes:
         note = ""
-        if verdict != "killed":
-            if row["id"] in proved and verdict == "survived":
-                note = " (proved equivalent by %s)" % proved[row["id"]]
-            elif row["id"] in waived and verdict == "survived":
-                note = " (waived)"
-            else:
-                bad += 1
-        print("mutant %s %s %s:%s %s%s, %d s" % (row["id"], row["unit"], row["file"], row["line"], verdict,
+        if verdict == "proved":
+            note = " equivalent by %s" % proved[row["id"]]
+            counts["proved equivalent"] = counts.get("proved equivalent", 0) + 1
+        elif verdict == "survived" and row["id"] in waived:
+            note = " (waived)"
+            counts["waived"] = counts.get("waived", 0) + 1
+        else:
+            counts[verdict] = counts.get(verdict, 0) + 1
+            bad += verdict != "killed"
+        moved = "" if where in ("", "%s:%s" % (row["file"], row["line"])) else " (drawn at line %s)" % row["line"]
+        print("mutant %s %s %s%s %s%s, %d s" % (row["id"], row["unit"], where or row["file"], moved, verdict,
                                              note, seconds))
-    killed = sum(1 for _, verdict, _, _ in outcomes if verdict == "killed")
-    print("mutants: wall time %d s at %d jobs" % (time.monotonic() - started, args.jobs))
-    print("mutants: %d passed, %d failed" % (killed, len(outcomes) - killed))
+    print("mutants: %s" % ", ".join("%d %s" % (counts[key], key) for key in sorted(counts)))
+    print("mutants: wall time %d s, CPU time %d s, at %d jobs" % (wall, usage.ru_utime + usage.ru_stime, args.jobs))
+    print("mutants: %d passed, %d failed" % (len(outcomes) - bad, bad))
     return 1 if bad else 0
 
 
@@ -273,7 +295,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--waivers", default="")
-    run_parser.add_argument("--equivalent", default="", help="survivors proved equivalent, with the proof's make target")
+    run_parser.add_argument("--equivalent", default="", help="survivors proved equivalent, with the make targets of each proof")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
