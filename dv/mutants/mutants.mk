@@ -1,10 +1,9 @@
 # one-line RTL mutants; a unit joins MUTANT_UNITS in the landing where its own tests pass
 MUTANT_UNITS ?= host fft rs cg trk fe ic acq meas corr
 MUTANT_TIMEOUT ?= 900
-empty :=
-space := $(empty) $(empty)
 YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
+SBY ?= sby
 
 # a row listed in equivalent.tsv runs the make targets of its proof in its copy, not its test
 mutants:
@@ -13,9 +12,9 @@ mutants:
 	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv
 
 # proofs of the survivors listed in equivalent.tsv that no unit test target runs: a changed
-# reset value is overwritten within a bound of cycles after the reset, before it is read, and
-# each proof has a control whose change must be seen
-MUTANT_PROOF = $(PYTHON) dv/mutants/reset_proof.py --yosys $(YOSYS) --abc $(YOSYS_ABC) \
+# reset value is overwritten within a bound of cycles after the reset, or is never seen
+# before its first write, and each proof has a control whose change must be seen
+MUTANT_PROOF = $(PYTHON) dv/mutants/reset_proof.py --yosys $(YOSYS) --abc $(YOSYS_ABC) --sby $(SBY) \
   --incdir rtl/include --incdir rtl/include/large --incdir rtl/corr --reset rst_n
 MUTANT_PROOF_BUILD = $(BUILD)/mutants/proofs
 # the lane and its submodules, from the correlator's file list
@@ -35,37 +34,21 @@ $(MUTANT_PROOF_BUILD)/lane.f: rtl/corr/corr.f dv/mutants/mutants.mk
 	@mkdir -p $(MUTANT_PROOF_BUILD)
 	@printf '%s\n' $(abspath $(MUTANT_LANE_FILES)) > $@
 
-# row 33: the normalized step is written with g_valid and read only in the stage that d_valid
-# enables (the two lines under if (d_valid) of kg_ic_notch.v); an induction on a copy of the
-# notch with the check included shows that d_valid follows a write after every reset. The
-# control sets d_valid without g_valid and must fail.
-MUTANT_IC_FILES := $(addprefix rtl/ic/,$(shell sed -e 's/\/\/.*//' rtl/ic/ic.f))
-SBY ?= sby
+# row 33: the normalized step is written with g_valid and may keep its reset value for any
+# time. A copy of the notch with that reset value unknown must keep every output and every
+# other register known, and the step known once written. The control reads the step in the
+# next stage whether d_valid is set or not, and must fail.
+MUTANT_STEP = --name mutant_$(1) $(MUTANT_NOTCH) \
+  --a "d_delta_i <= {DELTA_W{1'b0}};" --b "d_delta_i <= {DELTA_W{1'b1}};" \
+  --unknown "d_delta_i <= {DELTA_W{1'bx}};" --target d_delta_i --written-by g_valid --depth 4
 
-define mutant_step_proof
-	@rm -rf $(MUTANT_PROOF_BUILD)/$(1) && mkdir -p $(MUTANT_PROOF_BUILD)/$(1)
-	@sed -e '/^endmodule/i `include "notch_step_prove.vh"' $(2) rtl/ic/kg_ic_notch.v \
-	  > $(MUTANT_PROOF_BUILD)/$(1)/kg_ic_notch.v
-	@sed -e 's#@NOTCH_FILES@#$(notdir $(MUTANT_IC_FILES))#' \
-	  -e 's#@NOTCH_PATHS@#$(subst $(space),,$(foreach file,$(abspath $(filter-out \
-	  rtl/ic/kg_ic_notch.v,$(MUTANT_IC_FILES)) $(MUTANT_PROOF_BUILD)/$(1)/kg_ic_notch.v),$(file)\n))#' \
-	  -e 's#@ROOT@#$(abspath .)#g' dv/mutants/notch_step.sby > $(MUTANT_PROOF_BUILD)/$(1)/notch_step.sby
-	@$(SBY) -f -d $(MUTANT_PROOF_BUILD)/$(1)/proof $(MUTANT_PROOF_BUILD)/$(1)/notch_step.sby \
-	  > $(MUTANT_PROOF_BUILD)/$(1).log 2>&1; \
-	status=$$(grep -o "DONE ([A-Z]*" $(MUTANT_PROOF_BUILD)/$(1).log | tail -1 | cut -c7-); \
-	if [ "$$status" = "$(3)" ]; then \
-	  echo "mutant_$(1): induction $$status as required, depth 4"; echo "mutant_$(1): 1 passed, 0 failed"; \
-	else \
-	  echo "mutant_$(1): induction $${status:-no result}, $(3) required (see $(MUTANT_PROOF_BUILD)/$(1).log)"; \
-	  echo "mutant_$(1): 0 passed, 1 failed"; exit 1; \
-	fi
-endef
-
-mutant-proof-33:
-	$(call mutant_step_proof,33,,PASS)
-
-mutant-proof-33_seen:
-	$(call mutant_step_proof,33_seen,-e 's/d_valid <= g_valid \& ~clear;/d_valid <= ~clear;/',FAIL)
+mutant-proof-33 mutant-proof-33_seen: mutant-proof-%:
+	@mkdir -p $(MUTANT_PROOF_BUILD)
+	$(MUTANT_PROOF) $(call MUTANT_STEP,$*) $(if $(findstring seen,$*),--expect-seen \
+	  --edit "if (d_valid) begin" "if (1'b1) begin") \
+	  $(MUTANT_PROOF_BUILD)/$* > $(MUTANT_PROOF_BUILD)/$*.txt 2>&1 \
+	  || { cat $(MUTANT_PROOF_BUILD)/$*.txt; exit 1; }
+	@cat $(MUTANT_PROOF_BUILD)/$*.txt
 
 # row 39: the pair register is written in every cycle, and its stages carry a valid bit
 mutant-proof-39: $(MUTANT_PROOF_BUILD)/lane.f

@@ -11,6 +11,9 @@ clock. Registers without a reset start at zero in both copies. The miter flags a
 which an output differs, and the sequential prover must show that the flag can never rise.
 With --expect-seen the proof must instead find a difference (a control for the set-up).
 
+The argument handling, the line swap, the reading of the two copies and the verdict are
+shared with the mutant flow's reset value proofs (dv/mutants/reset_proof.py).
+
 usage: reset_equiv.py --name NAME --top MODULE --flist F.f [--flist ...] --incdir DIR ...
          --file PATH --a TEXT --b TEXT [--after TEXT] --reset PORT [--reset ...] OUT
 """
@@ -37,7 +40,14 @@ def sources(flists, replaced, replacement):
     return [replacement if os.path.normpath(f) == replaced else f for f in files]
 
 
-def swap(path, first, second, anchor, out):
+def replace_line(lines, number, text):
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + text
+
+
+def swap(path, first, second, anchor, out, replacement=None, edits=()):
+    """Writes path to out with the line that holds either version swapped for the other, or
+    for replacement when one is given, and with each (old, new) of edits applied."""
     with open(path) as handle:
         lines = handle.read().split("\n")
     start = 0
@@ -51,11 +61,15 @@ def swap(path, first, second, anchor, out):
         sys.exit("neither version of the line is in %s" % path)
     number = hits[0]
     other = second if lines[number].strip() == first else first
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + other
+    replace_line(lines, number, replacement if replacement is not None else other)
+    for old, new in edits:
+        found = [n for n, text in enumerate(lines) if text.strip() == old]
+        if len(found) != 1:
+            sys.exit("the edited line '%s' is found %d times in %s" % (old, len(found), path))
+        replace_line(lines, found[0], new)
     with open(out, "w") as handle:
         handle.write("\n".join(lines))
-    return number + 1, other
+    return number + 1, replacement if replacement is not None else other
 
 
 def yosys(binary, script, log):
@@ -66,8 +80,12 @@ def yosys(binary, script, log):
     return True
 
 
-def main():
-    parser = argparse.ArgumentParser()
+def ident(text):
+    return "\\%s " % text if re.search(r"[^A-Za-z0-9_]", text) else text
+
+
+def arguments(doc):
+    parser = argparse.ArgumentParser(description=doc.split("\n")[0])
     parser.add_argument("--name", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--flist", action="append", required=True)
@@ -76,54 +94,90 @@ def main():
     parser.add_argument("--a", required=True)
     parser.add_argument("--b", required=True)
     parser.add_argument("--after", default="")
-    parser.add_argument("--expect-seen", action="store_true")
     parser.add_argument("--reset", action="append", required=True)
-    parser.add_argument("--one-clock", action="store_true")
+    parser.add_argument("--expect-seen", action="store_true")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--abc", default="yosys-abc")
     parser.add_argument("out")
-    args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    name = args.name
+    return parser
 
-    def verdict(seen, note):
-        ok = seen == args.expect_seen
-        print("%s: %s" % (name, note))
-        print("%s: %d passed, %d failed" % (name, int(ok), int(not ok)))
+
+class LineProof:
+    """The sources of one line proof: the tree as it is (gold) and the copy with the line
+    changed (mut), and the verdict printed in the form the test targets count."""
+
+    def __init__(self, args, replacement=None, edits=()):
+        self.args = args
+        self.name = args.name
+        self.out = args.out
+        os.makedirs(self.out, exist_ok=True)
+        changed = os.path.join(self.out, "changed_" + os.path.basename(args.file))
+        line, self.other = swap(args.file, args.a, args.b, args.after, changed, replacement, edits)
+        self.where = "%s:%d" % (args.file, line)
+        self.gold_files = sources(args.flist, os.path.normpath(args.file), args.file)
+        self.mut_files = sources(args.flist, os.path.normpath(args.file), changed)
+        self.includes = " ".join("-I %s" % folder for folder in args.incdir)
+
+    def path(self, name):
+        return os.path.join(self.out, name)
+
+    def verdict(self, seen, note):
+        ok = seen == self.args.expect_seen
+        print("%s: %s" % (self.name, note))
+        print("%s: %d passed, %d failed" % (self.name, int(ok), int(not ok)))
         return 0 if ok else 1
 
-    changed = os.path.join(args.out, "changed_" + os.path.basename(args.file))
-    line, other = swap(args.file, args.a, args.b, args.after, changed)
-    gold_files = sources(args.flist, os.path.normpath(args.file), args.file)
-    mut_files = sources(args.flist, os.path.normpath(args.file), changed)
-    includes = " ".join("-I %s" % d for d in args.incdir)
+    def undecided(self, note):
+        print("%s: %s" % (self.name, note))
+        print("%s: 0 passed, 1 failed" % self.name)
+        return 1
+
+    def read(self, labels, commands, design):
+        """Reads each labelled copy flattened under its label, runs commands(label) on it and
+        writes them all to one design file."""
+        script = self.path("read.ys")
+        with open(script, "w") as handle:
+            for label in labels:
+                files = self.gold_files if label == "gold" else self.mut_files
+                handle.write("read_slang %s --top %s %s\n" % (self.includes, self.args.top, " ".join(files)))
+                handle.write("hierarchy -top %s\nproc\nflatten\nhierarchy -top %s\n"
+                             % (self.args.top, self.args.top))
+                handle.write("".join("%s\n" % command for command in commands(label)))
+                if label != labels[-1]:
+                    handle.write("design -stash %s\n" % label)
+            for label in labels[:-1]:
+                handle.write("design -copy-from %s -as %s %s\n" % (label, label, label))
+            handle.write("write_rtlil %s\n" % design)
+        if not yosys(self.args.yosys, script, self.path("read.log")):
+            sys.exit("%s: the sources were not read" % self.name)
+
+    def ports(self, name, module):
+        """(port, width, direction) of a module written by write_json"""
+        with open(self.path(name)) as handle:
+            found = json.load(handle)["modules"][module]
+        return [(port, len(info["bits"]), info["direction"]) for port, info in found["ports"].items()]
+
+
+def main():
+    parser = arguments(__doc__)
+    parser.add_argument("--one-clock", action="store_true")
+    args = parser.parse_args()
+    proof = LineProof(args)
+    name = args.name
 
     # both copies, flattened under their own names, and the port list
-    ports_json = os.path.join(args.out, "ports.json")
-    script = os.path.join(args.out, "read.ys")
-    design = os.path.join(args.out, "pair.il")
-    with open(script, "w") as handle:
-        for label, files in (("gold", gold_files), ("mut", mut_files)):
-            handle.write("read_slang %s --top %s %s\n" % (includes, args.top, " ".join(files)))
-            handle.write("hierarchy -top %s\nproc\nflatten\nhierarchy -top %s\n" % (args.top, args.top))
-            handle.write("rename %s %s\n" % (args.top, label))
-            if label == "gold":
-                handle.write("write_json %s\ndesign -stash gold\n" % ports_json)
-        handle.write("design -copy-from gold -as gold gold\nwrite_rtlil %s\n" % design)
-    if not yosys(args.yosys, script, os.path.join(args.out, "read.log")):
-        sys.exit("%s: the sources were not read" % name)
-
-    with open(ports_json) as handle:
-        module = json.load(handle)["modules"]["gold"]
-    inputs, outputs = [], []
-    for port, info in module["ports"].items():
-        (inputs if info["direction"] == "input" else outputs).append((port, len(info["bits"])))
+    design = proof.path("pair.il")
+    proof.read(("gold", "mut"), lambda label: ["rename %s %s" % (args.top, label)]
+               + (["write_json %s" % proof.path("ports.json")] if label == "gold" else []), design)
+    ports = proof.ports("ports.json", "gold")
+    inputs = [(port, width) for port, width, direction in ports if direction == "input"]
+    outputs = [(port, width) for port, width, direction in ports if direction != "input"]
     missing = [r for r in args.reset if r not in dict(inputs)]
     if missing or not outputs:
         sys.exit("%s: reset %s or outputs missing" % (name, " ".join(missing)))
 
     # the miter: power-on reset in the first step, then free inputs
-    wrapper = os.path.join(args.out, "miter.sv")
+    wrapper = proof.path("miter.sv")
     with open(wrapper, "w") as handle:
         decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in inputs] + ["output wire trigger"]
         handle.write("module miter (\n    %s\n);\n" % ",\n    ".join(decl))
@@ -140,8 +194,8 @@ def main():
         diff = " | ".join("(gold_%s != mut_%s)" % (p, p) for p, _ in outputs)
         handle.write("  assign trigger = %s;\nendmodule\n" % diff)
 
-    aiger = os.path.join(args.out, "miter.aig")
-    script = os.path.join(args.out, "miter.ys")
+    aiger = proof.path("miter.aig")
+    script = proof.path("miter.ys")
     with open(script, "w") as handle:
         handle.write("read_rtlil %s\nread_verilog -formal %s\n" % (design, wrapper))
         handle.write("hierarchy -top miter\nproc\nflatten\nmemory -nomap\nmemory_map\nopt -fast\n")
@@ -150,22 +204,23 @@ def main():
         handle.write("opt -fast\ntechmap\nopt -fast\ndffunmap\n")
         handle.write("setundef -undriven -expose\nsetundef -init -zero\naigmap\n")
         handle.write("write_aiger -zinit %s\nstat\n" % aiger)
-    if not yosys(args.yosys, script, os.path.join(args.out, "miter.log")):
+    if not yosys(args.yosys, script, proof.path("miter.log")):
         sys.exit("%s: the miter was not built" % name)
 
     # sequential proof of the miter output
-    log = os.path.join(args.out, "prove.log")
     result = subprocess.run([args.abc, "-c", "read_aiger %s; strash; dprove -v" % aiger],
                             capture_output=True, text=True)
-    with open(log, "w") as handle:
+    with open(proof.path("prove.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     text = result.stdout
-    where = "%s:%d" % (args.file, line)
     if re.search(r"Networks are equivalent", text):
-        return verdict(False, "%s as '%s' is not seen at the ports of %s" % (where, other, args.top))
+        return proof.verdict(False, "%s as '%s' is not seen at the ports of %s"
+                             % (proof.where, proof.other, args.top))
     if re.search(r"Networks are not equivalent", text, re.IGNORECASE):
-        return verdict(True, "%s as '%s' is seen at the ports of %s" % (where, other, args.top))
-    sys.exit("%s: the prover gave no answer for %s (see %s)" % (name, where, log))
+        return proof.verdict(True, "%s as '%s' is seen at the ports of %s"
+                             % (proof.where, proof.other, args.top))
+    sys.exit("%s: the prover gave no answer for %s (see %s)" % (name, proof.where, proof.path("prove.log")))
+
 
 if __name__ == "__main__":
     sys.exit(main())
