@@ -5,7 +5,7 @@ YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
 SBY ?= sby
 
-# a row listed in equivalent.tsv runs the make targets of its proof in its copy, not its test
+# a row listed in equivalent.tsv runs the make targets of its proof, not its test
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
 	$(PYTHON) dv/mutants/mutate.py run $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \

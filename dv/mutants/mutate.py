@@ -6,7 +6,8 @@ that matches the line, then appends rows to the table. run: applies each row to 
 the tree and runs the row's test there, stopping at its first failure. A mutant is killed
 only when the test itself reports a failure (a failed count, an assertion or the cycle
 watchdog); a build error or a wall-clock time-out is not a kill. A row proved equivalent
-runs its proof targets in its copy instead, since no test can fail on it.
+runs the targets of its proof and control in an unchanged copy instead, since no test can
+fail on it.
 """
 
 import argparse
@@ -196,10 +197,13 @@ def test_one(row, root, build, timeout, proof):
             return row, "line gone", "", ""
         number = min(matches, key=lambda index: abs(index - number))
     where = "%s:%d" % (row["file"], number + 1)
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+    # a proof reads both versions of the line itself, and its control may change a line that
+    # holds the same text as the mutant, so it runs on the copy as it is
+    if not proof:
+        indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+        lines[number] = indent + row["new"]
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
     log_path = os.path.join(build, "m%s" % row["id"], "test.log")
     targets = proof.split() if proof else [row["test"]]
     # one job and no -k, whatever the calling make passes down, so the run stops at the
