@@ -60,9 +60,10 @@ lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_lane_nco.v" -match "*'*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*corr/kg_corr_lane_latch.v" -match "*'lat_hi*_sum'*"
 // correlator: the context and command layouts are shared by several modules, each using its own fields
 lint_off -rule UNUSEDPARAM -file "*corr/kg_corr_*.vh" -match "*"
-// reset synchronizers: the last stage drives asynchronous resets while the earlier stages
-// shift on the clock, and the check takes the whole stage vector as one signal
+// reset synchronizers and the engine reset: the last stage drives asynchronous resets while
+// the earlier stages shift on the clock, and the check takes the whole stage vector as one signal
 lint_off -rule SYNCASYNCNET -file "*lib/kg_lib_sync_reset.v" -match "*sync_q*"
+lint_off -rule SYNCASYNCNET -file "*host/kg_host_soft_rst.v" -match "*eng_rst_q*"
 // shared definitions: every module includes the whole file and uses only its own part
 lint_off -rule UNUSEDPARAM -file "*include/kg_defs.vh" -match "*"
 // top level: the host interface decodes the window bits itself, the units get the offset

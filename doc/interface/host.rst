@@ -208,8 +208,10 @@ A write of CTRL.SOFT_RST sets STATUS.SOFT_RST_BUSY and runs these steps.
    the records still queued.
 
 The host window answers normally throughout, and every ring register keeps its value.
-``eng_rst_n`` is the core reset combined with the soft reset request, asserted
-asynchronously and released through a three-stage reset synchronizer.
+``eng_rst_n`` is the output of a three-stage reset register in the host interface. The
+core reset clears it asynchronously, and the soft reset request clears it on the clock edge
+at which ``sr_abort`` falls. It is released on the clock, three cycles after both have
+ended, so no gate lies between a register and the asynchronous resets of the units.
 
 Core reset
 ----------

@@ -353,7 +353,7 @@ bind kg_host_top kg_host_checker u_host_checker (
     .res_empty(res_empty),
     .soft_busy(soft_busy),
     .soft_drain(soft_drain),
-    .soft_req(soft_req)
+    .soft_req(soft_abort)
 );
 
 bind kg_host_rec_fifo kg_host_fifo_checker u_fifo_checker (

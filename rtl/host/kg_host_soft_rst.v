@@ -10,12 +10,11 @@ module kg_host_soft_rst #(
     input  wire dma_idle,
     input  wire load_idle,
     input  wire rb_busy,
-    input  wire eng_rst_n,
+    output wire eng_rst_n,
     output wire drain,
     output wire unit_block,
     output wire abort,
     output reg  job_abort,
-    output reg  soft_req,
     output wire busy,
     output reg  done
 );
@@ -33,13 +32,16 @@ module kg_host_soft_rst #(
 
   reg [2:0] state_q;
   reg [COUNT_W-1:0] count_q;
+  reg [SYNC_STAGES-1:0] eng_rst_q;
+
+  wire enter_reset = (state_q == ST_QUIESCE) & ~rb_busy;
+  wire in_reset = (state_q == ST_RESET);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       count_q <= {COUNT_W{1'b0}};
       job_abort <= 1'b0;
-      soft_req <= 1'b0;
       done <= 1'b0;
     end else begin
       done <= 1'b0;
@@ -63,18 +65,16 @@ module kg_host_soft_rst #(
           end
         end
         ST_QUIESCE: begin
-          if (~rb_busy) begin
+          if (enter_reset) begin
             state_q   <= ST_RESET;
             job_abort <= 1'b0;
-            soft_req  <= 1'b1;
             count_q   <= REQ_CYCLES[COUNT_W-1:0] - 1'b1;
           end
         end
         ST_RESET: begin
           count_q <= count_q - 1'b1;
           if (count_q == {COUNT_W{1'b0}}) begin
-            state_q  <= ST_RELEASE;
-            soft_req <= 1'b0;
+            state_q <= ST_RELEASE;
           end
         end
         ST_RELEASE: begin
@@ -90,9 +90,22 @@ module kg_host_soft_rst #(
     end
   end
 
+  // engine reset, asserted by the core reset at once and by the request on the clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_rst_q <= {SYNC_STAGES{1'b0}};
+    end else if (enter_reset | in_reset) begin
+      eng_rst_q <= {SYNC_STAGES{1'b0}};
+    end else begin
+      eng_rst_q <= {eng_rst_q[SYNC_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign eng_rst_n = eng_rst_q[SYNC_STAGES-1];
+
   assign drain = (state_q == ST_DRAIN) | unit_block;
-  assign unit_block = (state_q == ST_QUIESCE) | (state_q == ST_RESET) | (state_q == ST_RELEASE);
-  assign abort = (state_q == ST_RESET);
+  assign unit_block = (state_q == ST_QUIESCE) | in_reset | (state_q == ST_RELEASE);
+  assign abort = in_reset;
   assign busy = (state_q != ST_IDLE);
 
 endmodule

@@ -236,7 +236,6 @@ module kg_host_top (
   wire soft_drain;
   wire soft_unit_block;
   wire soft_abort;
-  wire soft_req;
   wire soft_busy;
   wire soft_done;
   wire load_busy;
@@ -403,20 +402,8 @@ module kg_host_top (
       .unit_block(soft_unit_block),
       .abort(soft_abort),
       .job_abort(sr_abort),
-      .soft_req(soft_req),
       .busy(soft_busy),
       .done(soft_done)
-  );
-
-  // engine reset, asserted at once and released on the clock
-  wire eng_arst_n = rst_n & ~soft_req;
-
-  kg_lib_sync_reset #(
-      .STAGES(SYNC_STAGES)
-  ) u_eng_rst_sync (
-      .clk(clk),
-      .arst_n(eng_arst_n),
-      .rst_n(eng_rst_n)
   );
 
   // fixed burst attributes
