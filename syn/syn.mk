@@ -109,17 +109,20 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
 EQ_UNITS = $(SYN_UNITS)
+# the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
+# row, which the reference holds as x and the netlist as any value, so an x may take any value
+EQ_X_trk = auto
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk))
+	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(EQ_X_$*))
 
 # equivalence of one unit's routed netlist with its RTL at the size it was laid out
 .PHONY: $(addprefix equiv-pnr-,$(PNR_UNITS))
 
 $(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages)
+	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages,$(EQ_X_$*))
 
 # gate level: the small build's whole top, synthesized, under the top-level testbench and from X
 GATE_OUT = $(SYN_OUT)/gate
@@ -167,3 +170,4 @@ $(GATE_BENCH): $(GATE_NETLIST) $(DV_HARNESS_CPP) $(DV_MODEL_CPP) $(DV_TOP_CPP) $
 gate-top: $(GATE_BENCH)
 	$(call DV_CHECK_RUN,$(GATE_BENCH) --test $(GATE_TOP_TEST) --seed 1 $(call DV_RANDOM_STATE,1),\
 	  $(GATE_OUT)/logs/gate-top-$(GATE_TOP_TEST).log,$(GATE_TOP_TEST))
+
