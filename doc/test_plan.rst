@@ -18,9 +18,10 @@ Cover points come in two kinds. A name in capitals is a register counter or stat
 the unit, which exists in the RTL; the test must read it at the end of its run and require a
 non-zero value. A name in lower case is a ``cover property`` or a covergroup bin to be placed
 in a bound cover file ``dv/checkers/kg_<unit>_cover.sv``. The cover points written so far
-are those of the table below, on the ports of ``kg_top`` and the boundary ports of the host
-interface. Every other lower-case name in the unit tables is still to be written, and no
-test reads the counters for this purpose yet. The design review's rows R1 to R20 are listed
+are those of the two tables below, on the ports of ``kg_top`` and the boundary ports of the
+host interface, and on the corner cases of the requirements inside the units. Every other
+lower-case name in the unit tables is still to be written, and no test reads the counters
+for this purpose yet. The design review's rows R1 to R20 are listed
 with the unit that holds their fix.
 
 Cover properties
@@ -84,11 +85,85 @@ A missed cover property fails ``make coverage``. Their counts are summed over bo
      - ``kg_host_cover.sv``
      - a snapshot load that ends with ``ld_done`` and one that ends with ``ld_err``
 
-These cases of the requirements have no cover property yet, because the signals that show
-them are not ports of the top or of the host interface: a data-bit flip inside a coherent
-millisecond, Doppler at the edge of the search window, a jammer sweeping through a notch and
-vanishing, a FIFO overflow and a saturation burst while channels are tracked, an epoch at a
-block boundary and during a context switch, a full dump or measurement ring.
+Corner cases
+------------
+
+The corner cases of the requirements are shown by the properties below. Each file is bound
+into its unit, except ``kg_fe_cover.sv``, which is bound into ``kg_top`` because it needs the
+tracking state of the tracking unit. The unit testbenches do not compile the cover files, so
+each point must be hit by a top-level test in Verilator. Some corner cases are shown by
+properties of the table above: each reset alone in mid-traffic and an access in the first
+cycle after it (``top_core_reset_in_traffic``, ``top_soft_reset_in_traffic``,
+``top_fe_reset_in_traffic_l1`` and ``_l5``, ``top_read_after_reset``,
+``host_access_after_soft_reset``, ``top_access_after_fe_reset_l1`` and ``_l5``), SLVERR and
+DECERR on each ring, a data-bit flip in the chirp window (``acq_flip_in_chirp_window``) and
+a peak at the circular wrap of the code period (``acq_peak_at_wrap``). A push refused during
+a soft reset also hits ``top_job_push_refused``, so the full queue has a point of its own.
+
+The search has no flip detector of its own, so a flip inside a coherent millisecond of the
+search is seen only where the chirp stage flags it at a boundary whose two milliseconds the
+search summed. The second job of ``top-acq_flip_chirp`` searches all sixteen milliseconds for
+this reason. A peak in an outermost bin counts only when it is detected, because a noise
+peak can land there in any job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 36 20
+
+   * - cover property
+     - file
+     - case
+     - test
+   * - acq_peak_in_first_bin
+     - ``kg_acq_cover.sv``
+     - a detected peak in bin 0 of a search of two or more bins
+     - ``top-acq_window_edge``
+   * - acq_peak_in_last_bin
+     - ``kg_acq_cover.sv``
+     - a detected peak in bin M-1
+     - ``top-acq_window_edge``
+   * - acq_flip_in_search_ms
+     - ``kg_acq_cover.sv``
+     - a detection whose chirp stage flagged a flip at a boundary F with both milliseconds
+       beside it searched (window offset + F at most K-1)
+     - ``top-acq_flip_chirp``
+   * - acq_push_refused_full
+     - ``kg_acq_cover.sv``
+     - a host push refused because the queue is full (event QUEUE_FULL)
+     - ``top-rings``
+   * - ic_notch_engaged_then_released
+     - ``kg_ic_cover.sv``
+     - a RELEASE event of a band after an ENGAGE event of the same band
+     - ``top-notch_sweep``
+   * - fe_gap_while_tracking
+     - ``kg_fe_cover.sv``
+     - a GAP event (FIFO overflow) while a channel is tracking
+     - ``top-sample_overflow``
+   * - fe_sat_burst_while_tracking
+     - ``kg_fe_cover.sv``
+     - eight saturated samples in a row on a band while a channel is tracking
+     - ``top-records``
+   * - corr_epoch_at_block_start
+     - ``kg_corr_cover.sv``
+     - an epoch on sample 0 of a block of a band that delivers samples
+     - ``top-records``
+   * - corr_epoch_at_block_end
+     - ``kg_corr_cover.sv``
+     - an epoch on sample 2,047 of a block of a band that delivers samples
+     - ``top-track_word11``
+   * - corr_epoch_in_context_switch
+     - ``kg_corr_cover.sv``
+     - an epoch that reaches the correlator while a lane is between the samples of two
+       services (lane states DESC, PREP, SYNC, DRAIN and SAVE)
+     - ``top-track_word11``
+   * - host_result_ring_full
+     - ``kg_host_cover.sv``
+     - a result held while every entry of the result ring is unread
+     - ``top-rings``
+   * - host_dump_ring_full_drop, host_meas_ring_full_drop
+     - ``kg_host_cover.sv``
+     - a dump or measurement record dropped while every entry of its ring is unread
+     - ``top-host_live``
 
 Top level
 =========

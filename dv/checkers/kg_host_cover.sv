@@ -8,7 +8,13 @@ module kg_host_cover (
     input logic         res_ready,
     input logic [511:0] res_rec,
     input logic         ld_done,
-    input logic         ld_err
+    input logic         ld_err,
+    input logic [ 95:0] ring_wr,
+    input logic [ 95:0] ring_rd,
+    input logic [ 14:0] ring_size,
+    input logic [  2:0] ring_enable,
+    input logic [  2:0] ring_stopped,
+    input logic [  5:0] ring_drop_inc
 );
 
   localparam integer StallCycles = 64;
@@ -26,6 +32,23 @@ module kg_host_cover (
   // a full result ring holds the result source
   host_result_stall: cover property (@(posedge clk) disable iff (!eng_rst_n)
     (res_valid && !res_ready) [* StallCycles]);
+
+  // a ring whose every entry holds a record the host has not read
+  logic [2:0] ring_full;
+
+  always_comb begin
+    for (int r = 0; r < 3; r++) begin
+      ring_full[r] = ring_enable[r] && !ring_stopped[r] &&
+          ring_wr[r*32+:32] - ring_rd[r*32+:32] == 32'd1 << ring_size[r*5+:5];
+    end
+  end
+
+  host_result_ring_full: cover property (@(posedge clk) disable iff (!eng_rst_n)
+    ring_full[0] && res_valid && !res_ready);
+  host_dump_ring_full_drop: cover property (@(posedge clk) disable iff (!eng_rst_n)
+    ring_full[1] && ring_drop_inc[3:2] != 2'd0);
+  host_meas_ring_full_drop: cover property (@(posedge clk) disable iff (!eng_rst_n)
+    ring_full[2] && ring_drop_inc[5:4] != 2'd0);
 
   // result statuses
   acq_status_done: cover property (@(posedge clk) disable iff (!eng_rst_n) result && status == 3'd0);
@@ -59,5 +82,11 @@ bind kg_host_top kg_host_cover u_host_cover (
     .res_ready(res_ready),
     .res_rec(res_rec),
     .ld_done(ld_done),
-    .ld_err(ld_err)
+    .ld_err(ld_err),
+    .ring_wr(ring_wr),
+    .ring_rd(ring_rd),
+    .ring_size(ring_size),
+    .ring_enable(ring_enable),
+    .ring_stopped(ring_stopped),
+    .ring_drop_inc(ring_drop_inc)
 );
