@@ -127,10 +127,11 @@ lane 0 nor the mailbox reads, and computes the state of each LFSR at chip n - 2 
 period) in closed form: the LFSR's step, as a 16 by 16 matrix over GF(2), is raised to the
 chip's position within the LFSR's short cycle (the chip index itself for a short cycle of
 0), one bit of the position per cycle, and applied to the initial state. It then generates
-the eight chips from n - 2 on as the lane does. A preparation takes 47 cycles from the cycle
-its channel becomes pending when the descriptor port is free, so 64 starts taken together
-are prepared one after another within 64 times 47 cycles, plus the cycles in which the port
-is busy, well inside one block of 22,528 cycles.
+the eight chips from n - 2 on with the lane generator's own chip step (the LFSR pair, the
+short-cycle and period reloads and the overlay bit). A preparation takes 47 cycles from the
+cycle its channel becomes pending when the descriptor port is free, so 64 starts taken
+together are prepared one after another within 64 times 47 cycles, plus the cycles in which
+the port is busy, well inside one block of 22,528 cycles.
 
 A scheduled channel whose preparation is pending is not granted, so the command is applied
 with a prepared state only. A start taken for a running channel in the cycle in which the

@@ -21,7 +21,8 @@ FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \
   $(FORMAL_DIR)/tb_formal_acq_queue.sv
-FORMAL_SCHED_SIM = +incdir+rtl/include +incdir+rtl/corr $(FORMAL_SCHED_RTL) rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_jump.v \
+FORMAL_SCHED_SIM = +incdir+rtl/include +incdir+rtl/corr $(FORMAL_SCHED_RTL) rtl/cg/kg_cg_lfsr.v \
+  rtl/corr/kg_corr_lane_chip.v rtl/corr/kg_corr_jump.v \
   $(FORMAL_DIR)/kg_corr_sched_env.v $(FORMAL_DIR)/kg_corr_sched_ref.v \
   $(FORMAL_DIR)/kg_corr_sched_sva.sv $(FORMAL_DIR)/tb_formal_corr_sched.sv
 

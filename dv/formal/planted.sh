@@ -67,7 +67,7 @@ for fault in "${faults[@]}"; do
   else
     sources="+incdir+rtl/include +incdir+rtl/corr +define+KG_FORMAL_NB=1
       +define+KG_FORMAL_BREAK_RACES=0 $(echo "$sched_rtl" | sed "s#$file#$copy#")
-      rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_jump.v dv/formal/kg_corr_sched_env.v
+      rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_lane_chip.v rtl/corr/kg_corr_jump.v dv/formal/kg_corr_sched_env.v
       dv/formal/kg_corr_sched_ref.v dv/formal/kg_corr_sched_sva.sv
       dv/formal/tb_formal_corr_sched.sv +cycles=200000"
     top=tb_formal_corr_sched

@@ -138,40 +138,46 @@ module kg_corr_jump (
     end
   end
 
-  // chip by chip, as the lane's generator advances
+  // chip by chip, with the lane's own step
+  wire [CTX_CHIP_W-1:0] chip_step;
   wire [LFSR_W-1:0] g1_step;
   wire [LFSR_W-1:0] g2_step;
-  wire g1_out;
-  wire g2_out;
+  wire [LFSR_W-1:0] g1_cnt_step;
+  wire [LFSR_W-1:0] g2_cnt_step;
+  wire [CTX_OVL_W-1:0] ovl_step;
+  wire lfsr_bit;
+  wire ovl_bit;
 
-  kg_cg_lfsr #(
-      .W(LFSR_W)
-  ) u_g1 (
-      .state(g1_q),
-      .taps(g1_taps_q),
-      .out_mask(g1_mask_q),
-      .next_state(g1_step),
-      .out_bit(g1_out)
+  kg_corr_lane_chip u_chip (
+      .chip(chip_q),
+      .last_chip(last_chip_q),
+      .g1_state(g1_q),
+      .g2_state(g2_q),
+      .g1_count(g1_cnt_q),
+      .g2_count(g2_cnt_q),
+      .ovl(ovl_q),
+      .g1_taps(g1_taps_q),
+      .g2_taps(g2_taps_q),
+      .g1_mask(g1_mask_q),
+      .g2_mask(g2_mask_q),
+      .g1_init(g1_init_q),
+      .g2_init(g2_init_q),
+      .g1_short(g1_short_q),
+      .g2_short(g2_short_q),
+      .ovl_bits(ovl_bits_q),
+      .ovl_last(ovl_last_q),
+      .ovl_en(ovl_en_q),
+      .chip_next(chip_step),
+      .g1_next(g1_step),
+      .g2_next(g2_step),
+      .g1_count_next(g1_cnt_step),
+      .g2_count_next(g2_cnt_step),
+      .ovl_next(ovl_step),
+      .lfsr_bit(lfsr_bit),
+      .ovl_bit(ovl_bit)
   );
 
-  kg_cg_lfsr #(
-      .W(LFSR_W)
-  ) u_g2 (
-      .state(g2_q),
-      .taps(g2_taps_q),
-      .out_mask(g2_mask_q),
-      .next_state(g2_step),
-      .out_bit(g2_out)
-  );
-
-  wire period_end = (chip_q == last_chip_q);
-  wire [LFSR_W-1:0] g1_cnt_inc = g1_cnt_q + 1'b1;
-  wire [LFSR_W-1:0] g2_cnt_inc = g2_cnt_q + 1'b1;
-  wire g1_reload = period_end | ((g1_short_q != {LFSR_W{1'b0}}) & (g1_cnt_inc == g1_short_q));
-  wire g2_reload = period_end | ((g2_short_q != {LFSR_W{1'b0}}) & (g2_cnt_inc == g2_short_q));
-  wire [31:0] ovl_word = {12'd0, ovl_bits_q};
-  wire ovl_bit = ovl_en_q & ovl_word[ovl_q];
-  wire next_chip = g1_out ^ g2_out ^ ovl_bit;
+  wire next_chip = lfsr_bit ^ ovl_bit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,14 +304,12 @@ module kg_corr_jump (
       // the six window chips and two ahead
       if (st_gen) begin
         chips_q <= {next_chip, chips_q[CHIPS-1:1]};
-        chip_q <= period_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
-        g1_q <= g1_reload ? g1_init_q : g1_step;
-        g2_q <= g2_reload ? g2_init_q : g2_step;
-        g1_cnt_q <= g1_reload ? {LFSR_W{1'b0}} : g1_cnt_inc;
-        g2_cnt_q <= g2_reload ? {LFSR_W{1'b0}} : g2_cnt_inc;
-        if (period_end & ovl_en_q) begin
-          ovl_q <= (ovl_q == ovl_last_q) ? {CTX_OVL_W{1'b0}} : ovl_q + 1'b1;
-        end
+        chip_q <= chip_step;
+        g1_q <= g1_step;
+        g2_q <= g2_step;
+        g1_cnt_q <= g1_cnt_step;
+        g2_cnt_q <= g2_cnt_step;
+        ovl_q <= ovl_step;
       end
     end
   end

@@ -111,40 +111,44 @@ module kg_corr_lane_gen (
   reg [CTX_OVL_W-1:0] ovl_q;
   reg [CTX_WIN_W-1:0] win_q;
 
-  wire [LFSR_W-1:0] g1_step;
-  wire [LFSR_W-1:0] g2_step;
-  wire g1_out;
-  wire g2_out;
-
-  kg_cg_lfsr #(
-      .W(LFSR_W)
-  ) u_g1 (
-      .state(g1_q),
-      .taps(g1_taps_q),
-      .out_mask(g1_mask_q),
-      .next_state(g1_step),
-      .out_bit(g1_out)
-  );
-
-  kg_cg_lfsr #(
-      .W(LFSR_W)
-  ) u_g2 (
-      .state(g2_q),
-      .taps(g2_taps_q),
-      .out_mask(g2_mask_q),
-      .next_state(g2_step),
-      .out_bit(g2_out)
-  );
+  wire [CTX_CHIP_W-1:0] chip_adv;
+  wire [LFSR_W-1:0] g1_adv;
+  wire [LFSR_W-1:0] g2_adv;
+  wire [LFSR_W-1:0] g1_cnt_adv;
+  wire [LFSR_W-1:0] g2_cnt_adv;
+  wire [CTX_OVL_W-1:0] ovl_adv;
+  wire lfsr_bit;
+  wire ovl_bit;
 
   // advance by one chip
-  wire period_end = (chip_q == last_chip_q);
-  wire [LFSR_W-1:0] g1_cnt_inc = g1_cnt_q + 1'b1;
-  wire [LFSR_W-1:0] g2_cnt_inc = g2_cnt_q + 1'b1;
-  wire g1_reload = period_end | ((g1_short_q != {LFSR_W{1'b0}}) & (g1_cnt_inc == g1_short_q));
-  wire g2_reload = period_end | ((g2_short_q != {LFSR_W{1'b0}}) & (g2_cnt_inc == g2_short_q));
-  wire [CTX_CHIP_W-1:0] chip_adv = period_end ? {CTX_CHIP_W{1'b0}} : chip_q + 1'b1;
-  wire [CTX_OVL_W-1:0] ovl_adv = (period_end & ovl_en_q) ?
-      ((ovl_q == ovl_last_q) ? {CTX_OVL_W{1'b0}} : ovl_q + 1'b1) : ovl_q;
+  kg_corr_lane_chip u_chip (
+      .chip(chip_q),
+      .last_chip(last_chip_q),
+      .g1_state(g1_q),
+      .g2_state(g2_q),
+      .g1_count(g1_cnt_q),
+      .g2_count(g2_cnt_q),
+      .ovl(ovl_q),
+      .g1_taps(g1_taps_q),
+      .g2_taps(g2_taps_q),
+      .g1_mask(g1_mask_q),
+      .g2_mask(g2_mask_q),
+      .g1_init(g1_init_q),
+      .g2_init(g2_init_q),
+      .g1_short(g1_short_q),
+      .g2_short(g2_short_q),
+      .ovl_bits(ovl_bits_q),
+      .ovl_last(ovl_last_q),
+      .ovl_en(ovl_en_q),
+      .chip_next(chip_adv),
+      .g1_next(g1_adv),
+      .g2_next(g2_adv),
+      .g1_count_next(g1_cnt_adv),
+      .g2_count_next(g2_cnt_adv),
+      .ovl_next(ovl_adv),
+      .lfsr_bit(lfsr_bit),
+      .ovl_bit(ovl_bit)
+  );
 
   // chip value of the next chip
   wire [CHIP_AW-1:0] mem_chip_addr = first_q + chip_q[CHIP_AW-1:0];
@@ -156,10 +160,7 @@ module kg_corr_lane_gen (
   wire hit1 = way_valid_q[1] & (tag_q[1] == mem_word);
   wire [KG_CODEMEM_WORD_W-1:0] hit_word = hit0 ? data_q[0] : data_q[1];
   wire mem_chip = hit_word[mem_chip_addr[4:0]];
-  // overlay bits past the 20 stored read as zero
-  wire [31:0] ovl_word = {12'd0, ovl_bits_q};
-  wire ovl_bit = ovl_en_q & ovl_word[ovl_q];
-  wire next_chip = (kind_q ? mem_chip : (g1_out ^ g2_out)) ^ ovl_bit;
+  wire next_chip = (kind_q ? mem_chip : lfsr_bit) ^ ovl_bit;
   wire chip_ready = ~kind_q | hit0 | hit1;
 
   // a start of a memory code fills the window from its first chip; the start of an lfsr
@@ -214,10 +215,10 @@ module kg_corr_lane_gen (
     end else begin
       if (advance) begin
         chip_q <= chip_adv;
-        g1_q <= g1_reload ? g1_init_q : g1_step;
-        g2_q <= g2_reload ? g2_init_q : g2_step;
-        g1_cnt_q <= g1_reload ? {LFSR_W{1'b0}} : g1_cnt_inc;
-        g2_cnt_q <= g2_reload ? {LFSR_W{1'b0}} : g2_cnt_inc;
+        g1_q <= g1_adv;
+        g2_q <= g2_adv;
+        g1_cnt_q <= g1_cnt_adv;
+        g2_cnt_q <= g2_cnt_adv;
         ovl_q <= ovl_adv;
       end
       if (take) begin
