@@ -18,6 +18,8 @@ PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_204
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
+# keeps the router from dropping vias on the macros' M4 pins (syn/pnr_macro_pins.tcl)
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pnr_macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # per-corner slack and routed nets for the unit table
