@@ -786,7 +786,7 @@ module tb_acq;
       run_trials(snap_file);
       $fclose(result_file);
       $display("acq_target1_tb: %0d passed, %0d failed", passed, failed);
-      // Verilator ends the time step before it finishes, so the block must not go on
+      // the block must not go on, since $finish takes effect at the end of the time step
       $finish;
       forever @(posedge clk);
     end

@@ -405,7 +405,7 @@ module tb_trk;
             ));
       $display("tb_trk: %0d passed, %0d failed", passed, failed);
       if (failed != 0) $error("tb_trk failed");
-      // Verilator ends the time step before it finishes, so the block must not go on
+      // the block must not go on, since $finish takes effect at the end of the time step
       $finish;
       forever @(posedge clk);
     end
