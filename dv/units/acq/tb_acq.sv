@@ -786,7 +786,9 @@ module tb_acq;
       run_trials(snap_file);
       $fclose(result_file);
       $display("acq_target1_tb: %0d passed, %0d failed", passed, failed);
+      // Verilator ends the time step before it finishes, so the block must not go on
       $finish;
+      forever @(posedge clk);
     end
     if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
     $readmemh(snap_file, snap_mem);
@@ -925,6 +927,22 @@ module tb_acq;
     expect_result(5, KG_RES_LOAD_ERROR, "load error");
     expect_result(6, KG_RES_BAD_JOB, "load of zero words");
     load_fail = 0;
+
+    // centre Doppler at the ends of its range: a reuse with another tag passes the job
+    // checks and is rejected for the tag, a centre past the range fails them
+    for (int k = 0; k < 4; k++) begin
+      j = default_job(80 + k);
+      j.source = 1;
+      j.expected_tag = 8;
+      j.centre = (k == 0) ? 32'sh007F_FFFF : (k == 1) ? -32'sh0080_0000 :
+          (k == 2) ? 32'sh0080_0000 : -32'sh0080_0001;
+      push(j, 1'b0);
+    end
+    wait_results(4, 100000);
+    expect_result(80, KG_RES_REJECT_REUSE, "centre 2^23 - 1 Hz");
+    expect_result(81, KG_RES_REJECT_REUSE, "centre -2^23 Hz");
+    expect_result(82, KG_RES_BAD_JOB, "centre 2^23 Hz");
+    expect_result(83, KG_RES_BAD_JOB, "centre -2^23 - 1 Hz");
 
     // searches of the loaded snapshot, checked against the model afterwards
     label = "search_edge";
