@@ -171,3 +171,21 @@ gate-top: $(GATE_BENCH)
 	$(call DV_CHECK_RUN,$(GATE_BENCH) --test $(GATE_TOP_TEST) --seed 1 $(call DV_RANDOM_STATE,1),\
 	  $(GATE_OUT)/logs/gate-top-$(GATE_TOP_TEST).log,$(GATE_TOP_TEST))
 
+# the main path on the netlist: a capture job through its handoff to the tracked channel's dumps
+# and measurement records, the top-level test mainpath on its band file (about eleven million
+# core cycles). gate-simrate gives the netlist's core cycles per second on a short run, to size
+# the main path's run beforehand.
+GATE_MAINPATH_TIMEOUT ?= 86400
+GATE_SIMRATE_CYCLES ?= 20000
+
+.PHONY: gate-mainpath gate-simrate
+
+gate-mainpath: DV_TIMEOUT = $(GATE_MAINPATH_TIMEOUT)
+gate-mainpath: $(GATE_BENCH) $(DV_MAINPATH_BAND)
+	$(call DV_CHECK_RUN,$(GATE_BENCH) --test mainpath --seed 1 --band $(DV_MAINPATH_BAND) \
+	  $(call DV_RANDOM_STATE,1),$(GATE_OUT)/logs/gate-mainpath.log,mainpath)
+
+gate-simrate: $(GATE_BENCH)
+	$(call DV_CHECK_RUN,$(GATE_BENCH) --test simrate --cycles $(GATE_SIMRATE_CYCLES) \
+	  $(call DV_RANDOM_STATE,1),$(GATE_OUT)/logs/gate-simrate.log,simrate)
+	@grep -E '^simrate: [0-9]+ bands' $(GATE_OUT)/logs/gate-simrate.log
