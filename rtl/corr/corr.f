@@ -14,6 +14,7 @@ kg_corr_lane.v
 kg_corr_first.v
 kg_corr_sched_pick.v
 kg_corr_sched_svc.v
+kg_corr_sched_status.v
 kg_corr_sched.v
 kg_corr_jump.v
 kg_corr_prep.v

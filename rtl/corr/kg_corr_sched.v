@@ -111,10 +111,6 @@ module kg_corr_sched (
   localparam integer LANE_CNT_W = $clog2(NLANE + 2);
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer STICKY_W = 5;
-  localparam [4:0] BAND_RESET_BITS = 5'b11000;
-  localparam integer ST_DEADLINE = 0;
-  localparam integer ST_LATE = 1;
-  localparam integer ST_MISSED = 2;
 
   input wire clk;
   input wire rst_n;
@@ -193,8 +189,8 @@ module kg_corr_sched (
   output wire [KG_CH_W-1:0] start_chan;
   output wire [KG_CHGEN_W-1:0] start_gen;
   output wire [KG_CFG_W-1:0] start_cfg;
-  output reg chan_stop_valid;
-  output reg [KG_CH_W-1:0] chan_stop_chan;
+  output wire chan_stop_valid;
+  output wire [KG_CH_W-1:0] chan_stop_chan;
   input wire late_ev;
   input wire [KG_CH_W-1:0] late_chan;
   input wire missed_ev;
@@ -218,14 +214,10 @@ module kg_corr_sched (
 
   // channel state
   reg [NCH-1:0] sched_q;
-  reg [NCH-1:0] run_q;
   reg [NCH-1:0] band_q;
   reg [NCH-1:0] in_lane_q;
   reg [NCH-1:0] changed_q;
-  reg [NCH-1:0] stop_pend_q;
   reg [KG_BLK_W-1:0] next_q[0:NCH-1];
-  reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
-  reg [STICKY_W-1:0] sticky_q[0:NCH-1];
 
   // lane state
   reg [NLANE-1:0] lane_busy_q;
@@ -233,6 +225,10 @@ module kg_corr_sched (
   reg [KG_BLK_W-1:0] lane_block_q[0:NLANE-1];
   reg [KG_CH_W-1:0] lane_chan_q[0:NLANE-1];
   reg [KG_BLK_W-1:0] lane_next_q[0:NLANE-1];
+  wire [NLANE*KG_CH_W-1:0] lane_chan_flat;
+
+  // scheduled channels of a band that breaks
+  wire [NCH-1:0] band_stop;
 
   // the block after the one in service, ready long before the lane releases the channel
   always @(posedge clk or negedge rst_n) begin
@@ -323,7 +319,7 @@ module kg_corr_sched (
     for (c = 0; c < NCH; c = c + 1) begin
       g_next = g_next | ({KG_BLK_W{g_sel_q[c]}} & next_q[c]);
       g_cmd_block = g_cmd_block | ({KG_BLK_W{g_sel_q[c]}} & cmd_block[c*KG_BLK_W+:KG_BLK_W]);
-      g_gen = g_gen | ({KG_CHGEN_W{g_sel_q[c]}} & gen_q[c]);
+      g_gen = g_gen | ({KG_CHGEN_W{g_sel_q[c]}} & ch_gen[c*KG_CHGEN_W+:KG_CHGEN_W]);
       g_band = g_band | (g_sel_q[c] & band_q[c]);
       g_dry = g_dry | (g_sel_q[c] & dry_of[c]);
       g_pend = g_pend | (g_sel_q[c] & cmd_pend[c]);
@@ -404,6 +400,7 @@ module kg_corr_sched (
   // service is handed back and the channel waits for the preparation
   wire r1_wait = r1_start & prep_pend[r1_chan];
   wire r1_live = r1_valid_band & ~r1_wait;
+  wire r1_miss = r1_valid & ~r1_wait & r1_dry;
   wire r1_recfg = r1_cmd_hit & (r1_op == OP_RECONFIG[1:0]);
   wire [KG_CHGEN_W-1:0] r1_gen = r1_gen_q;
   wire [KG_CHGEN_W-1:0] r1_gen_inc = r1_gen_inc_q;
@@ -458,34 +455,15 @@ module kg_corr_sched (
   wire rel_keep_start = cmd_pend[rel_chan_q] & (rel_op == OP_START[1:0]);
   wire rel_drop_cmd = rel_stop & cmd_pend[rel_chan_q] & (rel_op != OP_START[1:0]);
 
-  // stop notices, lowest channel first
-  reg stop_any;
-  reg [KG_CH_W-1:0] stop_first;
-
-  always @(*) begin
-    stop_any   = 1'b0;
-    stop_first = {KG_CH_W{1'b0}};
-    for (c = NCH - 1; c >= 0; c = c - 1) begin
-      if (stop_pend_q[c]) begin
-        stop_any   = 1'b1;
-        stop_first = c[KG_CH_W-1:0];
-      end
-    end
-  end
-
   // channel state updates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_q <= {NCH{1'b0}};
-      run_q <= {NCH{1'b0}};
       band_q <= {NCH{1'b0}};
       in_lane_q <= {NCH{1'b0}};
       changed_q <= {NCH{1'b0}};
-      stop_pend_q <= {NCH{1'b0}};
       for (c = 0; c < NCH; c = c + 1) begin
         next_q[c] <= {KG_BLK_W{1'b0}};
-        gen_q[c] <= {KG_CHGEN_W{1'b0}};
-        sticky_q[c] <= {STICKY_W{1'b0}};
       end
       lane_busy_q <= {NLANE{1'b0}};
       lane_band_q <= {NLANE{1'b0}};
@@ -509,11 +487,9 @@ module kg_corr_sched (
       r1_dry <= 1'b0;
       deadline_count <= {LANE_CNT_W{1'b0}};
       desc_stop_ev <= 1'b0;
-      chan_stop_valid <= 1'b0;
-      chan_stop_chan <= {KG_CH_W{1'b0}};
     end else begin
       changed_q <= {NCH{1'b0}};
-      deadline_count <= late_count + {{(LANE_CNT_W - 1) {1'b0}}, r1_valid & ~r1_wait & r1_dry};
+      deadline_count <= late_count + {{(LANE_CNT_W - 1) {1'b0}}, r1_miss};
       desc_stop_ev <= 1'b0;
 
       // grant
@@ -561,26 +537,15 @@ module kg_corr_sched (
         in_lane_q[r1_chan]   <= 1'b0;
         lane_busy_q[r1_lane] <= 1'b0;
       end
-      if (r1_live) begin
-        if (r1_stop) begin
-          // a start pending for a later block keeps the channel scheduled for it
-          sched_q[r1_chan] <= r1_keep_start;
-          if (r1_keep_start) begin
-            next_q[r1_chan] <= r1_cmd_block;
-          end
-          changed_q[r1_chan] <= 1'b1;
-          run_q[r1_chan] <= 1'b0;
-          in_lane_q[r1_chan] <= 1'b0;
-          lane_busy_q[r1_lane] <= 1'b0;
-          if (run_q[r1_chan]) begin
-            gen_q[r1_chan] <= r1_gen_inc;
-            stop_pend_q[r1_chan] <= 1'b1;
-          end
-        end else if (r1_start) begin
-          run_q[r1_chan] <= 1'b1;
-          gen_q[r1_chan] <= r1_gen_inc;
-          sticky_q[r1_chan] <= {STICKY_W{1'b0}};
+      // a start pending for a later block keeps a stopped channel scheduled for it
+      if (r1_live & r1_stop) begin
+        sched_q[r1_chan] <= r1_keep_start;
+        if (r1_keep_start) begin
+          next_q[r1_chan] <= r1_cmd_block;
         end
+        changed_q[r1_chan]   <= 1'b1;
+        in_lane_q[r1_chan]   <= 1'b0;
+        lane_busy_q[r1_lane] <= 1'b0;
       end
 
       // lane release
@@ -600,50 +565,14 @@ module kg_corr_sched (
           next_q[rel_chan_q] <= rel_cmd_block;
         end
         changed_q[rel_chan_q] <= 1'b1;
-        run_q[rel_chan_q] <= 1'b0;
-        gen_q[rel_chan_q] <= gen_q[rel_chan_q] + 1'b1;
-        stop_pend_q[rel_chan_q] <= 1'b1;
-        sticky_q[rel_chan_q][ST_MISSED] <= 1'b1;
         desc_stop_ev <= 1'b1;
-      end
-
-      // sticky status
-      if (r1_valid & ~r1_wait & r1_dry) begin
-        sticky_q[r1_chan][ST_DEADLINE] <= 1'b1;
-      end
-      for (l = 0; l < NLANE; l = l + 1) begin
-        if (late_dry[l]) begin
-          sticky_q[lane_chan_q[l]][ST_DEADLINE] <= 1'b1;
-        end
-      end
-      if (late_ev) begin
-        sticky_q[late_chan][ST_LATE] <= 1'b1;
-      end
-      if (missed_ev) begin
-        sticky_q[missed_chan][ST_MISSED] <= 1'b1;
-      end
-      if (clr_valid) begin
-        sticky_q[clr_chan] <= sticky_q[clr_chan] & ~clr_bits;
-      end
-
-      // stop notices
-      chan_stop_valid <= stop_any;
-      chan_stop_chan  <= stop_first;
-      if (stop_any) begin
-        stop_pend_q[stop_first] <= 1'b0;
       end
 
       // band reset stops every channel of the band
       for (c = 0; c < NCH; c = c + 1) begin
-        if (broken_of[band_q[c]] & sched_q[c]) begin
+        if (band_stop[c]) begin
           sched_q[c]   <= 1'b0;
           in_lane_q[c] <= 1'b0;
-          if (run_q[c]) begin
-            run_q[c] <= 1'b0;
-            gen_q[c] <= gen_q[c] + 1'b1;
-            stop_pend_q[c] <= 1'b1;
-            sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS;
-          end
         end
       end
       for (l = 0; l < NLANE; l = l + 1) begin
@@ -736,18 +665,49 @@ module kg_corr_sched (
       .start_cfg(start_cfg)
   );
 
-  // status
+  // run flags, generations, sticky status and stop notices
+  kg_corr_sched_status #(
+      .NCH  (NCH),
+      .NLANE(NLANE)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restore_stop(r1_live & r1_stop),
+      .restore_start(r1_live & ~r1_stop & r1_start),
+      .restore_miss(r1_miss),
+      .restore_chan(r1_chan),
+      .restore_gen(r1_gen_inc),
+      .release_stop(rel_stop),
+      .release_chan(rel_chan_q),
+      .band_stop(band_stop),
+      .late_dry(late_dry),
+      .lane_chan(lane_chan_flat),
+      .late_ev(late_ev),
+      .late_chan(late_chan),
+      .missed_ev(missed_ev),
+      .missed_chan(missed_chan),
+      .clr_valid(clr_valid),
+      .clr_chan(clr_chan),
+      .clr_bits(clr_bits),
+      .chan_stop_valid(chan_stop_valid),
+      .chan_stop_chan(chan_stop_chan),
+      .ch_run(ch_run),
+      .ch_gen(ch_gen),
+      .ch_sticky(ch_sticky)
+  );
+
   generate
     for (g = 0; g < NCH; g = g + 1) begin : g_status
       assign ch_next[g*KG_BLK_W+:KG_BLK_W] = next_q[g];
       assign next_flat[g*KG_BLK_W+:KG_BLK_W] = next_q[g];
-      assign ch_gen[g*KG_CHGEN_W+:KG_CHGEN_W] = gen_q[g];
-      assign ch_sticky[g*STICKY_W+:STICKY_W] = sticky_q[g];
+      assign band_stop[g] = broken_of[band_q[g]] & sched_q[g];
+    end
+    for (g = 0; g < NLANE; g = g + 1) begin : g_lane_chan
+      assign lane_chan_flat[g*KG_CH_W+:KG_CH_W] = lane_chan_q[g];
     end
   endgenerate
 
   assign ch_sched = sched_q;
-  assign ch_run = run_q;
   assign ch_band = band_q;
   assign ch_in_lane = in_lane_q;
 

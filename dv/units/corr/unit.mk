@@ -67,7 +67,8 @@ test-corr-equiv-start_gen test-corr-equiv-start_gen_seen: test-corr-equiv-%:
 	  --valid $(if $(findstring seen,$*),"1'b1",start_valid) --param NCH=4 --param NLANE=2 \
 	  --source rtl/lib/kg_lib_ram_1r1w.v --source rtl/corr/kg_corr_first.v \
 	  --source rtl/corr/kg_corr_sched_pick.v \
-	  --source rtl/corr/kg_corr_sched_svc.v $(CORR_BUILD)/equiv/$*
+	  --source rtl/corr/kg_corr_sched_svc.v --source rtl/corr/kg_corr_sched_status.v \
+	  $(CORR_BUILD)/equiv/$*
 	$(CORR_EQUIV) --name corr_equiv_$* --top kg_corr_sched_seen \
 	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_sched_svc.v) \
 	  --a $(CORR_GEN_ZERO) --b $(CORR_GEN_ONES) $(if $(findstring seen,$*),--expect-seen) \

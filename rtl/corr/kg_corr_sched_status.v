@@ -1,0 +1,169 @@
+module kg_corr_sched_status (
+    clk,
+    rst_n,
+    restore_stop,
+    restore_start,
+    restore_miss,
+    restore_chan,
+    restore_gen,
+    release_stop,
+    release_chan,
+    band_stop,
+    late_dry,
+    lane_chan,
+    late_ev,
+    late_chan,
+    missed_ev,
+    missed_chan,
+    clr_valid,
+    clr_chan,
+    clr_bits,
+    chan_stop_valid,
+    chan_stop_chan,
+    ch_run,
+    ch_gen,
+    ch_sticky
+);
+
+  `include "kg_defs.vh"
+
+  parameter integer NCH = 64;
+  parameter integer NLANE = 4;
+
+  localparam integer STICKY_W = 5;
+  localparam [STICKY_W-1:0] BAND_RESET_BITS = 5'b11000;
+  localparam integer ST_DEADLINE = 0;
+  localparam integer ST_LATE = 1;
+  localparam integer ST_MISSED = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire restore_stop;
+  input wire restore_start;
+  input wire restore_miss;
+  input wire [KG_CH_W-1:0] restore_chan;
+  input wire [KG_CHGEN_W-1:0] restore_gen;
+  input wire release_stop;
+  input wire [KG_CH_W-1:0] release_chan;
+  input wire [NCH-1:0] band_stop;
+  input wire [NLANE-1:0] late_dry;
+  input wire [NLANE*KG_CH_W-1:0] lane_chan;
+  input wire late_ev;
+  input wire [KG_CH_W-1:0] late_chan;
+  input wire missed_ev;
+  input wire [KG_CH_W-1:0] missed_chan;
+  input wire clr_valid;
+  input wire [KG_CH_W-1:0] clr_chan;
+  input wire [STICKY_W-1:0] clr_bits;
+  output reg chan_stop_valid;
+  output reg [KG_CH_W-1:0] chan_stop_chan;
+  output wire [NCH-1:0] ch_run;
+  output wire [NCH*KG_CHGEN_W-1:0] ch_gen;
+  output wire [NCH*STICKY_W-1:0] ch_sticky;
+
+  integer c;
+  integer l;
+
+  reg [NCH-1:0] run_q;
+  reg [NCH-1:0] stop_pend_q;
+  reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
+  reg [STICKY_W-1:0] sticky_q[0:NCH-1];
+
+  // stop notices, lowest channel first
+  reg stop_any;
+  reg [KG_CH_W-1:0] stop_first;
+
+  always @(*) begin
+    stop_any   = 1'b0;
+    stop_first = {KG_CH_W{1'b0}};
+    for (c = NCH - 1; c >= 0; c = c - 1) begin
+      if (stop_pend_q[c]) begin
+        stop_any   = 1'b1;
+        stop_first = c[KG_CH_W-1:0];
+      end
+    end
+  end
+
+  // a stop of a running channel moves its generation on and posts a notice; the band reset
+  // is written last and wins over every other update of the cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= {NCH{1'b0}};
+      stop_pend_q <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        gen_q[c] <= {KG_CHGEN_W{1'b0}};
+        sticky_q[c] <= {STICKY_W{1'b0}};
+      end
+      chan_stop_valid <= 1'b0;
+      chan_stop_chan  <= {KG_CH_W{1'b0}};
+    end else begin
+      // restore outcome
+      if (restore_stop) begin
+        run_q[restore_chan] <= 1'b0;
+        if (run_q[restore_chan]) begin
+          gen_q[restore_chan] <= restore_gen;
+          stop_pend_q[restore_chan] <= 1'b1;
+        end
+      end else if (restore_start) begin
+        run_q[restore_chan] <= 1'b1;
+        gen_q[restore_chan] <= restore_gen;
+        sticky_q[restore_chan] <= {STICKY_W{1'b0}};
+      end
+
+      // descriptor stop at the release
+      if (release_stop) begin
+        run_q[release_chan] <= 1'b0;
+        gen_q[release_chan] <= gen_q[release_chan] + 1'b1;
+        stop_pend_q[release_chan] <= 1'b1;
+        sticky_q[release_chan][ST_MISSED] <= 1'b1;
+      end
+
+      // sticky status
+      if (restore_miss) begin
+        sticky_q[restore_chan][ST_DEADLINE] <= 1'b1;
+      end
+      for (l = 0; l < NLANE; l = l + 1) begin
+        if (late_dry[l]) begin
+          sticky_q[lane_chan[l*KG_CH_W+:KG_CH_W]][ST_DEADLINE] <= 1'b1;
+        end
+      end
+      if (late_ev) begin
+        sticky_q[late_chan][ST_LATE] <= 1'b1;
+      end
+      if (missed_ev) begin
+        sticky_q[missed_chan][ST_MISSED] <= 1'b1;
+      end
+      if (clr_valid) begin
+        sticky_q[clr_chan] <= sticky_q[clr_chan] & ~clr_bits;
+      end
+
+      // stop notices
+      chan_stop_valid <= stop_any;
+      chan_stop_chan  <= stop_first;
+      if (stop_any) begin
+        stop_pend_q[stop_first] <= 1'b0;
+      end
+
+      // band reset
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (band_stop[c] & run_q[c]) begin
+          run_q[c] <= 1'b0;
+          gen_q[c] <= gen_q[c] + 1'b1;
+          stop_pend_q[c] <= 1'b1;
+          sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NCH; g = g + 1) begin : g_status
+      assign ch_gen[g*KG_CHGEN_W+:KG_CHGEN_W] = gen_q[g];
+      assign ch_sticky[g*STICKY_W+:STICKY_W]  = sticky_q[g];
+    end
+  endgenerate
+
+  assign ch_run = run_q;
+
+endmodule
