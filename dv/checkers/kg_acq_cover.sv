@@ -27,9 +27,8 @@ module kg_acq_cover (
     else if (flip_done) boundary_q <= flip_boundary;
   end
 
-  // the chirp window starts at millisecond 6 of a 4,096 rate snapshot and at 0 of a 16,384 one;
-  // both milliseconds beside the flagged boundary must lie in the search for the flip to sit
-  // inside a coherent millisecond that the search summed
+  // The chirp window starts at millisecond 6 of a 4,096 rate snapshot and at millisecond 0 of a
+  // 16,384 rate one. A flip counts only when both milliseconds beside its boundary were searched.
   wire [4:0] flip_ms = (job_size ? 5'd0 : 5'd6) + {1'b0, boundary_q};
 
   // doppler at the window edge
