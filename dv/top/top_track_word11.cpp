@@ -14,6 +14,8 @@ constexpr uint64_t kFirstStartBlock = 2;
 constexpr uint32_t kBoundaryPeriod = 16384;
 constexpr uint32_t kLastSamplePeriod = 16383;
 constexpr unsigned kTimeMarks = 4;
+constexpr unsigned kSwitchMarks = 10;
+constexpr unsigned kSwitchStep = 8;
 
 // code period count after the epoch sample n of a channel with constant rates: every code
 // epoch from the start up to and including sample n
@@ -33,8 +35,9 @@ bool on_code_epoch(const kgm::ChannelStart& start, uint64_t n) {
 // epoch sample, as dump word 1 counts it. Six channels on live L1 samples (the first two on
 // the satellites of the band file) are latched at periodic epochs on the first sample of a
 // block (period 16,384), then on the last sample of a block and the ones before it (period
-// 16,383), and then at time-mark epochs raised in the cycles in which a lane has just released
-// channel 0, so that the epoch reaches the correlator during a context switch. The second
+// 16,383), then at time-mark epochs raised in the cycles in which a lane has just released
+// channel 0, and last at time marks swept over the first cycles after a block boundary, so that
+// epochs reach the correlator during a context switch. The second
 // epoch falls on a code epoch of channel 5, whose count includes it. Every latched
 // record is compared with the correlator model, and word 11 with the count of code epochs
 // since the start. The loop coefficients stay zero, so the rates stay those of the start.
@@ -102,13 +105,35 @@ KG_TEST(track_word11) {
     bench.top->time_mark = 0;
     bench.run_until([&] { return bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT) > before; }, 2000, "the time-mark epoch");
   }
+
+  // time marks at 0 to 72 cycles after a block boundary, two blocks apart: the lanes take the
+  // block's channels one a cycle once its hold ends and restore their contexts, so some of
+  // these epochs reach the correlator during a context switch
+  unsigned switch_marks = 0;
+  for (unsigned mark = 0; mark < kSwitchMarks; mark++) {
+    uint64_t boundary = ((bench.fe[0].delivered >> 11) + 2) << 11;
+    if (boundary + 4096 > samples.size()) break;
+    uint32_t before = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
+    if (!bench.run_until([&] { return bench.fe[0].delivered >= boundary; }, 60000, "a block boundary")) break;
+    bench.run(kSwitchStep * mark);
+    bench.top->time_mark = 1;
+    bench.run(4);
+    bench.top->time_mark = 0;
+    if (!bench.run_until([&] { return bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT) > before; }, 2000,
+                         "the time-mark epoch"))
+      break;
+    switch_marks++;
+  }
   bench.run_until([&] { return bench.fe[0].delivered >= samples.size(); }, 16 * samples.size(), "the band file");
   bench.run(40000);
 
   uint32_t epochs = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
   uint32_t count = ring_index(bench, KG_RING_MEAS);
   std::vector<kgm::Record> records = ring_records(bench, kMeasRing, kMeasRingLog2, count);
-  bench.checks.expect(epochs == 5 + kTimeMarks, "EPOCH_COUNT %u, expected %u", epochs, 5 + kTimeMarks);
+  bench.checks.expect(switch_marks == kSwitchMarks, "time marks after a block boundary: %u of %u", switch_marks,
+                      kSwitchMarks);
+  bench.checks.expect(epochs == 5 + kTimeMarks + switch_marks, "EPOCH_COUNT %u, expected %u", epochs,
+                      5 + kTimeMarks + switch_marks);
   unsigned checked = 0, boundary = 0, last_sample = 0, marked = 0, on_epoch = 0;
   const unsigned lock = KG_LOCK_FLL | KG_LOCK_SLIP | KG_LOCK_TRACKING;
   for (const kgm::Record& record : records) {
