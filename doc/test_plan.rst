@@ -167,19 +167,21 @@ peak can land there in any job.
 
 Each test of the table was run in Verilator with seed 1 (``make
 top-<test>-verilator-large-1``, and ``top-records`` and ``top-track_word11`` also on the
-small build). Every point of the table was hit except ``corr_epoch_in_context_switch``, which
-``top-track_epochs`` missed as well. By reasoning, a periodic epoch on or beside a block
-boundary reaches the correlator within the 16-cycle hold after a block completes, before
-any lane takes that block, and the time marks of ``top-track_word11`` are raised only after
-a register read has seen channel 0 leave its lane, which the missed point shows to be after
-the switch. A test that hits the point needs epochs raised at many cycle offsets while the
-lanes are loaded.
+small build), and every point of the table was hit. The periodic epochs of these tests fall
+on or beside a block boundary, where by reasoning they reach the correlator within the
+16-cycle hold, before any lane takes the block. The time marks that ``top-track_word11``
+raises once a register read has seen channel 0 leave its lane did not hit
+``corr_epoch_in_context_switch`` either, so the test also sweeps ten time marks over the
+first 72 cycles after a block boundary. Four of them hit the point on the large build and
+one on the small build.
 
 Five properties of the first table that show these corner cases were not hit in the runs of
 the tests that exercise them. ``top_read_after_reset`` was missed by ``top-regs``,
 ``top-resets``, ``top-host_reset_accept`` and ``top-host_corerst``. By reading the
 testbench, its register driver raises a waiting request after the first clock edge with
-``rst_n`` high, one cycle after the cycle the property asks for. ``top_access_after_fe_reset_l1`` and
+``rst_n`` high, one cycle after the cycle the property asks for. AXI lets a master raise a
+valid only at a clock edge after the reset is high, so only a master that breaks that rule
+can hit the property as written. It should ask for the access one cycle later. ``top_access_after_fe_reset_l1`` and
 ``_l5`` were missed by ``top-resets`` and ``top-sample_fe_reset``, and no test times an
 access to a band's release. ``top_dump_ring_decerr`` and ``top_meas_ring_slverr`` have no
 top-level test, because ``top-host_live`` answers SLVERR on the dump ring and DECERR on the
