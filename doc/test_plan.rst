@@ -172,8 +172,8 @@ on or beside a block boundary, where by reasoning they reach the correlator with
 16-cycle hold, before any lane takes the block. The time marks that ``top-track_word11``
 raises once a register read has seen channel 0 leave its lane did not hit
 ``corr_epoch_in_context_switch`` either, so the test also sweeps ten time marks over the
-first 72 cycles after a block boundary. Four of them hit the point on the large build and
-one on the small build.
+first 72 cycles after a block boundary. The point was hit four times on the large build and
+once on the small build, counted over the lanes.
 
 Five properties of the first table that show these corner cases were not hit in the runs of
 the tests that exercise them. ``top_read_after_reset`` was missed by ``top-regs``,
