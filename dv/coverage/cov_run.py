@@ -98,6 +98,7 @@ def verilator_command(options, bench, obj_dir):
         "--top-module", bench["top"],
         "-Mdir", obj_dir,
         "-o", "bench",
+        "-MAKEFLAGS", "CXX=" + os.path.join(os.path.dirname(os.path.abspath(__file__)), "cov_unit_cxx.sh"),
     ]
     for param in bench["params"]:
         command.append("-G" + param)

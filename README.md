@@ -125,7 +125,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 (`make synth-unit-<unit>`): front end +471.3 ps, canceller +133.0 ps, resampler +29.1 ps,
-code generator +93.0 ps, FFT engine +155.7 ps, acquisition +3.8 ps (after the flip test's steps were widened), correlator -101.9 ps,
+code generator +93.0 ps, FFT engine +155.7 ps, acquisition +3.8 ps (after the flip test's steps were widened), correlator -137.1 ps,
 tracking +38.6 ps, measurement +18.9 ps and host +319.2 ps. The whole large build (`make synth`): 865,728 cells and
 -160.3 ps with ideal clocks. Its worst paths are the tracking discriminator's state sum
 (-160.3 ps, a 30-bit carry chain behind a register of fan-out 29), the correlator lanes'
@@ -145,27 +145,31 @@ is in square micrometres.
 
 | unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| meas | full (NB=2, NCH=64) | 10,708 | 1,451.6 | 50.6% | +259.8 ps | +32.6 ps | +803.8 ps | +17.4 ps | 10,559 of 10,559 | 0 | proved |
-| host | full | 53,904 | 7,114.3 | 53.7% | +686.7 ps | +44.0 ps | +1,237.0 ps | +20.9 ps | 54,450 of 54,450 | 0 | no answer (Known issues) |
 | fe | full (one band) | 11,682 | 1,634.2 | 47.9% | +680.4 ps | +51.7 ps | +1,278.0 ps | +16.1 ps | 11,280 of 11,280 | 0 | proved |
-| rs | full (NB=2, 16,384 points) | 27,893 | 30,023.9 | 46.0% | +326.0 ps | +42.1 ps | +958.7 ps | +15.5 ps | 22,932 of 22,932 | 0 | proved |
-| trk | NCH=16 | 58,617 | 9,068.7 | 48.5% | +315.6 ps | +44.8 ps | +628.8 ps | +12.1 ps | 59,246 of 59,246 | 0 | no answer (Known issues) |
-| ic | full (one band) | 37,659 | 5,539.5 | 47.7% | +343.9 ps | +56.8 ps | +951.4 ps | +19.2 ps | 40,682 of 40,682 | 0 | proved |
-| cg | NLANE=1 | not routed clean (Known issues) | | | | | | | | 331 | not run |
-| fft | 4,096 points | not routed (Known issues) | | | | | | | | 1,340 | not run |
-| acq | NB=1, NCH=16, 4,096 points | not routed (Known issues) | | | | | | | | 17,830 when stopped | not run |
-| corr | NB=1, NCH=16, NLANE=1 | not laid out | | | | | | | | | not run |
+| ic | full (one band) | 38,391 | 5,620.4 | 47.9% | +196.6 ps | +51.4 ps | +889.3 ps | +19.8 ps | 41,392 of 41,392 | 0 | proved |
+| rs | full (NB=2, 16,384 points) | 27,547 | 29,995.5 | 45.9% | +314.0 ps | +42.1 ps | +957.2 ps | +15.6 ps | 22,586 of 22,586 | 0 | proved |
+| cg | NLANE=1 | 98,368 | 13,842.2 | 53.2% | +324.4 ps | +65.4 ps | +962.8 ps | +20.1 ps | 95,851 of 95,851 | 0 | no answer (Known issues) |
+| fft | 4,096 points | 259,121 | 40,952.6 | 47.0% | +434.9 ps | +51.9 ps | +1,142.1 ps | +10.7 ps | 277,543 of 277,543 | 0 | no answer (Known issues) |
+| acq | NB=1, NCH=16, 4,096 points | 172,468 | 69,530.7 | 47.5% | +173.3 ps | +25.9 ps | +591.9 ps | +5.2 ps | 176,867 of 176,867 | 0 | no answer (Known issues) |
+| corr | NB=1, NCH=16, NLANE=1 | 116,351 | 20,717.6 | 50.5% | +241.7 ps | +40.9 ps | +927.8 ps | +9.7 ps | 113,690 of 113,690 | 0 | no answer (Known issues) |
+| trk | NCH=16 | 59,268 | 9,118.5 | 48.7% | +325.3 ps | +51.9 ps | +638.8 ps | +5.9 ps | 59,531 of 59,531 | 0 | proved, an x of the RTL taken as any value (Known issues) |
+| meas | full (NB=2, NCH=64) | 10,708 | 1,451.6 | 50.6% | +259.8 ps | +32.6 ps | +803.8 ps | +17.4 ps | 10,559 of 10,559 | 0 | proved |
+| host | full | 54,484 | 7,173.9 | 54.1% | +679.0 ps | +43.6 ps | +1,210.9 ps | +23.1 ps | 55,031 of 55,031 | 0 | proved |
 
 The host synthesizes to 39,464 cells (`make synth-unit-host`) and is laid out whole. At
 their full sizes the tracking unit synthesizes to 51,066 cells and the code generator to
 99,035 (`make synth-unit-<unit>`). At the sizes laid out (`make pnr-<unit>`) the tracking
-unit has 49,250 cells, the code generator 71,305, the FFT engine 233,369 and the
-acquisition controller 112,372, and the correlator 86,159 by `make synth-unit-corr` run with
-the parameters of its layout. The code generator stays past 40,000 cells at one lane
-because its 64 descriptors of 256 bits are held in registers. The equivalence proofs are
-`make equiv-pnr-<unit>`.
+unit has 49,250 cells, the code generator 71,305, the FFT engine 233,369, the acquisition
+controller 116,273 and the correlator 86,434 after synthesis. The code generator stays past
+40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. The
+layout blocks M5 along each register-file macro's signal pins (syn/pnr_macro_pins.tcl),
+because an access via dropped on a pin reaches the macro's own M4 supply rail. The
+equivalence proofs are `make equiv-pnr-<unit>`. The layouts of cg, fft, acq and corr were
+made before this release's changes to the code generator's overlay length, the
+correlator's chip step module and the acquisition job check and flip test widths, and
+those of the other units on the current RTL of each unit.
 
-The small build's synthesized top (`make gate-synth`, 636,705 cells) passes the register
+The small build's synthesized top (`make gate-synth`, 641,505 cells) passes the register
 test of the top-level testbench (`make gate-top`, 874 checks). Started from X with no
 initial values and timing checks off (`make gate-reset`), it drives no bus valid or ready
 in reset, every control output (epoch pulse, interrupt, gain word, AXI valids and readies)
@@ -215,32 +219,29 @@ dv/known_failures.tsv, which CI reads.
   measured. The make target now runs 12 satellites, four per level, whose Dopplers keep every
   pair at least 83 Hz from a multiple of 1 kHz (predicted 1.004, 1.006 and 1.002), but its
   200 ms run on the new list had not finished when this release was cut.
-- Timing: the correlator misses by 101.9 ps with ideal clocks on its code NCO carry into
-  the code generator's shift (`make synth-unit-corr`, best run -83.0 ps) after two attempts,
-  and the whole large build by 160.3 ps (`make synth`, paths above). Results of similar RTL
-  moved by tens and up to 200 ps between synthesis runs.
-- The code generator's layout (`make pnr-cg`, one lane, 71,305 cells) does not route clean.
-  With 2 um macro halos the router left 331 violations, spacing faults and shorts on M4,
-  every one within 1 um of the four register-file macros, and extraction refused the layout
-  for its 51 shorts, so there is no sign-off slack. The global-route estimate was +370.8 ps
-  setup and +20.9 ps hold. A second attempt with 5 um halos left 348 violations, so the
-  halos stay at 2 um.
-- The FFT engine's layout (`make pnr-fft`, 4,096 points) stopped in detailed routing with
-  1,340 violations and unrouted nets, 1,276 of the 1,284 listed within 1 um of its 28
-  register-file macros. The global-route estimate was +427.3 ps setup and +8.1 ps hold. The
-  acquisition controller's layout (`make pnr-acq`, 176 register-file macros) still had
-  17,830 violations after three router iterations and was stopped, with +104.8 ps setup
-  and +0.8 ps hold by the global-route estimate. Each of the two was tried once. The
-  correlator was not laid out, for lack of time.
-- The host's equivalence proofs give no answer (exit 2, `make equiv-pnr-host` and
-  `make equiv-unit-host`): the checker's control rule finds no partner in the RTL for the
-  soft reset request register (u_soft_rst.soft_req), which drives the engine reset through
-  rst_n & ~soft_req. One run of the checker on the routed netlist with the control rule off
-  proved it equal, but that leaves glitches on the engine reset unchecked.
-- The tracking unit's equivalence proof (`make equiv-pnr-trk`, 16 channels) gave no answer
-  within its 1,800 s budget, and neither did one run on its synthesized netlist.
-- The gate-level top-level run is the register test (`make gate-top`), not the main path
-  from a job through handoff to a tracked channel's records.
+- Timing: the correlator misses by 137.1 ps with ideal clocks (`make synth-unit-corr`) on
+  the lane code generator's path from the chip counter through the code-memory address
+  adder and word hit to the chip advance enable (fan-out 58) into the LFSR state, after two
+  attempts. The same lane RTL gave -92.0 ps before the scheduler's status logic moved to its
+  own module and -101.9 ps before the chip step was shared, and the best run was -83.0 ps.
+  The whole large build misses by 160.3 ps (`make synth`, paths above, measured before
+  these changes). Results of similar RTL moved by tens and up to 200 ps between synthesis
+  runs.
+- The routed netlists of cg (one lane), fft (4,096 points), acq (NB=1, NCH=16) and corr
+  (NB=1, NCH=16, NLANE=1) give no answer in `make equiv-pnr-<unit>` (exit 2): the checker
+  finds no partner for 16,462, 2,502, 3,383 and 633 of their registers and asks for the
+  reset to be named. For cg it also lists two points as differing, which were not followed
+  up.
+- The tracking unit's proofs (`make equiv-unit-trk`, 64 channels, and `make
+  equiv-pnr-trk`, 16 channels) pass only with an x of the RTL taken as any value, where
+  the synthesis findings name it: the bit-edge histogram is read at a bin index that can
+  pass the end of its state word (kg_trk_lock.v), and the RAM wrappers select a row and lane
+  past the end of a row. Every other unit is proved with the strict rule.
+- The gate-level main path (`make gate-mainpath`, about 11 million core cycles) was started
+  on the netlist synthesized from the tree before this release's correlator, code generator
+  and acquisition changes, and the netlist simulates about 1,081 core cycles per second
+  (`make gate-simrate`), so the run takes about 2.8 hours. The gate-level runs that
+  finished are the register test and the reset from X.
 - The chirp stage's flip test flags 13 of 400 noise-only windows at 40 dB-Hz, and 340 of
   400 windows whose data bit flips at a code period 1,000 samples into a millisecond
   (`make acq-flip-study`).
@@ -274,16 +275,15 @@ dv/known_failures.tsv, which CI reads.
   yet. The last full measurement, before this release, gave 96.9% of lines and 86.5% of
   branches against 90% for both. `make coverage` is listed in dv/known_failures.tsv until it
   has run in full.
-- kg_corr_sched.v holds 610 lines of logic (754 in all) and kg_corr_top.v 763 lines, mostly
-  instance wiring.
-- Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests but are proved equivalent
-  (dv/mutants/equivalent.tsv names each proof). Row 33's proof relies on its two reads
-  lying under d_valid, which was read from the RTL, not checked by a tool. Rows 3 and 32 are
-  waived as equivalent by reasoning (dv/mutants/waivers.tsv), with no proof run. Row 35
-  left the table with its line.
-  `make mutants` was last run whole before the canceller and correlator lines moved (2,805 s
-  at two jobs, 26 killed, 9 listed as equivalent or waived), and row 30's proof, which runs
-  all 40 correlator cases, ran past its 900 s limit on a loaded machine.
+- kg_corr_top.v holds 763 lines, mostly instance wiring.
+- Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
+  `make mutants` runs each one's proof and its control in place of its test
+  (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
+  only, row 9's proof has no control, and row 33's proof relies on the x propagation of
+  the synthesis tool being conservative, with the notch's inputs taken as known. Rows 3 and
+  32 are waived as equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv).
+  The unit testbenches finish their checks after a first failure, so a killed row still
+  runs its bench to the end.
 - CI has not been timed whole, on eight cores or on two, and is not expected to fit 120
   minutes on two: the runs measured so far add up to about 6,900 CPU seconds beside the unit
   tests, the simulator builds and the mutants. The Verilator top-level build with coverage
