@@ -261,9 +261,10 @@ dv/known_failures.tsv, which CI reads.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`); the three rules of
   the start preparation are proved unbounded by induction. Hand-backs and restarts lie past
   the bounded depths and are checked by the induction rules and the simulator runs. The
-  preparation's 47-cycle bound is not checked. `make formal-planted` catches 9 of 10
-  planted faults (sched_round_robin only in the simulator) and was last run before the
-  scheduler's paths were shortened.
+  preparation's 47-cycle bound is not checked. `make formal-planted`, run on the current
+  scheduler, has the proofs fail on 8 of its 10 planted faults and the simulator runs on
+  all 10: sched_round_robin passes its bounded proof, and the prep induction gives no
+  answer on sched_hand_back, so `make formal-planted` fails on sched_round_robin.
 - Coverage was not measured in full in this release. CI's coverage stage reads the runs of
   `make test`, with 20 trials of each statistical target, and the Verilator unit runs; `make
   coverage` alone adds the trials of targets 1 and 4 up to 100, about 11,000 CPU seconds.
