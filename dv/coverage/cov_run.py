@@ -98,7 +98,7 @@ def verilator_command(options, bench, obj_dir):
         "--top-module", bench["top"],
         "-Mdir", obj_dir,
         "-o", "bench",
-        "-MAKEFLAGS", "CXX=" + os.path.join(os.path.dirname(os.path.abspath(__file__)), "cov_unit_cxx.sh"),
+        "-MAKEFLAGS", "CXX=" + os.path.join(os.path.dirname(os.path.abspath(__file__)), "cov_cxx.sh"),
     ]
     for param in bench["params"]:
         command.append("-G" + param)
@@ -127,7 +127,8 @@ def build(options, bench):
         with open(log_path, "w") as log:
             log.write(" ".join(shlex.quote(word) for word in command) + "\n")
             log.flush()
-            status = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+            status = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT,
+                                     env=dict(os.environ, COV_CXX_UNIT="1"))
     if status != 0 or not os.path.exists(binary):
         with open(log_path) as log:
             errors = [line.rstrip() for line in log if line.startswith("%Error")]
