@@ -41,7 +41,9 @@ A missed cover property fails ``make coverage``. Their counts are summed over bo
      - case
    * - top_read_after_reset
      - ``kg_top_cover.sv``
-     - a register access in the first cycle after the core reset
+     - a register access in the first cycle after the core reset, which is the second
+       clock edge that samples ``rst_n`` high, because an AXI master raises a valid only
+       after an edge at which it sees the reset released
    * - top_core_reset_in_traffic
      - ``kg_top_cover.sv``
      - the core reset alone (front-end resets high) while a DMA burst is open

@@ -74,7 +74,9 @@ module kg_top_cover #(
   wire host_access = s_axil_arvalid || s_axil_awvalid;
 
   // resets and the first cycle after them
-  top_read_after_reset: cover property (@(posedge clk) !rst_n ##1 rst_n && host_access);
+  // a master drives its valid from an edge at which it sees rst_n high, so the earliest
+  // access is sampled at the second edge after the release
+  top_read_after_reset: cover property (@(posedge clk) !rst_n ##1 rst_n ##1 rst_n && host_access);
   top_core_reset_in_traffic: cover property (@(posedge clk)
     rst_n && &fe_rst_n && dma_busy ##1 !rst_n && &fe_rst_n);
   top_soft_reset_in_traffic: cover property (@(posedge clk) disable iff (!rst_n)

@@ -29,13 +29,16 @@ void replay_against_model(kg::Bench& bench, kgm::HostModel& model, size_t first_
 KG_TEST(regs) {
   kgm::HostModel model(kgt::build());
 
-  // a read waiting at the release is issued in the first cycle after it
+  // a read waiting at the release is driven from the first edge that sees rst_n high, the
+  // earliest cycle a master may present it in
   bench.core_reset(true);
   for (int b = 0; b < kg::kBands; b++) bench.fe_reset(b, true);
   bench.run(20);
   for (int b = 0; b < kg::kBands; b++) bench.fe_reset(b, false);
   int first = bench.lite.push_read(KG_ID);
   bench.core_reset(false);
+  bench.run(1);
+  bench.checks.expect(bench.top->s_axil_arvalid, "the read waiting at the release is not valid in the first cycle");
   if (bench.wait_op(first, 64)) {
     const kg::LiteOp& op = bench.lite.ops[first];
     bench.checks.expect(op.resp == kg::RESP_OKAY && op.rdata == KG_ID_VALUE,
