@@ -55,7 +55,8 @@ A missed cover property fails ``make coverage``. Their counts are summed over bo
      - a band reset alone, asserted while its port takes samples
    * - top_access_after_fe_reset_l1, top_access_after_fe_reset_l5
      - ``kg_top_cover.sv``
-     - a register access in the first cycle after a band reset
+     - a register access valid at the first core clock edge that samples the band's
+       ``fe_rst_n`` high
    * - top_job_push_refused
      - ``kg_top_cover.sv``
      - a JOB_PUSH answered SLVERR (a full queue, or a soft reset under way)

@@ -52,10 +52,29 @@ void front_end_reset(kg::Bench& bench, int band) {
   kgt::expect_read(bench, KG_ID, KG_ID_VALUE, "ID during a front-end reset");
   bench.run(bench.random.range(10, 400));
 
-  // samples are offered from the first front-end edge after the release
-  int probe = bench.lite.push_read(KG_FE_BASE(band) + KG_FE_TIMELINE);
+  // A read of the sample count is driven after one core edge and fe_rst_n rises before the
+  // next, so the read is valid in the first core cycle that sees the release. The count is
+  // held at zero while band_rst is asserted, and the port takes no sample before its third
+  // fe_clk edge after the release, so the read must return zero.
+  int probe = bench.lite.push_read(KG_FE_BASE(band) + KG_FE_COUNT_LO);
+  bench.run(1);
+  bench.checks.expect(bench.top->s_axil_arvalid, "band %d: the count read is not valid at the release", band);
   bench.fe_reset(band, false);
-  bench.wait_op(probe);
+  uint64_t release = bench.cycle();
+  if (bench.wait_op(probe, 64)) {
+    kg::LiteOp op = bench.lite.ops[probe];
+    uint64_t taken = bench.fe[band].delivered;
+    bench.checks.expect(op.resp == kg::RESP_OKAY && op.rdata == 0,
+                        "band %d COUNT_LO read in the first cycle after its reset: resp %u, 0x%08x, expected 0", band,
+                        op.resp, op.rdata);
+    bench.checks.expect(taken == 0, "band %d: the port took %llu samples before the read was answered", band,
+                        static_cast<unsigned long long>(taken));
+    std::printf("band %d: count read taken %llu and answered %llu cycles after the release\n", band,
+                static_cast<unsigned long long>(op.accept_cycle - release),
+                static_cast<unsigned long long>(op.done_cycle - release));
+  }
+
+  // samples are offered from the first front-end edge after the release
   bench.run(30000);
   bench.fe[band].enabled = false;
   bench.run(400);
