@@ -15,11 +15,12 @@ $(DV_HOST_SOFTRST_SNAPSHOT): dv/gen/kg_gen.py
 DV_ARGS_host_softrst_jobs = --snapshot $(DV_HOST_SOFTRST_SNAPSHOT)
 DV_DEPS_host_softrst_jobs = $(DV_HOST_SOFTRST_SNAPSHOT)
 
-# live L1 samples for eight channels: 118 blocks, satellite 5 at 45 dB-Hz
+# live L1 samples for eight channels: 131 blocks, satellite 5 at 45 dB-Hz, long enough for a
+# second error round on the dumps of the sixth code period
 DV_HOST_BAND := $(DV_OUT)/cases/host_band.bin
-$(DV_HOST_BAND): dv/gen/kg_gen.py
+$(DV_HOST_BAND): dv/gen/kg_gen.py dv/top/host.mk
 	@mkdir -p $(dir $@)
-	$(DV_GEN) band --out $@ --samples 241664 --seed 15 --sat prn=5,cn0=45,doppler=1500,delay=9112,phase=0.7
+	$(DV_GEN) band --out $@ --samples 268288 --seed 15 --sat prn=5,cn0=45,doppler=1500,delay=9112,phase=0.7
 
 DV_ARGS_host_live = --band $(DV_HOST_BAND)
 DV_DEPS_host_live = $(DV_HOST_BAND)

@@ -91,9 +91,9 @@ struct LiveRing {
 // shortest period, fill the dump and measurement rings faster than a four-entry ring is
 // consumed. The host lets both rings fill, consumes them with random RD_INDEX steps, meets a
 // SLVERR on the dump ring and a DECERR on the measurement ring with several records in flight,
-// restarts them, and disables the dump ring for a while. Every visible record must be one the
-// correlator model predicts, in order per channel, and every record must be either visible or
-// counted in DROPS.
+// restarts them, disables the dump ring for a while, and then meets the other error kind on
+// each ring. Every visible record must be one the correlator model predicts, in order per
+// channel, and every record must be either visible or counted in DROPS.
 KG_TEST(host_live) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
@@ -193,63 +193,96 @@ KG_TEST(host_live) {
   // consumed with random steps, so both rings wrap
   run_to(140000, true);
 
-  // error responses with several records in flight
-  bench.mem.set_latency(40, 120);
-  bench.mem.faults.push_back({kDumpBase, kDumpBase + 256, kg::RESP_SLVERR, true, false, 1});
-  bench.mem.faults.push_back({kMeasBase, kMeasBase + 256, kg::RESP_DECERR, true, false, 1});
-  const uint8_t errors[] = {0, kg::RESP_SLVERR, kg::RESP_DECERR};
-  const uint32_t error_bits[] = {0, KG_IRQ_DUMP_RING_ERR, KG_IRQ_MEAS_RING_ERR};
-  uint64_t stop_limit = bench.cycle() + 600000;
-  bool dump_stopped = false, meas_stopped = false;
-  while (!(dump_stopped && meas_stopped) && bench.cycle() < stop_limit && bench.checks.failed < 40) {
-    for (LiveRing* ring : {&dumps, &meas}) {
-      bool& stopped = ring->id == KG_RING_DUMP ? dump_stopped : meas_stopped;
-      if (stopped) continue;
-      ring->poll(true);
-      uint32_t status = bench.read(ring->reg(KG_RING_STATUS));
-      if (!(status & KG_RING_STATUS_STOPPED)) continue;
-      stopped = true;
-      ring->stops++;
-      bench.checks.expect(KG_RING_STATUS_RESP(status) == errors[ring->id], "ring %u STATUS 0x%08x, error %u expected",
-                          ring->id, status, errors[ring->id]);
-      irq = bench.read(KG_IRQ_STATUS);
-      bench.checks.expect(irq & error_bits[ring->id], "ring %u error bit in IRQ_STATUS 0x%08x", ring->id, irq);
+  // An error round arms one error response on each ring with several records in flight. A
+  // ring that stops must show its error in STATUS and IRQ_STATUS, keep WR_INDEX while it
+  // counts what arrives in DROPS for at least stopped_samples, and after a restart write its
+  // next record at the failed record's entry for at least restart_samples.
+  auto error_round = [&](uint8_t dump_error, uint8_t meas_error, uint64_t stopped_samples, uint64_t restart_samples) {
+    enum Phase { kArmed, kStopped, kRestarted, kDone };
+    struct RoundState {
+      Phase phase = kArmed;
+      uint8_t error = 0;
+      uint32_t error_bit = 0;
+      uint32_t failed_index = 0;
+      uint64_t since = 0;
+      uint64_t drops_before = 0;
+      size_t writes_before = 0;
+    };
+    RoundState state[3];
+    state[KG_RING_DUMP].error = dump_error;
+    state[KG_RING_DUMP].error_bit = KG_IRQ_DUMP_RING_ERR;
+    state[KG_RING_MEAS].error = meas_error;
+    state[KG_RING_MEAS].error_bit = KG_IRQ_MEAS_RING_ERR;
+    bench.write(KG_IRQ_STATUS, KG_IRQ_DUMP_RING_ERR | KG_IRQ_MEAS_RING_ERR);
+    bench.mem.set_latency(40, 120);
+    for (LiveRing* ring : {&dumps, &meas})
+      bench.mem.faults.push_back(
+          {ring->base, ring->base + (64u << ring->size_log2), state[ring->id].error, true, false, 1});
+
+    uint64_t limit = bench.cycle() + 2000000;
+    auto done = [&] { return state[KG_RING_DUMP].phase == kDone && state[KG_RING_MEAS].phase == kDone; };
+    while (!done() && bench.cycle() < limit && bench.checks.failed < 40 && !bench.simulation_error()) {
+      for (LiveRing* ring : {&dumps, &meas}) {
+        RoundState& ours = state[ring->id];
+        if (ours.phase == kArmed) {
+          ring->poll(true);
+          uint32_t status = bench.read(ring->reg(KG_RING_STATUS));
+          if (!(status & KG_RING_STATUS_STOPPED)) continue;
+          ring->stops++;
+          bench.checks.expect(KG_RING_STATUS_RESP(status) == ours.error, "ring %u STATUS 0x%08x, error %u expected",
+                              ring->id, status, ours.error);
+          uint32_t irq_status = bench.read(KG_IRQ_STATUS);
+          bench.checks.expect(irq_status & ours.error_bit, "ring %u error bit in IRQ_STATUS 0x%08x", ring->id,
+                              irq_status);
+          ring->poll(false);
+          ours.failed_index = bench.read(ring->reg(KG_RING_WR_INDEX));
+          ring->read_drops();
+          ours.drops_before = ring->drops;
+          ours.since = delivered();
+          ours.phase = kStopped;
+          if (state[KG_RING_DUMP].phase != kArmed && state[KG_RING_MEAS].phase != kArmed) bench.mem.set_latency(2, 30);
+        } else if (ours.phase == kStopped) {
+          // a stopped ring takes nothing and counts what arrives
+          ring->poll(false);
+          if (delivered() < ours.since + stopped_samples) continue;
+          ring->read_drops();
+          if (ring->drops == ours.drops_before) continue;
+          kgt::expect_read(bench, ring->reg(KG_RING_WR_INDEX), ours.failed_index, "a stopped ring's WR_INDEX");
+          kgt::write_ok(bench, ring->reg(KG_RING_CTRL), KG_RING_CTRL_ENABLE | KG_RING_CTRL_RESTART, "restart");
+          ours.writes_before = bench.mem.writes.size();
+          ours.since = delivered();
+          ours.phase = kRestarted;
+        } else if (ours.phase == kRestarted) {
+          // after the restart the next record goes to the failed record's entry
+          ring->poll(true);
+          const kg::WriteRecord* next = nullptr;
+          for (size_t i = ours.writes_before; i < bench.mem.writes.size() && !next; i++)
+            if (bench.mem.writes[i].id == ring->id) next = &bench.mem.writes[i];
+          if (!next || delivered() < ours.since + restart_samples) continue;
+          uint64_t entry = ring->base + 64ull * (ours.failed_index & ((1u << ring->size_log2) - 1));
+          bench.checks.expect(next->addr == entry, "ring %u: first record after the restart at 0x%llx, expected 0x%llx",
+                              ring->id, static_cast<unsigned long long>(next->addr),
+                              static_cast<unsigned long long>(entry));
+          uint32_t status = bench.read(ring->reg(KG_RING_STATUS));
+          bench.checks.expect(!(status & KG_RING_STATUS_STOPPED), "ring %u STATUS 0x%08x after the restart", ring->id,
+                              status);
+          ours.phase = kDone;
+        }
+      }
+      bench.run(bench.random.range(20, 200));
     }
-    bench.run(bench.random.range(20, 200));
-  }
-  bench.checks.expect(dump_stopped && meas_stopped, "both rings stopped on their error responses");
-  bench.mem.set_latency(2, 30);
+    bench.mem.set_latency(2, 30);
+    for (LiveRing* ring : {&dumps, &meas})
+      bench.checks.expect(state[ring->id].phase == kDone,
+                          "ring %u: error %u round ended in phase %d (0 armed, 1 stopped, 2 restarted) at sample %llu",
+                          ring->id, state[ring->id].error, state[ring->id].phase,
+                          static_cast<unsigned long long>(delivered()));
+    std::printf("host_live: error round (dump %u, measurement %u) ended at sample %llu\n", dump_error, meas_error,
+                static_cast<unsigned long long>(delivered()));
+  };
 
-  // a stopped ring takes nothing and counts what arrives
-  uint32_t failed_index[3] = {0, 0, 0};
-  for (LiveRing* ring : {&dumps, &meas}) {
-    ring->poll(false);
-    failed_index[ring->id] = bench.read(ring->reg(KG_RING_WR_INDEX));
-    ring->read_drops();
-  }
-  run_to(delivered() + 25000, false);
-  for (LiveRing* ring : {&dumps, &meas}) {
-    kgt::expect_read(bench, ring->reg(KG_RING_WR_INDEX), failed_index[ring->id], "a stopped ring's WR_INDEX");
-    uint64_t before = ring->drops;
-    ring->read_drops();
-    bench.checks.expect(ring->drops > before, "ring %u counts records while stopped", ring->id);
-    kgt::write_ok(bench, ring->reg(KG_RING_CTRL), KG_RING_CTRL_ENABLE | KG_RING_CTRL_RESTART, "restart");
-  }
-
-  // after the restart the next record goes to the failed record's entry
-  size_t writes_before = bench.mem.writes.size();
-  run_to(delivered() + 20000, true);
-  for (LiveRing* ring : {&dumps, &meas}) {
-    const kg::WriteRecord* next = nullptr;
-    for (size_t i = writes_before; i < bench.mem.writes.size() && !next; i++)
-      if (bench.mem.writes[i].id == ring->id) next = &bench.mem.writes[i];
-    uint64_t entry = ring->base + 64ull * (failed_index[ring->id] & ((1u << ring->size_log2) - 1));
-    if (bench.checks.expect(next != nullptr, "ring %u wrote after its restart", ring->id))
-      bench.checks.expect(next->addr == entry, "ring %u: first record after the restart at 0x%llx, expected 0x%llx",
-                          ring->id, static_cast<unsigned long long>(next->addr), static_cast<unsigned long long>(entry));
-    uint32_t status = bench.read(ring->reg(KG_RING_STATUS));
-    bench.checks.expect(!(status & KG_RING_STATUS_STOPPED), "ring %u STATUS 0x%08x after the restart", ring->id, status);
-  }
+  // SLVERR on the dump ring and DECERR on the measurement ring, four-entry rings
+  error_round(kg::RESP_SLVERR, kg::RESP_DECERR, 25000, 20000);
 
   // a disabled dump ring drops
   kgt::write_ok(bench, dumps.reg(KG_RING_CTRL), 0, "dump ring disable");
@@ -259,6 +292,10 @@ KG_TEST(host_live) {
   bench.checks.expect(irq & KG_IRQ_DUMP_DROP, "DUMP_DROP with the dump ring disabled: 0x%08x", irq);
   dumps.resize(6);
   meas.resize(6);
+
+  // the kinds swapped on 64-entry rings; the dump ring stops on the first dump of a channel
+  // cluster, and the next one arrives within 3,000 samples
+  error_round(kg::RESP_DECERR, kg::RESP_SLVERR, 3000, 0);
 
   // the rest of the file, then every record is visible or dropped
   run_to(samples.size(), true);
@@ -272,7 +309,7 @@ KG_TEST(host_live) {
     bench.checks.expect(ring->matched + ring->drops == total,
                         "ring %u: %u records visible and %llu dropped, the model made %zu", ring->id, ring->matched,
                         static_cast<unsigned long long>(ring->drops), total);
-    bench.checks.expect(ring->stops == 1, "ring %u stopped %u times", ring->id, ring->stops);
+    bench.checks.expect(ring->stops == 2, "ring %u stopped %u times, expected 2", ring->id, ring->stops);
   }
   kgt::expect_read(bench, KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT, epochs_expected, "EPOCH_COUNT");
   std::printf("host_live: dumps %u visible and %llu dropped of %zu, measurement records %u visible and %llu dropped of %zu\n",
