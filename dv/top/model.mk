@@ -61,9 +61,9 @@ DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
 # 16,384 samples per millisecond is checked at the top level, and the tracking and notch runs
 # in the long-test pairing; make model-top-all runs all three on every simulator and build
 .PHONY: model-top model-top-all
-DV_MODEL_TEST := top-model_capture-verilator-large-$(DV_SEED) \
+DV_MODEL_TOP_TEST := top-model_capture-verilator-large-$(DV_SEED) \
   $(foreach t,model_track model_notch,top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
-model-top: $(DV_MODEL_TEST)
+model-top: $(DV_MODEL_TOP_TEST)
 model-top-all: $(DV_MODEL_TOP_TARGETS)
 
-TOP_TESTS += $(DV_MODEL_TEST)
+TOP_TESTS += $(DV_MODEL_TOP_TEST)

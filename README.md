@@ -16,6 +16,16 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
  meas (epoch latch from the lanes) ------------------> host/dma <---------+
 ```
 
+## Release 1.0
+
+This is release 1.0. Both builds hold every unit and feature of the specification at the
+top level, and every unit is laid out clean at the slow and fast corners (Layout). The
+measured results below name the make target that measured each figure, and the known
+issues list every missed target or check with its figure and reason: target 4's detection
+under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the correlator's and the
+whole build's ideal-clock slack, and the proofs and gate-level runs that gave no answer
+or did not finish. No known fault corrupts data or hangs the block.
+
 ## Builds
 
 | build | bands | channels | lanes | largest transform | file list |
