@@ -119,7 +119,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | chirp flip test on windows without a flip, wiped at the job's delay and one sample either side (99 detected trials) | | 0 of 297 windows flagged, closest at 0.75 of the threshold | `make acq-flip-margin` |
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 82.9 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
-| target 3 end to end, 200 ms, 8 channels per level of the earlier 24-satellite list, pooled | within 25% | 1.02 (35 dB-Hz), 1.24 (40), 1.21 (45); the 12-satellite list now in the make target was not run to the end (Known issues) | `make track-target3` |
+| target 3 end to end, 200 ms of live L1 samples, 12 satellites, 4 channels per level, pooled (small build) | within 25% | 0.886 (35 dB-Hz), 0.953 (40), 0.941 (45); two C/N0 checks at 35 dB-Hz fail (Known issues) | `make track-target3 DV_TRACK_T3_BUILD=small` |
 | target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.072 to 0.098 ms | `make target4` |
 | target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample | `make target4` |
 | target 4, detections away from the satellite (100 model trials) | none | 0 of 100; every peak raised by the tone (100 of 100) refused as interference | `make acq-tone-search` |
@@ -219,16 +219,16 @@ dv/known_failures.tsv, which CI reads.
   with an exact arctangent and a pooled 0.999 with a linear discriminator, so the excess
   comes from the arctangent discriminator at a 5 dB dump SNR, not from the fixed-point
   arithmetic. The C/N0 estimator reads 0.22 dB low on average at 35 dB-Hz.
-- Target 3 end to end is not shown. `make track-target3` ran on the current RTL with its
-  earlier list of 24 satellites 337 Hz apart and gave pooled ratios of 1.02, 1.24 and 1.21
-  at 35, 40 and 45 dB-Hz, and one channel's C/N0 estimate read 30.8 dB-Hz at 35 against
-  its 3 dB bound. In that list every pair 3, 6, 9 or more satellites apart beats within 11
-  to 55 Hz of a multiple of 1 kHz, so the C/A codes' cross-correlation lines fall inside the
-  15 Hz loop's bandwidth. `make track-target3-xcorr`, from thermal noise and the
-  cross-correlation alone, predicts 1.03, 1.10 and 1.28 for that list, close to what was
-  measured. The make target now runs 12 satellites, four per level, whose Dopplers keep every
-  pair at least 83 Hz from a multiple of 1 kHz (predicted 1.004, 1.006 and 1.002), but its
-  200 ms run on the new list had not finished when this release was cut.
+- Target 3 end to end (`make track-target3 DV_TRACK_T3_BUILD=small`, 12 satellites over
+  200 ms) meets its jitter criterion at every level, but two of the four channels at
+  35 dB-Hz, those of the largest Dopplers (PRN 1 at -5,000 Hz and PRN 10 at +4,750 Hz),
+  read C/N0 estimates of 30.0 and 31.0 dB-Hz against the test's 3 dB bound and leave
+  CODE_LOCK clear while PHASE_LOCK is set; the cause was not found. The run on the large
+  build stopped at its 7,200 s time-out at 180 of 200 ms while the machine was loaded, so
+  the figures are from the small build, which tracks the 12 satellites on L1 with the same
+  correlator and tracking RTL. The earlier list of 24 satellites 337 Hz apart gave 1.02,
+  1.24 and 1.21, from the codes' cross-correlation lines inside the loop's bandwidth, as
+  `make track-target3-xcorr` predicts; the make target now holds the 12-satellite list.
 - Timing: the correlator misses by 137.1 ps with ideal clocks (`make synth-unit-corr`) on
   the lane code generator's path from the chip counter through the code-memory address
   adder and word hit to the chip advance enable (fan-out 58) into the LFSR state, after two
