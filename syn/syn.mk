@@ -112,17 +112,22 @@ EQ_UNITS = $(SYN_UNITS)
 # the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
 # row, which the reference holds as x and the netlist as any value, so an x may take any value
 EQ_X_trk = auto
+# the reset each proof starts from, so registers that agree only after reset can be paired
+EQ_RESET_cg = rst_n=0
+# the code generator's stream reads its overlay word past bit 19 when the period index runs past
+# the overlay length, and its RAM wrapper past the end of a row
+EQ_X_cg = auto
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(EQ_X_$*))
+	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(EQ_X_$*),$(EQ_RESET_$*))
 
 # equivalence of one unit's routed netlist with its RTL at the size it was laid out
 .PHONY: $(addprefix equiv-pnr-,$(PNR_UNITS))
 
 $(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages,$(EQ_X_$*))
+	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages,$(EQ_X_$*),$(EQ_RESET_$*))
 
 # gate level: the small build's whole top, synthesized, under the top-level testbench and from X
 GATE_OUT = $(SYN_OUT)/gate
