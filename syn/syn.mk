@@ -117,6 +117,9 @@ EQ_RESET_cg = rst_n=0
 # the code generator's stream reads its overlay word past bit 19 when the period index runs past
 # the overlay length, and its RAM wrapper past the end of a row
 EQ_X_cg = auto
+EQ_RESET_fft = rst_n=0
+# the delay lines of the FFT stages read their RAM wrappers past the end of a row
+EQ_X_fft = auto
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
