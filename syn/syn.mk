@@ -114,8 +114,8 @@ EQ_UNITS = $(SYN_UNITS)
 EQ_X_trk = auto
 # the reset each proof starts from, so registers that agree only after reset can be paired
 EQ_RESET_cg = rst_n=0
-# the code generator's stream reads its overlay word past bit 19 when the period index runs past
-# the overlay length, and its RAM wrapper past the end of a row
+# the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
+# past the end of a row
 EQ_X_cg = auto
 EQ_RESET_fft = rst_n=0
 # the delay lines of the FFT stages read their RAM wrappers past the end of a row
