@@ -112,11 +112,10 @@ EQ_UNITS = $(SYN_UNITS)
 # the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
 # row, which the reference holds as x and the netlist as any value, so an x may take any value
 EQ_X_trk = auto
-# the reset each proof starts from, so registers that agree only after reset can be paired
-EQ_RESET_cg = rst_n=0
 # the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
 # past the end of a row
 EQ_X_cg = auto
+# the reset each proof starts from, so registers that agree only after reset can be paired
 EQ_RESET_fft = rst_n=0
 # the delay lines of the FFT stages read their RAM wrappers past the end of a row
 EQ_X_fft = auto
