@@ -123,7 +123,6 @@ EQ_RESET_acq = rst_n=0
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
 # dwell its lag list, and the job queue its RAM wrapper past the end of a row
 EQ_X_acq = auto
-EQ_RESET_corr = rst_n=0
 # below 64 channels or with one band, the correlator's scheduler, mailbox, latch, dump queue and
 # registers read their per-channel and per-band arrays with indices wider than the arrays, and
 # its RAM wrappers read past the end of a row
