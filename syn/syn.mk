@@ -119,7 +119,6 @@ EQ_X_cg = auto
 EQ_RESET_fft = rst_n=0
 # the delay lines of the FFT stages read their RAM wrappers past the end of a row
 EQ_X_fft = auto
-EQ_RESET_acq = rst_n=0
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
 # dwell its lag list, and the job queue its RAM wrapper past the end of a row
 EQ_X_acq = auto
