@@ -21,27 +21,23 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
 synth_summary = grep -E '\[FLOW-04[0-2]\]' $(1)/synth.log && grep -q '\[FLOW-040\]' $(1)/synth.log
 
 # equivalence of a unit's netlist with its RTL, macros compared at their pins:
-# $(call equiv_run,top,folder,constraints,file list,parameters,clocks,x rule,reset) synthesizes
-# the netlist first, $(call equiv_prove,top,folder,file list,parameters,clocks,netlist,stages,
-# x rule,reset) takes a routed one with the stages of its synthesis.
+# $(call equiv_run,top,folder,constraints,file list,parameters,clocks,x rule) synthesizes the
+# netlist first, $(call equiv_prove,top,folder,file list,parameters,clocks,netlist,stages,x rule)
+# takes a routed one with the stages of its synthesis.
 # The checker refuses inputs in its working folder, so they lie in in/ below it. Only exit 0
 # passes: 2 (no answer) fails like 1 (not equivalent).
 # The x rule is free unless given: the netlist must then agree whatever an x of the reference
 # holds. Under auto an x of the reference may be any value where the reference's findings name
 # x, undriven nets or case pragmas (a read past the end of an array, for one), since the
 # netlist takes any value there; the log lists those findings.
-# The reset, given as input=value words (rst_n=0), is held for the first ticks of the proof and
-# lets the checker pair registers that only agree once both designs have left reset. Without
-# it the netlist may start in any state and must act as some start of the reference.
 EQCHECK_WALL_S ?= 1800
-EQCHECK_RESET_CYCLES ?= 2
 equiv_run = rm -rf $(2) && mkdir -p $(2)/in && \
   $(call synth_run,$(1),$(2)/in/syn,$(3),$(4),$(5),stages=$(2)/in/stages) && \
-  $(call equiv_check,$(1),$(2),$(4),$(5),$(6),in/syn/$(1).v,$(7),$(8))
+  $(call equiv_check,$(1),$(2),$(4),$(5),$(6),in/syn/$(1).v,$(7))
 equiv_prove = rm -rf $(2) && mkdir -p $(2)/in && \
   { test -s $(6) || { echo "no routed netlist $(6)"; exit 1; }; } && \
   cp $(6) $(2)/in/routed.v && cp -r $(7) $(2)/in/stages && \
-  $(call equiv_check,$(1),$(2),$(3),$(4),$(5),in/routed.v,$(8),$(9))
+  $(call equiv_check,$(1),$(2),$(3),$(4),$(5),in/routed.v,$(8))
 equiv_x_findings = grep -E '^(x|undriven|full_case|parallel_case) ' $(1)/in/ref.findings
 equiv_check = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix -G ,$(4)) -F $(3) \
     -o $(2)/in/ref.v --findings $(2)/in/ref.findings > $(2)/ref.log 2>&1 \
@@ -58,8 +54,6 @@ equiv_check = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefi
     echo "coarse_cells: true"; \
     echo "clock: [$(subst $(eval) ,$(comma) ,$(5))]"; \
     $(if $(word 2,$(5)),echo "control_rule: off";) \
-    $(if $(8),echo "reset: {'$(subst =,': ,$(subst $(eval) ,$(comma) ',$(strip $(8))))}"; \
-      echo "reset_cycles: $(EQCHECK_RESET_CYCLES)";) \
     echo "hints: ['in/stages']"; \
     echo "report_json: 'eqcheck.json'"; \
     echo "budget_wall_s: $(EQCHECK_WALL_S)"; } > $(2)/job.yaml && \
