@@ -115,8 +115,6 @@ EQ_X_trk = auto
 # the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
 # past the end of a row
 EQ_X_cg = auto
-# the reset each proof starts from, so registers that agree only after reset can be paired
-EQ_RESET_fft = rst_n=0
 # the delay lines of the FFT stages read their RAM wrappers past the end of a row
 EQ_X_fft = auto
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
@@ -130,13 +128,13 @@ EQ_X_corr = auto
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
 $(addprefix equiv-unit-,$(EQ_UNITS)): equiv-unit-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(EQ_X_$*),$(EQ_RESET_$*))
+	@$(call equiv_run,$(SYN_TOP_$*),$(SYN_OUT)/eq/$*,$(CURDIR)/syn/kg_unit.sdc,$<,$(SYN_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(EQ_X_$*))
 
 # equivalence of one unit's routed netlist with its RTL at the size it was laid out
 .PHONY: $(addprefix equiv-pnr-,$(PNR_UNITS))
 
 $(addprefix equiv-pnr-,$(PNR_UNITS)): equiv-pnr-%: $(SYN_OUT)/lists/%.f
-	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages,$(EQ_X_$*),$(EQ_RESET_$*))
+	@$(call equiv_prove,$(SYN_TOP_$*),$(SYN_OUT)/eq-pnr/$*,$<,$(PNR_PARAMS_$*),$(or $(SYN_CLOCKS_$*),clk),$(call pnr_netlist,$*,$(PNR_OUT)/$*),$(PNR_OUT)/$*/stages,$(EQ_X_$*))
 
 # gate level: the small build's whole top, synthesized, under the top-level testbench and from X
 GATE_OUT = $(SYN_OUT)/gate
