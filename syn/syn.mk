@@ -112,6 +112,18 @@ EQ_UNITS = $(SYN_UNITS)
 # the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
 # row, which the reference holds as x and the netlist as any value, so an x may take any value
 EQ_X_trk = auto
+# the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
+# past the end of a row
+EQ_X_cg = auto
+# the delay lines of the FFT stages read their RAM wrappers past the end of a row
+EQ_X_fft = auto
+# the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
+# dwell its lag list, and the job queue its RAM wrapper past the end of a row
+EQ_X_acq = auto
+# below 64 channels or with one band, the correlator's scheduler, mailbox, latch, dump queue and
+# registers read their per-channel and per-band arrays with indices wider than the arrays, and
+# its RAM wrappers read past the end of a row
+EQ_X_corr = auto
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
