@@ -158,10 +158,10 @@ is in square micrometres.
 | fe | full (one band) | 11,682 | 1,634.2 | 47.9% | +680.4 ps | +51.7 ps | +1,278.0 ps | +16.1 ps | 11,280 of 11,280 | 0 | proved |
 | ic | full (one band) | 38,391 | 5,620.4 | 47.9% | +196.6 ps | +51.4 ps | +889.3 ps | +19.8 ps | 41,392 of 41,392 | 0 | proved |
 | rs | full (NB=2, 16,384 points) | 27,547 | 29,995.5 | 45.9% | +314.0 ps | +42.1 ps | +957.2 ps | +15.6 ps | 22,586 of 22,586 | 0 | proved |
-| cg | NLANE=1 | 98,368 | 13,842.2 | 53.2% | +324.4 ps | +65.4 ps | +962.8 ps | +20.1 ps | 95,851 of 95,851 | 0 | no answer (Known issues) |
-| fft | 4,096 points | 259,121 | 40,952.6 | 47.0% | +434.9 ps | +51.9 ps | +1,142.1 ps | +10.7 ps | 277,543 of 277,543 | 0 | no answer (Known issues) |
-| acq | NB=1, NCH=16, 4,096 points | 172,468 | 69,530.7 | 47.5% | +173.3 ps | +25.9 ps | +591.9 ps | +5.2 ps | 176,867 of 176,867 | 0 | no answer (Known issues) |
-| corr | NB=1, NCH=16, NLANE=1 | 116,351 | 20,717.6 | 50.5% | +241.7 ps | +40.9 ps | +927.8 ps | +9.7 ps | 113,690 of 113,690 | 0 | no answer (Known issues) |
+| cg | NLANE=1 | 98,368 | 13,842.2 | 53.2% | +324.4 ps | +65.4 ps | +962.8 ps | +20.1 ps | 95,851 of 95,851 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
+| fft | 4,096 points | 259,121 | 40,952.6 | 47.0% | +434.9 ps | +51.9 ps | +1,142.1 ps | +10.7 ps | 277,543 of 277,543 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
+| acq | NB=1, NCH=16, 4,096 points | 172,468 | 69,530.7 | 47.5% | +173.3 ps | +25.9 ps | +591.9 ps | +5.2 ps | 176,867 of 176,867 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
+| corr | NB=1, NCH=16, NLANE=1 | 116,351 | 20,717.6 | 50.5% | +241.7 ps | +40.9 ps | +927.8 ps | +9.7 ps | 113,690 of 113,690 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
 | trk | NCH=16 | 59,268 | 9,118.5 | 48.7% | +325.3 ps | +51.9 ps | +638.8 ps | +5.9 ps | 59,531 of 59,531 | 0 | proved, an x of the RTL taken as any value (Known issues) |
 | meas | full (NB=2, NCH=64) | 10,708 | 1,451.6 | 50.6% | +259.8 ps | +32.6 ps | +803.8 ps | +17.4 ps | 10,559 of 10,559 | 0 | proved |
 | host | full | 54,484 | 7,173.9 | 54.1% | +679.0 ps | +43.6 ps | +1,210.9 ps | +23.1 ps | 55,031 of 55,031 | 0 | proved |
@@ -238,15 +238,20 @@ dv/known_failures.tsv, which CI reads.
   these changes). Results of similar RTL moved by tens and up to 200 ps between synthesis
   runs.
 - The routed netlists of cg (one lane), fft (4,096 points), acq (NB=1, NCH=16) and corr
-  (NB=1, NCH=16, NLANE=1) give no answer in `make equiv-pnr-<unit>` (exit 2): the checker
-  finds no partner for 16,462, 2,502, 3,383 and 633 of their registers and asks for the
-  reset to be named. For cg it also lists two points as differing, which were not followed
-  up.
+  (NB=1, NCH=16, NLANE=1) are proved equal to the RTL they were laid out from (`make
+  equiv-pnr-<unit>` with RTL_DIR at that RTL), which predates this release's changes to the
+  code generator's overlay length, the correlator's chip step and scheduler split, and the
+  acquisition job check and flip test widths. The current RTL of cg, corr and acq is proved
+  as a synthesized netlist at the layout's parameters (`make equiv-unit-<unit>`), corr
+  before its scheduler split. The proofs of cg, fft, acq, corr and trk take an x of the RTL
+  as any value where the synthesis findings name it, so they do not judge the netlist where
+  the RTL reads past the end of an array, and those reads were not all checked for
+  reachability.
 - The tracking unit's proofs (`make equiv-unit-trk`, 64 channels, and `make
   equiv-pnr-trk`, 16 channels) pass only with an x of the RTL taken as any value, where
   the synthesis findings name it: the bit-edge histogram is read at a bin index that can
   pass the end of its state word (kg_trk_lock.v), and the RAM wrappers select a row and lane
-  past the end of a row. Every other unit is proved with the strict rule.
+  past the end of a row. meas, fe, rs, ic and host are proved with the strict rule.
 - The gate-level main path (`make gate-mainpath`, about 11 million core cycles) was started
   on the netlist synthesized from the tree before this release's correlator, code generator
   and acquisition changes, and the netlist simulates about 1,081 core cycles per second
