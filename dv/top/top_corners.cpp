@@ -93,5 +93,29 @@ KG_TEST(corners) {
   unsigned status = kg::kBands == 2 ? KG_RES_REJECT_REUSE : KG_RES_BAD_JOB;
   kgt::expect_record(bench, record, kgm::early_result(other_rate, status), kgm::early_result_mask(),
                      "reuse at the other rate");
+
+  // a load whose first beat is answered SLVERR ends with one result, status 4
+  kg::MemFault fault;
+  fault.lo = kSnapshotBase;
+  fault.hi = kSnapshotBase + 63;
+  fault.on_write = false;
+  fault.on_read = true;
+  bench.mem.faults.push_back(fault);
+  kgm::Job failed_load = load_job(0x30, 256);
+  bench.checks.expect(kgt::push_job(bench, failed_load) == kg::RESP_OKAY, "failing load job push");
+  record = next_result(bench, index++, "load with a read error");
+  kgt::expect_record(bench, record, kgm::early_result(failed_load, KG_RES_LOAD_ERROR), kgm::early_result_mask(),
+                     "load with a read error");
+  bench.mem.faults.clear();
+
+  // a capture on a band out of reset but silent past the time-out ends with status 6
+  kgt::write_ok(bench, KG_RS_BASE + KG_RS_TIMEOUT, 20000, "RS TIMEOUT");
+  kgm::Job silent = kgm::Job::make(0x42, 0, 0, KG_JOB_SRC_CAPTURE, 3, 1, 1, 500, 0);
+  bench.checks.expect(kgt::push_job(bench, silent) == kg::RESP_OKAY, "capture job push on a silent band");
+  record = next_result(bench, index++, "capture on a silent band");
+  kgt::expect_record(bench, record, kgm::early_result(silent, KG_RES_ABORT_NO_SAMPLES), kgm::early_result_mask(),
+                     "capture on a silent band");
+  rs = bench.read(KG_RS_BASE + KG_RS_STATUS);
+  bench.checks.expect(KG_RS_STATUS_ABORT_CAUSE(rs) == 3, "RS STATUS 0x%08x, expected ABORT_CAUSE 3 (time-out)", rs);
   kgt::expect_read(bench, KG_ACQ_BASE + KG_ACQ_JOBS_DONE, index, "JOBS_DONE");
 }
