@@ -22,9 +22,10 @@ This is release 1.0. Both builds hold every unit and feature of the specificatio
 top level, and every unit is laid out clean at the slow and fast corners (Layout). The
 measured results below name the make target that measured each figure, and the known
 issues list every missed target or check with its figure and reason: target 4's detection
-under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the correlator's and the
-whole build's ideal-clock slack, and the proofs and gate-level runs that gave no answer
-or did not finish. No known fault corrupts data or hangs the block.
+under the tone, target 3's jitter at 35 dB-Hz on one seed in 20 and two low C/N0 readings
+end to end, the correlator's and the whole build's ideal-clock slack, the gate-level main
+path that did not finish, and coverage not measured again after the last test changes. No
+known fault corrupts data or hangs the block.
 
 ## Builds
 
@@ -112,26 +113,30 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 1, detection (20 seeds, unit) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
 | target 1, false alarms (20 seeds, unit) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
 | target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms | `make test-acq-target1-100` |
-| target 1, cycles per job with the chirp stage | < 800,000 | 645,658 to 675,032 (20), 642,112 to 675,032 (100) | `make test-acq-target1`, `make test-acq-target1-100` |
-| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,141 cycles, every result word by word against the model | `make target1` |
-| target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.28 Hz (20), 4.30 Hz (99 detections) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1, cycles per job with the chirp stage | < 800,000 | 645,676 to 675,062 (20), 642,112 to 675,032 (100, earlier release of the chirp stage) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20, large build) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,153 cycles, every result word by word against the model | `make target1` |
+| target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.28 Hz, largest 6.37 Hz (20), 4.30 Hz (99 detections, earlier release of the chirp stage) | `make test-acq-target1`, `make test-acq-target1-100` |
 | target 2 through the top level (20 trials) | <= 25 Hz | 3.19 Hz, worst 5.96 Hz, no flip flagged | `make target2` |
 | chirp flip test on windows without a flip, wiped at the job's delay and one sample either side (99 detected trials) | | 0 of 297 windows flagged, closest at 0.75 of the threshold | `make acq-flip-margin` |
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 82.9 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
 | target 3 end to end, 200 ms of live L1 samples, 12 satellites, 4 channels per level, pooled (small build) | within 25% | 0.886 (35 dB-Hz), 0.953 (40), 0.941 (45); two C/N0 checks at 35 dB-Hz fail (Known issues) | `make track-target3 DV_TRACK_T3_BUILD=small` |
-| target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.072 to 0.098 ms | `make target4` |
-| target 4, detection with the tone (20 trials, model front end, RTL search) | >= 95 of 100 | 0 of 20 within one sample | `make target4` |
+| target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.076 ms worst | `make target4` |
+| target 4, detection with the tone (20 trials, model front end, RTL search on the small build) | >= 95 of 100 | 0 of 20 within one sample, none elsewhere | `make target4` |
 | target 4, detections away from the satellite (100 model trials) | none | 0 of 100; every peak raised by the tone (100 of 100) refused as interference | `make acq-tone-search` |
 | target 4, the satellite's post-correlation loss under the tone (20 model trials) | | 15.0 dB with the AGC at its reset values | `make acq-tone-loss` |
-| target 4, trial 1 through the whole top against the model | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.094 ms (polled) | `make target4-top` |
-| two tones of equal power, together 40 dB over the noise, settling of both notches | <= 2 ms | 0.101 ms (1 MHz apart), 0.081 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
-| notch settling for a 40 dB tone that appears after 5 ms of noise | <= 2 ms | 0.27 ms (11,081 samples), residue 5.8 dB over the floor | `make notch` (notch_late) |
+| target 4, trial 1 through the whole top against the model (small build) | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.058 ms (polled) | `make target4-top` |
+| two tones of equal power, together 40 dB over the noise, settling of both notches (small build) | <= 2 ms | 0.070 ms (1 MHz apart), 0.070 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
+| notch settling for a 40 dB tone that appears after 5 ms of noise (small build) | <= 2 ms | 0.27 ms (11,081 samples), residue 5.8 dB over the floor | `make notch` (notch_late) |
 | one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test` (host_softrst_jobs) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | 98.8% of lines, 98.9% of branches; 38 of 46 cover points hit (Known issues) | `make coverage-report` after `make test` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | 26 killed, 7 proved equivalent, 2 waived (the two waivers allowed) | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation | pass | 13 of 13 | `make formal` |
+| `.ci/run` on two cores | <= 120 min | 90 min (5,411 s wall, 10,371 CPU s) | `.ci/run` under `taskset -c 0,1` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 (`make synth-unit-<unit>`): front end +471.3 ps, canceller +133.0 ps, resampler +29.1 ps,
@@ -280,17 +285,17 @@ dv/known_failures.tsv, which CI reads.
   scheduler, has the proofs fail on 8 of its 10 planted faults and the simulator runs on
   all 10: sched_round_robin passes its bounded proof, and the prep induction gives no
   answer on sched_hand_back, so `make formal-planted` fails on sched_round_robin.
-- Coverage was not measured in full in this release. CI's coverage stage reads the runs of
-  `make test`, with 20 trials of each statistical target, and the Verilator unit runs; `make
-  coverage` alone adds the trials of targets 1 and 4 up to 100, about 11,000 CPU seconds.
-  33 cover properties are written on the top-level ports and the host interface boundary
-  (doc/test_plan.rst). The cover points of the requirements' corner cases inside the units (a
-  data-bit flip inside a coherent millisecond, Doppler at the window edge, a jammer sweeping
-  through and vanishing, FIFO overflow and saturation during tracking, an epoch at a block
-  boundary and during a context switch, a full dump or measurement ring) are not written
-  yet. The last full measurement, before this release, gave 96.9% of lines and 86.5% of
-  branches against 90% for both. `make coverage` is listed in dv/known_failures.tsv until it
-  has run in full.
+- Coverage over the Verilator runs of `make test` (20 seeds of each statistical target; CI's
+  coverage step, `make coverage-report`) is 98.8% of lines and 98.9% of branches of the RTL
+  of both builds, measured on the tree before the last test changes of this release. In
+  that run 38 of the 46 cover points were hit. Since then top_read_after_reset was corrected
+  to the first cycle an AXI master may present an access, and the resets, host_live and
+  corners tests were extended for the access after each front-end reset, DECERR on the dump
+  ring and SLVERR on the measurement ring, a load error and a capture on a silent band.
+  Each of those tests was run alone and its points were seen hit, but no whole `make test`
+  and report has run on this tree, so `make coverage-report` stays listed. `make coverage`
+  with the 100-seed trials of targets 1 to 4 was not run whole. The unit testbenches compile
+  no cover file, and their random-start runs stay in the simulator and count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
@@ -300,11 +305,11 @@ dv/known_failures.tsv, which CI reads.
   32 are waived as equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv).
   The unit testbenches finish their checks after a first failure, so a killed row still
   runs its bench to the end.
-- CI has not been timed whole, on eight cores or on two, and is not expected to fit 120
-  minutes on two: the runs measured so far add up to about 6,900 CPU seconds beside the unit
-  tests, the simulator builds and the mutants. The Verilator top-level build with coverage
-  lies on the critical path of `make test`. `test-trk-jitter` still runs its seeds under
-  `xargs -P` beside the other jobs of `make -j`.
+- `.ci/run` was timed whole on two cores only (90 minutes, dv/README.rst, on the tree before
+  the last test and document changes), not on eight. Its test step failed there on
+  `dv-model`, a make variable name taken twice, which was fixed and run again alone. The
+  acquisition unit bench is the longest unit run in Verilator (782 CPU seconds for its two
+  builds and runs).
 - The front end's free-clock equivalence proof of the count reset value gave no answer
   after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
