@@ -257,11 +257,12 @@ dv/known_failures.tsv, which CI reads.
   the synthesis findings name it: the bit-edge histogram is read at a bin index that can
   pass the end of its state word (kg_trk_lock.v), and the RAM wrappers select a row and lane
   past the end of a row. meas, fe, rs, ic and host are proved with the strict rule.
-- The gate-level main path (`make gate-mainpath`, about 11 million core cycles) was started
-  on the netlist synthesized from the tree before this release's correlator, code generator
-  and acquisition changes, and the netlist simulates about 1,081 core cycles per second
-  (`make gate-simrate`), so the run takes about 2.8 hours. The gate-level runs that
-  finished are the register test and the reset from X.
+- The gate-level main path (`make gate-mainpath`, about 11 million core cycles) has not
+  passed: the netlist simulates about 1,081 core cycles per second (`make gate-simrate`),
+  about 2.8 hours for the test, and the one run, on the netlist synthesized from the tree
+  before this release's correlator, code generator and acquisition changes, was stopped
+  unfinished after 2 hours 15 minutes when this release was cut. The gate-level runs that
+  passed are the register test (`make gate-top`) and the reset from X (`make gate-reset`).
 - The chirp stage's flip test flags 13 of 400 noise-only windows at 40 dB-Hz, and 340 of
   400 windows whose data bit flips at a code period 1,000 samples into a millisecond
   (`make acq-flip-study`).
