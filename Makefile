@@ -29,10 +29,8 @@ include tools/tools.mk
 # name, and fails after DV_TIMEOUT seconds
 DV_SIM_TOOL := $(SIM)
 TIMES_TABLE ?= $(abspath $(BUILD))/times.tsv
-SIM = $(PYTHON) $(abspath dv/timed.py) --table $(TIMES_TABLE) --timeout $(DV_TIMEOUT) \
-  --label $@ -- $(DV_SIM_TOOL)
-SIM_RANDOM = $(PYTHON) $(abspath dv/timed.py) --table $(TIMES_TABLE) --timeout $(DV_TIMEOUT) \
-  --label $@-random -- $(SIM_TOOL)
+SIM = $(call DV_TIMED,$@) $(DV_SIM_TOOL)
+SIM_RANDOM = $(call DV_TIMED,$@-random) $(SIM_TOOL)
 
 .PHONY: all lint test unit-test top-test mutants simrate clean
 

@@ -55,6 +55,7 @@ test-trk-verilator: $(TRK_VL_BIN) test-trk
 # target 3 on many seeds, the jitter part alone, one make target and log per seed, so that
 # make -j runs the seeds beside the other jobs
 TRK_JITTER_SEEDS := $(shell seq 1 100)
+TRK_JITTER_TEST_SEEDS := $(wordlist 1,20,$(TRK_JITTER_SEEDS))
 
 define trk_jitter_seed
 .PHONY: trk-jitter-seed$(1)
@@ -69,8 +70,9 @@ $(foreach n,$(TRK_JITTER_SEEDS),$(eval $(call trk_jitter_seed,$(n))))
 .PHONY: test-trk-jitter test-trk-jitter-all
 UNIT_TESTS += test-trk-jitter
 
-test-trk-jitter: $(foreach n,$(shell seq 1 20),trk-jitter-seed$(n))
-	$(PYTHON) dv/units/trk/jitter_summary.py trk_jitter 20 $(foreach n,$(shell seq 1 20),$(BUILD)/trk/jitter/seed$(n)/tb_trk.log)
+test-trk-jitter: $(addprefix trk-jitter-seed,$(TRK_JITTER_TEST_SEEDS))
+	$(PYTHON) dv/units/trk/jitter_summary.py trk_jitter 20 \
+	  $(foreach n,$(TRK_JITTER_TEST_SEEDS),$(BUILD)/trk/jitter/seed$(n)/tb_trk.log)
 
 # the hundred seeds of make coverage
 test-trk-jitter-all: $(addprefix trk-jitter-seed,$(TRK_JITTER_SEEDS))
