@@ -185,20 +185,50 @@ module kg_lib_ram_1r1w #(
       end
 
       // read select; a tile keeps its output between reads, so the data hold as the flop array's do
-      reg [BANK_W-1:0] rd_bank_q;
-      reg [LANE_W-1:0] rd_lane_q;
+      wire [BUS_W-1:0] rd_row_data;
 
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_bank_q <= rd_bank[BANK_W-1:0];
-          rd_lane_q <= rd_lane;
+      if (ROWS > 1) begin : g_bank_sel
+        // The select spans all 2^BANK_W values of the bank register, and those past the last
+        // tile read as zero. No value then selects past the end of the read bus.
+        localparam integer SEL_ROWS = 1 << BANK_W;
+
+        wire [SEL_ROWS*BUS_W-1:0] sel_rd_data;
+        reg [BANK_W-1:0] rd_bank_q;
+
+        if (SEL_ROWS > ROWS) begin : g_spare
+          assign sel_rd_data = {{((SEL_ROWS - ROWS) * BUS_W) {1'b0}}, tile_rd_data};
+        end else begin : g_full
+          assign sel_rd_data = tile_rd_data;
         end
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_bank_q <= rd_bank[BANK_W-1:0];
+          end
+        end
+
+        assign rd_row_data = sel_rd_data[rd_bank_q*BUS_W+:BUS_W];
+      end else begin : g_one_bank
+        assign rd_row_data = tile_rd_data;
       end
 
-      wire [BUS_W-1:0] rd_row_data = tile_rd_data[rd_bank_q*BUS_W+:BUS_W];
+      // lane select over the FOLD words of a row, a power of two
+      if (FOLD > 1) begin : g_lane_sel
+        reg [LANE_W-1:0] rd_lane_q;
 
-      always @* begin
-        rd_data = rd_row_data[rd_lane_q*WIDTH+:WIDTH];
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_lane_q <= rd_lane;
+          end
+        end
+
+        always @* begin
+          rd_data = rd_row_data[rd_lane_q*WIDTH+:WIDTH];
+        end
+      end else begin : g_one_lane
+        always @* begin
+          rd_data = rd_row_data[WIDTH-1:0];
+        end
       end
 `endif
     end else begin : g_flop

@@ -132,15 +132,32 @@ module kg_lib_ram_sp #(
       end
 
       // read select; a tile keeps its output through writes and idle cycles, so the data hold
-      reg [BANK_W-1:0] bank_q;
+      wire [BUS_W-1:0] bank_rdata;
 
-      always @(posedge clk) begin
-        if (en && !we) begin
-          bank_q <= bank_addr[BANK_W-1:0];
+      if (ROWS > 1) begin : g_bank_sel
+        // The select spans all 2^BANK_W values of the bank register, and those past the last
+        // tile read as zero. No value then selects past the end of the read bus.
+        localparam integer SEL_ROWS = 1 << BANK_W;
+
+        wire [SEL_ROWS*BUS_W-1:0] sel_rdata;
+        reg [BANK_W-1:0] bank_q;
+
+        if (SEL_ROWS > ROWS) begin : g_spare
+          assign sel_rdata = {{((SEL_ROWS - ROWS) * BUS_W) {1'b0}}, tile_rdata};
+        end else begin : g_full
+          assign sel_rdata = tile_rdata;
         end
-      end
 
-      wire [BUS_W-1:0] bank_rdata = tile_rdata[bank_q*BUS_W+:BUS_W];
+        always @(posedge clk) begin
+          if (en && !we) begin
+            bank_q <= bank_addr[BANK_W-1:0];
+          end
+        end
+
+        assign bank_rdata = sel_rdata[bank_q*BUS_W+:BUS_W];
+      end else begin : g_one_bank
+        assign bank_rdata = tile_rdata;
+      end
 
       always @* begin
         rdata = bank_rdata[WIDTH-1:0];
