@@ -94,6 +94,25 @@ module kg_cg_acq_gen (
       whole_chips[PERIOD_W-1:0];
   wire [PERIOD_W-1:0] period_less_one = period_q - 1'b1;
 
+  // next state; it starts from the present state, so the select has no undefined default
+  reg [STATE_W-1:0] state_next;
+
+  always @(*) begin
+    state_next = state_q;
+    case (state_q)
+      STATE_FETCH: state_next = STATE_DECODE;
+      STATE_DECODE: state_next = STATE_CLAMP;
+      STATE_CLAMP: state_next = STATE_SETUP;
+      STATE_SETUP: state_next = STATE_FILL;
+      STATE_FILL: begin
+        if (fill_done) begin
+          state_next = STATE_RUN;
+        end
+      end
+      default: state_next = state_q;
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
@@ -106,18 +125,7 @@ module kg_cg_acq_gen (
       rate_q <= gen_rate;
       phase_q <= gen_phase;
     end else begin
-      case (state_q)
-        STATE_FETCH: state_q <= STATE_DECODE;
-        STATE_DECODE: state_q <= STATE_CLAMP;
-        STATE_CLAMP: state_q <= STATE_SETUP;
-        STATE_SETUP: state_q <= STATE_FILL;
-        STATE_FILL: begin
-          if (fill_done) begin
-            state_q <= STATE_RUN;
-          end
-        end
-        default: state_q <= state_q;
-      endcase
+      state_q <= state_next;
     end
   end
 

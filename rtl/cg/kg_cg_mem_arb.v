@@ -15,6 +15,7 @@ module kg_cg_mem_arb (
   parameter integer NREQ = 6;
 
   localparam integer PTR_W = 3;
+  localparam integer SEL_N = 1 << PTR_W;
 
   input wire clk;
   input wire rst_n;
@@ -33,6 +34,19 @@ module kg_cg_mem_arb (
   // a requester waits for its answer before it can win again
   wire [NREQ-1:0] eligible = req & ~grant_s1 & ~ack;
 
+  // The search index reaches 2^PTR_W - 1 for a pointer past the last requester, which no
+  // grant writes but the flops can hold. The search reads the eligible word padded with zeros
+  // to 2^PTR_W bits, so every index is in range and the padding never wins.
+  wire [SEL_N-1:0] eligible_sel;
+
+  generate
+    if (SEL_N > NREQ) begin : g_pad
+      assign eligible_sel = {{(SEL_N - NREQ) {1'b0}}, eligible};
+    end else begin : g_full
+      assign eligible_sel = eligible;
+    end
+  endgenerate
+
   // round robin, the search starts after the last winner
   reg [NREQ-1:0] grant;
   reg [PTR_W-1:0] winner;
@@ -49,7 +63,7 @@ module kg_cg_mem_arb (
       if (candidate >= NREQ) begin
         candidate = candidate - NREQ;
       end
-      if (!found && eligible[candidate]) begin
+      if (!found && eligible_sel[candidate[PTR_W-1:0]]) begin
         found  = 1'b1;
         winner = candidate[PTR_W-1:0];
       end
