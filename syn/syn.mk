@@ -112,11 +112,10 @@ EQ_UNITS = $(SYN_UNITS)
 # the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
 # row, which the reference holds as x and the netlist as any value, so an x may take any value
 EQ_X_trk = auto
-# the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
-# past the end of a row
-EQ_X_cg = auto
-# the delay lines of the FFT stages read their RAM wrappers past the end of a row
-EQ_X_fft = auto
+# the code generator and the FFT engine read no array past its end, so no x of the reference may
+# take any value
+EQ_X_cg = free
+EQ_X_fft = free
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
 # dwell its lag list, and the job queue its RAM wrapper past the end of a row
 EQ_X_acq = auto
