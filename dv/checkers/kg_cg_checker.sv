@@ -11,6 +11,8 @@ module kg_cg_checker #(
     input logic gen_ready,
     input logic [3:0] gen_chips,
     input logic gen_last,
+    input logic [NLANE+1:0] eligible,
+    input logic [2:0] arb_last,
     input logic [NLANE+1:0] grant,
     input logic [NLANE+1:0] mem_ack,
     input logic [NLANE-1:0] lane_mem_rd_en,
@@ -51,6 +53,33 @@ module kg_cg_checker #(
     ) |-> ##[2:NLANE+3] mem_ack[l]);
   end
 
+  // arbiter search against a modulo reference; the pointer stays on a requester, and a grant
+  // at or below the last winner is one whose search wrapped past the last requester, which the
+  // unit testbench requires to happen
+  localparam int NREQ = NLANE + 2;
+
+  function automatic logic [NREQ-1:0] round_robin(input logic [NREQ-1:0] waiting, input int last);
+    for (int step = 1; step <= NREQ; step++) begin
+      if (waiting[(last+step)%NREQ]) return NREQ'(1) << ((last + step) % NREQ);
+    end
+    return '0;
+  endfunction
+
+  arb_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) int'(arb_last) < NREQ);
+  arb_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) grant == round_robin(
+      eligible, int'(arb_last)
+  ));
+
+  int arb_wraps = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && reset_seen_q && |grant && grant <= (NREQ'(1) << arb_last)) begin
+      arb_wraps <= arb_wraps + 1;
+    end
+  end
+
   // generator output queue
   queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) fifo_count <= 4'd8 && occupancy <= 4'd8);
@@ -79,6 +108,8 @@ bind kg_cg_top kg_cg_checker #(
     .gen_ready(acq_gen_ready),
     .gen_chips(acq_gen_chips),
     .gen_last(acq_gen_last),
+    .eligible(u_mem_arb.eligible),
+    .arb_last(u_mem_arb.last_q),
     .grant(u_mem_arb.grant),
     .mem_ack(mem_ack),
     .lane_mem_rd_en(lane_mem_rd_en),

@@ -307,6 +307,8 @@ module tb_cg;
     end
     check(lane_late == 0, "every code memory read answered within the bound");
     check(lane_spurious == 0, "no acknowledge without a request");
+    check(dut.u_cg_checker.arb_wraps > 0, "arbiter search wrapped past the last requester");
+    $display("  %0d arbiter grants wrapped", dut.u_cg_checker.arb_wraps);
     if (lane_late) $display("  %0d late answers", lane_late);
     $display("tb_cg: %0d passed, %0d failed", passed, failed);
     $finish;
