@@ -106,12 +106,15 @@ module kg_lib_ram_1r1w #(
       localparam integer BANK_W = (ROWS > 1) ? log2_of(ROWS) : 1;
       localparam integer LANE_W = (FOLD > 1) ? FOLD_BITS : 1;
       localparam integer BUS_W = COLS * TILE_WIDTH;
+      // the tile address can be wider than a shallow array's, so the row carries TILE_AW more
+      // bits, all zero above the address
+      localparam integer ROW_AW = AW + TILE_AW;
 
       // address split: lane within a row, row within a tile, tile bank
-      wire [AW-1:0] wr_row = wr_addr >> FOLD_BITS;
-      wire [AW-1:0] rd_row = rd_addr >> FOLD_BITS;
-      wire [AW-1:0] wr_bank = wr_row >> TILE_AW;
-      wire [AW-1:0] rd_bank = rd_row >> TILE_AW;
+      wire [ROW_AW-1:0] wr_row = {{TILE_AW{1'b0}}, wr_addr} >> FOLD_BITS;
+      wire [ROW_AW-1:0] rd_row = {{TILE_AW{1'b0}}, rd_addr} >> FOLD_BITS;
+      wire [ROW_AW-1:0] wr_bank = wr_row >> TILE_AW;
+      wire [ROW_AW-1:0] rd_bank = rd_row >> TILE_AW;
       wire [LANE_W-1:0] wr_lane;
       wire [LANE_W-1:0] rd_lane;
 

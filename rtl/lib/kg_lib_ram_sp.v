@@ -91,9 +91,13 @@ module kg_lib_ram_sp #(
       localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
       localparam integer BANK_W = (ROWS > 1) ? log2_of(ROWS) : 1;
       localparam integer BUS_W = COLS * TILE_WIDTH;
+      // the tile address can be wider than a shallow array's, so the address carries TILE_AW
+      // more bits, all zero
+      localparam integer TILE_ADDR_W = AW + TILE_AW;
 
       // address split: word within a tile, tile bank
-      wire [AW-1:0] bank_addr = addr >> TILE_AW;
+      wire [TILE_ADDR_W-1:0] tile_addr = {{TILE_AW{1'b0}}, addr};
+      wire [TILE_ADDR_W-1:0] bank_addr = tile_addr >> TILE_AW;
       wire [BUS_W-1:0] bus_wdata;
 
       if (BUS_W > WIDTH) begin : g_pad
@@ -114,7 +118,7 @@ module kg_lib_ram_sp #(
                 .clk(clk),
                 .ce_in(bank_en),
                 .we_in(we),
-                .addr_in(addr[TILE_AW-1:0]),
+                .addr_in(tile_addr[TILE_AW-1:0]),
                 .wd_in(bus_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out(tile_rdata[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
             );
@@ -123,7 +127,7 @@ module kg_lib_ram_sp #(
                 .clk(clk),
                 .ce_in(bank_en),
                 .we_in(we),
-                .addr_in(addr[TILE_AW-1:0]),
+                .addr_in(tile_addr[TILE_AW-1:0]),
                 .wd_in(bus_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out(tile_rdata[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
             );
