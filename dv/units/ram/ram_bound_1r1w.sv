@@ -47,7 +47,7 @@ module ram_bound_1r1w #(
     checks++;
     if (rd_data !== expected) begin
       failures++;
-      if (failures <= 5) $display("%m: %s read %h, expected %h", what, rd_data, expected);
+      if (failures <= 5) $display("%m: %s word %h, expected %h", what, rd_data, expected);
     end
   endtask
 

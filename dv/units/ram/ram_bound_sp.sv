@@ -45,7 +45,7 @@ module ram_bound_sp #(
     checks++;
     if (rdata !== expected) begin
       failures++;
-      if (failures <= 5) $display("%m: %s read %h, expected %h", what, rdata, expected);
+      if (failures <= 5) $display("%m: %s word %h, expected %h", what, rdata, expected);
     end
   endtask
 

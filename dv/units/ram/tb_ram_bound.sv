@@ -4,8 +4,8 @@ module tb_ram_bound;
   always #1 clk = ~clk;
 
   // three banks with a spare select value, one bank of two lanes, one bank and lane of four
-  // columns, and the same for the one-port wrapper
-  wire [5:0] done;
+  // columns, an array shallower than its tile, and the same for the one-port wrapper
+  wire [7:0] done;
 
   ram_bound_1r1w #(
       .WIDTH(32),
@@ -34,6 +34,15 @@ module tb_ram_bound;
       .clk (clk),
       .done(done[2])
   );
+  ram_bound_1r1w #(
+      .WIDTH(300),
+      .DEPTH(16),
+      .AW(4),
+      .SEED(7)
+  ) u_shallow (
+      .clk (clk),
+      .done(done[6])
+  );
   ram_bound_sp #(
       .WIDTH(40),
       .DEPTH(768),
@@ -61,6 +70,15 @@ module tb_ram_bound;
       .clk (clk),
       .done(done[5])
   );
+  ram_bound_sp #(
+      .WIDTH(64),
+      .DEPTH(100),
+      .AW(7),
+      .SEED(8)
+  ) u_sp_shallow (
+      .clk (clk),
+      .done(done[7])
+  );
 
   integer failures;
   integer checks;
@@ -74,9 +92,11 @@ module tb_ram_bound;
       end
     join_any
     failures = u_three_banks.failures + u_two_lanes.failures + u_one_lane.failures +
-        u_sp_three_banks.failures + u_sp_two_banks.failures + u_sp_one_bank.failures;
+        u_shallow.failures + u_sp_three_banks.failures + u_sp_two_banks.failures +
+        u_sp_one_bank.failures + u_sp_shallow.failures;
     checks = u_three_banks.checks + u_two_lanes.checks + u_one_lane.checks +
-        u_sp_three_banks.checks + u_sp_two_banks.checks + u_sp_one_bank.checks;
+        u_shallow.checks + u_sp_three_banks.checks + u_sp_two_banks.checks +
+        u_sp_one_bank.checks + u_sp_shallow.checks;
 `ifdef SYNTHESIS
     $display("tb_ram_bound macro: %0d passed, %0d failed", checks - failures, failures);
 `else

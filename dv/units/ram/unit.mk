@@ -1,5 +1,6 @@
 # RAM wrappers at the last word: every word of shapes with a spare bank select value, a single
-# bank and a single lane, in the behavioural view and the macro view of synthesis. It is not
+# bank, a single lane and fewer words than a tile, in the behavioural view and the macro view
+# of synthesis. It is not
 # among the unit tests of make test, whose coverage runner has not been tried on the macro
 # models.
 RAM_BOUND_DIR := dv/units/ram
