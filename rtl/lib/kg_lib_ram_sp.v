@@ -91,9 +91,13 @@ module kg_lib_ram_sp #(
       localparam integer ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
       localparam integer BANK_W = (ROWS > 1) ? log2_of(ROWS) : 1;
       localparam integer BUS_W = COLS * TILE_WIDTH;
+      // the tile address can be wider than a shallow array's, so the address carries TILE_AW
+      // more bits, all zero
+      localparam integer TILE_ADDR_W = AW + TILE_AW;
 
       // address split: word within a tile, tile bank
-      wire [AW-1:0] bank_addr = addr >> TILE_AW;
+      wire [TILE_ADDR_W-1:0] tile_addr = {{TILE_AW{1'b0}}, addr};
+      wire [TILE_ADDR_W-1:0] bank_addr = tile_addr >> TILE_AW;
       wire [BUS_W-1:0] bus_wdata;
 
       if (BUS_W > WIDTH) begin : g_pad
@@ -114,7 +118,7 @@ module kg_lib_ram_sp #(
                 .clk(clk),
                 .ce_in(bank_en),
                 .we_in(we),
-                .addr_in(addr[TILE_AW-1:0]),
+                .addr_in(tile_addr[TILE_AW-1:0]),
                 .wd_in(bus_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out(tile_rdata[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
             );
@@ -123,7 +127,7 @@ module kg_lib_ram_sp #(
                 .clk(clk),
                 .ce_in(bank_en),
                 .we_in(we),
-                .addr_in(addr[TILE_AW-1:0]),
+                .addr_in(tile_addr[TILE_AW-1:0]),
                 .wd_in(bus_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out(tile_rdata[bank*BUS_W+col*TILE_WIDTH+:TILE_WIDTH])
             );
@@ -132,15 +136,32 @@ module kg_lib_ram_sp #(
       end
 
       // read select; a tile keeps its output through writes and idle cycles, so the data hold
-      reg [BANK_W-1:0] bank_q;
+      wire [BUS_W-1:0] bank_rdata;
 
-      always @(posedge clk) begin
-        if (en && !we) begin
-          bank_q <= bank_addr[BANK_W-1:0];
+      if (ROWS > 1) begin : g_bank_sel
+        // The select spans all 2^BANK_W values of the bank register, and those past the last
+        // tile read as zero. No value then selects past the end of the read bus.
+        localparam integer SEL_ROWS = 1 << BANK_W;
+
+        wire [SEL_ROWS*BUS_W-1:0] sel_rdata;
+        reg [BANK_W-1:0] bank_q;
+
+        if (SEL_ROWS > ROWS) begin : g_spare
+          assign sel_rdata = {{((SEL_ROWS - ROWS) * BUS_W) {1'b0}}, tile_rdata};
+        end else begin : g_full
+          assign sel_rdata = tile_rdata;
         end
-      end
 
-      wire [BUS_W-1:0] bank_rdata = tile_rdata[bank_q*BUS_W+:BUS_W];
+        always @(posedge clk) begin
+          if (en && !we) begin
+            bank_q <= bank_addr[BANK_W-1:0];
+          end
+        end
+
+        assign bank_rdata = sel_rdata[bank_q*BUS_W+:BUS_W];
+      end else begin : g_one_bank
+        assign bank_rdata = tile_rdata;
+      end
 
       always @* begin
         rdata = bank_rdata[WIDTH-1:0];
