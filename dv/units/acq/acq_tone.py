@@ -70,12 +70,15 @@ def correlation_power(levels, phase):
     lags = np.arange(N)
     distance = np.abs(lags - phase)
     distance = np.minimum(distance, N - distance)
-    floor = float(np.mean(np.abs(corr[:, distance >= FLOOR_DISTANCE]) ** 2))
+    away = distance >= FLOOR_DISTANCE
+    floor = float(np.mean(np.abs(corr[:, away]) ** 2))
     best = 0.0
     for lag in (int(math.floor(phase)) % N, int(math.ceil(phase)) % N):
         coherent = abs(np.sum(corr[:, lag])) ** 2 / MS_TOTAL ** 2 - floor / MS_TOTAL
         best = max(best, coherent)
-    return best, floor
+    # the same estimate at the lags away from the satellite, whose spread is its own noise
+    spread = float(np.var(np.abs(np.sum(corr[:, away], axis=0)) ** 2 / MS_TOTAL ** 2))
+    return best, floor, spread
 
 
 def cmd_loss(args):
@@ -84,9 +87,17 @@ def cmd_loss(args):
                      ["--level", str(args.level), "--setpoint", str(args.setpoint)]))
     peaks = [float(p) for p in args.peaks.split(",")]
     for peak in peaks:
-        settings.append(("tone, peak %.3f of full scale" % peak, True, peak))
+        settings.append(("tone, peak %.3f of full scale" % peak, True, (peak, False)))
+    # the other rule for saturated samples, erasure, on the peaks where the crests saturate
+    for peak in peaks:
+        if peak >= args.erase_from:
+            settings.append(("tone, peak %.3f, erased" % peak, True, (peak, True)))
     signal = [0.0] * len(settings)
     floor = [0.0] * len(settings)
+    spread = [0.0] * len(settings)
+    saturated = [0] * len(settings)
+    span = [0] * len(settings)
+    engaged = [0] * len(settings)
     held = []
     for seed in range(args.first, args.first + args.count):
         paths = {}
@@ -94,13 +105,19 @@ def cmd_loss(args):
             paths[tone] = analog(args.gen, args.dir, seed, tone)
         for index, (_, tone, extra) in enumerate(settings):
             path, truth = paths[tone]
-            if isinstance(extra, float):
+            if isinstance(extra, tuple):
+                peak, erase = extra
                 amplitude = truth["interference"][0]["amplitude_levels"]
-                extra = ["--manual", "32", "--amplitude", "%.6f" % (extra * FULL_SCALE / amplitude)]
+                extra = ["--manual", "32", "--amplitude", "%.6f" % (peak * FULL_SCALE / amplitude)]
+                extra += ["--erase-saturated"] if erase else []
             levels, info = snapshot(args.tool, path, os.path.join(args.dir, "loss.bin"), extra)
-            power, noise = correlation_power(levels, truth_phase(info))
+            power, noise, variance = correlation_power(levels, truth_phase(info))
             signal[index] += power
             floor[index] += noise
+            spread[index] += variance
+            saturated[index] += info["saturated"]
+            span[index] += info["span"]
+            engaged[index] += bool((info["notch0"] | info["notch1"]) & 1)
             if index == 1:
                 amplitude = truth["interference"][0]["amplitude_levels"]
                 gains = [info["gain_low"], info["gain_high"]]
@@ -114,21 +131,29 @@ def cmd_loss(args):
         return 1
     print("acq_tone loss: %d trials (seeds %d to %d), post-correlation SNR of 1 ms at the true "
           "code phase and Doppler" % (args.count, args.first, args.first + args.count - 1))
+    print("  the loss is given where the SNR stands above twice the noise of its own estimate, "
+          "and bounded below elsewhere; saturated samples and trials with a notch engaged at "
+          "the end of the capture follow")
     rows = []
     for index, (name, _, _) in enumerate(settings):
         snr = signal[index] / floor[index]
-        if snr <= 0:
-            # the coherent estimate is below its own noise: no signal is left to measure
-            print("  %-36s no signal measured" % name)
+        least = 2 * math.sqrt(spread[index]) / floor[index]
+        share = 100.0 * saturated[index] / span[index]
+        if snr <= least:
+            print("  %-36s SNR below %7.2f dB, loss above %6.2f dB, %5.1f%% saturated, "
+                  "%2d engaged" % (name, 10 * math.log10(least),
+                                   10 * math.log10(reference / least), share, engaged[index]))
             continue
         loss = 10 * math.log10(reference / snr)
         rows.append((name, snr, loss))
-        print("  %-36s SNR %7.2f dB, loss %6.2f dB" % (name, 10 * math.log10(snr), loss))
+        print("  %-36s SNR %7.2f dB, loss %6.2f dB, %5.1f%% saturated, %2d engaged"
+              % (name, 10 * math.log10(snr), loss, share, engaged[index]))
     low = min(h[0] for h in held)
     high = max(h[1] for h in held)
     print("  the AGC held the tone's peak between %.2f and %.2f of full scale during the captures"
           % (low, high))
-    swept = [row for row in rows if row[0].startswith("tone, peak")]
+    swept = [row for row in rows if row[0].startswith("tone, peak") and
+             not row[0].endswith("erased")]
     if swept:
         best = min(swept, key=lambda row: row[2])
         print("  least loss of the sweep: %s, %.2f dB" % (best[0], best[2]))
@@ -201,10 +226,13 @@ def main():
         p.add_argument("--setpoint", type=int, default=12)
         if name == "loss":
             # the sweep of the tone's peak, finer about the decision levels of the converter at
-            # 10, 12 and 14 level units
+            # 10, 12 and 14 level units, and from 0.9 to 2 times full scale, where the crests
+            # saturate
             p.add_argument("--peaks", default="0.6,0.615,0.625,0.635,0.65,0.7,0.73,0.74,0.745,"
-                           "0.75,0.755,0.76,0.77,0.8,0.85,0.865,0.875,0.885,0.9,0.95,1.0,1.1,"
-                           "1.2,1.3,1.5,1.7,2.0")
+                           "0.75,0.755,0.76,0.77,0.8,0.85,0.865,0.875,0.885,0.9,0.925,0.95,"
+                           "0.975,1.0,1.025,1.05,1.075,1.1,1.15,1.2,1.3,1.4,1.5,1.6,1.7,1.8,"
+                           "1.9,2.0")
+            p.add_argument("--erase-from", type=float, default=0.9)
     args = parser.parse_args()
     os.makedirs(args.dir, exist_ok=True)
     return cmd_loss(args) if args.command == "loss" else cmd_search(args)

@@ -24,6 +24,9 @@ struct Options {
   unsigned setpoint = 12;
   unsigned window = 16;
   double amplitude = 1.0;
+  // the rule the canceller does not use, for comparison: a saturated sample that reaches an
+  // engaged notch leaves as zero with the blank flag
+  bool erase = false;
 };
 
 std::vector<float> read_floats(const std::string& path) {
@@ -65,6 +68,7 @@ bool parse(int argc, char** argv, Options& options) {
     else if (arg == "--setpoint") options.setpoint = static_cast<unsigned>(std::atoi(value()));
     else if (arg == "--window") options.window = static_cast<unsigned>(std::atoi(value()));
     else if (arg == "--amplitude") options.amplitude = std::atof(value());
+    else if (arg == "--erase-saturated") options.erase = true;
     else {
       std::fprintf(stderr, "acq_tone_snap: unknown option %s\n", arg.c_str());
       return false;
@@ -79,7 +83,7 @@ int main(int argc, char** argv) {
   Options options;
   if (!parse(argc, argv, options)) {
     std::fprintf(stderr, "usage: acq_tone_snap --analog FILE --out FILE [--push S] [--no-notch] [--manual G] "
-                         "[--level L] [--setpoint N] [--window W] [--amplitude A]\n");
+                         "[--level L] [--setpoint N] [--window W] [--amplitude A] [--erase-saturated]\n");
     return 2;
   }
   std::vector<float> analog = read_floats(options.analog);
@@ -110,6 +114,7 @@ int main(int argc, char** argv) {
   std::vector<kgm::BandSample> stream;
   const size_t total = first + span;
   stream.reserve(total);
+  uint32_t floor = 0;
   unsigned saturated = 0;
   unsigned gain_low = 63, gain_high = 0;
   uint32_t req_scale = 0;
@@ -117,8 +122,13 @@ int main(int argc, char** argv) {
     unsigned word = fe.gain_word();
     uint8_t byte = quantize(options.amplitude * analog[2 * n], options.amplitude * analog[2 * n + 1], word);
     kgm::BandSample sample = fe.sample(byte);
-    sample = notch0.sample(sample);
-    sample = notch1.sample(sample, notch0.open_for_next());
+    sample = kgm::notch_cascade(notch0, notch1, floor, sample);
+    // a held sample leaves the engage state as it was during the sample
+    bool empty = sample.flags & (kgm::FLAG_GAP | kgm::FLAG_BLANK);
+    if (options.erase && (sample.flags & kgm::FLAG_SAT) && !empty && (notch0.engaged || notch1.engaged)) {
+      sample.i = sample.q = 0;
+      sample.flags |= kgm::FLAG_BLANK;
+    }
     stream.push_back(sample);
     requantizer.code(sample);
     if (n == options.push) req_scale = requantizer.scale();
@@ -145,8 +155,9 @@ int main(int argc, char** argv) {
   std::fwrite(snap.snapshot.data(), 1, snap.snapshot.size(), file);
   std::fclose(file);
   std::printf("{\"origin\": %.6f, \"req_scale\": %u, \"scale\": %u, \"clip_count\": %u, \"saturated\": %u, "
-              "\"gain_low\": %u, \"gain_high\": %u, \"notch0\": %u, \"notch1\": %u, \"ms_flags\": %u}\n",
-              static_cast<double>(snap.origin) / 65536.0, req_scale, scale, snap.clip_count, saturated, gain_low,
+              "\"span\": %zu, \"gain_low\": %u, \"gain_high\": %u, \"notch0\": %u, \"notch1\": %u, "
+              "\"ms_flags\": %u}\n",
+              static_cast<double>(snap.origin) / 65536.0, req_scale, scale, snap.clip_count, saturated, span, gain_low,
               gain_high, notch0.status(), notch1.status(), snap.ms_flags_lo);
   return 0;
 }
