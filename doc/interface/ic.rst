@@ -79,11 +79,12 @@ notch's control word:
 4. y = x - D, the filter output (15 bits).
 5. The sample is held when f has the gap, saturation or blank flag. For a held sample
    V = clamp(R, -32768, 32767), otherwise V = clamp(y + R, -32768, 32767).
-6. Output: the notch passes p unchanged when the sample is held, when E = 0, when BYPASS
-   is set or when ENABLE is clear. Otherwise its output is clamp(p - D, -127, 127). The
-   shadow output is x when the sample is held, when BYPASS is set or when ENABLE is clear,
-   and clamp(y, -127, 127) otherwise, whatever E is. The output flags are f, with the
-   settle flag (bit 3) also set when T is not 0. Then T is decremented when it is not 0.
+6. Output: the notch passes p unchanged when f has the gap or blank flag, when E = 0, when
+   BYPASS is set or when ENABLE is clear. Otherwise its output is clamp(p - D, -127, 127),
+   for a saturated sample too. The shadow output is x when f has the gap or blank flag,
+   when BYPASS is set or when ENABLE is clear, and clamp(y, -127, 127) otherwise, whatever
+   E is. The output flags are f, with the settle flag (bit 3) also set when T is not 0.
+   Then T is decremented when it is not 0.
 7. When the sample is not held and FREEZE is clear, the estimators and the coefficient are
    updated, all from the values before the sample except where a new value is named:
 
@@ -167,16 +168,62 @@ the noise at -12, and zero samples at -512, and none of them engages a notch
 (``test-ic-weak``). 5 ms of noise engage no notch before a late tone does, which is then
 suppressed by 17.0 dB (``test-ic-late_tone``). Across a 2,048-sample blanking burst a
 settled notch stays engaged and suppresses the tone by 22.0 dB over the first 64 samples
-after the burst (``test-ic-held``).
+after the burst (``test-ic-held``). A notch settled on a 40 dB tone at 0.85 times full scale
+stays engaged when the tone rises to 1.05 and 1.2 times full scale, where 74.6% and 96.0% of
+the samples are saturated. On the saturated samples the output then stands 21.7 and 16.3 dB
+below the input, no higher than the converter's own error on them (``test-ic-saturated``).
 
 Held samples
 ^^^^^^^^^^^^
 
-A gap, saturated or blanked sample leaves Z, N, A, F, C, E and DEPTH unchanged and passes
-through the notch unchanged (a gap or blanked sample is zero). The filter state
-advances by the coefficient alone (U = R), so that it stays in step with a tone across a
-blanking burst and the tone is removed again from the first sample after the burst. The
-settle count T steps on held samples too.
+A gap, saturated or blanked sample leaves Z, N, A, F, C, E and DEPTH unchanged. The filter
+state advances by the coefficient alone (U = R), so that it stays in step with a tone across
+a blanking burst and the tone is removed again from the first sample after the burst. The
+settle count T steps on held samples too, and the settle flag is set on them as on any
+other sample.
+
+A gap or blanked sample is zero and passes through the notch unchanged. A saturated sample
+still holds the tone, clipped at full scale by the converter, and leaves an engaged notch
+with the estimate D subtracted (step 6), in the same 8-bit format and with the same
+clamping as any other sample. Its flags are unchanged, so the saturation flag travels with
+it to the requantizer, the resampler and the snapshot flags. The requantizer updates its
+scale on the subtracted sample, because it holds only on the gap and blank flags. The floor
+F and the notch after it hold on the sample as on any other saturated one. What remains of
+the tone on a saturated sample is the converter's own error, the part of the tone beyond
+full scale and the quantization step, plus the error of the estimate.
+
+Erasing a saturated sample to zero, with the blank flag added, was the alternative.
+``make acq-tone-loss`` measures both rules on the 20 target 4 trials at fixed gains that
+put the tone's peak between 0.9 and 2 times full scale, as the satellite's loss of 1 ms
+post-correlation SNR against the same trials without the tone. The loss below is given
+where the SNR stands above twice the noise of its own estimate.
+
+=====================  ===========  =============  ===========
+tone's peak            saturated    subtracted     erased
+(full scale)           samples      (this rule)
+=====================  ===========  =============  ===========
+0.900                  29.8%        11.5 dB        13.2 dB
+0.925                  42.0%        14.3 dB        14.9 dB
+0.950                  50.9%        13.4 dB        14.5 dB
+0.975                  58.1%        21.3 dB        17.7 dB
+1.000                  64.3%        24.1 dB        21.1 dB
+1.025                  69.7%        21.2 dB        25.3 dB
+1.050                  74.6%        24.3 dB        20.6 dB
+1.075                  78.9%        23.0 dB        20.9 dB
+1.100                  82.9%        22.3 dB        above 26.8 dB
+1.150                  89.9%        above 26.4 dB  above 25.9 dB
+1.2 to 2.0             96 to 100%   above 33.9 dB  above 33.9 dB
+=====================  ===========  =============  ===========
+
+Subtraction is kept because it loses less where the loss is smallest, at peaks up to 0.95
+times full scale. From 0.975 times full scale on, both rules lose 17.7 dB or more, and
+neither is better at every peak.
+
+A notch adapts on unsaturated samples only. The saturation flag is set when the I or the Q
+code is saturated, so a tone whose peak reaches about 1.24 times full scale saturates every
+sample and gives the notch nothing to adapt on. At 1.2 times full scale, with 96% of the
+samples saturated, no notch was engaged at the end of any of the 20 captures. Such a tone
+is left to the AGC loop, whose step limit widens on an overloaded window.
 
 Frequency report
 ^^^^^^^^^^^^^^^^

@@ -59,14 +59,16 @@ void NotchModel::filter(const BandSample& x, const BandSample& p, BandSample& ou
   int64_t v_i = clamp64(held ? r_i : y_i + r_i, -32768, 32767);
   int64_t v_q = clamp64(held ? r_q : y_q + r_q, -32768, 32767);
 
-  // output and shadow output
+  // output and shadow output; a saturated sample still holds the tone, so the notch
+  // subtracts its estimate from it too
   out = p;
-  if (!held && engaged && !bypass) {
+  bool empty = p.flags & (FLAG_GAP | FLAG_BLANK);
+  if (!empty && engaged && !bypass) {
     out.i = static_cast<int>(clamp64(p.i - d_i, -127, 127));
     out.q = static_cast<int>(clamp64(p.q - d_q, -127, 127));
   }
   shadow = x;
-  if (!held && !bypass) {
+  if (!empty && !bypass) {
     shadow.i = static_cast<int>(clamp64(y_i, -127, 127));
     shadow.q = static_cast<int>(clamp64(y_q, -127, 127));
   }

@@ -227,7 +227,8 @@ module kg_ic_notch (
   wire signed [Y_W-1:0] x_q = {{(Y_W - KG_SMP_W) {in_q[KG_SMP_W-1]}}, in_q};
   wire signed [Y_W-1:0] y_i = x_i - h_d_i;
   wire signed [Y_W-1:0] y_q = x_q - h_d_q;
-  wire held = in_flags[KG_FLAG_GAP] | in_flags[KG_FLAG_SAT] | in_flags[KG_FLAG_BLANK];
+  wire empty = in_flags[KG_FLAG_GAP] | in_flags[KG_FLAG_BLANK];
+  wire held = empty | in_flags[KG_FLAG_SAT];
   wire signed [T_W-1:0] v_i_sum = {{(T_W - KG_SMP_W) {in_i[KG_SMP_W-1]}}, in_i} + h_t_i;
   wire signed [T_W-1:0] v_q_sum = {{(T_W - KG_SMP_W) {in_q[KG_SMP_W-1]}}, in_q} + h_t_q;
   wire signed [U_W-1:0] v_i_clamp = (v_i_sum > U_MAX) ? U_MAX[U_W-1:0] :
@@ -238,7 +239,8 @@ module kg_ic_notch (
   wire signed [U_W-1:0] v_q = held ? h_r_q : v_q_clamp;
   wire signed [Y_W-1:0] y_i_clamp = (y_i > OUT_MAX) ? OUT_MAX : (y_i < OUT_MIN) ? OUT_MIN : y_i;
   wire signed [Y_W-1:0] y_q_clamp = (y_q > OUT_MAX) ? OUT_MAX : (y_q < OUT_MIN) ? OUT_MIN : y_q;
-  wire shadowed = enable_q & ~bypass_q & ~held;
+  // a saturated sample holds the adaptation but still loses the estimate of the tone
+  wire shadowed = enable_q & ~bypass_q & ~empty;
   wire applied = shadowed & engaged;
   wire [2*(Y_W-KG_SMP_W)-1:0] unused_clamp = {y_i_clamp[Y_W-1:KG_SMP_W], y_q_clamp[Y_W-1:KG_SMP_W]};
 

@@ -184,8 +184,10 @@ class Notch:
         held = bool(flags & 7)
         v = [min(max((r[i] if held else y[i] + r[i]), -32768), 32767) for i in range(2)]
         bypass = bool(self.ctrl & 4)
-        out = list(p) if (held or not self.e or bypass) else [min(max(p[i] - d[i], -127), 127) for i in range(2)]
-        shadow = list(x) if (held or bypass) else [min(max(y[i], -127), 127) for i in range(2)]
+        # a saturated sample is held but still filtered
+        empty = bool(flags & 5)
+        out = list(p) if (empty or not self.e or bypass) else [min(max(p[i] - d[i], -127), 127) for i in range(2)]
+        shadow = list(x) if (empty or bypass) else [min(max(y[i], -127), 127) for i in range(2)]
         oflags = flags | (8 if self.t else 0)
         self.t = max(self.t - 1, 0)
         self.z1 = list(self.z)

@@ -4,6 +4,7 @@ import math
 
 GAP, SAT, BLANK, SETTLE = 1, 2, 4, 8
 HELD = GAP | SAT | BLANK
+EMPTY = GAP | BLANK
 
 COEF_MAX = (1 << 24) - 1
 STATE_MAX = (1 << 15) - 1
@@ -136,7 +137,8 @@ class Notch:
         di, dq = pi >> (17 + k), pq >> (17 + k)
         yi, yq = xi - di, xq - dq
         held = bool(flags & HELD)
-        shadow = not self.bypass and not held
+        # a saturated sample is held but still loses the estimate of the tone
+        shadow = not self.bypass and not flags & EMPTY
         si, sq = (clamp(yi, -127, 127), clamp(yq, -127, 127)) if shadow else (xi, xq)
         if shadow and self.engaged:
             oi, oq = clamp(pass_i - di, -127, 127), clamp(pass_q - dq, -127, 127)

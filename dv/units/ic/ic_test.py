@@ -141,6 +141,7 @@ class Stimulus:
         self.lines = []
         self.marks = {}
         self.count = 0
+        self.truth = {}
 
     def samples(self, signal, flags=None, quantize=False):
         """complex samples in output units; flagged gap and blank samples are zero"""
@@ -189,6 +190,8 @@ class Stimulus:
     def save(self, folder):
         with open(os.path.join(folder, "stim.txt"), "w") as f:
             f.write("\n".join(self.lines) + "\n")
+        if self.truth:
+            np.savez(os.path.join(folder, "truth.npz"), **self.truth)
 
 
 def ctrl_word(enable=1, freeze=0, bypass=0, pole=6, step=4):
@@ -365,6 +368,47 @@ def gen_held(st):
     st.report()
 
 
+SAT_FREQ = 1.3e6
+SAT_SETTLE = 10000
+SAT_OVER = 10000
+# output units of the converter's full scale (16 level units) and of its saturated codes
+FULL_SCALE = 128
+SAT_LEVEL = 120
+SAT_PEAKS = (1.05, 1.2)
+
+
+def converter_flags(signal):
+    """the saturation flag of the front end on a signal quantized like its stream"""
+    parts = [np.clip(16 * np.floor(p / 16.0) + 8, -SAT_LEVEL, SAT_LEVEL) for p in
+             (signal.real, signal.imag)]
+    return np.where((np.abs(parts[0]) == SAT_LEVEL) | (np.abs(parts[1]) == SAT_LEVEL), SAT, 0)
+
+
+def sat_segment(peak):
+    return f"saturated {peak:.2f}"
+
+
+def gen_saturated(st):
+    """a notch settled on a 40 dB tone at 0.85 of full scale, then the same tone raised past
+    full scale, so that most samples carry the saturation flag"""
+    enable_both(st)
+    for n, peak in enumerate(SAT_PEAKS):
+        if n:
+            st.band_reset()
+        count = SAT_SETTLE + SAT_OVER
+        tone = st.tone(count, SAT_FREQ, 1.0)
+        noise = st.noise(count, 0.85 * FULL_SCALE / 141.0)
+        level = np.where(np.arange(count) < SAT_SETTLE, 0.85, peak) * FULL_SCALE
+        signal = level * tone + noise
+        st.mark("settle " + sat_segment(peak))
+        st.samples(signal[:SAT_SETTLE], converter_flags(signal[:SAT_SETTLE]), quantize=True)
+        st.report()
+        st.mark(sat_segment(peak))
+        st.truth[sat_segment(peak)] = level[SAT_SETTLE:] * tone[SAT_SETTLE:]
+        st.samples(signal[SAT_SETTLE:], converter_flags(signal[SAT_SETTLE:]), quantize=True)
+        st.report()
+
+
 def gen_controls(st):
     """control changes and a band reset in mid-adaptation"""
     enable_both(st)
@@ -439,7 +483,7 @@ def gen_controls(st):
 GENERATORS = {"requant": gen_requant, "random_init": gen_requant, "tones": gen_tones,
               "two_tones": gen_two_tones, "equal_tones": gen_equal_tones, "sweep": gen_sweep, "weak": gen_weak,
               "late_tone": gen_late_tone,
-              "held": gen_held, "controls": gen_controls}
+              "held": gen_held, "saturated": gen_saturated, "controls": gen_controls}
 
 
 def write_stimulus(name, folder):
@@ -626,7 +670,46 @@ def check_equal_tones(res, trace, reads, events, settle_limit):
                        f"vanished {seg}: a notch stays engaged")
 
 
-def check_properties(name, res, trace, reads, events):
+def power_db(values):
+    return 10 * math.log10(max(float(np.mean(np.abs(values) ** 2)), 1e-9))
+
+
+def check_saturated(res, trace, reads, truth):
+    """a settled notch on a tone past full scale: the notch stays engaged, and every saturated
+    sample leaves with the tone taken out down to its clipping"""
+    for peak in SAT_PEAKS:
+        seg = sat_segment(peak)
+        regs = last_reads(reads, "settle " + seg)
+        res.expect(regs.get(NOTCH[0] + STATUS, 0) & 3 == 1,
+                   f"{seg}: notch 0 not engaged and settled before the tone rises")
+        rows = [t for t in trace if t[0] == seg]
+        tone = truth.get(seg)
+        if tone is None or len(tone) != len(rows):
+            res.expect(False, f"{seg}: no truth of the tone for {len(rows)} samples")
+            continue
+        res.expect(all(r[4][0] for r in rows), f"{seg}: notch 0 released while saturated")
+        saturated = np.array([bool(r[3] & SAT) for r in rows])
+        share = float(np.mean(saturated))
+        x = np.array([r[1] for r in rows])[saturated]
+        y = np.array([r[2] for r in rows])[saturated]
+        t = tone[saturated]
+        # the converter's own error on these samples (clipping and quantization) is the least
+        # a subtracted estimate can leave
+        tone_in = power_db(t)
+        residue = power_db(y)
+        clipped = power_db(x - t)
+        error = power_db(y - (x - t))
+        print(f"  {seg}: {100 * share:.1f}% of the samples saturated; on them the tone "
+              f"{tone_in:.1f} dB, input {power_db(x):.1f} dB, output {residue:.1f} dB, the "
+              f"converter's error {clipped:.1f} dB, estimate error {error:.1f} dB")
+        res.expect(share > 0.5, f"{seg}: only {100 * share:.1f}% of the samples saturated")
+        res.expect(tone_in - error > 15.0,
+                   f"{seg}: the estimate misses the tone by {error - tone_in:.1f} dB")
+        res.expect(residue < clipped + 3.0,
+                   f"{seg}: output {residue:.1f} dB over the converter's error {clipped:.1f} dB")
+
+
+def check_properties(name, res, trace, reads, events, truth):
     """what the notches must achieve, measured on the compared outputs"""
     settle_limit = 81840
     if name == "tones":
@@ -710,6 +793,8 @@ def check_properties(name, res, trace, reads, events):
               f"in the block after it, {supp_first:.1f} dB over its first 64 samples")
         res.expect(supp_after > 15.0 and supp_first > 15.0,
                    "held: tone residue after the blanking burst")
+    elif name == "saturated":
+        check_saturated(res, trace, reads, truth)
     elif name == "controls":
         res.expect(any(e[0] & 1 for e in events) and any(e[0] & 2 for e in events),
                    "controls: no engage and release events")
@@ -720,7 +805,9 @@ def check(name, folder):
     outs, accesses, events, done = parse_log(folder)
     res.expect(done is not None and done[1] == 0, "testbench checks failed or log incomplete")
     trace, reads, expected_events = replay(folder, res, outs, accesses, events)
-    check_properties(name, res, trace, reads, expected_events)
+    path = os.path.join(folder, "truth.npz")
+    truth = dict(np.load(path)) if os.path.exists(path) else {}
+    check_properties(name, res, trace, reads, expected_events, truth)
     return res.finish()
 
 
