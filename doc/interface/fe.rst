@@ -167,16 +167,17 @@ tone's peak (full scale)     loss
 held by the loop (reset)     15.0 dB
 0.600                        22.6 dB
 0.625                        12.1 dB
-0.700                        16.5 dB
+0.700                        16.0 dB
 0.730                        20.4 dB
 0.750                        10.4 dB
 0.755                        9.8 dB
 0.770                        15.8 dB
 0.800                        15.5 dB
-0.875                        9.4 dB
-0.900                        19.0 dB
-0.950                        32.6 dB
-1.0 to 2.0                   no signal left
+0.875                        10.7 dB
+0.900                        11.5 dB
+0.950                        13.4 dB
+1.000                        24.1 dB
+1.2 to 2.0                   above 33.9 dB
 ===========================  =====================
 
 The loss is least where the tone's crest lies on a decision level of the converter (10, 12
@@ -185,9 +186,9 @@ codes. Each of these minima is about 2 % of the peak wide, much narrower than th
 gain step, so no loop level can hold a tone in one. The reset values regulate on the
 decision level at 12 level units and hold the crest between the gain steps on either side
 of it, which measured 15.0 dB. A loop that regulated on the level at 14 would move its upper
-gain step into saturation, where the loss rises steeply, and a tone at or above full scale
-saturates most samples, which the notches pass unfiltered. The reset values are therefore
-kept.
+gain step into saturation, where the loss rises steeply, and a tone whose peak reaches about
+1.24 times full scale saturates every sample, so that no notch can adapt to it (the canceller
+section gives the figures for saturated samples). The reset values are therefore kept.
 
 Noise that appears 12 dB above the regulated level saturates about one level in four, so a
 window reaches the threshold once the noise fills a quarter of it. That window ends with a
