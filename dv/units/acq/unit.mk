@@ -127,8 +127,9 @@ UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-energy-proof
 
 # target 4 snapshots from the models of the front end, the canceller and the resampler: the
 # satellite's post-correlation loss under the tone against the same trials without it, over
-# a sweep of the tone's peak, and the search model's peaks and bin refusals on trials 1 to
-# 100, with the tone and without it
+# a sweep of the tone's peak from 0.6 to 2 times full scale (from 0.9 on also with saturated
+# samples erased, the rule the canceller does not use), and the search model's peaks and bin
+# refusals on trials 1 to 100, with the tone and without it
 ACQ_TONE_SNAP = $(ACQ_BUILD)/tone/acq_tone_snap
 ACQ_TONE = cd $(ACQ_DIR) && $(PYTHON) acq_tone.py
 ACQ_TONE_ARGS = --tool $(abspath $(ACQ_TONE_SNAP)) --gen $(abspath dv/gen/kg_gen.py)
