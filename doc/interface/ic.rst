@@ -190,7 +190,7 @@ it to the requantizer, the resampler and the snapshot flags. The requantizer upd
 scale on the subtracted sample, because it holds only on the gap and blank flags. The floor
 F and the notch after it hold on the sample as on any other saturated one. What remains of
 the tone on a saturated sample is the converter's own error, the part of the tone beyond
-full scale and the quantization step, plus the error of the estimate.
+full scale and the quantization error, plus the error of the estimate.
 
 Erasing a saturated sample to zero, with the blank flag added, was the alternative.
 ``make acq-tone-loss`` measures both rules on the 20 target 4 trials at fixed gains that
