@@ -350,38 +350,64 @@ each part rounded separately. Both parts of y(n) lie within plus or minus 243,84
 Data-bit flip
 ~~~~~~~~~~~~~
 
-The millisecond sums are z_m = sum of y(n) over n = 64m to 64m + 63, for m = 0 to P - 1. Let
-b be the bit length of the OR of \|Re z_m\| and \|Im z_m\| over all m (zero when all are
-zero) and a_m = z_m >> max(b - 14, 0), arithmetic shifts of each part. For each boundary m
-= 1 to P - 1, with a_m = (u, v) and a_(m-1) = (u', v'),
+A data bit can change only where a code period begins, at window samples D + iN for i = 0
+to P - 1. The flip test therefore sums the window over segments split at those samples.
+Segment s (0 to P) holds the samples k with floor((k + N - D) / N) = s, so segment 0 runs
+from the start of the window to D - 1 (it is empty when D is 0), segments 1 to P - 1 are
+whole code periods and segment P runs from D + (P - 1)N to the end. Boundary s (1 to P) lies
+at b_s = D + (s - 1)N, between segments s - 1 and s. The segment sums are
 
-  w_m = (u u' + v v', v u' - u v'),
+  c_s = sum of x_k over the samples of segment s,
 
-and with the sums over all boundaries W = (floor(sum of Re w_m / 2^18), floor(sum of Im w_m /
-2^18)),
+exact, with both parts within plus or minus 62,423,040 (27 bits) at the 16,384 rate and
+15,605,760 at the 4,096 rate.
 
-  t_m = floor(Re w_m / 2^14) Re W + floor(Im w_m / 2^14) Im W,
+Let b be the bit length of the OR of \|Re c_s\| and \|Im c_s\| over all s (zero when all
+are zero) and a_s = c_s >> max(b - 14, 0), arithmetic shifts of each part. The step of
+boundary s, with a_s = (u, v) and a_(s-1) = (u', v'), is
 
-  q_m = floor(Im w_m / 2^14) Re W - floor(Re w_m / 2^14) Im W.
+  w_s = (u u' + v v', v u' - u v'),
 
-t_m is the step of boundary m along the summed step and q_m the step across it. Without a
-flip q_m holds only noise, so the sum S of \|q_m\| over all boundaries measures the noise of
-the steps, and the sum T of t_m over all boundaries their common part. Let t_min be the
-smallest t_m. A data-bit flip is flagged (result bit 22) when all of these hold:
+and W is the exact sum of w_s over all P boundaries. Each boundary is measured against the
+sum of the other steps,
+
+  R_s = (floor((Re W - Re w_s) / 2^18), floor((Im W - Im w_s) / 2^18)),
+
+  t_s = floor(Re w_s / 2^14) Re R_s + floor(Im w_s / 2^14) Im R_s,
+
+  q_s = floor(Im w_s / 2^14) Re R_s - floor(Re w_s / 2^14) Im R_s.
+
+t_s is the step along its reference and q_s the step across it. A flip at boundary s
+reverses w_s but leaves R_s as it is, so t_s turns negative while q_s holds only noise. S is
+the sum of \|q_s\| and T the sum of t_s over all boundaries, and t_min is the smallest t_s.
+A data-bit flip is flagged (result bit 22) when all of these hold:
 
 * t_min < 0;
-* (P - 1) t_min + S < 0, so t_min lies further below zero than the mean \|q_m\|;
-* 2 T > 3 S, so the window holds a signal.
+* 2P t_min + S < 0, so t_min lies further below zero than half the mean \|q_s\|;
+* 2 (T - 2 t_min) > 3 S, so the window holds a signal once the flipped step is turned back.
 
-F is then the lowest m with t_m = t_min. Every y(n) with n >= 64F is negated before the
-transforms, so the fine Doppler is that of the window with the flip removed. Without a flip
-F is 0 and y(n) is used as it is. Every quantity above is an exact integer, \|t_m\| and \|q_m\|
-below 2^31 and S and \|T\| below 2^35, so the rule needs no division.
+F is then the lowest s with t_s = t_min, and F is 0 when no flip is flagged.
 
-Both parts of a_m lie within -2^14 and 2^14 - 1. Re w_m lies within -2^29 + 2^15 and 2^29,
-and reaches 2^29 only when both parts of a_m and a_(m-1) are -2^14. Im w_m lies within
-plus or minus (2^29 - 2^14). Each part of w_m therefore needs 31 bits and each part of
-floor(w_m / 2^14) 17 bits, while both parts of W lie within plus or minus 18,432.
+Both parts of a_s lie within -2^14 and 2^14 - 1. Re w_s lies within -2^29 + 2^15 and 2^29,
+and reaches 2^29 only when both parts of a_s and a_(s-1) are -2^14. Im w_s lies within
+plus or minus (2^29 - 2^14). Each part of w_s needs 31 bits, each part of W 34 bits and each
+part of floor(w_s / 2^14) 17 bits, while both parts of R_s lie within plus or minus 18,432.
+\|t_s\| and \|q_s\| stay below 2^31 and S, \|T\| and \|2P t_min\| below 2^36, so the
+rule needs no division.
+
+With G the decimation length (64 at the 4,096 rate, 256 at the 16,384 rate), boundary s
+falls in decimated sample n_s = floor(b_s / G). Its alternate v_s is the value that sample
+takes when the samples from b_s on are negated. With e_s the sum of x_k for k = G n_s to
+b_s - 1 (zero when b_s is a multiple of G) and r_s the sum over the whole of sample n_s,
+
+  v_s = 2 e_s - r_s (4,096 rate),
+
+  v_s = floor((2 e_s - r_s + 2) / 4) (16,384 rate),
+
+each part separately. Both parts lie within the range of y(n). When a flip is flagged, the
+corrected sequence is y(n) for n < n_F, v_F at n_F and -y(n) for n > n_F. Without a flip it
+is y(n). The chirp transform runs on the corrected sequence, so the fine Doppler is that of
+the window with the flip removed.
 
 Transforms
 ~~~~~~~~~~
@@ -407,8 +433,9 @@ scale at the inverse output.
 
 The rotations are computed as by ``kg_lib_cordic`` in rotation mode with 22-bit data and 20
 iterations, as specified with the tracking unit. Let c be the bit length of the OR of
-\|Re y(n)\| and \|Im y(n)\| over all n after the flip correction, and y'(n) = y(n) x 2^(19 - c)
-(so every part lies within plus or minus 2^19). The data input is
+\|Re y(n)\| and \|Im y(n)\| over all n and of \|Re v_s\| and \|Im v_s\| over all s, whether or
+not a flip is flagged, and y'(n) = y(n) x 2^(19 - c) for the corrected sequence y(n) (so every
+part lies within plus or minus 2^19). The data input is
 
   g(n) = CORDIC(y'(n), theta_g(n)) for n < Q, zero for n >= Q,
   theta_g(n) = (2^26 n - 2^17 n^2) mod 2^32,
@@ -590,7 +617,7 @@ and the false-alarm count is at its limit of 1 in 100.
 The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
 all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
 error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
-flagged a data-bit flip. Every job took 645,658 to 675,032 cycles, the longer ones with the
+flagged a data-bit flip. Every job took 645,676 to 675,108 cycles, the longer ones with the
 chirp stage.
 
 Target 4 places a CW tone 40 dB above the noise next to the target 1 signal.
@@ -610,29 +637,44 @@ signals from its snapshot, with the code wiped at the job's delay and one sample
 side, and applies the model's flip test, whose flag at the job's delay matches the record in
 every trial. None of the 297 windows is flagged. The closest is trial 73 with the code wiped
 one sample late, whose lowest step lies at 0.75 of the threshold. ``make acq-flip-study``
-applies the model to windows of its own seeds. At 40 dB-Hz it flags 1 of 400 windows without
-a flip with the code wiped one sample early, none at the true delay and none one sample
-late, 340 of 400 windows whose data bit flips at a code period 1,000 samples into a
-millisecond, and 13 of 400 windows of noise alone. At 45 dB-Hz it flags all 200 such flips
-and none of the windows without one.
+applies the model to windows of its own seeds, each with a code phase drawn at random and
+its flip, if any, at boundaries 1 to 10 in turn. It fails when more than 1 in 100 windows
+without a flip at the true delay is flagged or fewer than 95 in 100 flips are found at their
+boundary and corrected. At 40 dB-Hz it flags 1 of 400 windows without a flip at the true
+delay, 4 with the code wiped one sample early, 12 one sample late and 8 of 400 windows of
+noise alone. It finds and corrects 385 of 400 flips: 318 of the 320 between whole code
+periods, 35 of 40 at boundary 1 and 32 of 40 at boundary 10. A flip at an end boundary is
+found less often because the step across it is formed with a partial period, and the misses
+there have a shorter side of 75 to 2,997 samples. At 45 dB-Hz it flags none of the 200
+windows without a flip at any of the three delays and 1 of 200 of noise alone, and finds 195
+of 200 flips, the five misses at end boundaries with a shorter side of at most 306 samples.
 
 The chirp path is measured by ``make test-acq-chirp``, which drives the chirp stage and the
-FFT engine with 31 decimated sequences and checks every chirp output, exponent, flip flag
-and fine Doppler against the model. Its outputs are compared with SciPy's czt of the
-sequence after the flip correction. The sequences are, for both window lengths, full-scale
-uniform noise, full-scale values at the corners of the square, Gaussian noise of standard
-deviation 6,000, a full-scale tone, a tone in noise and values of at most 3, and a tone in
-noise whose sign flips 4.27 ms into a 10 ms window. For the flip test there are also, for
-both window lengths, a tone in noise with the millisecond-sum signal to noise ratio of a
-45 dB-Hz signal (31.6) whose sign flips at each millisecond boundary in turn, and three
-tones at the ratio of a 40 dB-Hz signal (10) without a flip. Three windows of each length
-hold millisecond sums at the ends of their range, whose parts after the shift are -2^14 or
+FFT engine with 47 windows and checks every segment sum, alternate, chirp output, exponent,
+flip flag and fine Doppler against the model. Each decimated sample enters as 64 or 256
+wiped samples that share its sum, or two sums split at the flip where one falls inside it.
+The outputs are compared with SciPy's czt of the sequence after the flip correction. The
+sequences are, for both window lengths, full-scale uniform noise, full-scale values at the
+corners of the square, Gaussian noise of standard deviation 6,000, a full-scale tone, a tone
+in noise and values of at most 3, and a tone in noise whose sign flips at boundary 5 of a
+10 ms window. For the flip test there are also, for both window lengths, a tone in noise
+with the millisecond-sum signal to noise ratio of a 45 dB-Hz signal (31.6) whose sign flips
+at each boundary in turn with the code phase in the middle half of the period, three tones
+at the ratio of a 40 dB-Hz signal (10) without a flip, and flips at the first boundary with
+code phases 3 and N - 2 and at the last with code phases 2 and N - 1. The other windows
+have code phases drawn at random. Three windows of each length hold segment sums at the
+ends of their range with the code phase at 0, whose parts after the shift are -2^14 or
 2^14 - 1: two successive sums with both parts at -2^14 among sums at -2^13, sums at
-2^14 - 1 followed by sums at -2^14 (a flip at boundary 5 of the 10 ms window and 2 of the
-4 ms window), and a sequence of mixed signs. The model flags every one of these flips at its
-own boundary and none of the windows without a flip or of Gaussian noise. The bench matches
-the model in each case, in the flag and in every w_m, t_m and q_m of the flip test. The
-lowest SQNR of the three passes together was 74.6 dB with the 10 ms window (Gaussian noise)
-and 82.9 dB with the 4 ms window, whose data fill a sixteenth of the transform. The chirp stage took 28,308 to 28,311 cycles from
-its start to its fine Doppler with the 10 ms window and 34,170 to 34,173 with the 4 ms
-window in that bench, where the window arrives at one beat a cycle.
+2^14 - 1 followed by sums at -2^14 (a flip at boundary 6 of the 10 ms window and 3 of the
+4 ms window), and a sequence of mixed signs. The model flags none of the windows without a
+flip or of Gaussian noise, and no flip whose shorter side is 1 or 3 samples, which the test
+does not require. It flags every other flip of the 10 ms window at its own boundary. In the
+4 ms window it misses the flip at boundary 2 (code phase 11,160) and the one at the first
+boundary with code phase N - 2. With four boundaries a flip weakens the reference of every other boundary, so
+the window's sum along the references falls below the signal condition. These two misses
+are reported as known and do not fail the test. The bench matches the model in every case,
+in the flag and in every c_s, v_s, w_s, t_s and q_s. The lowest SQNR of the three passes
+together was 74.6 dB with the 10 ms window (Gaussian noise) and 83.5 dB with the 4 ms
+window, whose data fill a sixteenth of the transform. The chirp stage took 28,354 to 28,357
+cycles from its start to its fine Doppler with the 10 ms window and 34,216 to 34,219 with
+the 4 ms window in that bench, where the window arrives at one beat a cycle.

@@ -422,7 +422,7 @@ module kg_acq_chirp_checker (
     input logic       front_done,
     input logic       flip_done,
     input logic [3:0] boundary,
-    input logic [3:0] ms_count,
+    input logic [3:0] seg_count,
     input logic       peak_done,
     input logic [8:0] delta,
     input logic       fft_in_valid,
@@ -482,7 +482,7 @@ module kg_acq_chirp_checker (
 
   a_chirp_boundary :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      flip_done |-> boundary < ms_count)
+      flip_done |-> boundary < seg_count)
   else $error("flip boundary outside the window");
 
   a_chirp_offset :
@@ -503,7 +503,7 @@ bind kg_acq_chirp kg_acq_chirp_checker u_chirp_checker (
     .front_done(front_done),
     .flip_done(flip_done),
     .boundary(boundary),
-    .ms_count(ms_count),
+    .seg_count(seg_count),
     .peak_done(peak_done),
     .delta(delta),
     .fft_in_valid(fft_in_valid),

@@ -199,15 +199,25 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
 // the words of search_result that the model predicts: all but 9 (cycles) and 15 (handoff block)
 uint16_t search_result_mask();
 
-// the chirp stage's decimated window y(n); code holds one period of code samples at the job rate
-std::vector<Complex> chirp_window(const std::vector<uint8_t>& snapshot, const std::vector<uint8_t>& code,
-                                  unsigned rate, uint32_t increment, unsigned delay);
+// the chirp stage's window: decimated samples y(n), segment sums c_s split at the code periods
+// and the alternates v_s of the decimated samples that hold a boundary
+struct ChirpWindow {
+  unsigned rate = 0;
+  unsigned delay = 0;
+  std::vector<Complex> decimated;
+  std::vector<Complex> segments;    // c_s, s = 0 to P
+  std::vector<Complex> alternates;  // v_s, s = 1 to P
+};
+
+// code holds one period of code samples at the job rate
+ChirpWindow chirp_window(const std::vector<uint8_t>& snapshot, const std::vector<uint8_t>& code, unsigned rate,
+                         uint32_t increment, unsigned delay);
 
 struct ChirpResult {
   bool flip = false;
   unsigned flip_boundary = 0;
-  std::vector<int64_t> flip_test;    // t_m of boundaries 1 to P-1
-  std::vector<int64_t> flip_across;  // q_m
+  std::vector<int64_t> flip_test;    // t_s of boundaries 1 to P
+  std::vector<int64_t> flip_across;  // q_s
   unsigned scale_bits = 0;
   unsigned e_h = 0, e_g = 0, e_i = 0;
   std::vector<Complex> outputs;  // Z(j)
@@ -217,8 +227,8 @@ struct ChirpResult {
   int32_t offset = 0;  // fine Doppler less word 3, in 1/256 Hz
 };
 
-// flip test, chirp transforms and interpolation of a decimated window of 640 or 256 samples
-ChirpResult chirp_transform(const std::vector<Complex>& decimated);
+// flip test, correction, chirp transforms and interpolation of a window of 640 or 256 samples
+ChirpResult chirp_transform(const ChirpWindow& window);
 
 }  // namespace kgm
 

@@ -52,87 +52,113 @@ struct Table {
 
 }  // namespace
 
-std::vector<Complex> chirp_window(const std::vector<uint8_t>& snapshot, const std::vector<uint8_t>& code,
-                                  unsigned rate, uint32_t increment, unsigned delay) {
+ChirpWindow chirp_window(const std::vector<uint8_t>& snapshot, const std::vector<uint8_t>& code, unsigned rate,
+                         uint32_t increment, unsigned delay) {
   static const Table table;
   const unsigned size = rate ? 16384 : 4096;
   const unsigned ms = rate ? 4 : 10;
   const size_t first = rate ? 0 : 6 * static_cast<size_t>(size);
   const unsigned group = rate ? 256 : 64;
+  const unsigned phase = delay % size;
 
-  std::vector<Complex> decimated(64 * ms);
-  for (unsigned n = 0; n < decimated.size(); n++) {
-    int64_t re = 0, im = 0;
+  ChirpWindow out;
+  out.rate = rate;
+  out.delay = phase;
+  out.decimated.resize(64 * ms);
+  out.segments.resize(ms + 1);
+  out.alternates.resize(ms);
+  unsigned segment = 0;
+  for (unsigned n = 0; n < out.decimated.size(); n++) {
+    int64_t re = 0, im = 0, head_re = 0, head_im = 0;
+    int held = -1;
     for (unsigned j = 0; j < group; j++) {
       uint32_t k = n * group + j;
+      if (k % size == phase) {
+        held = static_cast<int>(segment);
+        head_re = re;
+        head_im = im;
+        segment++;
+      }
       size_t index = first + k;
       uint8_t byte = index < snapshot.size() ? snapshot[index] : 0;
       int i = level(byte & 0xF), q = level(byte >> 4);
       unsigned t = static_cast<uint32_t>(k * increment) >> 24;
-      int sign = code[(k + size - delay % size) % size] ? -1 : 1;
-      re += sign * (i * table.c[t] + q * table.s[t]);
-      im += sign * (q * table.c[t] - i * table.s[t]);
+      int sign = code[(k + size - phase) % size] ? -1 : 1;
+      int64_t x_re = sign * (i * table.c[t] + q * table.s[t]);
+      int64_t x_im = sign * (q * table.c[t] - i * table.s[t]);
+      re += x_re;
+      im += x_im;
+      out.segments[segment].re += x_re;
+      out.segments[segment].im += x_im;
+    }
+    if (held >= 0) {
+      int64_t alt_re = 2 * head_re - re, alt_im = 2 * head_im - im;
+      if (rate) {
+        alt_re = floor_div(alt_re + 2, 4);
+        alt_im = floor_div(alt_im + 2, 4);
+      }
+      out.alternates[held] = {alt_re, alt_im};
     }
     if (rate) {
       re = floor_div(re + 2, 4);
       im = floor_div(im + 2, 4);
     }
-    decimated[n] = {re, im};
+    out.decimated[n] = {re, im};
   }
-  return decimated;
+  return out;
 }
 
-ChirpResult chirp_transform(const std::vector<Complex>& decimated) {
+ChirpResult chirp_transform(const ChirpWindow& window) {
   ChirpResult out;
-  const unsigned q_count = static_cast<unsigned>(decimated.size());
+  const unsigned q_count = static_cast<unsigned>(window.decimated.size());
   const unsigned ms = q_count / 64;
-  std::vector<Complex> y = decimated;
+  const unsigned group = window.rate ? 256 : 64;
+  const unsigned size = window.rate ? 16384 : 4096;
+  std::vector<Complex> y = window.decimated;
+  const std::vector<Complex>& sums = window.segments;
 
-  // millisecond sums and the flip test
-  std::vector<Complex> sums(ms);
+  // segment sums, phase steps and the flip test
   uint64_t any = 0;
-  for (unsigned m = 0; m < ms; m++) {
-    for (unsigned n = 64 * m; n < 64 * m + 64; n++) {
-      sums[m].re += y[n].re;
-      sums[m].im += y[n].im;
-    }
-    any |= magnitude(sums[m].re) | magnitude(sums[m].im);
-  }
+  for (const Complex& c : sums) any |= magnitude(c.re) | magnitude(c.im);
   unsigned shift = bit_length(any) > 14 ? bit_length(any) - 14 : 0;
-  std::vector<Complex> boundary(ms);
+  std::vector<Complex> step(ms + 1);
   int64_t total_re = 0, total_im = 0;
-  for (unsigned m = 1; m < ms; m++) {
-    int64_t u = sums[m].re >> shift, v = sums[m].im >> shift;
-    int64_t u0 = sums[m - 1].re >> shift, v0 = sums[m - 1].im >> shift;
-    boundary[m] = {u * u0 + v * v0, v * u0 - u * v0};
-    total_re += boundary[m].re;
-    total_im += boundary[m].im;
+  for (unsigned s = 1; s <= ms; s++) {
+    int64_t u = sums[s].re >> shift, v = sums[s].im >> shift;
+    int64_t u0 = sums[s - 1].re >> shift, v0 = sums[s - 1].im >> shift;
+    step[s] = {u * u0 + v * v0, v * u0 - u * v0};
+    total_re += step[s].re;
+    total_im += step[s].im;
   }
-  total_re = floor_div(total_re, 1 << 18);
-  total_im = floor_div(total_im, 1 << 18);
-  // steps along the summed step, and across it, where only noise lies without a flip
+  // each boundary against the sum of the other steps, along it and across it
   int64_t lowest = 0, along = 0, across = 0;
-  for (unsigned m = 1; m < ms; m++) {
-    int64_t re = floor_div(boundary[m].re, 1 << 14), im = floor_div(boundary[m].im, 1 << 14);
-    int64_t t = re * total_re + im * total_im;
-    int64_t q = im * total_re - re * total_im;
+  for (unsigned s = 1; s <= ms; s++) {
+    int64_t ref_re = floor_div(total_re - step[s].re, 1 << 18);
+    int64_t ref_im = floor_div(total_im - step[s].im, 1 << 18);
+    int64_t re = floor_div(step[s].re, 1 << 14), im = floor_div(step[s].im, 1 << 14);
+    int64_t t = re * ref_re + im * ref_im;
+    int64_t q = im * ref_re - re * ref_im;
     out.flip_test.push_back(t);
     out.flip_across.push_back(q);
     along += t;
     across += q < 0 ? -q : q;
-    if (m == 1 || t < lowest) {
+    if (t < lowest) {
       lowest = t;
-      out.flip_boundary = m;
+      out.flip_boundary = s;
     }
   }
-  out.flip = ms > 1 && lowest < 0 && static_cast<int64_t>(ms - 1) * lowest + across < 0 && 2 * along > 3 * across;
+  out.flip = lowest < 0 && 2 * static_cast<int64_t>(ms) * lowest + across < 0 && 2 * (along - 2 * lowest) > 3 * across;
   if (!out.flip) out.flip_boundary = 0;
-  if (out.flip)
-    for (unsigned n = 64 * out.flip_boundary; n < q_count; n++) y[n] = {-y[n].re, -y[n].im};
+  if (out.flip) {
+    unsigned held = (window.delay % size + (out.flip_boundary - 1) * size) / group;
+    for (unsigned n = held + 1; n < q_count; n++) y[n] = {-y[n].re, -y[n].im};
+    y[held] = window.alternates[out.flip_boundary - 1];
+  }
 
   // normalization to 2^19
   uint64_t bits = 0;
-  for (const Complex& v : y) bits |= magnitude(v.re) | magnitude(v.im);
+  for (const Complex& v : window.decimated) bits |= magnitude(v.re) | magnitude(v.im);
+  for (const Complex& v : window.alternates) bits |= magnitude(v.re) | magnitude(v.im);
   out.scale_bits = bit_length(bits);
   int up = 19 - static_cast<int>(out.scale_bits);
 

@@ -4,6 +4,7 @@ module kg_acq_chirp (
     start,
     size,
     lag,
+    delay,
     coarse,
     feed_start,
     in_valid,
@@ -35,7 +36,8 @@ module kg_acq_chirp (
   localparam integer DW = KG_FFT_DW;
   localparam integer WIPE_W = 14;
   localparam integer Y_W = KG_CHIRP_Y_W;
-  localparam integer Z_W = 25;
+  localparam integer Z_W = 27;
+  localparam integer D_W = 14;
   localparam integer MS_MAX = 10;
   localparam integer LOG2_L = KG_CHIRP_LOG2_L;
   localparam integer BEATS_W = LOG2_L - 2;
@@ -65,6 +67,7 @@ module kg_acq_chirp (
   input wire start;
   input wire size;
   input wire [1:0] lag;
+  input wire [LOG2_MAX-1:0] delay;
   input wire [31:0] coarse;
   output reg feed_start;
   input wire in_valid;
@@ -91,7 +94,7 @@ module kg_acq_chirp (
 
   reg [3:0] state;
   wire [9:0] count = size ? 10'd256 : 10'd640;
-  wire [3:0] ms_count = size ? 4'd4 : 4'd10;
+  wire [3:0] seg_count = size ? 4'd5 : 4'd11;
 
   assign active = (state != ST_IDLE);
 
@@ -101,10 +104,12 @@ module kg_acq_chirp (
   wire [2*Y_W-1:0] front_rd_data;
   wire front_done;
   wire [Y_W-1:0] y_or;
-  wire [MS_MAX*2*Z_W-1:0] z_sums;
+  wire [(MS_MAX+1)*2*Z_W-1:0] seg_sums;
+  wire [MS_MAX*2*Y_W-1:0] alt_values;
   wire flip_done;
   wire [3:0] boundary;
   reg flip_start;
+  reg [D_W-1:0] delay_q;
 
   kg_acq_chirp_front #(
       .LANES (LANES),
@@ -112,12 +117,14 @@ module kg_acq_chirp (
       .Y_W   (Y_W),
       .Z_W   (Z_W),
       .MS_MAX(MS_MAX),
-      .AW    (AW)
+      .AW    (AW),
+      .D_W   (D_W)
   ) u_front (
       .clk(clk),
       .rst_n(rst_n),
       .size(size),
       .lag(lag),
+      .delay(delay_q),
       .in_valid(in_valid),
       .in_first(in_first),
       .in_re(in_re),
@@ -128,7 +135,8 @@ module kg_acq_chirp (
       .rd_data(front_rd_data),
       .done(front_done),
       .y_or(y_or),
-      .z_sums(z_sums)
+      .seg_sums(seg_sums),
+      .alt_values(alt_values)
   );
 
   kg_acq_chirp_flip #(
@@ -138,8 +146,8 @@ module kg_acq_chirp (
       .clk(clk),
       .rst_n(rst_n),
       .start(flip_start),
-      .ms_count(ms_count),
-      .z_sums(z_sums),
+      .seg_count(seg_count),
+      .seg_sums(seg_sums),
       .done(flip_done),
       .flip(flip),
       .boundary(boundary)
@@ -167,6 +175,7 @@ module kg_acq_chirp (
   reg gen_data;
   reg [4:0] shift;
   reg [AW-1:0] flip_sample;
+  reg [2*Y_W-1:0] flip_value;
   reg product_ready;
   wire gen_last = (sample == {LOG2_L{1'b1}});
   wire [LOG2_L-1:0] filter_end = {2'b00, count} + FILTER_SPAN;
@@ -176,6 +185,7 @@ module kg_acq_chirp (
   reg live1;
   reg data1;
   reg negate1;
+  reg replace1;
   reg [31:0] angle1;
   reg v1b;
   reg live1b;
@@ -206,6 +216,7 @@ module kg_acq_chirp (
       gen_data <= 1'b0;
       shift <= 5'd0;
       flip_sample <= {AW{1'b0}};
+      delay_q <= {D_W{1'b0}};
     end else begin
       feed_start <= 1'b0;
       flip_start <= 1'b0;
@@ -223,6 +234,7 @@ module kg_acq_chirp (
           if (start) begin
             feed_start <= 1'b1;
             state <= ST_WINDOW;
+            delay_q <= {{(D_W - LOG2_MAX) {1'b0}}, delay};
           end
         end
         ST_WINDOW: begin
@@ -235,7 +247,7 @@ module kg_acq_chirp (
           if (flip_done) begin
             state <= ST_FILTER;
             shift <= shift_of(y_or);
-            flip_sample <= {boundary, 6'd0};
+            flip_sample <= {boundary - 1'b1, size ? delay_q[13:8] : delay_q[11:6]};
             gen_run <= 1'b1;
             gen_data <= 1'b0;
             sample <= {LOG2_L{1'b0}};
@@ -279,6 +291,15 @@ module kg_acq_chirp (
     end
   end
 
+  // the flipped boundary's decimated sample takes its alternate
+  wire [3:0] flip_entry = (boundary == 4'd0) ? 4'd0 : boundary - 1'b1;
+
+  always @(posedge clk) begin
+    if (state == ST_FLIP && flip_done) begin
+      flip_value <= alt_values[flip_entry*2*Y_W+:2*Y_W];
+    end
+  end
+
   // angles: the filter chirp, or the data chirp with its offset to 1,000 Hz below the bin
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,12 +322,13 @@ module kg_acq_chirp (
       live1  <= (sample <= filter_end);
       angle1 <= {square, 17'd0};
     end
-    negate1  <= flip && (sample[AW-1:0] >= flip_sample) && (sample[LOG2_L-1:AW] == 2'b00);
+    negate1  <= flip && (sample[AW-1:0] > flip_sample) && (sample[LOG2_L-1:AW] == 2'b00);
+    replace1 <= flip && (sample[AW-1:0] == flip_sample) && (sample[LOG2_L-1:AW] == 2'b00);
     live1b   <= live1;
     data1b   <= data1;
     negate1b <= negate1;
     angle1b  <= angle1;
-    sample1b <= front_rd_data;
+    sample1b <= replace1 ? flip_value : front_rd_data;
     angle2   <= angle1b;
     if (!live1b) begin
       x2 <= {DW{1'b0}};

@@ -1,15 +1,15 @@
 module kg_acq_chirp_flip #(
-    parameter integer Z_W    = 25,
+    parameter integer Z_W    = 27,
     parameter integer MS_MAX = 10
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start,
-    input  wire [             3:0] ms_count,
-    input  wire [MS_MAX*2*Z_W-1:0] z_sums,
-    output reg                     done,
-    output reg                     flip,
-    output reg  [             3:0] boundary
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire [                 3:0] seg_count,
+    input  wire [(MS_MAX+1)*2*Z_W-1:0] seg_sums,
+    output reg                         done,
+    output reg                         flip,
+    output reg  [                 3:0] boundary
 );
 
   // A step's real part reaches 2^29 when both parts of two successive sums are -2^14, so the
@@ -47,8 +47,12 @@ module kg_acq_chirp_flip #(
   reg signed [A_W-1:0] a_im;
   reg signed [A_W-1:0] b_re;
   reg signed [A_W-1:0] b_im;
-  reg signed [W_W-1:0] w_re[1:MS_MAX-1];
-  reg signed [W_W-1:0] w_im[1:MS_MAX-1];
+  reg signed [W_W-1:0] w_re[1:MS_MAX];
+  reg signed [W_W-1:0] w_im[1:MS_MAX];
+  reg [ACC_W-HALF_W-1:0] other_step_re;
+  reg [ACC_W-HALF_W-1:0] other_step_im;
+  reg other_carry_re;
+  reg other_carry_im;
   reg signed [Q_W-1:0] total_re_q;
   reg signed [Q_W-1:0] total_im_q;
   reg signed [Q_W-1:0] total_im_neg_q;
@@ -71,6 +75,8 @@ module kg_acq_chirp_flip #(
   reg [SUM_W-1:0] across_three;
   reg [SUM_W-1:0] threshold;
   reg [SUM_W-1:0] margin;
+  reg [SUM_W-1:0] along_back;
+  reg back_carry;
   reg scaled_carry;
   reg three_carry;
   reg threshold_carry;
@@ -104,10 +110,10 @@ module kg_acq_chirp_flip #(
   wire [3:0] item_back = item - 1'b1;
   wire signed [OP_A_W+5:0] part_low_shifted = part_low >>> 5;
   wire signed [OP_A_W+3:0] part_product_upper = part_high + part_low_shifted[OP_A_W+3:0];
-  wire signed [Z_W-1:0] z_re_now = z_sums[2*item*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_im_now = z_sums[(2*item+1)*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_re_back = z_sums[2*item_back*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_im_back = z_sums[(2*item_back+1)*Z_W+:Z_W];
+  wire signed [Z_W-1:0] z_re_now = seg_sums[2*item*Z_W+:Z_W];
+  wire signed [Z_W-1:0] z_im_now = seg_sums[(2*item+1)*Z_W+:Z_W];
+  wire signed [Z_W-1:0] z_re_back = seg_sums[2*item_back*Z_W+:Z_W];
+  wire signed [Z_W-1:0] z_im_back = seg_sums[(2*item_back+1)*Z_W+:Z_W];
   wire signed [Z_W-1:0] shifted_re_now = z_re_now >>> shift;
   wire signed [Z_W-1:0] shifted_im_now = z_im_now >>> shift;
   wire signed [Z_W-1:0] shifted_re_back = z_re_back >>> shift;
@@ -116,8 +122,16 @@ module kg_acq_chirp_flip #(
   wire [Z_W-1:0] abs_im = z_im_now[Z_W-1] ? -z_im_now : z_im_now;
   wire signed [W_W-1:0] w_re_q = w_re[item] >>> 14;
   wire signed [W_W-1:0] w_im_q = w_im[item] >>> 14;
-  wire signed [ACC_W-1:0] total_re_shifted = $signed(total[0]) >>> 18;
-  wire signed [ACC_W-1:0] total_im_shifted = $signed(total[1]) >>> 18;
+  wire [ACC_W-1:0] step_re_wide = {{(ACC_W - W_W) {w_re[item][W_W-1]}}, w_re[item]};
+  wire [ACC_W-1:0] step_im_wide = {{(ACC_W - W_W) {w_im[item][W_W-1]}}, w_im[item]};
+  wire [HALF_W:0] other_re_low = {1'b0, total[0][HALF_W-1:0]} + {1'b0, ~step_re_wide[HALF_W-1:0]} +
+      {{HALF_W{1'b0}}, 1'b1};
+  wire [HALF_W:0] other_im_low = {1'b0, total[1][HALF_W-1:0]} + {1'b0, ~step_im_wide[HALF_W-1:0]} +
+      {{HALF_W{1'b0}}, 1'b1};
+  wire [ACC_W-HALF_W:0] other_re_high = {1'b0, total[0][ACC_W-1:HALF_W]} + {1'b0, ~other_step_re} +
+      {{(ACC_W - HALF_W) {1'b0}}, other_carry_re};
+  wire [ACC_W-HALF_W:0] other_im_high = {1'b0, total[1][ACC_W-1:HALF_W]} + {1'b0, ~other_step_im} +
+      {{(ACC_W - HALF_W) {1'b0}}, other_carry_im};
   wire signed [ACC_W-1:0] product_wide = {{(ACC_W - PROD_W) {product[PROD_W-1]}}, product};
   wire signed [ACC_W-1:0] product_term = product_upper ? product_wide <<< 8 : product_wide;
   wire signed [ACC_W-1:0] test = $signed(acc[0]);
@@ -126,7 +140,8 @@ module kg_acq_chirp_flip #(
   wire [SUM_W-1:0] lowest_wide = {{(SUM_W - ACC_W) {lowest[ACC_W-1]}}, lowest};
   wire [SUM_W-1:0] along_wide = {{(SUM_W - ACC_W) {along_q[ACC_W-1]}}, along_q};
   wire [SUM_W-1:0] across_wide = {{(SUM_W - ACC_W) {1'b0}}, across_q};
-  wire [SUM_W-1:0] along_two = along_sum << 1;
+  wire [SUM_W-1:0] along_two = along_back << 1;
+  wire [SUM_W-1:0] lowest_two_not = ~(lowest_wide << 1);
   wire [SUM_W-1:0] three_not = ~across_three;
   wire test_below = ($signed(
       test[ACC_W-1:HALF_W]
@@ -142,8 +157,12 @@ module kg_acq_chirp_flip #(
     shifted_im_now[Z_W-1:A_W],
     shifted_re_back[Z_W-1:A_W],
     shifted_im_back[Z_W-1:A_W],
-    total_re_shifted[ACC_W-1:Q_W],
-    total_im_shifted[ACC_W-1:Q_W],
+    other_re_high[ACC_W-HALF_W],
+    other_im_high[ACC_W-HALF_W],
+    other_re_high[0],
+    other_im_high[0],
+    other_re_low[HALF_W-1:0],
+    other_im_low[HALF_W-1:0],
     term_less_two[4],
     part_low_shifted[OP_A_W+5:OP_A_W+4],
     term_less_two[0],
@@ -216,7 +235,7 @@ module kg_acq_chirp_flip #(
       // registered steps of the sums, so that no count decode sits in front of an add
       sum_low_step <= (state == ST_TEST) && (term == 5'd21);
       sum_high_step <= sum_low_step;
-      finish <= {finish[4:0], (state == ST_TEST) && (term == 5'd23) && (item == ms_count - 1'b1)};
+      finish <= {finish[4:0], (state == ST_TEST) && (term == 5'd23) && (item == seg_count - 1'b1)};
       op_valid <= step_issue || test_issue;
       case (state)
         ST_IDLE: begin
@@ -229,17 +248,17 @@ module kg_acq_chirp_flip #(
           end
         end
 
-        // magnitude bits of the millisecond sums
+        // magnitude bits of the segment sums
         ST_SCAN: begin
           item <= item + 1'b1;
-          if (item == ms_count - 1'b1) begin
+          if (item == seg_count - 1'b1) begin
             state <= ST_STEP;
             item  <= 4'd1;
             term  <= 5'd0;
           end
         end
 
-        // phase step of each boundary, the millisecond times the conjugate of the one before;
+        // phase step of each boundary, the segment times the conjugate of the one before;
         // the eight terms issue every other cycle from count 2, so that each finds the
         // accumulator written, and the step is stored at count 21
         ST_STEP: begin
@@ -247,15 +266,15 @@ module kg_acq_chirp_flip #(
           if (term == 5'd21) begin
             term <= 5'd0;
             item <= item + 1'b1;
-            if (item == ms_count - 1'b1) begin
+            if (item == seg_count - 1'b1) begin
               state <= ST_TEST;
               item  <= 4'd1;
             end
           end
         end
 
-        // boundary tests against the summed step: four terms along it and four across it, the
-        // comparison at count 21 and the sums at counts 22 and 23
+        // boundary tests against the sum of the other steps: four terms along it and four across
+        // it, the comparison at count 21 and the sums at counts 22 and 23
         ST_TEST: begin
           term <= term + 1'b1;
           if (term == 5'd21 && test_below) begin
@@ -264,15 +283,15 @@ module kg_acq_chirp_flip #(
           if (term == 5'd23) begin
             term <= 5'd0;
             item <= item + 1'b1;
-            if (item == ms_count - 1'b1) begin
+            if (item == seg_count - 1'b1) begin
               state <= ST_DECIDE;
             end
           end
         end
 
-        // the lowest step must lie further below zero than the mean step across, and the steps
-        // along must exceed one and a half times those across; the sums take two cycles each,
-        // the decision is made in the sixth
+        // the lowest step must lie further below zero than half the mean step across, and the
+        // steps along with the lowest turned back must exceed one and a half times those
+        // across; the sums take two cycles each, the decision is made in the sixth
         ST_DECIDE: begin
           if (finish[5]) begin
             if ((candidate != 4'd0) && threshold[SUM_W-1] && !margin[SUM_W-1] &&
@@ -320,14 +339,23 @@ module kg_acq_chirp_flip #(
       w_re[item] <= acc[0][W_W-1:0];
       w_im[item] <= acc[1][W_W-1:0];
     end
+    // reference of the boundary, the summed step less its own, in two halves
     if (state == ST_TEST && term == 5'd0) begin
       wq_re <= w_re_q[STEP_Q_W-1:0];
       wq_im <= w_im_q[STEP_Q_W-1:0];
-      total_re_q <= total_re_shifted[Q_W-1:0];
-      total_im_q <= total_im_shifted[Q_W-1:0];
-      total_im_neg_q <= -total_im_shifted[Q_W-1:0];
+      other_step_re <= step_re_wide[ACC_W-1:HALF_W];
+      other_step_im <= step_im_wide[ACC_W-1:HALF_W];
+      other_carry_re <= other_re_low[HALF_W];
+      other_carry_im <= other_im_low[HALF_W];
       acc[0] <= {ACC_W{1'b0}};
       acc[1] <= {ACC_W{1'b0}};
+    end
+    if (state == ST_TEST && term == 5'd1) begin
+      total_re_q <= other_re_high[ACC_W-HALF_W-1:1];
+      total_im_q <= other_im_high[ACC_W-HALF_W-1:1];
+    end
+    if (state == ST_TEST && term == 5'd2) begin
+      total_im_neg_q <= -total_im_q;
     end
     if (state == ST_TEST && term == 5'd21) begin
       if (test_below) begin
@@ -349,22 +377,27 @@ module kg_acq_chirp_flip #(
           across_wide[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, across_carry};
     end
 
-    // P - 1 times the lowest step as 8 + 1 or 2 + 1 times it, the windows having 9 or 3
-    // boundaries, and three times the sum across; then the threshold sum and the margin of
-    // twice the sum along over three times the sum across, each add in two halves
+    // 2P times the lowest step as 16 + 4 or 8 + 0 times it, the windows having 10 or 4
+    // boundaries, three times the sum across and the sum along less twice the lowest; then
+    // the threshold sum and the margin of twice that over three times the sum across, each
+    // add in two halves
     if (finish[0]) begin
-      scaled_a <= (ms_count > 4'd4) ? (lowest_wide << 3) : (lowest_wide << 1);
-      scaled_b <= lowest_wide;
+      scaled_a <= (seg_count > 4'd5) ? (lowest_wide << 4) : (lowest_wide << 3);
+      scaled_b <= (seg_count > 4'd5) ? (lowest_wide << 2) : {SUM_W{1'b0}};
     end
     if (finish[1]) begin
       {scaled_carry, lowest_scaled[SUM_HALF-1:0]} <= {1'b0, scaled_a[SUM_HALF-1:0]} +
           {1'b0, scaled_b[SUM_HALF-1:0]};
+      {back_carry, along_back[SUM_HALF-1:0]} <= {1'b0, along_sum[SUM_HALF-1:0]} +
+          {1'b0, lowest_two_not[SUM_HALF-1:0]} + {{SUM_HALF{1'b0}}, 1'b1};
       {three_carry, across_three[SUM_HALF-1:0]} <= {1'b0, across_sum[SUM_HALF-1:0]} +
           {1'b0, across_sum[SUM_HALF-2:0], 1'b0};
     end
     if (finish[2]) begin
       lowest_scaled[SUM_W-1:SUM_HALF] <= scaled_a[SUM_W-1:SUM_HALF] +
           scaled_b[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, scaled_carry};
+      along_back[SUM_W-1:SUM_HALF] <= along_sum[SUM_W-1:SUM_HALF] +
+          lowest_two_not[SUM_W-1:SUM_HALF] + {{(SUM_HALF - 1) {1'b0}}, back_carry};
       across_three[SUM_W-1:SUM_HALF] <= across_sum[SUM_W-1:SUM_HALF] +
           across_sum[SUM_W-2:SUM_HALF-1] + {{(SUM_HALF - 1) {1'b0}}, three_carry};
     end

@@ -78,6 +78,7 @@ module kg_acq_ctrl (
     dwell_energy,
     chirp_start,
     chirp_lag,
+    chirp_delay,
     chirp_coarse,
     chirp_done,
     chirp_flip,
@@ -188,6 +189,7 @@ module kg_acq_ctrl (
   output wire ho_valid;
   output wire chirp_start;
   output wire [1:0] chirp_lag;
+  output wire [LOG2_MAX-1:0] chirp_delay;
   output wire [31:0] chirp_coarse;
   input wire chirp_done;
   input wire chirp_flip;
@@ -324,6 +326,7 @@ module kg_acq_ctrl (
 
   wire [LOG2_MAX-1:0] peak_back = (cells[LOG2_MAX-1:0] - peak_phase) & index_mask;
   assign chirp_lag = dwell_lag;
+  assign chirp_delay = dwell_ran ? dwell_code_phase : peak_phase;
   assign chirp_coarse = doppler;
 
   // the handoff takes the fine Doppler when the chirp stage ran; it starts a cycle after either

@@ -296,6 +296,7 @@ module kg_acq_top (
   wire [31:0] dwell_energy;
   wire chirp_start;
   wire [1:0] chirp_lag;
+  wire [FFT_LOG2_MAX-1:0] chirp_delay;
   wire [31:0] chirp_coarse;
   wire chirp_done;
   wire chirp_flip;
@@ -385,6 +386,7 @@ module kg_acq_top (
       .dwell_energy(dwell_energy),
       .chirp_start(chirp_start),
       .chirp_lag(chirp_lag),
+      .chirp_delay(chirp_delay),
       .chirp_coarse(chirp_coarse),
       .chirp_done(chirp_done),
       .chirp_flip(chirp_flip),
@@ -506,6 +508,7 @@ module kg_acq_top (
       .start(chirp_start),
       .size(job_size),
       .lag(chirp_lag),
+      .delay(chirp_delay),
       .coarse(chirp_coarse),
       .feed_start(feed_chirp_start),
       .in_valid(chirp_valid),

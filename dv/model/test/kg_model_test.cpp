@@ -546,14 +546,21 @@ void chirp_vectors(const std::string& folder) {
   unsigned flips = 0;
   for (long long index = 0; index < count_line[0][0]; index++) {
     std::vector<std::vector<long long>> lines = read_lines(folder + "/chirp_" + std::to_string(index) + ".txt");
-    if (lines.size() != 6 || lines[0].size() != 1 || lines[1].size() != 2 * static_cast<size_t>(lines[0][0]) ||
-        lines[2].size() != 9 || lines[4].size() != 1024 || lines[5].size() != 512) {
+    if (lines.size() != 7 || lines[0].size() != 3 || lines[1].size() != 2 * static_cast<size_t>(lines[0][0]) ||
+        lines[2].size() != 9 || lines[4].size() != 1024 || lines[5].size() != 512 ||
+        lines[6].size() != 4 * static_cast<size_t>(lines[0][0] / 64) + 2) {
       expect(false, "chirp vector file", static_cast<long>(index));
       continue;
     }
-    std::vector<kgm::Complex> y(static_cast<size_t>(lines[0][0]));
-    for (size_t n = 0; n < y.size(); n++) y[n] = {lines[1][2 * n], lines[1][2 * n + 1]};
-    kgm::ChirpResult out = kgm::chirp_transform(y);
+    kgm::ChirpWindow window;
+    window.rate = static_cast<unsigned>(lines[0][1]);
+    window.delay = static_cast<unsigned>(lines[0][2]);
+    window.decimated.resize(static_cast<size_t>(lines[0][0]));
+    for (size_t n = 0; n < window.decimated.size(); n++) window.decimated[n] = {lines[1][2 * n], lines[1][2 * n + 1]};
+    size_t ms = window.decimated.size() / 64;
+    for (size_t s = 0; s <= ms; s++) window.segments.push_back({lines[6][2 * s], lines[6][2 * s + 1]});
+    for (size_t s = ms + 1; s <= 2 * ms; s++) window.alternates.push_back({lines[6][2 * s], lines[6][2 * s + 1]});
+    kgm::ChirpResult out = kgm::chirp_transform(window);
     long long fields[9] = {out.flip, out.flip_boundary, out.scale_bits, out.e_h, out.e_g, out.e_i, out.peak,
                            out.delta, out.offset};
     long mismatches = 0;
@@ -580,15 +587,22 @@ void chirp_vectors(const std::string& folder) {
     std::vector<std::vector<long long>> lines = read_lines(base + ".txt");
     std::vector<uint8_t> snapshot = read_bytes(base + "_snapshot.bin");
     std::vector<uint8_t> code = read_bytes(base + "_code.bin");
-    if (lines.size() != 2 || lines[0].size() != 3 || snapshot.size() != 65536) {
+    if (lines.size() != 3 || lines[0].size() != 3 || snapshot.size() != 65536) {
       expect(false, "chirp window vector file", index);
       continue;
     }
-    std::vector<kgm::Complex> y = kgm::chirp_window(snapshot, code, static_cast<unsigned>(lines[0][0]),
-                                                    static_cast<uint32_t>(lines[0][1]), static_cast<unsigned>(lines[0][2]));
+    kgm::ChirpWindow window = kgm::chirp_window(snapshot, code, static_cast<unsigned>(lines[0][0]),
+                                                static_cast<uint32_t>(lines[0][1]), static_cast<unsigned>(lines[0][2]));
+    const std::vector<kgm::Complex>& y = window.decimated;
     bool equal = 2 * y.size() == lines[1].size();
     for (size_t n = 0; equal && n < y.size(); n++) equal = y[n].re == lines[1][2 * n] && y[n].im == lines[1][2 * n + 1];
     expect(equal, "chirp window wipe-off, despreading and decimation against the reference", index);
+    std::vector<kgm::Complex> parts = window.segments;
+    parts.insert(parts.end(), window.alternates.begin(), window.alternates.end());
+    bool split = 2 * parts.size() == lines[2].size();
+    for (size_t s = 0; split && s < parts.size(); s++)
+      split = parts[s].re == lines[2][2 * s] && parts[s].im == lines[2][2 * s + 1];
+    expect(split, "chirp window segment sums and alternates against the reference", index);
   }
 }
 

@@ -947,32 +947,53 @@ def chirp_window_reference(snapshot, code, rate, increment, delay):
     sign = 1 - 2 * code[(k - delay) % size].astype(np.int64)
     re = sign * (level_i * cos + level_q * sin)
     im = sign * (level_q * cos - level_i * sin)
+    return chirp_decimate_reference(re, im, rate, delay)
+
+
+def chirp_decimate_reference(re, im, rate, delay):
+    """Decimated samples, segment sums split at the code periods and the alternates of the
+    samples that hold a boundary, from the wiped samples x_k."""
+    size = 16384 if rate else 4096
     group = 256 if rate else 64
-    re, im = re.reshape(-1, group).sum(axis=1), im.reshape(-1, group).sum(axis=1)
+    y_re, y_im = re.reshape(-1, group).sum(axis=1), im.reshape(-1, group).sum(axis=1)
+    edges = delay % size + size * np.arange(len(re) // size)
+    bounds = [0] + [int(e) for e in edges] + [len(re)]
+    c = [(int(re[a:b].sum()), int(im[a:b].sum())) for a, b in zip(bounds[:-1], bounds[1:])]
+    v = []
+    for e in edges:
+        first = int(e) // group * group
+        alt = [2 * int(part[first:e].sum()) - int(part[first:first + group].sum()) for part in (re, im)]
+        v.append(tuple((a + 2) // 4 for a in alt) if rate else tuple(alt))
     if rate:
-        re, im = (re + 2) // 4, (im + 2) // 4
-    return re, im
+        y_re, y_im = (y_re + 2) // 4, (y_im + 2) // 4
+    return y_re, y_im, c, v
 
 
-def chirp_reference(y_re, y_im):
-    """The flip test, the three engine passes and the interpolation of a decimated window."""
+def chirp_reference(y_re, y_im, rate, delay, segments, alternates):
+    """The flip test, the correction, the three engine passes and the interpolation of a
+    decimated window."""
     count = len(y_re)
     ms = count // 64
     y_re, y_im = np.array(y_re, dtype=np.int64), np.array(y_im, dtype=np.int64)
-    z_re, z_im = y_re.reshape(ms, 64).sum(axis=1), y_im.reshape(ms, 64).sum(axis=1)
+    z_re = np.array([c[0] for c in segments], dtype=np.int64)
+    z_im = np.array([c[1] for c in segments], dtype=np.int64)
     b = int(np.bitwise_or.reduce(np.concatenate([np.abs(z_re), np.abs(z_im)]))).bit_length()
     a_re, a_im = z_re >> max(b - 14, 0), z_im >> max(b - 14, 0)
     w_re = a_re[1:] * a_re[:-1] + a_im[1:] * a_im[:-1]
     w_im = a_im[1:] * a_re[:-1] - a_re[1:] * a_im[:-1]
-    total_re, total_im = int(w_re.sum()) >> 18, int(w_im.sum()) >> 18
-    tests = (w_re >> 14) * total_re + (w_im >> 14) * total_im
-    across = (w_im >> 14) * total_re - (w_re >> 14) * total_im
+    other_re, other_im = (int(w_re.sum()) - w_re) >> 18, (int(w_im.sum()) - w_im) >> 18
+    tests = (w_re >> 14) * other_re + (w_im >> 14) * other_im
+    across = (w_im >> 14) * other_re - (w_re >> 14) * other_im
     noise, common, lowest = int(np.abs(across).sum()), int(tests.sum()), int(tests.min())
-    flip = lowest < 0 and (ms - 1) * lowest + noise < 0 and 2 * common > 3 * noise
+    flip = lowest < 0 and 2 * ms * lowest + noise < 0 and 2 * (common - 2 * lowest) > 3 * noise
     boundary = int(np.argmin(tests)) + 1 if flip else 0
+    spare = [abs(part) for pair in alternates for part in pair]
+    c = int(np.bitwise_or.reduce(np.concatenate([np.abs(y_re), np.abs(y_im), spare]))).bit_length()
     if flip:
-        y_re[64 * boundary:], y_im[64 * boundary:] = -y_re[64 * boundary:], -y_im[64 * boundary:]
-    c = int(np.bitwise_or.reduce(np.concatenate([np.abs(y_re), np.abs(y_im)]))).bit_length()
+        size, group = (16384, 256) if rate else (4096, 64)
+        held = (delay % size + (boundary - 1) * size) // group
+        y_re[held + 1:], y_im[held + 1:] = -y_re[held + 1:], -y_im[held + 1:]
+        y_re[held], y_im[held] = alternates[boundary - 1]
     n = np.arange(count, dtype=np.int64)
     g_re, g_im = np.zeros(4096, dtype=np.int64), np.zeros(4096, dtype=np.int64)
     g_re[:count], g_im[:count] = cordic_array(y_re << (19 - c), y_im << (19 - c),
@@ -1033,7 +1054,8 @@ def chirp_cases(rng, folder):
     cases = []
     for count in (640, 256):
         cases.append(tone(count, 312.7, 150000, 2000))
-        cases.append(tone(count, -71.3, 90000, 30000, flip_ms=4.27 if count == 640 else 2.4))
+        # flips at code period boundaries that fall between decimated samples
+        cases.append(tone(count, -71.3, 90000, 30000, flip_ms=4 + 17 / 64 if count == 640 else 2 + 26 / 64))
         cases.append(tone(count, -871.3, 90000, 30000))
         cases.append(tuple(np.round(rng.normal(0, 6000, (2, count))).astype(np.int64)))
         cases.append(tuple(rng.integers(-limit, limit + 1, (2, count))))
@@ -1051,27 +1073,43 @@ def chirp_cases(rng, folder):
                   (top, -top), (-top, top), (top, top), (top, top)]):
         parts = [[z // 64 + (np.arange(64) < z % 64) for z in part] for part in zip(*sums)]
         cases.append(tuple(np.concatenate(part).astype(np.int64) for part in parts))
+    # Each decimated sample is spread evenly over its wiped samples, and the code phase is
+    # drawn for each case, with those of the flips set at their boundaries and 0 for the
+    # sums at the ends of their range.
+    delays = [int(d) for d in rng.integers(0, 4096, len(cases))]
+    delays[1], delays[10] = 1088, 6656
+    delays[18:] = [0] * (len(cases) - 18)
     worst = {640: 1e9, 256: 1e9}
+    windows = []
     for index, (y_re, y_im) in enumerate(cases):
-        y_re = np.clip(y_re, -limit, limit)
-        y_im = np.clip(y_im, -limit, limit)
-        result = chirp_reference(y_re, y_im)
+        rate = 0 if len(y_re) == 640 else 1
+        group = 256 if rate else 64
+        delay = delays[index] * (4 if rate and index != 10 else 1)
+        sums_re = np.clip(y_re, -limit, limit) * (4 if rate else 1)
+        sums_im = np.clip(y_im, -limit, limit) * (4 if rate else 1)
+        j = np.tile(np.arange(group), len(y_re))
+        x_re = np.repeat(sums_re // group, group) + (j < np.repeat(sums_re % group, group))
+        x_im = np.repeat(sums_im // group, group) + (j < np.repeat(sums_im % group, group))
+        y_re, y_im, segments, alternates = chirp_decimate_reference(x_re, x_im, rate, delay)
+        windows.append((y_re, y_im, rate, delay, segments, alternates))
+        result = chirp_reference(y_re, y_im, rate, delay, segments, alternates)
         if np.any(result["out_re"]) or np.any(result["out_im"]):
             sqnr = chirp_sqnr(result, *result["corrected"])
             worst[len(y_re)] = min(worst[len(y_re)], sqnr)
             check(sqnr >= 60.0, f"chirp case {index}: SQNR {sqnr:.1f} dB against the z-transform")
         with open(os.path.join(folder, f"chirp_{index}.txt"), "w") as f:
-            f.write(f"{len(y_re)}\n")
+            f.write(f"{len(y_re)} {rate} {delay}\n")
             f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(y_re, y_im)) + "\n")
             f.write(" ".join(str(result[k]) for k in ["flip", "boundary", "c", "e_h", "e_g", "e_i", "peak", "delta",
                                                        "offset"]) + "\n")
             f.write(" ".join(str(v) for v in result["tests"]) + "\n")
             f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(result["out_re"], result["out_im"])) + "\n")
             f.write(" ".join(str(int(v)) for v in result["power"]) + "\n")
-    check(chirp_reference(*cases[1])["boundary"] in (4, 5), "chirp case 1: the flip at 4.27 ms is found")
-    check(chirp_reference(*cases[10])["boundary"] == 2, "chirp case 10: the flip at 2.4 ms is found")
-    check(chirp_reference(*cases[0])["flip"] == 0, "chirp case 0: no flip on a clean tone")
-    check(chirp_reference(*cases[3])["flip"] == 0 and chirp_reference(*cases[12])["flip"] == 0,
+            f.write(" ".join(f"{a} {b}" for a, b in segments + alternates) + "\n")
+    check(chirp_reference(*windows[1])["boundary"] == 5, "chirp case 1: the flip at 4.27 ms is found")
+    check(chirp_reference(*windows[10])["boundary"] == 3, "chirp case 10: the flip at 2.41 ms is found")
+    check(chirp_reference(*windows[0])["flip"] == 0, "chirp case 0: no flip on a clean tone")
+    check(chirp_reference(*windows[3])["flip"] == 0 and chirp_reference(*windows[12])["flip"] == 0,
           "chirp cases 3 and 12: no flip on Gaussian noise")
     print(f"model_vectors: chirp SQNR at least {worst[640]:.1f} dB (10 ms), {worst[256]:.1f} dB (4 ms)")
     with open(os.path.join(folder, "chirp_count.txt"), "w") as f:
@@ -1087,13 +1125,14 @@ def chirp_cases(rng, folder):
             snapshot[:] = 0x77
             code[:] = 0
             delay = 0
-        y_re, y_im = chirp_window_reference(snapshot, code, rate, increment, delay)
+        y_re, y_im, segments, alternates = chirp_window_reference(snapshot, code, rate, increment, delay)
         check(int(np.max(np.abs(np.concatenate([y_re, y_im])))) <= 243840, f"chirp window {index} within 243,840")
         snapshot.tofile(os.path.join(folder, f"chirp_window_{index}_snapshot.bin"))
         code.tofile(os.path.join(folder, f"chirp_window_{index}_code.bin"))
         with open(os.path.join(folder, f"chirp_window_{index}.txt"), "w") as f:
             f.write(f"{rate} {increment} {delay}\n")
             f.write(" ".join(f"{int(a)} {int(b)}" for a, b in zip(y_re, y_im)) + "\n")
+            f.write(" ".join(f"{a} {b}" for a, b in segments + alternates) + "\n")
 
 
 def main():

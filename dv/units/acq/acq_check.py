@@ -346,9 +346,8 @@ def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshot
         tally.check(((words[0] >> 23) & 1) == int(reused), "%s: reused search data bit" % label)
         if len(got_z) == chirp_model.OUTPUTS and len(exps) == 3 and len(got_y) == len(y_re):
             measured = dict(result, re=got_z[:, 1], im=got_z[:, 2], exp=sum(exps))
-            sign_f = np.where(np.arange(len(y_re)) >= boundary * chirp_model.PER_MS, -1, 1) \
-                if boundary else 1
-            sqnr = chirp_model.sqnr_db(measured, got_y[:, 1] * sign_f, got_y[:, 2] * sign_f)
+            f_re, f_im = result["corrected"]
+            sqnr = chirp_model.sqnr_db(measured, f_re, f_im)
             print("%s: chirp path SQNR %.1f dB against czt, fine Doppler error %.2f Hz"
                   % (label, sqnr, error))
             tally.check(sqnr >= CHIRP_SQNR_DB, "%s: chirp path SQNR %.1f dB" % (label, sqnr))

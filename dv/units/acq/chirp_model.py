@@ -70,49 +70,120 @@ def decimate(wiped, rate):
     return re, im
 
 
-def flip_test(y_re, y_im):
-    """Millisecond sums, phase steps and the flip boundary (0 for none)."""
-    boundary, test, _, _, _ = flip_sums(y_re, y_im)
+def period_edges(rate, delay):
+    """Window samples b_s = D + (s - 1) N at which boundaries 1 to P lie."""
+    n = 4096 if rate == 0 else 16384
+    ms = 10 if rate == 0 else 4
+    return delay % n + n * np.arange(ms, dtype=np.int64)
+
+
+def segments(wiped, rate, delay):
+    """Sums c_s of the wiped samples over segments 0 to P, split at the code periods."""
+    edges = period_edges(rate, delay)
+    x_re = np.asarray(wiped.real, dtype=np.int64)
+    x_im = np.asarray(wiped.imag, dtype=np.int64)
+    cuts = np.concatenate([[0], edges, [len(x_re)]])
+    c_re = np.array([x_re[a:b].sum() for a, b in zip(cuts[:-1], cuts[1:])], dtype=np.int64)
+    c_im = np.array([x_im[a:b].sum() for a, b in zip(cuts[:-1], cuts[1:])], dtype=np.int64)
+    return c_re, c_im
+
+
+def alternates(wiped, rate, delay):
+    """Value v_s of the decimated sample holding boundary s, with the samples from the
+    boundary on negated, for s = 1 to P."""
+    per = (4096 if rate == 0 else 16384) // PER_MS
+    x_re = np.asarray(wiped.real, dtype=np.int64)
+    x_im = np.asarray(wiped.imag, dtype=np.int64)
+    v_re = []
+    v_im = []
+    for edge in period_edges(rate, delay):
+        first = (edge // per) * per
+        head_re = int(x_re[first:edge].sum())
+        head_im = int(x_im[first:edge].sum())
+        block_re = int(x_re[first:first + per].sum())
+        block_im = int(x_im[first:first + per].sum())
+        re = 2 * head_re - block_re
+        im = 2 * head_im - block_im
+        if rate == 1:
+            re = (re + 2) >> 2
+            im = (im + 2) >> 2
+        v_re.append(re)
+        v_im.append(im)
+    return np.array(v_re, dtype=np.int64), np.array(v_im, dtype=np.int64)
+
+
+def flip_test(c_re, c_im):
+    """Flip boundary F (0 for none) and the steps t_s along the reference."""
+    boundary, test, _, _, _ = flip_sums(c_re, c_im)
     return boundary, test
 
 
-def flip_steps(y_re, y_im):
-    """The phase steps w_m of boundaries 1 to P - 1, exact."""
-    ms = len(y_re) // PER_MS
-    z_re = np.asarray(y_re, dtype=np.int64).reshape(ms, PER_MS).sum(axis=1)
-    z_im = np.asarray(y_im, dtype=np.int64).reshape(ms, PER_MS).sum(axis=1)
+def flip_steps(c_re, c_im):
+    """The phase steps w_s of boundaries 1 to P, exact."""
     mag = 0
-    for v in np.concatenate([z_re, z_im]):
+    for v in np.concatenate([c_re, c_im]):
         mag |= abs(int(v))
     shift = max(bit_length(mag) - (FLIP_W - 1), 0)
-    a = z_re >> shift
-    b = z_im >> shift
+    a = np.asarray(c_re, dtype=np.int64) >> shift
+    b = np.asarray(c_im, dtype=np.int64) >> shift
     return a[1:] * a[:-1] + b[1:] * b[:-1], b[1:] * a[:-1] - a[1:] * b[:-1]
 
 
-def flip_sums(y_re, y_im):
-    """The flip boundary, the steps along and across the summed step, the sum S of the steps
-    across in magnitude and the sum T of the steps along."""
-    ms = len(y_re) // PER_MS
-    w_re, w_im = flip_steps(y_re, y_im)
-    total_re = int(w_re.sum()) >> 18
-    total_im = int(w_im.sum()) >> 18
+def flip_sums(c_re, c_im):
+    """The flip boundary, the steps along and across each boundary's reference, the sum S of
+    the steps across in magnitude and the sum T of the steps along."""
+    w_re, w_im = flip_steps(c_re, c_im)
+    count = len(w_re)
+    total_re = int(w_re.sum())
+    total_im = int(w_im.sum())
+    # each boundary is measured against the sum of the other steps
+    ref_re = (total_re - w_re) >> 18
+    ref_im = (total_im - w_im) >> 18
     wq_re = w_re >> 14
     wq_im = w_im >> 14
-    test = wq_re * total_re + wq_im * total_im
-    # the part of each step across the summed step is noise, and sets the threshold
-    across = wq_im * total_re - wq_re * total_im
+    test = wq_re * ref_re + wq_im * ref_im
+    across = wq_im * ref_re - wq_re * ref_im
     noise = int(np.abs(across).sum())
     along = int(test.sum())
     boundary = 0
     lowest = 0
-    for m in range(ms - 1):
-        if test[m] < lowest:
-            lowest = int(test[m])
-            boundary = m + 1
-    if (ms - 1) * lowest + noise >= 0 or 2 * along <= 3 * noise:
+    for s in range(count):
+        if test[s] < lowest:
+            lowest = int(test[s])
+            boundary = s + 1
+    if 2 * count * lowest + noise >= 0 or 2 * (along - 2 * lowest) <= 3 * noise:
         boundary = 0
     return boundary, test, across, noise, along
+
+
+def corrected(y_re, y_im, v_re, v_im, rate, delay, boundary):
+    """The decimated window after the flip correction."""
+    y_re = np.array(y_re, dtype=np.int64)
+    y_im = np.array(y_im, dtype=np.int64)
+    if boundary:
+        per = (4096 if rate == 0 else 16384) // PER_MS
+        held = int(period_edges(rate, delay)[boundary - 1]) // per
+        y_re[held + 1:] = -y_re[held + 1:]
+        y_im[held + 1:] = -y_im[held + 1:]
+        y_re[held] = v_re[boundary - 1]
+        y_im[held] = v_im[boundary - 1]
+    return y_re, y_im
+
+
+def stage(wiped, rate, delay):
+    """Decimation, flip test, correction and chirp path of a window of wiped samples."""
+    y_re, y_im = decimate(wiped, rate)
+    c_re, c_im = segments(wiped, rate, delay)
+    v_re, v_im = alternates(wiped, rate, delay)
+    boundary, test = flip_test(c_re, c_im)
+    f_re, f_im = corrected(y_re, y_im, v_re, v_im, rate, delay, boundary)
+    spare = 0
+    for v in np.concatenate([v_re, v_im, y_re, y_im]):
+        spare |= abs(int(v))
+    result = chirp_path(f_re, f_im, spare)
+    result.update(boundary=boundary, y=(y_re, y_im), segments=(c_re, c_im),
+                  alternates=(v_re, v_im), corrected=(f_re, f_im))
+    return result
 
 
 def prechirp_phase(n):
@@ -125,8 +196,8 @@ def filter_phase(m):
     return ((m * m) << 17) & 0xFFFFFFFF
 
 
-def normalize(y_re, y_im):
-    mag = 0
+def normalize(y_re, y_im, spare=0):
+    mag = spare
     for v in np.concatenate([y_re, y_im]):
         mag |= abs(int(v))
     shift = 19 - bit_length(mag)
@@ -155,13 +226,12 @@ def product(g_re, g_im, h_re, h_im):
     return fft_model.saturate(p_re), fft_model.saturate(p_im)
 
 
-def chirp_path(y_re, y_im, flip_boundary=0):
-    """The three engine passes. Returns the M outputs, the exponents and the shift."""
+def chirp_path(y_re, y_im, spare=0):
+    """The three engine passes on the corrected window. spare: the OR of the magnitudes of
+    the window before the correction and of the alternates, which the normalization takes in. Returns the M outputs, the exponents and
+    the shift."""
     count = len(y_re)
-    sign = np.where(np.arange(count) >= flip_boundary * PER_MS, -1, 1) if flip_boundary else 1
-    y_re = y_re * sign
-    y_im = y_im * sign
-    x_re, x_im, shift = normalize(y_re, y_im)
+    x_re, x_im, shift = normalize(y_re, y_im, spare)
     g_re, g_im = cordic_rotate(x_re, x_im, prechirp_phase(np.arange(count)))
     g_re = np.concatenate([g_re, np.zeros(L - count, dtype=np.int64)])
     g_im = np.concatenate([g_im, np.zeros(L - count, dtype=np.int64)])
@@ -259,12 +329,11 @@ def window(levels, rate, increment, delay):
 
 
 def fine_doppler(levels, rate, increment, delay, chips, word3):
-    """Result word 4 and the flip flag of a chirp stage. chips: the N code samples (0 or 1)."""
+    """Result word 4, the flip boundary and the stage's values. chips: the N code samples
+    (0 or 1)."""
     re, im, k, n = window(levels, rate, increment, delay)
     sign = 1 - 2 * chips[(k - delay) % n]
-    y_re, y_im = decimate((re * sign) + 1j * (im * sign), rate)
-    boundary, _ = flip_test(y_re, y_im)
-    result = chirp_path(y_re, y_im, boundary)
+    result = stage((re * sign) + 1j * (im * sign), rate, delay % n)
     peak, delta = interpolate(powers(result["re"], result["im"]))
     word4 = (word3 + DOPPLER_STEP * (peak - CENTRE) + ((125 * delta + 16) >> 5)) & 0xFFFFFFFF
-    return word4, boundary, result
+    return word4, result["boundary"], result

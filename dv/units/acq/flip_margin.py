@@ -45,7 +45,7 @@ def main():
     chips = acq_model.code_samples(PRN, N)
     failed = 0
     flagged = {-1: [], 0: [], 1: []}
-    worst = (-np.inf, None, None)
+    worst = (-np.inf, None, None, None, None)
     windows = 0
     for label, words in records:
         if not (words[0] >> 21) & 1:
@@ -59,17 +59,21 @@ def main():
         dwell_ran = (words[14] >> 17) & 1
         delay = (words[14] if dwell_ran else words[2]) & 0xFFFF
         for offset in (-1, 0, 1):
-            re, im, k, n = model.window(levels, 0, increment, delay + offset)
-            sign = 1 - 2 * chips[(k - (delay + offset)) % n]
-            y_re, y_im = model.decimate((re * sign) + 1j * (im * sign), 0)
-            boundary, test, _, noise, _ = model.flip_sums(y_re, y_im)
+            shifted = (delay + offset) % N
+            re, im, k, n = model.window(levels, 0, increment, shifted)
+            sign = 1 - 2 * chips[(k - shifted) % n]
+            segments = model.segments((re * sign) + 1j * (im * sign), 0, shifted)
+            boundary, test, _, noise, along = model.flip_sums(*segments)
             windows += 1
             if boundary:
                 flagged[offset].append(label)
-            # the lowest step in units of the flag threshold: the flag needs more than 1
-            ratio = -len(test) * int(test.min()) / noise if noise else -np.inf
-            if ratio > worst[0]:
-                worst = (ratio, label, offset)
+            # the lowest step in units of the flag threshold and the sum along with it turned
+            # back in units of the signal condition: the flag needs both above 1
+            lowest = int(test.min())
+            ratio = -2 * len(test) * lowest / noise if noise else -np.inf
+            signal = 2 * (along - 2 * lowest) / (3 * noise) if noise else -np.inf
+            if min(ratio, signal) > worst[0]:
+                worst = (min(ratio, signal), label, offset, ratio, signal)
             if offset == 0 and (boundary != 0) != bool((words[0] >> 22) & 1):
                 print("FAIL %s: record flip flag %d, model boundary %d"
                       % (label, (words[0] >> 22) & 1, boundary))
@@ -77,8 +81,8 @@ def main():
     for offset in (-1, 0, 1):
         print("delay %+d: %d of %d windows flagged %s" % (offset, len(flagged[offset]),
                                                           windows // 3, flagged[offset]))
-    print("closest window: %s at delay %+d, lowest step at %.2f of the flag threshold"
-          % (worst[1], worst[2], worst[0]))
+    print("closest window: %s at delay %+d, lowest step at %.2f of the flag threshold and sum "
+          "along at %.2f of the signal condition" % worst[1:])
     print("acq_flip_margin: %d failed" % failed)
     return 1 if failed or windows == 0 else 0
 

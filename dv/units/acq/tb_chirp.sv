@@ -15,6 +15,7 @@ module tb_chirp;
   logic start = 1'b0;
   logic size = 1'b0;
   logic [31:0] coarse = '0;
+  logic [LOG2_MAX-1:0] delay = '0;
   logic feed_start;
   logic in_valid = 1'b0;
   logic in_first = 1'b0;
@@ -45,6 +46,7 @@ module tb_chirp;
       .start(start),
       .size(size),
       .lag(2'd0),
+      .delay(delay),
       .coarse(coarse),
       .feed_start(feed_start),
       .in_valid(in_valid),
@@ -114,11 +116,21 @@ module tb_chirp;
     end
   end
 
-  // stored phase steps w_m at the end of the flip test, and the steps t_m along and q_m across
-  // the summed step as each is formed
+  // segment sums and alternates at the start of the flip test, the stored phase steps w_s at
+  // its end, and the steps t_s along and q_s across each reference as each is formed
   always @(posedge clk) begin
+    if (rst_n && dut.flip_start) begin
+      for (int m = 0; m < dut.seg_count; m++) begin
+        $fwrite(result_file, "c %s %0d %0d %0d\n", label, m, $signed(dut.u_front.seg_re[m]),
+                $signed(dut.u_front.seg_im[m]));
+      end
+      for (int m = 0; m + 1 < dut.seg_count; m++) begin
+        $fwrite(result_file, "v %s %0d %0d %0d\n", label, m + 1, $signed(dut.u_front.alt_re[m]),
+                $signed(dut.u_front.alt_im[m]));
+      end
+    end
     if (rst_n && dut.u_flip.done) begin
-      for (int m = 1; m < dut.u_flip.ms_count; m++) begin
+      for (int m = 1; m < dut.u_flip.seg_count; m++) begin
         $fwrite(result_file, "w %s %0d %0d %0d\n", label, m, $signed(dut.u_flip.w_re[m]),
                 $signed(dut.u_flip.w_im[m]));
       end
@@ -129,10 +141,14 @@ module tb_chirp;
     end
   end
 
-  // the sum behind each decimated sample enters as 64 or 256 wiped samples, spread evenly over
-  // the lanes of its beats; the chips are all zero, so nothing is despread
-  int y_re[$];
-  int y_im[$];
+  // The sum behind each decimated sample enters as 64 or 256 wiped samples. The first cut of
+  // them share the head sum evenly and the rest the tail sum; the chips are all zero, so
+  // nothing is despread.
+  int head_re[$];
+  int head_im[$];
+  int tail_re[$];
+  int tail_im[$];
+  int cut[$];
 
   function automatic int share(int value, int parts, int index);
     int base = (value >= 0) ? value / parts : -((-value + parts - 1) / parts);
@@ -142,14 +158,20 @@ module tb_chirp;
 
   task automatic stream(input int per_sample);
     int beats = per_sample / 4;
-    for (int n = 0; n < y_re.size(); n++) begin
+    for (int n = 0; n < cut.size(); n++) begin
       for (int b = 0; b < beats; b++) begin
         @(posedge clk);
         in_valid <= 1'b1;
         in_first <= (n == 0 && b == 0);
         for (int l = 0; l < 4; l++) begin
-          in_re[l*WIPE_W+:WIPE_W] <= share(y_re[n], per_sample, 4 * b + l);
-          in_im[l*WIPE_W+:WIPE_W] <= share(y_im[n], per_sample, 4 * b + l);
+          int j = 4 * b + l;
+          if (j < cut[n]) begin
+            in_re[l*WIPE_W+:WIPE_W] <= share(head_re[n], cut[n], j);
+            in_im[l*WIPE_W+:WIPE_W] <= share(head_im[n], cut[n], j);
+          end else begin
+            in_re[l*WIPE_W+:WIPE_W] <= share(tail_re[n], per_sample - cut[n], j - cut[n]);
+            in_im[l*WIPE_W+:WIPE_W] <= share(tail_im[n], per_sample - cut[n], j - cut[n]);
+          end
         end
       end
     end
@@ -166,8 +188,12 @@ module tb_chirp;
     int rate;
     int count;
     int coarse_value;
+    int delay_value;
     int re;
     int im;
+    int re2;
+    int im2;
+    int cut_value;
     int cycles;
     if (!$value$plusargs("cases=%s", cases_file)) $fatal(1, "no +cases");
     if (!$value$plusargs("out=%s", out_file)) $fatal(1, "no +out");
@@ -178,18 +204,27 @@ module tb_chirp;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     while ($fscanf(
-        list, "%s %d %d %d", name, rate, count, coarse_value
-    ) == 4) begin
-      y_re.delete();
-      y_im.delete();
+        list, "%s %d %d %d %d", name, rate, count, coarse_value, delay_value
+    ) == 5) begin
+      head_re.delete();
+      head_im.delete();
+      tail_re.delete();
+      tail_im.delete();
+      cut.delete();
       for (int n = 0; n < count; n++) begin
-        if ($fscanf(list, "%d %d", re, im) != 2) $fatal(1, "short case %s", name);
-        y_re.push_back(re);
-        y_im.push_back(im);
+        if ($fscanf(list, "%d %d %d %d %d", re, im, re2, im2, cut_value) != 5) begin
+          $fatal(1, "short case %s", name);
+        end
+        head_re.push_back(re);
+        head_im.push_back(im);
+        tail_re.push_back(re2);
+        tail_im.push_back(im2);
+        cut.push_back(cut_value);
       end
       label = name;
       size   <= rate[0];
       coarse <= coarse_value;
+      delay  <= delay_value[LOG2_MAX-1:0];
       @(posedge clk);
       start <= 1'b1;
       @(posedge clk);
