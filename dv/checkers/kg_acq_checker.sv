@@ -423,6 +423,8 @@ module kg_acq_chirp_checker (
     input logic       flip_done,
     input logic [3:0] boundary,
     input logic [3:0] seg_count,
+    input logic [3:0] seg_stored,
+    input logic [3:0] alt_stored,
     input logic       peak_done,
     input logic [8:0] delta,
     input logic       fft_in_valid,
@@ -485,6 +487,12 @@ module kg_acq_chirp_checker (
       flip_done |-> boundary < seg_count)
   else $error("flip boundary outside the window");
 
+  // every window yields a sum for each segment and an alternate for each boundary
+  a_chirp_segments :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      front_done |-> seg_stored == seg_count && alt_stored == seg_count - 4'd1)
+  else $error("chirp window with %0d segment sums and %0d alternates", seg_stored, alt_stored);
+
   a_chirp_offset :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       peak_done |=> $signed(delta) >= -128 && $signed(delta) <= 128)
@@ -504,6 +512,8 @@ bind kg_acq_chirp kg_acq_chirp_checker u_chirp_checker (
     .flip_done(flip_done),
     .boundary(boundary),
     .seg_count(seg_count),
+    .seg_stored(u_front.seg_index),
+    .alt_stored(u_front.alt_index),
     .peak_done(peak_done),
     .delta(delta),
     .fft_in_valid(fft_in_valid),
