@@ -98,6 +98,7 @@ module kg_acq_chirp_front #(
   reg signed [TERM_W-1:0] third_im2;
   reg v3;
   reg first3;
+  reg seg_first3;
   reg edge3;
   reg last3;
   reg signed [BEAT_W-1:0] beat_re3;
@@ -114,6 +115,7 @@ module kg_acq_chirp_front #(
       last2 <= 1'b0;
       v3 <= 1'b0;
       first3 <= 1'b0;
+      seg_first3 <= 1'b0;
       edge3 <= 1'b0;
       last3 <= 1'b0;
     end else begin
@@ -123,6 +125,7 @@ module kg_acq_chirp_front #(
       last2 <= last1;
       v3 <= v2;
       first3 <= first2;
+      seg_first3 <= first2;
       edge3 <= edge2;
       last3 <= last2;
     end
@@ -169,16 +172,22 @@ module kg_acq_chirp_front #(
   wire signed [ACC_W-1:0] head_im_wide = {{(ACC_W - BEAT_W) {head_im3[BEAT_W-1]}}, head_im3};
   wire [5:0] group_now = first3 ? 6'd0 : group_beat;
 
+  // Whether the next beat opens its decimated sample is registered a stage early, so that the
+  // wide adds see a flop with few loads and no count decode.
+  reg block_start3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_beat <= 6'd0;
+      block_start3 <= 1'b1;
       acc_re <= {ACC_W{1'b0}};
       acc_im <= {ACC_W{1'b0}};
       sum_v4 <= 1'b0;
     end else begin
       sum_v4 <= 1'b0;
+      block_start3 <= first2 || (v3 ? (group_now == group_last) : (group_beat == 6'd0));
       if (v3) begin
-        if (group_now == 6'd0) begin
+        if (block_start3) begin
           acc_re <= beat_re_wide;
           acc_im <= beat_im_wide;
         end else begin
@@ -192,8 +201,8 @@ module kg_acq_chirp_front #(
   end
 
   always @(posedge clk) begin
-    sum_re4 <= (group_now == 6'd0) ? beat_re_wide : acc_re + beat_re_wide;
-    sum_im4 <= (group_now == 6'd0) ? beat_im_wide : acc_im + beat_im_wide;
+    sum_re4 <= block_start3 ? beat_re_wide : acc_re + beat_re_wide;
+    sum_im4 <= block_start3 ? beat_im_wide : acc_im + beat_im_wide;
   end
 
   // The alternate of a boundary's decimated sample needs that sample's sum, which is complete
@@ -242,8 +251,8 @@ module kg_acq_chirp_front #(
 
   always @(posedge clk) begin
     if (v3 && edge3) begin
-      ahead_re <= ((group_now == 6'd0) ? {ACC_W{1'b0}} : acc_re) + head_re_wide;
-      ahead_im <= ((group_now == 6'd0) ? {ACC_W{1'b0}} : acc_im) + head_im_wide;
+      ahead_re <= block_start3 ? head_re_wide : acc_re + head_re_wide;
+      ahead_im <= block_start3 ? head_im_wide : acc_im + head_im_wide;
     end
     alt_re5 <= ahead_re_wide - {sum_re4[ACC_W-1], sum_re4};
     alt_im5 <= ahead_im_wide - {sum_im4[ACC_W-1], sum_im4};
@@ -275,8 +284,10 @@ module kg_acq_chirp_front #(
   wire signed [Z_W-1:0] beat_im_seg = {{(Z_W - BEAT_W) {beat_im3[BEAT_W-1]}}, beat_im3};
   wire signed [Z_W-1:0] head_re_seg = {{(Z_W - BEAT_W) {head_re3[BEAT_W-1]}}, head_re3};
   wire signed [Z_W-1:0] head_im_seg = {{(Z_W - BEAT_W) {head_im3[BEAT_W-1]}}, head_im3};
-  wire signed [Z_W-1:0] seg_base_re = first3 ? {Z_W{1'b0}} : seg_acc_re;
-  wire signed [Z_W-1:0] seg_base_im = first3 ? {Z_W{1'b0}} : seg_acc_im;
+  wire signed [Z_W-1:0] seg_sum_re = seg_acc_re + beat_re_seg;
+  wire signed [Z_W-1:0] seg_sum_im = seg_acc_im + beat_im_seg;
+  wire signed [Z_W-1:0] seg_end_re = seg_acc_re + head_re_seg;
+  wire signed [Z_W-1:0] seg_end_im = seg_acc_im + head_im_seg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,11 +308,14 @@ module kg_acq_chirp_front #(
         if (edge3) begin
           seg_acc_re <= beat_re_seg - head_re_seg;
           seg_acc_im <= beat_im_seg - head_im_seg;
+        end else if (seg_first3) begin
+          seg_acc_re <= beat_re_seg;
+          seg_acc_im <= beat_im_seg;
         end else begin
-          seg_acc_re <= seg_base_re + beat_re_seg;
-          seg_acc_im <= seg_base_im + beat_im_seg;
+          seg_acc_re <= seg_sum_re;
+          seg_acc_im <= seg_sum_im;
         end
-        if (first3) begin
+        if (seg_first3) begin
           seg_index <= 4'd0;
         end
       end
@@ -309,8 +323,8 @@ module kg_acq_chirp_front #(
   end
 
   always @(posedge clk) begin
-    seg_re4 <= seg_base_re + head_re_seg;
-    seg_im4 <= seg_base_im + head_im_seg;
+    seg_re4 <= seg_first3 ? head_re_seg : seg_end_re;
+    seg_im4 <= seg_first3 ? head_im_seg : seg_end_im;
     if (seg_v4 || seg_end5) begin
       for (m = 0; m <= MS_MAX; m = m + 1) begin
         if (seg_index == m[3:0]) begin
