@@ -605,7 +605,7 @@ false-alarm rate of 0.2 %.
 
 The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
 one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
-the chirp stage every job took 642,112 to 675,032 cycles, and the fine Doppler RMS error was
+the chirp stage every job took 642,130 to 675,108 cycles, and the fine Doppler RMS error was
 4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
 the same trials without the second-chance dwell, made before the chirp stage was built,
 detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
@@ -635,8 +635,9 @@ The flip test is measured on the windows of these trials by ``make acq-flip-marg
 ``make test-acq-target1-100``. It rebuilds the chirp window of each of the 99 detected
 signals from its snapshot, with the code wiped at the job's delay and one sample either
 side, and applies the model's flip test, whose flag at the job's delay matches the record in
-every trial. None of the 297 windows is flagged. The closest is trial 73 with the code wiped
-one sample late, whose lowest step lies at 0.75 of the threshold. ``make acq-flip-study``
+every trial. None of the 99 windows at the job's delay or one sample early is flagged, and
+1 of 99 one sample late is (signal_72 in the records, whose lowest step lies at 1.06 of the
+threshold and whose sum along at 1.02 of the signal condition). ``make acq-flip-study``
 applies the model to windows of its own seeds, each with a code phase drawn at random and
 its flip, if any, at boundaries 1 to 10 in turn. It fails when more than 1 in 100 windows
 without a flip at the true delay is flagged or fewer than 95 in 100 flips are found at their
