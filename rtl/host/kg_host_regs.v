@@ -137,6 +137,43 @@ module kg_host_regs (
   wire acc_write = host_acc & host_write;
   wire acc_read = host_acc & ~host_write;
 
+  // selected ring, a loop over the rings so that no select passes the last one
+  reg [BASE_W-1:0] sel_base;
+  reg [SIZE_W-1:0] sel_size;
+  reg [IDX_W-1:0] sel_wr_index;
+  reg [IDX_W-1:0] sel_rd;
+  reg sel_enable;
+  reg [1:0] sel_resp;
+  reg sel_full;
+  reg sel_stopped;
+  reg [IDX_W-1:0] sel_drops;
+  integer ring;
+
+  always @(*) begin
+    sel_base = {BASE_W{1'b0}};
+    sel_size = {SIZE_W{1'b0}};
+    sel_wr_index = {IDX_W{1'b0}};
+    sel_rd = {IDX_W{1'b0}};
+    sel_enable = 1'b0;
+    sel_resp = 2'b00;
+    sel_full = 1'b0;
+    sel_stopped = 1'b0;
+    sel_drops = {IDX_W{1'b0}};
+    for (ring = 0; ring < NRING; ring = ring + 1) begin
+      if (ring_sel == ring[1:0]) begin
+        sel_base = base_q[ring];
+        sel_size = size_q[ring];
+        sel_wr_index = wr_index[ring];
+        sel_rd = rd_q[ring];
+        sel_enable = enable_q[ring];
+        sel_resp = resp[ring];
+        sel_full = full_q[ring];
+        sel_stopped = ring_stopped[ring];
+        sel_drops = drops[ring];
+      end
+    end
+  end
+
   reg [KG_RB_DW-1:0] read_data;
   reg defined;
   reg writable;
@@ -150,30 +187,30 @@ module kg_host_regs (
     if (ring_hit) begin
       case (ring_reg)
         RING_BASE: begin
-          read_data = {base_q[ring_sel], 6'd0};
+          read_data = {sel_base, 6'd0};
           writable  = 1'b1;
         end
         RING_SIZE: begin
-          read_data = {27'd0, size_q[ring_sel]};
+          read_data = {27'd0, sel_size};
           writable  = 1'b1;
           refused   = (host_wdata[SIZE_W-1:0] > SIZE_MAX);
         end
         RING_WR_INDEX: begin
-          read_data = wr_index[ring_sel];
+          read_data = sel_wr_index;
         end
         RING_RD_INDEX: begin
-          read_data = rd_q[ring_sel];
+          read_data = sel_rd;
           writable  = 1'b1;
         end
         RING_CTRL: begin
-          read_data = {31'd0, enable_q[ring_sel]};
+          read_data = {31'd0, sel_enable};
           writable  = 1'b1;
         end
         RING_STATUS: begin
-          read_data = {28'd0, resp[ring_sel], full_q[ring_sel], ring_stopped[ring_sel]};
+          read_data = {28'd0, sel_resp, sel_full, sel_stopped};
         end
         RING_DROPS: begin
-          read_data = drops[ring_sel];
+          read_data = sel_drops;
         end
         default: begin
           defined = 1'b0;
