@@ -102,6 +102,7 @@ int main(int argc, char** argv) {
   kgm::NotchShared shared;
   const uint32_t notch_ctrl = options.notches ? (1u | (6u << 4) | (4u << 8)) : 0u;
   kgm::NotchModel notch0(notch_ctrl, shared), notch1(notch_ctrl, shared);
+  uint32_t notch_floor = 0;
   kgm::ReqSettings req_settings;
   req_settings.shift = 4;
   kgm::RequantizerModel requantizer(req_settings);
@@ -117,8 +118,7 @@ int main(int argc, char** argv) {
     unsigned word = fe.gain_word();
     uint8_t byte = quantize(options.amplitude * analog[2 * n], options.amplitude * analog[2 * n + 1], word);
     kgm::BandSample sample = fe.sample(byte);
-    sample = notch0.sample(sample);
-    sample = notch1.sample(sample, notch0.open_for_next());
+    sample = kgm::notch_cascade(notch0, notch1, notch_floor, sample);
     stream.push_back(sample);
     requantizer.code(sample);
     if (n == options.push) req_scale = requantizer.scale();
