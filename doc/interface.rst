@@ -248,8 +248,9 @@ word   bits      field
 3      31:0      coarse Doppler
 4      31:0      fine Doppler, zero unless fine Doppler valid
 5      31:0      peak, non-coherent sum scaled by 2^-exponent
-6      31:0      second peak, same scale
-7      31:0      noise floor, same scale
+6      31:0      second peak, the largest profile value away from the peak's code
+                 phase in any bin, same scale
+7      31:0      noise floor, the mean cell of the peak's bin, same scale
 8      7:0       exponent of words 5 to 7
 9      31:0      core cycles from the job's start to its result
 10     31:0      snapshot origin, band sample index bits [31:0]

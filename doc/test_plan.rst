@@ -131,6 +131,10 @@ peak can land there in any job.
      - a detection whose chirp stage flagged a flip at a boundary F with both milliseconds
        beside it searched (window offset + F at most K-1)
      - ``top-acq_flip_chirp``
+   * - acq_detected_raised_bin
+     - ``kg_acq_cover.sv``
+     - a detection in a search of two or more bins whose peak's bin sum is not the smallest
+     - ``top-target1_strong``
    * - acq_push_refused_full
      - ``kg_acq_cover.sv``
      - a host push refused because the queue is full (event QUEUE_FULL)
@@ -300,10 +304,11 @@ Top level
        ``top-notch_tones_1m``, ``top-notch_tones_200k`` (``make notch``)
      - none yet
    * - acquisition corners: fine Doppler far from the bin centre, Doppler beyond the outermost
-       bin, a flip in the chirp window and in the coarse search, a peak at the code wrap, the
-       bin refusal (R15, R22)
+       bin, a flip in the chirp window and in the coarse search, a peak at the code wrap, a tone
+       in the satellite's own bin, a satellite at 55 dB-Hz (R15, R22)
      - ``top-acq_chirp_span``, ``top-acq_window_edge``, ``top-acq_flip_chirp``,
-       ``top-acq_flip_coarse``, ``top-acq_wrap``, ``top-acq_refusal``
+       ``top-acq_flip_coarse``, ``top-acq_wrap``, ``top-acq_raised_bin``,
+       ``top-target1_strong``
      - acq_flip_in_chirp_window, acq_peak_at_wrap, acq_detected
    * - a live capture trial of target 2
      - ``top-acq_live`` (``make acq-live``)
@@ -619,9 +624,11 @@ Acquisition controller
      - ``test-acq-chirp``, ``test-acq`` (chirp_dwell, chirp_nodwell, chirp_flip),
        ``test-acq-target1``, ``target2``, ``top-acq_flip_chirp``, ``top-acq_chirp_span``
      - acq_flip_in_chirp_window
-   * - bin refusal of a peak raised by interference (R22)
-     - ``test-acq`` (tone_refused, tone_kept), ``top-acq_refusal``
-     - none yet
+   * - per-bin CFAR floor and the refusal of a bin raised by interference, strong satellites
+       that raise their own bin (R22)
+     - ``test-acq`` (tone_raised, tone_kept, tone_satellite), ``test-acq-levels``,
+       ``top-acq_raised_bin``, ``top-target1_strong``, ``make acq-tone-search``
+     - acq_detected_raised_bin
    * - soft reset abort in every phase of a job (R23)
      - ``test-acq`` (softrst cases), ``top-host_softrst_jobs``
      - acq_status_abort_soft_reset

@@ -241,46 +241,64 @@ a 28-bit value, aligned by d = 2 (s_p - s_0): u << d saturated to 2^28-1 when d 
 positive, u >> -d when it is negative. The non-coherent sum of index k is the aligned value
 at m = 0 and the sum with the aligned value for later milliseconds, saturated to 2^32-1.
 When the bin's last millisecond streams out, the final sum A of index k updates the
-profile: at bin 0 the profile cell takes (A, 0), at later bins it takes (A, b) when A is
-greater than the held value. Every final sum A is also added into the cell sum, a 54-bit
-count of all M N cells.
-
-As the last bin's sums stream out, the peak is found: the largest profile value, ties
-resolved towards the lowest code phase, with its bin. One pass over the profile in index
-order then gives:
-
-* the second peak, the largest profile value at a circular distance of at least E from the
-  peak's code phase, where E is the smallest integer with E times the code period at least
-  N (5 for a C/A code at the 4,096 rate); zero if every cell is inside;
-* the noise floor, the sum of all N profile values shifted right by n.
+profile: at bin 0 the profile cell takes A, at later bins it takes A when A is greater than
+the held value. The final sums of bin b also give its bin sum F_b, the sum of its N values of
+A, exact in 32 + n bits, and its best cell, the largest A of the bin (A_b at code phase p_b),
+ties resolved towards the lowest code phase.
 
 Result word 8 holds the exponent 2 (e_c + s_0) + 62. Words 5 to 7 times 2 to that
 exponent are the squared correlation magnitudes of the engine's unscaled transforms.
 
+Peak
+----
+
+The peak is the best cell that stands highest above the mean of its own bin. The bins are
+weighed in order as their bin sums complete. Let G_b be the smallest bin sum of bins 0 to
+b - 1. Bin b (b > 0) is left out when
+
+  F_b > G_b + 2^7 A_b,
+
+because a bin raised that far above the quietest bin without a cell to account for it holds
+interference. With p the bin held so far (bin 0 at first), bin b that is not left out
+replaces it when
+
+  A_b F_p > A_p F_b,  or F_p = 0 and F_b > 0.
+
+Both sides are exact products of up to 78 bits, so the comparison needs no division, and a
+tie keeps the lower bin. The peak (result word 5) is A_p of the bin p held after the last
+bin, at code phase p_p (word 2 bits [15:0]) and bin p (word 1 bits [31:24]). One pass over the
+profile in index order then gives the second peak (word 6 and word 2 bits [31:16]), the
+largest profile value at a circular distance of at least E from the peak's code phase, where
+E is the smallest integer with E times the code period at least N (5 for a C/A code at the
+4,096 rate), or zero if every cell is inside. The profile holds the largest value of every
+code phase over all bins, so the second peak can exceed the peak when another bin's floor
+is higher. The noise floor (word 7) is the mean cell of the peak's bin, floor(F_p / 2^n).
+
+The chosen bin is refused as interference when its sum stands that far above the smallest
+bin sum F_min of all M bins,
+
+  F_p > F_min + 2^7 A_p.
+
+A satellite's own energy raises its bin by its main lobe and the code's sidelobes, about 3
+to 5 times its peak, and the bin sums of noise alone differ by a few percent, so a
+satellite's bin stays well within the margin at every C/N0. A CW tone that the notches leave
+raises the bins that bring its lines near lines of the code's spectrum. In the target 4
+snapshots it raises most bins by a fifth to twice the quietest one, and its largest cells
+stand 6 to 9 times above their own bin's mean, so the CFAR test alone would pass them. Their
+excess is a hundred times their largest cell or more, so such bins are left out, and the
+other bins are searched in their place.
+
 Detection test
 --------------
 
-Let F_b be the bin sum of bin b, the sum of the final sums A of its N cells, exact in 46
-bits. The cell sum is the sum of all F_b. With F_min the smallest bin sum of the M bins and
-F_p the bin sum of the peak's bin, the peak's bin is refused as interference when
+The CFAR test passes when the peak's bin is not refused, F_p is not zero and
 
-  4 F_p > 5 F_min.
+  peak x 2^(n+4) >= CFAR x F_p,
 
-The CFAR test passes when the peak's bin is not refused and
-
-  peak x M x 2^(n+4) >= CFAR x cell sum,
-
-with CFAR the job's factor (word 1 bits [31:24], four fraction bits). A job whose search
-found every cell zero fails.
-
-Noise and satellite signals raise every bin alike, so the bin sums of a search lie within a
-few percent of each other. A strong CW tone leaves lines in the snapshot that the notches
-do not remove, namely the products of the 4-bit converter and the tone's residue. Such a
-line raises the bins that bring it near a line of the code's spectrum, and in those bins
-its correlation with the code varies with the code phase, so its largest cells stand well
-above the mean of the surface. The refusal keeps such a cell from being reported as a
-satellite. A satellite whose own bin is raised, or whose cells are weaker than a cell of a
-refused bin, is not detected.
+with CFAR the job's factor (word 1 bits [31:24], four fraction bits). The test compares the
+peak with CFAR times its own bin's mean, so a tone or a satellite that raises every cell of
+a bin alike raises that bin's threshold with it. A job whose search found every cell zero
+fails.
 
 Verification dwell
 ------------------
@@ -308,7 +326,7 @@ the threshold in units of the noise power.
 A job whose peak's bin is not refused and whose peak fails the CFAR test but passes it at
 three quarters of the CFAR factor,
 
-  4 x peak x M x 2^(n+4) >= 3 x CFAR x cell sum,
+  4 x peak x 2^(n+4) >= 3 x CFAR x F_p,
 
 also gets the dwell when the dwell is enabled, and then confirms only at twice the dwell
 factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR test at the

@@ -352,21 +352,21 @@ bind kg_acq_dwell kg_acq_dwell_checker #(
     .in_side(in_side)
 );
 
-// the bin refusal: the largest cell of a bin is held until the bin's sum is whole, so bin ends
-// are at least eight cycles apart, and the bin it follows is the peak's bin
+// the peak's bin: the largest cell of a bin is held until the bin's sum is whole, so bin ends
+// are at least eight cycles apart, and each bin is weighed before the next one ends
 module kg_acq_peak_checker #(
     parameter int SUM_W = 32,
     parameter int LOG2_MAX = 14
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                in_valid,
-    input logic                in_end,
-    input logic                in_last_bin,
-    input logic [   SUM_W-1:0] peak_value,
-    input logic [LOG2_MAX-1:0] peak_phase,
-    input logic [   SUM_W-1:0] cand_value,
-    input logic [LOG2_MAX-1:0] cand_index
+    input logic       clk,
+    input logic       rst_n,
+    input logic       search_start,
+    input logic       in_valid,
+    input logic       in_end,
+    input logic       in_last_bin,
+    input logic       bin_done,
+    input logic [2:0] cross_state,
+    input logic       peak_done
 );
 
   logic reset_seen_q = 1'b0;
@@ -380,17 +380,17 @@ module kg_acq_peak_checker #(
       in_valid && in_end |=> !(in_valid && in_end) [* 8])
   else $error("two bin ends within eight cycles");
 
-  // the candidate takes the last bin nine cycles after the bin's last beat
-  logic [8:0] last_end_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_end_q <= '0;
-    else last_end_q <= {last_end_q[7:0], in_valid && in_end && in_last_bin};
-  end
-
-  a_refusal_follows_peak :
+  // a bin's sums are complete only while the previous bin's decision is over
+  a_bin_after_decision :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      last_end_q[8] |-> cand_value == peak_value && cand_index == peak_phase)
-  else $error("bin of the largest cell is not the peak's bin");
+      bin_done |-> cross_state == 3'd0)
+  else $error("a bin ended while the previous one was still being weighed");
+
+  // the last bin's decision ends 61 cycles after its last beat in the large build
+  a_done_follows_last_bin :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || search_start)
+      in_valid && in_end && in_last_bin |-> ##[1:80] peak_done)
+  else $error("no peak decision within 80 cycles of the last bin");
 
 endmodule
 
@@ -400,13 +400,13 @@ bind kg_acq_peak kg_acq_peak_checker #(
 ) u_peak_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .search_start(search_start),
     .in_valid(in_valid),
     .in_end(in_end),
     .in_last_bin(in_last_bin),
-    .peak_value(peak_value),
-    .peak_phase(peak_phase),
-    .cand_value(cand_value),
-    .cand_index(cand_index)
+    .bin_done(bin_done),
+    .cross_state(cross_state),
+    .peak_done(peak_done)
 );
 
 // the chirp stage takes the engine idle, keeps it to itself and runs exactly its three

@@ -9,6 +9,7 @@ module kg_acq_cover (
     input logic [  3:0] job_last_ms,
     input logic         flip_done,
     input logic [  3:0] flip_boundary,
+    input logic         peak_quietest,
     input logic [  3:0] evt
 );
 
@@ -39,6 +40,11 @@ module kg_acq_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
     done && detected && job_bins > 8'd1 && bin == job_bins - 8'd1);
 
+  // a detection in a bin whose sum is not the smallest, such as a satellite's own raised bin
+  acq_detected_raised_bin :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done && detected && job_bins > 8'd1 && !peak_quietest);
+
   // data-bit flip inside the searched milliseconds
   acq_flip_in_search_ms :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -61,5 +67,6 @@ bind kg_acq_top kg_acq_cover u_acq_cover (
     .job_last_ms(job_last_ms),
     .flip_done(u_chirp.flip_done),
     .flip_boundary(u_chirp.boundary),
+    .peak_quietest(u_accum.u_peak.peak_sum == u_accum.u_peak.min_sum),
     .evt(evt)
 );

@@ -186,9 +186,10 @@ struct AcqSettings {
   uint32_t dwell_factor = 0x30;
 };
 
-// the bin sums of a search and whether the peak's bin was refused as interference
+// the bin sums of a search, the one of the peak's bin and whether that bin was refused
 struct SearchTrace {
   std::vector<uint64_t> bin_sums;
+  uint64_t peak_bin_sum = 0;
   bool refused = false;
 };
 

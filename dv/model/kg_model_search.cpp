@@ -45,6 +45,10 @@ Complex wipe(const std::vector<uint8_t>& snapshot, size_t index, uint32_t phase)
   return {i * table.c[t] + q * table.s[t], q * table.c[t] - i * table.s[t]};
 }
 
+// a bin whose sum exceeds the smallest by more than 2^7 times its largest cell is taken as
+// raised by interference
+constexpr unsigned kExcessShift = 7;
+
 }  // namespace
 
 uint16_t search_result_mask() { return static_cast<uint16_t>(0xFFFF & ~(1u << 9) & ~(1u << 15)); }
@@ -73,9 +77,13 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   uint32_t dstep = static_cast<uint32_t>(floor_div(static_cast<__int128>(2) * spacing * rate_word + (1 << 23), 1 << 24));
 
   std::vector<uint32_t> profile(size, 0);
-  std::vector<unsigned> profile_bin(size, 0);
-  unsigned __int128 cell_sum = 0;
   std::vector<uint64_t> bin_sum(bins, 0);
+  // the peak's bin: each bin's largest cell against its own bin sum, cross-multiplied; a bin
+  // raised well above the quietest bin so far without a cell to match is left out
+  unsigned peak = 0;
+  unsigned peak_bin = 0;
+  uint32_t peak_value = 0;
+  uint64_t quietest = 0;
   int s0 = 0;
   for (unsigned b = 0; b < bins; b++) {
     uint32_t d = d0 + b * dstep;
@@ -105,28 +113,30 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
         sum[k] = m == 0 ? u : std::min<uint64_t>(sum[k] + u, 0xFFFFFFFFull);
       }
     }
+    unsigned best = 0;
     for (unsigned k = 0; k < size; k++) {
       uint32_t a = static_cast<uint32_t>(sum[k]);
-      if (b == 0 || a > profile[k]) {
-        profile[k] = a;
-        profile_bin[k] = b;
-      }
-      cell_sum += a;
+      if (b == 0 || a > profile[k]) profile[k] = a;
       bin_sum[b] += a;
+      if (a > sum[best]) best = k;
     }
+    bool left_out = b > 0 && bin_sum[b] > quietest + (sum[best] << kExcessShift);
+    unsigned __int128 ahead = static_cast<unsigned __int128>(sum[best]) * bin_sum[peak_bin];
+    unsigned __int128 held = static_cast<unsigned __int128>(peak_value) * bin_sum[b];
+    if (b == 0 || (!left_out && ((bin_sum[peak_bin] == 0 && bin_sum[b] != 0) || ahead > held))) {
+      peak = best;
+      peak_bin = b;
+      peak_value = static_cast<uint32_t>(sum[best]);
+    }
+    if (b == 0 || bin_sum[b] < quietest) quietest = bin_sum[b];
   }
-
-  unsigned peak = 0;
-  for (unsigned k = 1; k < size; k++)
-    if (profile[k] > profile[peak]) peak = k;
+  bool refused = bin_sum[peak_bin] > quietest + (static_cast<uint64_t>(peak_value) << kExcessShift);
   unsigned period = desc.period();
   unsigned exclusion = (size + period - 1) / period;
   unsigned second = 0;
   uint32_t second_value = 0;
   bool second_found = false;
-  uint64_t floor_sum = 0;
   for (unsigned k = 0; k < size; k++) {
-    floor_sum += profile[k];
     unsigned distance = k > peak ? k - peak : peak - k;
     distance = std::min(distance, size - distance);
     if (distance >= exclusion && (!second_found || profile[k] > second_value)) {
@@ -137,30 +147,28 @@ Record search_result(const Job& job, const CodeDescriptor& desc, const std::vect
   }
 
   Record record = early_result(job, KG_RES_DONE);
-  unsigned peak_bin = profile_bin[peak];
   record[1] |= peak_bin << 24;
   record[2] = peak | (second << 16);
   record[3] = static_cast<uint32_t>((2 * static_cast<int64_t>(job.centre()) +
                                      (2 * static_cast<int64_t>(peak_bin) - bins + 1) * spacing) * 128);
-  record[5] = profile[peak];
+  record[5] = peak_value;
   record[6] = second_found ? second_value : 0;
-  record[7] = static_cast<uint32_t>(floor_sum >> n);
+  record[7] = static_cast<uint32_t>(bin_sum[peak_bin] >> n);
   record[8] = static_cast<uint32_t>(2 * (static_cast<int>(e_c) + s0) + 62) & 0xFF;
 
-  // a peak in a bin raised well above the quietest one is taken as interference
-  uint64_t quietest = *std::min_element(bin_sum.begin(), bin_sum.end());
-  bool refused = 4 * static_cast<unsigned __int128>(bin_sum[peak_bin]) > 5 * static_cast<unsigned __int128>(quietest);
   if (trace) {
     trace->bin_sums = bin_sum;
+    trace->peak_bin_sum = bin_sum[peak_bin];
     trace->refused = refused;
   }
 
-  bool any = cell_sum != 0;
-  unsigned __int128 left = static_cast<unsigned __int128>(profile[peak]) * bins << (n + 4);
-  unsigned __int128 right = static_cast<unsigned __int128>(job.cfar()) * cell_sum;
-  bool cfar = any && !refused && left >= right;
+  // the CFAR threshold of the peak's own bin
+  bool any = bin_sum[peak_bin] != 0 && !refused;
+  unsigned __int128 left = static_cast<unsigned __int128>(peak_value) << (n + 4);
+  unsigned __int128 right = static_cast<unsigned __int128>(job.cfar()) * bin_sum[peak_bin];
+  bool cfar = any && left >= right;
   // a peak that passes at three quarters of the factor gets a dwell at twice its factor
-  bool second_chance = any && !refused && !cfar && 4 * left >= 3 * right;
+  bool second_chance = any && !cfar && 4 * left >= 3 * right;
 
   // verification dwell at the peak's bin and three lags
   bool dwell_ran = (cfar || second_chance) && job.dwell();

@@ -36,16 +36,24 @@ $(DV_ACQ_CASES)/wrap-after.bin: dv/gen/kg_gen.py
 	$(DV_ACQ_SNAPSHOT) --seed 38 --sat prn=1,cn0=45,doppler=-1700,delay=0.3
 
 # satellite 1 at 45 dB-Hz with a tone 3 dB over the noise at 1 kHz, on a line of the code's
-# spectrum, and the same satellite alone
-$(DV_ACQ_CASES)/refusal-tone.bin: dv/gen/kg_gen.py
+# spectrum in the satellite's bin, and the same satellite alone
+$(DV_ACQ_CASES)/raised-tone.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed 62 --sat prn=1,cn0=45,doppler=0,delay=1000 --cw freq=1000,db=3
-$(DV_ACQ_CASES)/refusal-clean.bin: dv/gen/kg_gen.py
+$(DV_ACQ_CASES)/raised-clean.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
 	$(DV_GEN) snapshot --out $@ --rate 4096 --ms 6 --seed 62 --sat prn=1,cn0=45,doppler=0,delay=1000
 
-DV_ARGS_acq_refusal = --snapshot $(DV_ACQ_CASES)/refusal-tone.bin --snapshot-b $(DV_ACQ_CASES)/refusal-clean.bin
-DV_DEPS_acq_refusal = $(DV_ACQ_CASES)/refusal-tone.bin $(DV_ACQ_CASES)/refusal-clean.bin
+DV_ARGS_acq_raised_bin = --snapshot $(DV_ACQ_CASES)/raised-tone.bin --snapshot-b $(DV_ACQ_CASES)/raised-clean.bin
+DV_DEPS_acq_raised_bin = $(DV_ACQ_CASES)/raised-tone.bin $(DV_ACQ_CASES)/raised-clean.bin
+
+# the target 1 job on satellite 1 at 55 dB-Hz, which raises its own bin's sum by about a quarter
+$(DV_ACQ_CASES)/t1-strong.bin: dv/gen/kg_gen.py
+	@mkdir -p $(dir $@)
+	$(DV_ACQ_SNAPSHOT) --seed 63 --sat prn=1,cn0=55,doppler=3200,delay=1000
+
+DV_ARGS_target1_strong = --snapshot $(DV_ACQ_CASES)/t1-strong.bin
+DV_DEPS_target1_strong = $(DV_ACQ_CASES)/t1-strong.bin
 
 DV_ARGS_acq_chirp_span = --snapshot $(DV_ACQ_CASES)/span-high.bin --snapshot-b $(DV_ACQ_CASES)/span-low.bin
 DV_DEPS_acq_chirp_span = $(DV_ACQ_CASES)/span-high.bin $(DV_ACQ_CASES)/span-low.bin
@@ -58,7 +66,8 @@ DV_DEPS_acq_flip_coarse = $(DV_ACQ_CASES)/flip-coarse.bin
 DV_ARGS_acq_wrap = --snapshot $(DV_ACQ_CASES)/wrap-before.bin --snapshot-b $(DV_ACQ_CASES)/wrap-after.bin
 DV_DEPS_acq_wrap = $(DV_ACQ_CASES)/wrap-before.bin $(DV_ACQ_CASES)/wrap-after.bin
 
-DV_ACQ_NAMES := acq_chirp_span acq_window_edge acq_flip_chirp acq_flip_coarse acq_wrap acq_refusal
+DV_ACQ_NAMES := acq_chirp_span acq_window_edge acq_flip_chirp acq_flip_coarse acq_wrap acq_raised_bin \
+  target1_strong
 DV_ACQ_TARGETS := $(foreach t,$(DV_ACQ_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),top-$(t)-$(s)-$(b)-$(DV_SEED))))
 
 $(foreach t,$(DV_ACQ_NAMES),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\

@@ -131,12 +131,13 @@ KG_TEST(acq_flip_coarse) { run_corner(bench, "acq_flip_coarse", {{77, 263, false
 // a peak across the circular code-phase wrap with the chirp stage on
 KG_TEST(acq_wrap) { run_corner(bench, "acq_wrap", {{77, 263, false}}); }
 
-// The bin refusal of the detection test: a load job of five bins 500 Hz apart on the snapshot
-// of --snapshot, satellite 1 at 45 dB-Hz with a CW tone 3 dB over the noise on a line of its
-// code's spectrum, and on --snapshot-b, the same satellite without the tone. The result is
-// compared with the model word by word; the model must refuse the peak's bin of the first and
-// keep that of the second, and the second must be detected at the true code phase.
-KG_TEST(acq_refusal) {
+// The per-bin CFAR floor: a load job of five bins 500 Hz apart on the snapshot of --snapshot,
+// satellite 1 at 45 dB-Hz with a CW tone 3 dB over the noise on a line of its code's spectrum
+// in the satellite's own bin, and on --snapshot-b, the same satellite without the tone. The
+// result is compared with the model word by word. The tone must raise the satellite's bin by
+// more than a quarter over the quietest bin, and both snapshots must be detected at the true
+// code phase.
+KG_TEST(acq_raised_bin) {
   const char* options[2] = {"--snapshot", "--snapshot-b"};
   bench.power_on();
   bench.mem.set_latency(2, 30);
@@ -166,20 +167,19 @@ KG_TEST(acq_refusal) {
     kgm::SearchTrace trace;
     kgm::Record expected = kgm::search_result(job, desc, {}, snapshot, settings, &trace);
     kgt::expect_record(bench, record, expected, kgm::search_result_mask(), path.c_str());
-    std::printf("acq_refusal: %s: word 0 0x%08x, bin %u, code phase %u, word 14 0x%08x, model refused %d, bin sums",
-                path.c_str(), record[0], record[1] >> 24, record[2] & 0xFFFF, record[14], trace.refused ? 1 : 0);
+    uint64_t quietest = *std::min_element(trace.bin_sums.begin(), trace.bin_sums.end());
+    std::printf("acq_raised_bin: %s: word 0 0x%08x, bin %u, code phase %u, word 14 0x%08x, bin sums",
+                path.c_str(), record[0], record[1] >> 24, record[2] & 0xFFFF, record[14]);
     for (uint64_t sum : trace.bin_sums) std::printf(" %llu", static_cast<unsigned long long>(sum));
     std::printf("\n");
     if (n == 0) {
-      bench.checks.expect(trace.refused, "the model refuses the peak's bin with the tone");
-      bench.checks.expect(!(record[0] & (1u << 19)) && !(record[14] & (3u << 16)),
-                          "a refused peak fails the CFAR test and gets no dwell: words 0x%08x and 0x%08x", record[0],
-                          record[14]);
-    } else {
-      bench.checks.expect(!trace.refused, "the model keeps the peak's bin without the tone");
-      bench.checks.expect((record[0] & (1u << 19)) && (record[2] & 0xFFFF) == 1000,
-                          "detected at code phase 1000 without the tone: word 0 0x%08x, word 2 0x%08x", record[0],
-                          record[2]);
+      bench.checks.expect(4 * trace.peak_bin_sum > 5 * quietest,
+                          "the tone raises the peak's bin by more than a quarter: %llu against %llu",
+                          static_cast<unsigned long long>(trace.peak_bin_sum),
+                          static_cast<unsigned long long>(quietest));
     }
+    bench.checks.expect((record[0] & (1u << 19)) && (record[2] & 0xFFFF) == 1000 && (record[1] >> 24) == 2,
+                        "%s: detected at code phase 1000 in bin 2: word 0 0x%08x, word 1 0x%08x, word 2 0x%08x",
+                        path.c_str(), record[0], record[1], record[2]);
   }
 }

@@ -16,14 +16,12 @@ double truth_number(const std::string& json_path, const char* key) {
   return std::strtod(text.c_str() + text.find(':', at) + 1, nullptr);
 }
 
-}  // namespace
-
 // One trial of the worked case: 77 bins of 263 Hz (20 kHz), four non-coherent milliseconds,
 // CFAR factor 6.0, the dwell at its reset factor and the chirp stage, on a 16 ms snapshot
 // loaded by DMA. A noise-only trial searches for satellite 1 in noise alone. The result is
 // checked against the model word by word, the chirp stage's word 4 and flags included, and
 // against the truth; the summaries of make target1 and make target2 count the trials.
-KG_TEST(target1) {
+void run_trial(kg::Bench& bench, const char* name) {
   std::string path = kgt::option("--snapshot");
   std::vector<uint8_t> snapshot = kgt::read_file(path);
   bool noise_only = kgt::option("--noise-only") == "1";
@@ -70,10 +68,10 @@ KG_TEST(target1) {
   unsigned phase = record[2] & 0xFFFF;
   double error = noise_only ? 0.0 : std::fabs(phase - delay);
   error = std::fmin(error, 4096.0 - error);
-  std::printf("target1: %s, detected %d, code phase %u, truth %.1f, error %.1f, coarse Doppler %.1f Hz, "
+  std::printf("%s: %s, detected %d, code phase %u, truth %.1f, error %.1f, coarse Doppler %.1f Hz, "
               "CFAR %d, dwell %d, %u cycles, other failures %d, fine Doppler valid %d, flip %d, "
               "fine Doppler %.3f Hz, truth Doppler %.1f Hz, model fine Doppler %.3f Hz\n",
-              noise_only ? "noise" : "signal", detected ? 1 : 0, phase, noise_only ? -1.0 : delay, error,
+              name, noise_only ? "noise" : "signal", detected ? 1 : 0, phase, noise_only ? -1.0 : delay, error,
               static_cast<int32_t>(record[3]) / 256.0, (record[14] >> 16) & 1, (record[0] >> 20) & 1, record[9],
               bench.checks.failed, fine_valid ? 1 : 0, flip ? 1 : 0, fine, doppler,
               static_cast<int32_t>(expected[4]) / 256.0);
@@ -89,3 +87,10 @@ KG_TEST(target1) {
   bench.checks.expect(detected, "detected");
   bench.checks.expect(error <= 1.0, "code phase within one sample: %u against %.1f", phase, delay);
 }
+
+}  // namespace
+
+KG_TEST(target1) { run_trial(bench, "target1"); }
+
+// the same job on a snapshot of a stronger satellite, whose own energy raises its bin's sum
+KG_TEST(target1_strong) { run_trial(bench, "target1_strong"); }

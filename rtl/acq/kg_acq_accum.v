@@ -30,7 +30,7 @@ module kg_acq_accum (
     second_value,
     second_phase,
     floor_value,
-    cell_sum,
+    peak_sum,
     peak_refused
 );
 
@@ -46,8 +46,7 @@ module kg_acq_accum (
   localparam integer TAG_W = 16;
   localparam integer SUM_W = 32;
   localparam integer MAG_W = 28;
-  localparam integer PROF_W = SUM_W + 8;
-  localparam integer CELL_W = 54;
+  localparam integer BIN_W = SUM_W + LOG2_MAX;
   localparam integer TAGS = 8;
   localparam [1:0] KIND_CODE = 2'd0;
   localparam [1:0] KIND_FWD = 2'd1;
@@ -84,7 +83,7 @@ module kg_acq_accum (
   output wire [SUM_W-1:0] second_value;
   output wire [LOG2_MAX-1:0] second_phase;
   output wire [SUM_W-1:0] floor_value;
-  output wire [CELL_W-1:0] cell_sum;
+  output wire [BIN_W-1:0] peak_sum;
   output wire peak_refused;
 
   integer l;
@@ -126,7 +125,6 @@ module kg_acq_accum (
   reg last1;
   reg [1:0] kind1;
   reg [1:0] slot1;
-  reg [7:0] bin1;
   reg first_ms1;
   reg last_ms1;
   reg first_bin1;
@@ -152,7 +150,6 @@ module kg_acq_accum (
   always @(posedge clk) begin
     kind1 <= tag_head[15:14];
     slot1 <= tag_head[13:12];
-    bin1 <= tag_head[11:4];
     first_ms1 <= tag_head[3];
     last_ms1 <= tag_head[2];
     first_bin1 <= tag_head[1];
@@ -161,6 +158,9 @@ module kg_acq_accum (
     index1 <= fft_out_index;
     exp1 <= fft_out_exp;
   end
+
+  // the tag's bin field is for the feed's bookkeeping only
+  wire unused_tag_bin = &{1'b0, tag_head[11:4], 1'b0};
 
   // exponents
   always @(posedge clk or negedge rst_n) begin
@@ -193,7 +193,6 @@ module kg_acq_accum (
   reg last2;
   reg [1:0] kind2;
   reg [1:0] slot2;
-  reg [7:0] bin2;
   reg first_ms2;
   reg last_ms2;
   reg first_bin2;
@@ -246,7 +245,6 @@ module kg_acq_accum (
   always @(posedge clk) begin
     kind2 <= kind1;
     slot2 <= slot1;
-    bin2 <= bin1;
     first_ms2 <= first_ms1;
     last_ms2 <= last_ms1;
     first_bin2 <= first_bin1;
@@ -327,7 +325,6 @@ module kg_acq_accum (
   reg [9:3] last_ms_q;
   reg [9:3] first_bin_q;
   reg [9:3] last_bin_q;
-  reg [7:0] bin_q[3:9];
   reg [LOG2_MAX-1:0] index_q[3:10][0:LANES-1];
   reg signed [PART_W-1:0] re_high3[0:LANES-1];
   reg signed [PART_W-1:0] re_low3[0:LANES-1];
@@ -374,10 +371,6 @@ module kg_acq_accum (
     last_ms_q <= {last_ms_q[8:3], last_ms2};
     first_bin_q <= {first_bin_q[8:3], first_bin2};
     last_bin_q <= {last_bin_q[8:3], last_bin2};
-    bin_q[3] <= bin2;
-    for (l = 4; l <= 9; l = l + 1) begin
-      bin_q[l] <= bin_q[l-1];
-    end
     shift_q[3] <= {1'b0, pexp2, 1'b0} - {1'b0, pair_exp, 1'b0};
     shift_q[4] <= shift_q[3];
     shift_q[5] <= shift_q[4];
@@ -476,18 +469,14 @@ module kg_acq_accum (
   wire [LANES*LOG2_MAX-1:0] pass_index;
   wire [LANES*LOG2_MAX-1:0] prof_rd_index;
   wire [LANES*LOG2_MAX-1:0] prof_wr_index;
-  wire [LANES*PROF_W-1:0] prof_wr_data;
-  wire [LANES*PROF_W-1:0] prof_rd_data;
+  wire [LANES*SUM_W-1:0] prof_wr_data;
+  wire [LANES*SUM_W-1:0] prof_rd_data;
   reg v10;
   reg last_bin10;
   reg [SUM_W-1:0] prof_value10[0:LANES-1];
-  reg [7:0] prof_bin10[0:LANES-1];
   reg [SUM_W-1:0] final10[0:LANES-1];
   wire [SUM_W-1:0] old_value_w[0:LANES-1];
-  wire [7:0] old_bin_w[0:LANES-1];
   wire [LANES*SUM_W-1:0] peak_final;
-  wire [LANES*SUM_W-1:0] peak_value_in;
-  wire [LANES*8-1:0] peak_bin_in;
   wire [LANES*LOG2_MAX-1:0] peak_index_in;
 
   generate
@@ -495,18 +484,15 @@ module kg_acq_accum (
       assign prof_rd_index[g*LOG2_MAX+:LOG2_MAX] =
           pass_run ? pass_index[g*LOG2_MAX+:LOG2_MAX] : index_q[6][g];
       assign prof_wr_index[g*LOG2_MAX+:LOG2_MAX] = index_q[10][g];
-      assign prof_wr_data[g*PROF_W+:PROF_W] = {prof_bin10[g], prof_value10[g]};
-      assign old_value_w[g] = prof_rd_data[g*PROF_W+:SUM_W];
-      assign old_bin_w[g] = prof_rd_data[g*PROF_W+SUM_W+:8];
+      assign prof_wr_data[g*SUM_W+:SUM_W] = prof_value10[g];
+      assign old_value_w[g] = prof_rd_data[g*SUM_W+:SUM_W];
       assign peak_final[g*SUM_W+:SUM_W] = final10[g];
-      assign peak_value_in[g*SUM_W+:SUM_W] = prof_value10[g];
-      assign peak_bin_in[g*8+:8] = prof_bin10[g];
       assign peak_index_in[g*LOG2_MAX+:LOG2_MAX] = index_q[10][g];
     end
   endgenerate
 
   kg_acq_bank #(
-      .WIDTH(PROF_W),
+      .WIDTH(SUM_W),
       .LOG2_MAX(LOG2_MAX)
   ) u_profile (
       .clk(clk),
@@ -535,15 +521,15 @@ module kg_acq_accum (
       final10[l] <= sum9[l];
       if (first_bin_q[9] || (sum9[l] > old_value_w[l])) begin
         prof_value10[l] <= sum9[l];
-        prof_bin10[l]   <= bin_q[9];
       end else begin
         prof_value10[l] <= old_value_w[l];
-        prof_bin10[l]   <= old_bin_w[l];
       end
     end
   end
 
-  // peak and cell sum of the final profile
+  // the peak against each bin's own sum
+  wire peak_done;
+
   kg_acq_peak #(
       .LOG2_MAX(LOG2_MAX)
   ) u_peak (
@@ -554,28 +540,29 @@ module kg_acq_accum (
       .in_last_bin(last_bin10),
       .in_end(last_q[10]),
       .in_final(peak_final),
-      .in_value(peak_value_in),
-      .in_bin(peak_bin_in),
       .in_index(peak_index_in),
       .peak_value(peak_value),
       .peak_phase(peak_phase),
       .peak_bin(peak_bin),
-      .cell_sum(cell_sum),
-      .peak_refused(peak_refused)
+      .peak_sum(peak_sum),
+      .peak_refused(peak_refused),
+      .peak_done(peak_done)
   );
 
-  // end of the search once the last beat has left the peak stage and the cell sum; the bin
-  // refusal settles a cycle later, long before the profile pass ends
-  localparam integer DONE_DELAY = 10;
-  reg [DONE_DELAY-1:0] done_q;
+  // the noise floor is the mean cell of the peak's bin
+  wire [BIN_W-1:0] floor_shift = size ? (peak_sum >> 14) : (peak_sum >> 12);
 
+  assign floor_value = floor_shift[SUM_W-1:0];
+
+  // the shifted sum never reaches past 32 bits
+  wire unused_floor_bits = &{1'b0, floor_shift[BIN_W-1:SUM_W], 1'b0};
+
+  // the search ends once the last bin has been weighed against the held peak
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q <= {DONE_DELAY{1'b0}};
       search_done <= 1'b0;
     end else begin
-      done_q <= {done_q[DONE_DELAY-2:0], last_q[10] && v10 && last_bin10};
-      search_done <= done_q[DONE_DELAY-1];
+      search_done <= peak_done;
     end
   end
 
@@ -602,8 +589,7 @@ module kg_acq_accum (
       .rd_value(pass_value),
       .done(pass_done),
       .second_value(second_value),
-      .second_phase(second_phase),
-      .floor_value(floor_value)
+      .second_phase(second_phase)
   );
 
 endmodule

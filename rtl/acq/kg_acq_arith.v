@@ -13,7 +13,7 @@ module kg_acq_arith (
     peak_value,
     peak_phase,
     peak_bin,
-    cell_sum,
+    peak_sum,
     dwell_factor,
     dwell_power,
     dwell_energy,
@@ -33,7 +33,7 @@ module kg_acq_arith (
   parameter integer LOG2_MAX = 14;
 
   localparam integer SUM_W = 32;
-  localparam integer CELL_W = 54;
+  localparam integer BIN_W = SUM_W + LOG2_MAX;
   localparam integer HALF_W = 16;
   localparam [63:0] CARR_SCALE = 64'd6878665;
   localparam [63:0] RATE_SCALE_4K = 64'd8796093022;
@@ -56,7 +56,6 @@ module kg_acq_arith (
   localparam [3:0] OP_D0 = 4'd2;
   localparam [3:0] OP_DSTEP = 4'd3;
   localparam [3:0] OP_EXCL = 4'd4;
-  localparam [3:0] OP_LHS = 4'd5;
   localparam [3:0] OP_RHS = 4'd6;
   localparam [3:0] OP_F2PEAK = 4'd7;
   localparam [3:0] OP_DWPHASE = 4'd8;
@@ -78,7 +77,7 @@ module kg_acq_arith (
   input wire [SUM_W-1:0] peak_value;
   input wire [LOG2_MAX-1:0] peak_phase;
   input wire [7:0] peak_bin;
-  input wire [CELL_W-1:0] cell_sum;
+  input wire [BIN_W-1:0] peak_sum;
   input wire [7:0] dwell_factor;
   input wire [31:0] dwell_power;
   input wire [31:0] dwell_energy;
@@ -185,17 +184,13 @@ module kg_acq_arith (
         mul_c = ROUND_24;
       end
       OP_EXCL: div_dividend = {{(63 - LOG2_MAX) {1'b0}}, cells} + {48'd0, band_period} - 64'd1;
-      OP_LHS: begin
-        mul_a = {24'd0, bin_count};
-        mul_b = {32'd0, peak_value};
-      end
       OP_RHS: begin
         mul_a = {24'd0, cfar_factor};
-        mul_b = {{(64 - CELL_W) {1'b0}}, cell_sum};
+        mul_b = {{(64 - BIN_W) {1'b0}}, peak_sum};
       end
       OP_RHS_LOW: begin
         mul_a = {22'd0, cfar_factor, 1'b0} + {24'd0, cfar_factor};
-        mul_b = {{(64 - CELL_W) {1'b0}}, cell_sum};
+        mul_b = {{(64 - BIN_W) {1'b0}}, peak_sum};
       end
       OP_F2PEAK: begin
         mul_a = {23'd0, peak_bin, 1'b1} - {24'd0, bin_count};
@@ -254,9 +249,13 @@ module kg_acq_arith (
         ST_IDLE: begin
           if (start) begin
             state <= ST_OP;
+            if (task_id == TASK_CFAR) begin
+              lhs <= {32'd0, peak_value} << (log2_cells + 5'd4);
+              lhs_low <= {32'd0, peak_value} << (log2_cells + 5'd6);
+            end
             case (task_id)
               TASK_SETUP: op <= OP_CAPF;
-              TASK_CFAR: op <= OP_LHS;
+              TASK_CFAR: op <= OP_RHS;
               TASK_DWELL: op <= OP_DWPHASE;
               TASK_CONFIRM: op <= OP_DWRHS;
               default: op <= OP_DWRHS;
@@ -295,11 +294,6 @@ module kg_acq_arith (
                 exclusion <= quotient[15:0];
                 done <= 1'b1;
                 state <= ST_IDLE;
-              end
-              OP_LHS: begin
-                lhs <= product_u[63:0] << (log2_cells + 5'd4);
-                lhs_low <= product_u[63:0] << (log2_cells + 5'd6);
-                op <= OP_RHS;
               end
               OP_RHS: begin
                 rhs <= product_u[63:0];

@@ -71,7 +71,7 @@ module kg_acq_ctrl (
     second_value,
     second_phase,
     floor_value,
-    cell_sum,
+    peak_sum,
     peak_refused,
     dwell_power,
     dwell_best,
@@ -106,7 +106,7 @@ module kg_acq_ctrl (
 
   localparam integer LOG2_MAX = FFT_LOG2_MAX;
   localparam integer SUM_W = 32;
-  localparam integer CELL_W = 54;
+  localparam integer BIN_W = SUM_W + LOG2_MAX;
 
   input wire clk;
   input wire rst_n;
@@ -180,7 +180,7 @@ module kg_acq_ctrl (
   input wire [SUM_W-1:0] second_value;
   input wire [LOG2_MAX-1:0] second_phase;
   input wire [SUM_W-1:0] floor_value;
-  input wire [CELL_W-1:0] cell_sum;
+  input wire [BIN_W-1:0] peak_sum;
   input wire peak_refused;
   input wire [31:0] dwell_power;
   input wire [1:0] dwell_best;
@@ -458,7 +458,7 @@ module kg_acq_ctrl (
       .peak_value(peak_value),
       .peak_phase(peak_phase),
       .peak_bin(peak_bin),
-      .cell_sum(cell_sum),
+      .peak_sum(peak_sum),
       .dwell_factor(dwell_factor),
       .dwell_power(dwell_power),
       .dwell_energy(dwell_energy),

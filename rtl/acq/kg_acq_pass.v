@@ -12,15 +12,12 @@ module kg_acq_pass #(
     input  wire [      4*32-1:0] rd_value,
     output reg                   done,
     output reg  [          31:0] second_value,
-    output reg  [  LOG2_MAX-1:0] second_phase,
-    output wire [          31:0] floor_value
+    output reg  [  LOG2_MAX-1:0] second_phase
 );
 
   localparam integer LANES = 4;
   localparam integer SUM_W = 32;
-  localparam integer FLOOR_W = SUM_W + 14;
   localparam integer BEAT_W = 12;
-  localparam integer LOW_W = 16;
 
   integer l;
   reg [BEAT_W-1:0] pass_beat;
@@ -50,8 +47,7 @@ module kg_acq_pass #(
     end
   endfunction
 
-  // second peak outside the chip around the peak, and the floor; the profile answers in three
-  // cycles
+  // second peak outside the chip around the peak; the profile answers in three cycles
   localparam integer PASS_DEPTH = 11;
   reg [7:1] pass_v;
   reg [PASS_DEPTH:1] pass_last;
@@ -73,14 +69,6 @@ module kg_acq_pass #(
   reg [LOG2_MAX-1:0] sidx7;
   reg sout7;
   reg second_seen;
-  wire floor_v;
-  wire [SUM_W+1:0] floor_beat;
-  wire [4*SUM_W-1:0] floor_in4;
-  reg [LOW_W-1:0] floor_lo;
-  reg floor_carry_lo;
-  reg [SUM_W-LOW_W-1:0] floor_mid;
-  reg floor_carry_mid;
-  reg [FLOOR_W-33:0] floor_hi;
   wire [BEAT_W-1:0] pass_last_beat;
 
   assign mask = size ? {LOG2_MAX{1'b1}} : {{(LOG2_MAX - 12) {1'b0}}, 12'hFFF};
@@ -170,38 +158,15 @@ module kg_acq_pass #(
     end
   end
 
-  assign floor_in4 = {pval4[3], pval4[2], pval4[1], pval4[0]};
-
-  kg_acq_sum4 #(
-      .WIDTH(SUM_W)
-  ) u_floor_beat (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(pass_v[4]),
-      .in_value(floor_in4),
-      .out_valid(floor_v),
-      .out_sum(floor_beat)
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      second_seen <= 1'b0;
+      second_seen  <= 1'b0;
       second_value <= {SUM_W{1'b0}};
       second_phase <= {LOG2_MAX{1'b0}};
-      floor_lo <= {LOW_W{1'b0}};
-      floor_carry_lo <= 1'b0;
-      floor_mid <= {(SUM_W - LOW_W) {1'b0}};
-      floor_carry_mid <= 1'b0;
-      floor_hi <= {(FLOOR_W - 32) {1'b0}};
     end else if (start) begin
-      second_seen <= 1'b0;
+      second_seen  <= 1'b0;
       second_value <= {SUM_W{1'b0}};
       second_phase <= {LOG2_MAX{1'b0}};
-      floor_lo <= {LOW_W{1'b0}};
-      floor_carry_lo <= 1'b0;
-      floor_mid <= {(SUM_W - LOW_W) {1'b0}};
-      floor_carry_mid <= 1'b0;
-      floor_hi <= {(FLOOR_W - 32) {1'b0}};
     end else begin
       if (pass_v[7] && better_out(
               sout7, sval7, sidx7, second_seen, second_value, second_phase
@@ -210,24 +175,7 @@ module kg_acq_pass #(
         second_value <= sval7;
         second_phase <= sidx7;
       end
-      if (floor_v) begin
-        {floor_carry_lo, floor_lo} <= {1'b0, floor_lo} + {1'b0, floor_beat[LOW_W-1:0]};
-      end else begin
-        floor_carry_lo <= 1'b0;
-      end
-      {floor_carry_mid, floor_mid} <= {1'b0, floor_mid} +
-          {1'b0, (floor_v ? floor_beat[SUM_W-1:LOW_W] : {(SUM_W - LOW_W) {1'b0}})} +
-          {{(SUM_W - LOW_W) {1'b0}}, floor_carry_lo};
-      floor_hi <= floor_hi + {{(FLOOR_W - 34) {1'b0}}, (floor_v ? floor_beat[SUM_W+1:SUM_W] : 2'd0)} +
-          {{(FLOOR_W - 33) {1'b0}}, floor_carry_mid};
     end
   end
-
-  wire [FLOOR_W-1:0] floor_total = {floor_hi, floor_mid, floor_lo};
-
-  assign floor_value = size ? floor_total[14+:SUM_W] : floor_total[12+:SUM_W];
-
-  // the low bits only ever fall below the 1/N scale of the floor
-  wire unused_floor_bits = &{1'b0, floor_total[11:0]};
 
 endmodule

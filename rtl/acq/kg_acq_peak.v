@@ -8,76 +8,37 @@ module kg_acq_peak #(
     input  wire                  in_last_bin,
     input  wire                  in_end,
     input  wire [      4*32-1:0] in_final,
-    input  wire [      4*32-1:0] in_value,
-    input  wire [       4*8-1:0] in_bin,
     input  wire [4*LOG2_MAX-1:0] in_index,
     output reg  [          31:0] peak_value,
     output reg  [  LOG2_MAX-1:0] peak_phase,
     output reg  [           7:0] peak_bin,
-    output wire [          53:0] cell_sum,
-    output reg                   peak_refused
+    output reg  [ LOG2_MAX+31:0] peak_sum,
+    output reg                   peak_refused,
+    output reg                   peak_done
 );
 
   localparam integer LANES = 4;
   localparam integer SUM_W = 32;
-  localparam integer CELL_W = 54;
-
-  integer l;
-  integer j;
-
-  // cell sum over every final non-coherent sum. The add is split at bits 16 and 32, and each
-  // carry enters the next part a cycle later, so the sum settles three cycles after the last beat.
   localparam integer LOW_W = 16;
 
-  wire cell_valid;
-  wire [SUM_W+1:0] cell_beat;
-  reg [LOW_W-1:0] cell_lo;
-  reg cell_carry_lo;
-  reg [SUM_W-LOW_W-1:0] cell_mid;
-  reg cell_carry_mid;
-  reg [CELL_W-33:0] cell_hi;
+  integer j;
+
+  // four final sums of a beat
+  wire beat_valid;
+  wire [SUM_W+1:0] beat_sum;
 
   kg_acq_sum4 #(
       .WIDTH(SUM_W)
-  ) u_cell_beat (
+  ) u_beat_sum (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
       .in_value(in_final),
-      .out_valid(cell_valid),
-      .out_sum(cell_beat)
+      .out_valid(beat_valid),
+      .out_sum(beat_sum)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cell_lo <= {LOW_W{1'b0}};
-      cell_carry_lo <= 1'b0;
-      cell_mid <= {(SUM_W - LOW_W) {1'b0}};
-      cell_carry_mid <= 1'b0;
-      cell_hi <= {(CELL_W - 32) {1'b0}};
-    end else if (search_start) begin
-      cell_lo <= {LOW_W{1'b0}};
-      cell_carry_lo <= 1'b0;
-      cell_mid <= {(SUM_W - LOW_W) {1'b0}};
-      cell_carry_mid <= 1'b0;
-      cell_hi <= {(CELL_W - 32) {1'b0}};
-    end else begin
-      if (cell_valid) begin
-        {cell_carry_lo, cell_lo} <= {1'b0, cell_lo} + {1'b0, cell_beat[LOW_W-1:0]};
-      end else begin
-        cell_carry_lo <= 1'b0;
-      end
-      {cell_carry_mid, cell_mid} <= {1'b0, cell_mid} +
-          {1'b0, (cell_valid ? cell_beat[SUM_W-1:LOW_W] : {(SUM_W - LOW_W) {1'b0}})} +
-          {{(SUM_W - LOW_W) {1'b0}}, cell_carry_lo};
-      cell_hi <= cell_hi + {{(CELL_W - 34) {1'b0}}, (cell_valid ? cell_beat[SUM_W+1:SUM_W] : 2'd0)} +
-          {{(CELL_W - 33) {1'b0}}, cell_carry_mid};
-    end
-  end
-
-  assign cell_sum = {cell_hi, cell_mid, cell_lo};
-
-  // peak of the final profile, ties to the lowest code phase
+  // ties to the lowest code phase
   function better;
     input [SUM_W-1:0] value_a;
     input [LOG2_MAX-1:0] index_a;
@@ -88,82 +49,20 @@ module kg_acq_peak #(
     end
   endfunction
 
-  wire [SUM_W-1:0] value_w[0:LANES-1];
   wire [LOG2_MAX-1:0] index_w[0:LANES-1];
-  wire [7:0] bin_w[0:LANES-1];
   wire [SUM_W-1:0] final_w[0:LANES-1];
-  reg peak_v1;
-  reg peak_v2;
-  reg [SUM_W-1:0] pk_value1[0:1];
-  reg [LOG2_MAX-1:0] pk_index1[0:1];
-  reg [7:0] pk_bin1[0:1];
-  reg [SUM_W-1:0] pk_value2;
-  reg [LOG2_MAX-1:0] pk_index2;
-  reg [7:0] pk_bin2;
-  reg peak_seen;
 
   genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      assign value_w[g] = in_value[g*SUM_W+:SUM_W];
       assign index_w[g] = in_index[g*LOG2_MAX+:LOG2_MAX];
-      assign bin_w[g]   = in_bin[g*8+:8];
       assign final_w[g] = in_final[g*SUM_W+:SUM_W];
     end
   endgenerate
 
-  always @(posedge clk) begin
-    for (l = 0; l < 2; l = l + 1) begin
-      if (better(value_w[2*l+1], index_w[2*l+1], value_w[2*l], index_w[2*l])) begin
-        pk_value1[l] <= value_w[2*l+1];
-        pk_index1[l] <= index_w[2*l+1];
-        pk_bin1[l]   <= bin_w[2*l+1];
-      end else begin
-        pk_value1[l] <= value_w[2*l];
-        pk_index1[l] <= index_w[2*l];
-        pk_bin1[l]   <= bin_w[2*l];
-      end
-    end
-    if (better(pk_value1[1], pk_index1[1], pk_value1[0], pk_index1[0])) begin
-      pk_value2 <= pk_value1[1];
-      pk_index2 <= pk_index1[1];
-      pk_bin2   <= pk_bin1[1];
-    end else begin
-      pk_value2 <= pk_value1[0];
-      pk_index2 <= pk_index1[0];
-      pk_bin2   <= pk_bin1[0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_v1 <= 1'b0;
-      peak_v2 <= 1'b0;
-      peak_seen <= 1'b0;
-      peak_value <= {SUM_W{1'b0}};
-      peak_phase <= {LOG2_MAX{1'b0}};
-      peak_bin <= 8'd0;
-    end else if (search_start) begin
-      peak_v1 <= 1'b0;
-      peak_v2 <= 1'b0;
-      peak_seen <= 1'b0;
-      peak_value <= {SUM_W{1'b0}};
-      peak_phase <= {LOG2_MAX{1'b0}};
-      peak_bin <= 8'd0;
-    end else begin
-      peak_v1 <= in_valid && in_last_bin;
-      peak_v2 <= peak_v1;
-      if (peak_v2 && (!peak_seen || better(pk_value2, pk_index2, peak_value, peak_phase))) begin
-        peak_seen  <= 1'b1;
-        peak_value <= pk_value2;
-        peak_phase <= pk_index2;
-        peak_bin   <= pk_bin2;
-      end
-    end
-  end
-
-  // bin sums, skewed like the cell sum: each part restarts and is taken one cycle after the
-  // part below it, so a bin may follow the previous one without a gap
+  // bin sums, the add split at bits 16 and 32 with each carry entering the next part a cycle
+  // later; each part restarts and is taken one cycle after the part below it, so a bin may
+  // follow the previous one without a gap
   localparam integer BIN_W = SUM_W + LOG2_MAX;
   localparam integer BIN_HI_W = BIN_W - SUM_W;
   localparam integer END_DELAY = 4;
@@ -216,13 +115,13 @@ module kg_acq_peak #(
       bin_done <= 1'b0;
     end else begin
       end_q <= {end_q[END_DELAY-2:0], in_valid && in_end};
-      bin_v1 <= cell_valid;
+      bin_v1 <= beat_valid;
       bin_v2 <= bin_v1;
-      bin_end1 <= cell_valid && end_q[END_DELAY-1];
+      bin_end1 <= beat_valid && end_q[END_DELAY-1];
       bin_end2 <= bin_end1;
       bin_end3 <= bin_end2;
       bin_done <= bin_end3;
-      if (cell_valid) begin
+      if (beat_valid) begin
         bin_fresh_lo <= end_q[END_DELAY-1];
       end
       if (bin_v1) begin
@@ -235,12 +134,12 @@ module kg_acq_peak #(
   end
 
   always @(posedge clk) begin
-    bin_mid_in1 <= cell_beat[SUM_W-1:LOW_W];
-    bin_hi_in1  <= cell_beat[SUM_W+1:SUM_W];
+    bin_mid_in1 <= beat_sum[SUM_W-1:LOW_W];
+    bin_hi_in1  <= beat_sum[SUM_W+1:SUM_W];
     bin_hi_in2  <= bin_hi_in1;
-    if (cell_valid) begin
+    if (beat_valid) begin
       {bin_carry_lo, bin_lo} <= {1'b0, (bin_fresh_lo ? {LOW_W{1'b0}} : bin_lo)} +
-          {1'b0, cell_beat[LOW_W-1:0]};
+          {1'b0, beat_sum[LOW_W-1:0]};
     end else begin
       bin_carry_lo <= 1'b0;
     end
@@ -336,77 +235,191 @@ module kg_acq_peak #(
     end
   end
 
-  localparam integer FIVE_LOW_W = 24;
+  // the peak's bin: bins are taken in order, and bin b replaces the held peak p when
+  // A_b F_p > A_p F_b, or when F_p is zero and F_b is not. Both products are formed a bit of F
+  // per cycle, least significant first, and compared in two more cycles, well before the next
+  // bin ends. A bin whose sum exceeds the smallest bin sum so far by more than 2^7 A_b is left
+  // out, and the chosen bin is refused when its sum exceeds the smallest of all by 2^7 A_p.
+  localparam integer LAST_STEP = BIN_W - 1;
+  localparam integer SPLIT_W = BIN_W / 2;
+  localparam integer HIGH_W = BIN_W - SPLIT_W;
+  localparam integer EXCESS_SHIFT = 7;
+  localparam [2:0] CROSS_IDLE = 3'd0;
+  localparam [2:0] CROSS_MUL = 3'd1;
+  localparam [2:0] CROSS_COMPARE = 3'd2;
+  localparam [2:0] CROSS_TAKE = 3'd3;
+  localparam [2:0] CROSS_FINAL = 3'd4;
+  localparam [5:0] FINAL_STEPS = 6'd3;
 
-  // the bin of the largest cell is the peak's bin: a later bin takes over only with a larger
-  // cell or an equal one at a lower code phase, as the profile and the peak resolve ties
-  reg cand_seen;
-  reg [SUM_W-1:0] cand_value;
-  reg [LOG2_MAX-1:0] cand_index;
-  reg [BIN_W-1:0] cand_sum;
+  reg [2:0] cross_state;
+  reg [5:0] cross_step;
+  reg cross_first;
+  reg cross_last;
+  reg last_seen;
+  reg [7:0] bin_count;
+  reg peak_zero;
   reg [BIN_W-1:0] min_sum;
-  reg min_seen;
-  reg min_due;
-  reg min_lower;
-  reg [FIVE_LOW_W-1:0] five_lo;
-  reg five_carry;
-  reg [BIN_W+2-FIVE_LOW_W:0] five_hi_a;
-  reg [BIN_W-1-FIVE_LOW_W:0] five_hi_b;
-  reg [BIN_W+2:0] min_sum5;
+  reg [SUM_W-1:0] ahead_value;
+  reg [LOG2_MAX-1:0] ahead_phase;
+  reg [7:0] ahead_bin;
+  reg [BIN_W-1:0] ahead_sum;
+  reg ahead_nonzero;
+  reg [BIN_W-1:0] ahead_bits;
+  reg [BIN_W-1:0] held_bits;
+  reg [SUM_W-1:0] ahead_hi;
+  reg [BIN_W-1:0] ahead_lo;
+  reg [SUM_W-1:0] held_hi;
+  reg [BIN_W-1:0] held_lo;
+  reg hi_gt;
+  reg hi_eq;
+  reg mid_gt;
+  reg mid_eq;
+  reg low_gt;
 
-  // five times the smallest bin sum, the add split at bit 24 with its carry registered; the
-  // smallest sum takes a bin one cycle after its end from a registered compare, so the
-  // refusal settles four cycles after the last bin, during the profile pass
+  wire [SUM_W:0] ahead_add = {1'b0, ahead_hi} + {1'b0, (ahead_bits[0] ? ahead_value : {SUM_W{1'b0}})};
+  wire [SUM_W:0] held_add = {1'b0, held_hi} + {1'b0, (held_bits[0] ? peak_value : {SUM_W{1'b0}})};
+  wire larger = hi_gt || (hi_eq && (mid_gt || (mid_eq && low_gt)));
+
+  // excess over the smallest bin sum, on operands that stay still for the whole decision: the
+  // candidate bin while its products are formed, the chosen bin after the last one
+  reg [SPLIT_W:0] limit_lo;
+  reg [HIGH_W:0] limit_hi;
+  reg over_hi_gt;
+  reg over_hi_eq;
+  reg over_lo_gt;
+  reg under_hi_lt;
+  reg under_hi_eq;
+  reg under_lo_lt;
+
+  wire final_test = (cross_state == CROSS_FINAL);
+  wire [SUM_W-1:0] excess_value = final_test ? peak_value : ahead_value;
+  wire [BIN_W-1:0] excess_sum = final_test ? peak_sum : ahead_sum;
+  wire [BIN_W-1:0] excess_step = {
+    {(BIN_W - SUM_W - EXCESS_SHIFT) {1'b0}}, excess_value, {EXCESS_SHIFT{1'b0}}
+  };
+  wire over = over_hi_gt || (over_hi_eq && over_lo_gt);
+  wire under = under_hi_lt || (under_hi_eq && under_lo_lt);
+  wire take = cross_first || (!over && (larger || (peak_zero && ahead_nonzero)));
+
   always @(posedge clk) begin
-    {five_carry, five_lo} <= {1'b0, min_sum[FIVE_LOW_W-3:0], 2'b00} +
-        {1'b0, min_sum[FIVE_LOW_W-1:0]};
-    five_hi_a <= {1'b0, min_sum[BIN_W-1:FIVE_LOW_W-2]};
-    five_hi_b <= min_sum[BIN_W-1:FIVE_LOW_W];
+    limit_lo <= {1'b0, min_sum[SPLIT_W-1:0]} + {1'b0, excess_step[SPLIT_W-1:0]};
+    limit_hi <= {1'b0, min_sum[BIN_W-1:SPLIT_W]} + {1'b0, excess_step[BIN_W-1:SPLIT_W]} +
+        {{HIGH_W{1'b0}}, limit_lo[SPLIT_W]};
+    over_hi_gt <= {1'b0, excess_sum[BIN_W-1:SPLIT_W]} > limit_hi;
+    over_hi_eq <= {1'b0, excess_sum[BIN_W-1:SPLIT_W]} == limit_hi;
+    over_lo_gt <= excess_sum[SPLIT_W-1:0] > limit_lo[SPLIT_W-1:0];
+    under_hi_lt <= excess_sum[BIN_W-1:SPLIT_W] < min_sum[BIN_W-1:SPLIT_W];
+    under_hi_eq <= excess_sum[BIN_W-1:SPLIT_W] == min_sum[BIN_W-1:SPLIT_W];
+    under_lo_lt <= excess_sum[SPLIT_W-1:0] < min_sum[SPLIT_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_seen <= 1'b0;
-      cand_value <= {SUM_W{1'b0}};
-      cand_index <= {LOG2_MAX{1'b0}};
-      cand_sum <= {BIN_W{1'b0}};
+      cross_state <= CROSS_IDLE;
+      cross_step <= 6'd0;
+      cross_first <= 1'b0;
+      cross_last <= 1'b0;
+      last_seen <= 1'b0;
+      bin_count <= 8'd0;
+      peak_zero <= 1'b1;
       min_sum <= {BIN_W{1'b0}};
-      min_seen <= 1'b0;
-      min_due <= 1'b0;
-      min_lower <= 1'b0;
-      min_sum5 <= {(BIN_W + 3) {1'b0}};
+      peak_done <= 1'b0;
       peak_refused <= 1'b0;
+      peak_value <= {SUM_W{1'b0}};
+      peak_phase <= {LOG2_MAX{1'b0}};
+      peak_bin <= 8'd0;
+      peak_sum <= {BIN_W{1'b0}};
     end else if (search_start) begin
-      cand_seen <= 1'b0;
-      cand_value <= {SUM_W{1'b0}};
-      cand_index <= {LOG2_MAX{1'b0}};
-      cand_sum <= {BIN_W{1'b0}};
+      cross_state <= CROSS_IDLE;
+      cross_step <= 6'd0;
+      cross_first <= 1'b0;
+      cross_last <= 1'b0;
+      last_seen <= 1'b0;
+      bin_count <= 8'd0;
+      peak_zero <= 1'b1;
       min_sum <= {BIN_W{1'b0}};
-      min_seen <= 1'b0;
-      min_due <= 1'b0;
-      min_lower <= 1'b0;
-      min_sum5 <= {(BIN_W + 3) {1'b0}};
+      peak_done <= 1'b0;
       peak_refused <= 1'b0;
+      peak_value <= {SUM_W{1'b0}};
+      peak_phase <= {LOG2_MAX{1'b0}};
+      peak_bin <= 8'd0;
+      peak_sum <= {BIN_W{1'b0}};
     end else begin
-      if (bin_done) begin
-        cand_seen <= 1'b1;
-        if (!cand_seen || better(bin_peak_value, bin_peak_index, cand_value, cand_index)) begin
-          cand_value <= bin_peak_value;
-          cand_index <= bin_peak_index;
-          cand_sum   <= bin_sum;
+      peak_done <= 1'b0;
+      if (in_valid && in_end && in_last_bin) begin
+        last_seen <= 1'b1;
+      end
+      case (cross_state)
+        CROSS_IDLE: begin
+          if (bin_done) begin
+            cross_first <= (bin_count == 8'd0);
+            cross_last  <= last_seen;
+            cross_step  <= 6'd0;
+            bin_count   <= bin_count + 1'b1;
+            cross_state <= CROSS_MUL;
+          end
         end
-        min_seen <= 1'b1;
-      end
-      min_due <= bin_done;
-      min_lower <= !min_seen || (bin_sum < min_sum);
-      if (min_due && min_lower) begin
-        min_sum <= bin_sum;
-      end
-      min_sum5 <= {
-        five_hi_a + {2'b00, five_hi_b} + {{(BIN_W + 2 - FIVE_LOW_W) {1'b0}}, five_carry}, five_lo
-      };
-      peak_refused <= {1'b0, cand_sum, 2'b00} > min_sum5;
+        CROSS_MUL: begin
+          cross_step <= cross_step + 1'b1;
+          if ({26'd0, cross_step} == LAST_STEP) begin
+            cross_state <= CROSS_COMPARE;
+          end
+        end
+        CROSS_COMPARE: begin
+          cross_state <= CROSS_TAKE;
+        end
+        CROSS_TAKE: begin
+          if (take) begin
+            peak_value <= ahead_value;
+            peak_phase <= ahead_phase;
+            peak_bin   <= ahead_bin;
+            peak_sum   <= ahead_sum;
+            peak_zero  <= !ahead_nonzero;
+          end
+          if (cross_first || under) begin
+            min_sum <= ahead_sum;
+          end
+          cross_step  <= 6'd0;
+          cross_state <= cross_last ? CROSS_FINAL : CROSS_IDLE;
+        end
+        default: begin
+          cross_step <= cross_step + 1'b1;
+          if (cross_step == FINAL_STEPS) begin
+            peak_refused <= over;
+            peak_done <= 1'b1;
+            cross_state <= CROSS_IDLE;
+          end
+        end
+      endcase
     end
+  end
+
+  always @(posedge clk) begin
+    if (cross_state == CROSS_IDLE) begin
+      ahead_value <= bin_peak_value;
+      ahead_phase <= bin_peak_index;
+      ahead_bin <= bin_count;
+      ahead_sum <= bin_sum;
+      ahead_nonzero <= |bin_sum;
+      ahead_bits <= peak_sum;
+      held_bits <= bin_sum;
+      ahead_hi <= {SUM_W{1'b0}};
+      ahead_lo <= {BIN_W{1'b0}};
+      held_hi <= {SUM_W{1'b0}};
+      held_lo <= {BIN_W{1'b0}};
+    end else if (cross_state == CROSS_MUL) begin
+      ahead_hi <= ahead_add[SUM_W:1];
+      ahead_lo <= {ahead_add[0], ahead_lo[BIN_W-1:1]};
+      ahead_bits <= {1'b0, ahead_bits[BIN_W-1:1]};
+      held_hi <= held_add[SUM_W:1];
+      held_lo <= {held_add[0], held_lo[BIN_W-1:1]};
+      held_bits <= {1'b0, held_bits[BIN_W-1:1]};
+    end
+    hi_gt  <= ahead_hi > held_hi;
+    hi_eq  <= ahead_hi == held_hi;
+    mid_gt <= ahead_lo[BIN_W-1:SPLIT_W] > held_lo[BIN_W-1:SPLIT_W];
+    mid_eq <= ahead_lo[BIN_W-1:SPLIT_W] == held_lo[BIN_W-1:SPLIT_W];
+    low_gt <= ahead_lo[SPLIT_W-1:0] > held_lo[SPLIT_W-1:0];
   end
 
 endmodule

@@ -289,7 +289,7 @@ module kg_acq_top (
   wire [31:0] second_value;
   wire [FFT_LOG2_MAX-1:0] second_phase;
   wire [31:0] floor_value;
-  wire [53:0] cell_sum;
+  wire [FFT_LOG2_MAX+31:0] peak_sum;
   wire peak_refused;
   wire [31:0] dwell_power;
   wire [1:0] dwell_best;
@@ -378,7 +378,7 @@ module kg_acq_top (
       .second_value(second_value),
       .second_phase(second_phase),
       .floor_value(floor_value),
-      .cell_sum(cell_sum),
+      .peak_sum(peak_sum),
       .peak_refused(peak_refused),
       .dwell_power(dwell_power),
       .dwell_best(dwell_best),
@@ -626,7 +626,7 @@ module kg_acq_top (
       .second_value(second_value),
       .second_phase(second_phase),
       .floor_value(floor_value),
-      .cell_sum(cell_sum),
+      .peak_sum(peak_sum),
       .peak_refused(peak_refused)
   );
 

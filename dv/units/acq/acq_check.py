@@ -41,15 +41,20 @@ SEARCHES = {
     "second_chance_below": (3, True, 0xA0, DWELL, "below"),
     "second_chance_off": (3, False, 0x80, DWELL, "second"),
     "search_wide": (0, True, CFAR, DWELL, None),
-    "tone_refused": (0, True, CFAR, DWELL, "refused"),
-    "tone_kept": (1, True, CFAR, DWELL, "kept"),
+    "tone_raised": (0, True, CFAR, DWELL, "raised"),
+    "tone_kept": (1, True, CFAR, DWELL, None),
+    "tone_satellite": (0, True, CFAR, DWELL, "found"),
     "search_single": (0, True, CFAR, DWELL, None),
 }
 
-# searches of the tone snapshot
-TONE_SEARCHES = ("tone_refused", "tone_kept")
-# the float model must place the bin ratio this far from the refusal's 5/4 to decide it
-BIN_RATIO_MARGIN = 0.03
+# searches of the tone snapshots
+TONE_SEARCHES = ("tone_raised", "tone_kept")
+LINE_SEARCHES = ("tone_satellite",)
+# a next bin this close to the peak's bin, relative to their own floors, is reported
+RUNNER_UP_LIMIT = 0.98
+# satellite 1 of the line snapshot
+LINE_PHASE = 1500
+LINE_BIN = 0
 
 # bin counts other than BINS
 BIN_COUNTS = {"search_wide": 16, "search_single": 16}
@@ -108,6 +113,7 @@ def main():
     parser.add_argument("--snap16")
     parser.add_argument("--snapchirp")
     parser.add_argument("--snaptone")
+    parser.add_argument("--snapline")
     parser.add_argument("--large", type=int, default=1)
     parser.add_argument("--name", default="acq_directed_model")
     args = parser.parse_args()
@@ -116,6 +122,7 @@ def main():
         snapshots[1] = np.load(args.snap16)
     chirp_levels = np.load(args.snapchirp) if args.snapchirp else None
     tone_levels = np.load(args.snaptone) if args.snaptone else None
+    line_levels = np.load(args.snapline) if args.snapline else None
     tally = Tally()
     records = []
     handoffs = {}
@@ -132,33 +139,34 @@ def main():
             elif parts[0] == "chirp_exp":
                 chirp_exp.setdefault(parts[1], []).append(int(parts[2]))
             elif parts[0] == "result":
-                records.append([parts[1], [int(w, 16) for w in parts[2:18]], None, None])
-            elif parts[0] == "cells" and records:
-                records[-1][2] = int(parts[2], 16)
+                records.append([parts[1], [int(w, 16) for w in parts[2:18]], None])
             elif parts[0] == "bins" and records:
-                records[-1][3] = (int(parts[2], 16), int(parts[3], 16))
+                records[-1][2] = int(parts[2], 16)
             elif parts[0] == "handoff":
                 handoffs[parts[1]] = parts[2:]
     cache = {}
     searched = 0
     tones = 0
-    for label, words, cell_sum, bin_sums in records:
+    lines = 0
+    for label, words, bin_sum in records:
         if label not in SEARCHES or (words[0] >> 16) & 7 != 0:
             continue
         code, dwell_enabled, cfar, dwell_factor, window = SEARCHES[label]
         rate = (words[1] >> 8) & 1
         n = 4096 << (2 * rate)
         bins = 3 if rate else BIN_COUNTS.get(label, BINS)
-        tone = label in TONE_SEARCHES
-        if tone and tone_levels is None:
+        source = "tone" if label in TONE_SEARCHES else "line" if label in LINE_SEARCHES else rate
+        levels = {"tone": tone_levels, "line": line_levels}.get(source, snapshots.get(rate))
+        if levels is None:
             continue
-        tones += tone
-        levels = tone_levels if tone else snapshots[rate]
+        tone = source in ("tone", "line")
+        tones += source == "tone"
+        lines += source == "line"
         ms = SEARCH_MS.get(label, MS)
-        if (code, rate, bins, tone, ms) not in cache:
-            cache[(code, rate, bins, tone, ms)] = model.search(levels, code + 1, bins, SPACING,
-                                                               ms, rate=rate)
-        expect = cache[(code, rate, bins, tone, ms)]
+        if (code, source, bins, ms) not in cache:
+            cache[(code, source, bins, ms)] = model.search(levels, code + 1, bins, SPACING, ms,
+                                                           rate=rate)
+        expect = cache[(code, source, bins, ms)]
         searched += 1
         peak_phase = words[2] & 0xFFFF
         second_phase = words[2] >> 16
@@ -180,33 +188,33 @@ def main():
         tally.check(abs(floor / peak / expect["floor_over_peak"] - 1) < 0.01,
                     "%s: floor/peak %.5f, model %.5f" % (label, floor / peak,
                                                         expect["floor_over_peak"]))
-        cells_over_peak = bins * n / expect["cfar_ratio"]
-        tally.check(cell_sum is not None and abs(cell_sum / peak / cells_over_peak - 1) < 0.01,
-                    "%s: cell sum/peak %s, model %.2f" % (
-                        label, "missing" if cell_sum is None else "%.2f" % (cell_sum / peak),
-                        cells_over_peak))
-        if label == "search_wide":
-            tally.check(cell_sum is not None and cell_sum >= 1 << 32,
-                        "%s: cell sum below 2^32" % label)
-        tally.check(abs(expect["bin_ratio"] / 1.25 - 1) > BIN_RATIO_MARGIN,
-                    "%s: model bin ratio %.3f too close to 5/4 to decide" % (label,
-                                                                          expect["bin_ratio"]))
-        tally.check(bin_sums is not None and
-                    abs(bin_sums[0] / peak / expect["bin_over_peak"] - 1) < 0.01 and
-                    abs(bin_sums[1] / peak / expect["min_bin_over_peak"] - 1) < 0.01,
-                    "%s: peak bin and smallest bin sums over the peak %s, model %.2f and %.2f" % (
-                        label, "missing" if bin_sums is None else "%.2f and %.2f" % (
-                            bin_sums[0] / peak, bin_sums[1] / peak),
-                        expect["bin_over_peak"], expect["min_bin_over_peak"]))
-        refused = expect["bin_refused"]
+        tally.check(bin_sum is not None and abs(bin_sum / peak / expect["bin_over_peak"] - 1) < 0.01,
+                    "%s: peak bin sum/peak %s, model %.2f" % (
+                        label, "missing" if bin_sum is None else "%.2f" % (bin_sum / peak),
+                        expect["bin_over_peak"]))
+        tally.check(bin_sum is not None and words[7] == bin_sum >> (LOG2N + 2 * rate),
+                    "%s: noise floor word %d against the peak's bin sum" % (label, words[7]))
+        if expect["runner_up"] >= RUNNER_UP_LIMIT:
+            print("%s: the model's next bin stands at %.3f of the peak's bin" % (
+                label, expect["runner_up"]))
+        refused = expect["refused"]
         above = expect["cfar_ratio"] >= cfar / 16
         cfar_model = above and not refused
         second_chance = not refused and not above and expect["cfar_ratio"] >= 0.75 * cfar / 16
-        if window in ("refused", "kept"):
-            tally.check(refused == (window == "refused") and above,
-                        "%s: model peak ratio %.3f and bin ratio %.3f, wanted a peak above the "
-                        "factor in a %s bin" % (label, expect["cfar_ratio"], expect["bin_ratio"],
-                                                window))
+        tally.check(abs(expect["excess_over_peak"] / 2 ** model.EXCESS_SHIFT - 1) > 0.03,
+                    "%s: model bin excess %.1f times the peak too close to the refusal's %d" % (
+                        label, expect["excess_over_peak"], 2 ** model.EXCESS_SHIFT))
+        if window == "raised":
+            tally.check(expect["bin_ratio"] > 1.25,
+                        "%s: model bin ratio %.3f, wanted the peak in a bin raised by more than a "
+                        "quarter" % (label, expect["bin_ratio"]))
+        elif window == "found":
+            tally.check(expect["peak_phase"] == LINE_PHASE and expect["peak_bin"] == LINE_BIN and
+                        cfar_model and expect["excluded"] > 0,
+                        "%s: model peak %d in bin %d, ratio %.2f, %d bins left out, wanted the "
+                        "satellite with a raised bin left out" % (
+                            label, expect["peak_phase"], expect["peak_bin"],
+                            expect["cfar_ratio"], expect["excluded"]))
         elif window is not None:
             inside = "second" if second_chance else ("below" if not cfar_model else "above")
             tally.check(inside == window, "%s: model peak ratio %.3f is %s the second-chance "
@@ -280,6 +288,8 @@ def main():
                 "searched records found (%d)" % searched)
     if tone_levels is not None:
         tally.check(tones == len(TONE_SEARCHES), "tone searches found (%d)" % tones)
+    if line_levels is not None:
+        tally.check(lines == len(LINE_SEARCHES), "line searches found (%d)" % lines)
     tally.check("handoff_accept" in handoffs, "accepted handoff logged")
     tally.check("handoff_timeline" not in handoffs, "no command after a timeline change")
     tally.check("reacq_generation" in handoffs and "reacq_generation_match" in handoffs,
@@ -291,7 +301,7 @@ def main():
 def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots, chirp_levels):
     """Chirp records against the bit-exact model, and the chirp outputs against SciPy's czt."""
     chirped = 0
-    for label, words, _, _ in records:
+    for label, words, _ in records:
         if label in CHIRP_ABSENT:
             detected = (words[0] >> 19) & 1
             tally.check(((words[0] >> 21) & 1) == detected and (detected or words[4] == 0),

@@ -96,6 +96,11 @@ def generate(args):
         np.save(args.out + ".npy", (2 * ci + 1) + 1j * (2 * cq + 1))
 
 
+# a bin whose sum exceeds the smallest by more than this power of two times its largest cell is
+# taken as raised by interference
+EXCESS_SHIFT = 7
+
+
 def search(levels, prn, bins, spacing, ms_count, rate=0, period=1023):
     n = 4096 if rate == 0 else 16384
     d0, step = increments(bins, spacing, rate)
@@ -109,28 +114,43 @@ def search(levels, prn, bins, spacing, ms_count, rate=0, period=1023):
             corr = np.fft.ifft(np.fft.fft(x) * code_f) * n
             surface[b] += np.abs(corr) ** 2
     profile = surface.max(axis=0)
-    profile_bin = surface.argmax(axis=0)
-    peak_phase = int(np.argmax(profile))
+    bin_sums = surface.sum(axis=1)
+    # each bin's largest cell over its own bin sum; ties go to the lower bin. A bin whose sum
+    # stands more than 2^EXCESS_SHIFT times its largest cell above the smallest bin sum so far
+    # is left out, and the chosen bin is refused against the smallest of all.
+    best = surface.argmax(axis=1)
+    best_value = surface[np.arange(bins), best]
+    running = np.minimum.accumulate(bin_sums)
+    excluded = bin_sums > running + best_value * 2.0 ** EXCESS_SHIFT
+    ratios = best_value / np.where(bin_sums > 0, bin_sums, 1)
+    ratios = np.where((bin_sums > 0) & ~excluded, ratios, -1)
+    peak_bin = int(np.argmax(ratios))
+    peak_phase = int(best[peak_bin])
+    peak = surface[peak_bin, peak_phase]
+    refused = bool(bin_sums[peak_bin] > bin_sums.min() + peak * 2.0 ** EXCESS_SHIFT)
+    others = np.delete(ratios, peak_bin)
     excl = -(-n // period)
     dist = np.abs(np.arange(n) - peak_phase)
     dist = np.minimum(dist, n - dist)
     outside = dist >= excl
     second_phase = int(np.argmax(np.where(outside, profile, -1)))
-    bin_sums = surface.sum(axis=1)
-    peak_bin = int(profile_bin[peak_phase])
     return {
         "peak_phase": peak_phase,
         "peak_bin": peak_bin,
         "second_phase": second_phase,
-        "peak_over_mean": float(profile[peak_phase] / surface.mean()),
-        "second_over_peak": float(profile[second_phase] / profile[peak_phase]),
-        "floor_over_peak": float(profile.mean() / profile[peak_phase]),
-        "cfar_ratio": float(profile[peak_phase] * bins * n / surface.sum()),
+        "second_over_peak": float(profile[second_phase] / peak),
+        "floor_over_peak": float(bin_sums[peak_bin] / n / peak),
+        # the CFAR ratio against the peak's own bin
+        "cfar_ratio": float(peak * n / bin_sums[peak_bin]),
         "bin_ratio": float(bin_sums[peak_bin] / bin_sums.min()),
-        "bin_over_peak": float(bin_sums[peak_bin] / profile[peak_phase]),
-        "min_bin_over_peak": float(bin_sums.min() / profile[peak_phase]),
-        # interference: the peak's bin more than a quarter above the quietest bin
-        "bin_refused": bool(4 * bin_sums[peak_bin] > 5 * bin_sums.min()),
+        "bin_over_peak": float(bin_sums[peak_bin] / peak),
+        # the next bin's ratio over the peak's, how close the choice of the bin was
+        "runner_up": float(others.max() / ratios[peak_bin]) if bins > 1 else 0.0,
+        "surface_ratio": float(peak / surface.mean()),
+        "excluded": int(excluded.sum()),
+        "refused": refused,
+        # the peak bin's excess over the smallest bin sum in units of the peak
+        "excess_over_peak": float((bin_sums[peak_bin] - bin_sums.min()) / peak),
     }
 
 
@@ -164,6 +184,15 @@ TARGET1_SIGNAL = {"prn": 1, "phase": 1000, "doppler": 3200.0, "cn0": 40.0}
 
 def trials(args):
     with open(args.dir + "/trials.txt", "w") as listing:
+        if args.cn0:
+            # signal trials only, one per level
+            for i, cn0 in enumerate(float(v) for v in args.cn0.split(",")):
+                seed = args.first + i
+                path = "%s/signal_%03d.hex" % (args.dir, i)
+                signals = [dict(TARGET1_SIGNAL, cn0=cn0, theta=float(seed % 628) / 100.0)]
+                generate(argparse.Namespace(seed=seed, out=path, levels=False, signals=signals))
+                listing.write("%s signal %d\n" % (path, i))
+            return
         for i in range(args.count):
             for kind in ("signal", "noise"):
                 seed = args.first + 2 * i + (0 if kind == "signal" else 1)
@@ -186,6 +215,7 @@ def main():
     tri.add_argument("--count", type=int, default=20)
     tri.add_argument("--first", type=int, default=100)
     tri.add_argument("--dir", required=True)
+    tri.add_argument("--cn0", help="comma-separated C/N0 levels of signal-only trials")
     args = parser.parse_args()
     if args.command == "generate":
         generate(args)

@@ -12,11 +12,47 @@ CYCLE_LIMIT = 800000
 RMS_LIMIT_HZ = 25.0
 
 
+def read_records(path):
+    records = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts[0] == "result":
+                records.append((parts[1], [int(w, 16) for w in parts[2:18]]))
+    return records
+
+
+def levels(args):
+    """Signal-only trials at the given levels: each detected within one sample."""
+    cn0 = [float(v) for v in args.cn0.split(",")]
+    records = read_records(args.results)
+    failed = 0
+    if len(records) != len(cn0):
+        print("FAIL %d records, %d expected" % (len(records), len(cn0)))
+        failed += 1
+    for level, (label, words) in zip(cn0, records):
+        detected = (words[0] >> 19) & 1
+        phase = words[2] & 0xFFFF
+        distance = min((phase - TRUE_PHASE) % N, (TRUE_PHASE - phase) % N)
+        floor = words[7]
+        print("target 1 at %.0f dB-Hz (%s): detected %d, code phase %d, bin %d, peak over the "
+              "floor of its bin %.1f" % (level, label, detected, phase, words[1] >> 24,
+                                         words[5] / floor if floor else math.inf))
+        if not detected or distance > 1:
+            print("FAIL %.0f dB-Hz: detected %d at code phase %d" % (level, detected, phase))
+            failed += 1
+    print("acq_levels: %d passed, %d failed" % (len(cn0) + 1 - failed, failed))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--results", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--cn0", help="the levels of signal-only trials, each to be detected")
     args = parser.parse_args()
+    if args.cn0:
+        return levels(args)
     signal = []
     noise = []
     with open(args.results) as handle:

@@ -26,6 +26,7 @@ BINS = 77
 SPACING = 263
 MS_SEARCH = 4
 CFAR = 6.0
+DWELL_FACTOR = 0x30
 # a converter code spans two level units, so full scale is 16 level units
 FULL_SCALE = 16.0
 # lags at least this far from the satellite measure the floor
@@ -135,11 +136,24 @@ def cmd_loss(args):
     return 0
 
 
+def detect(levels, result):
+    """The CFAR test and the dwell at the reset factor, or the second-chance dwell at twice it."""
+    ratio = result["cfar_ratio"]
+    if result["refused"] or ratio < 0.75 * CFAR:
+        return False
+    d0, step = model.increments(BINS, SPACING, 0)
+    increment = model.wrap32(d0 + result["peak_bin"] * step)
+    dwell = model.dwell(levels, 1, increment, result["peak_phase"], 4)
+    scale = 16 if ratio >= CFAR else 8
+    return scale * dwell["power"] >= DWELL_FACTOR * dwell["energy"]
+
+
 def cmd_search(args):
     """The search model on target 4 snapshots and on the same trials without the tone."""
-    wrong_old = wrong_new = right = refused = 0
-    clear_refused = clear_right = 0
-    clear_ratio = 0.0
+    wrong = right = raised = above = refused = 0
+    clear_wrong = clear_right = 0
+    wrong_ratio = 0.0
+    clear_excess = 0.0
     for seed in range(args.first, args.first + args.count):
         outcome = {}
         for tone in (True, False):
@@ -149,41 +163,43 @@ def cmd_search(args):
             os.remove(path)
             os.remove(path + ".json")
             result = model.search(levels, 1, BINS, SPACING, MS_SEARCH)
+            result["detected"] = detect(levels, result)
             phase = truth_phase(info)
             distance = abs(result["peak_phase"] - phase)
             outcome[tone] = (result, phase, min(distance, N - distance))
         result, phase, distance = outcome[True]
-        # a peak at three quarters of the factor can still be confirmed by the second-chance
-        # dwell, so it counts as a possible detection
-        passed = result["cfar_ratio"] >= 0.75 * CFAR
-        refused += result["bin_refused"]
-        if passed and distance > 1:
-            wrong_old += 1
-            wrong_new += not result["bin_refused"]
-        right += passed and distance <= 1 and not result["bin_refused"]
+        raised += result["bin_ratio"] > 1.25
+        wrong += result["detected"] and distance > 1
+        right += result["detected"] and distance <= 1
+        above += result["cfar_ratio"] >= CFAR and not result["refused"] and distance > 1
+        refused += result["refused"]
+        if distance > 1:
+            wrong_ratio = max(wrong_ratio, result["cfar_ratio"])
         clear, _, clear_distance = outcome[False]
-        clear_refused += clear["bin_refused"]
-        clear_ratio = max(clear_ratio, clear["bin_ratio"])
-        clear_right += (clear["cfar_ratio"] >= 0.75 * CFAR and clear_distance <= 1 and
-                        not clear["bin_refused"])
-        print("  seed %d: peak %d in bin %d (truth %.1f), peak over surface mean %.2f, bin sum "
-              "over the smallest %.3f%s; without the tone %.2f and %.3f%s"
+        clear_wrong += clear["detected"] and clear_distance > 1
+        clear_right += clear["detected"] and clear_distance <= 1
+        if clear_distance <= 1:
+            clear_excess = max(clear_excess, clear["excess_over_peak"])
+        print("  seed %d: peak %d in bin %d (truth %.1f), peak over its bin's mean %.2f, bin sum "
+              "over the smallest %.3f, %d bins left out%s; without the tone peak %d, %.2f and "
+              "%.3f, %d bins left out, excess over the peak %.1f"
               % (seed, result["peak_phase"], result["peak_bin"], phase, result["cfar_ratio"],
-                 result["bin_ratio"], ", refused" if result["bin_refused"] else "",
-                 clear["cfar_ratio"], clear["bin_ratio"],
-                 ", refused" if clear["bin_refused"] else ""))
-    print("acq_tone search: %d trials, %d peaks away from the satellite reached three quarters "
-          "of the CFAR factor, %d of them in a bin not refused; %d peak bins refused; %d peaks "
-          "within one sample of the satellite that could be detected"
-          % (args.count, wrong_old, wrong_new, refused, right))
-    print("acq_tone search: the same trials without the tone: %d peaks within one sample of the "
-          "satellite at three quarters of the CFAR factor or more, %d peak bins refused, peak bin "
-          "sum at most %.3f times the smallest" % (clear_right, clear_refused, clear_ratio))
-    allowed = args.count // 100
-    ok = wrong_new <= allowed and clear_refused == 0
-    print("acq_tone search: at most %d detection%s away from the satellite with the tone and no "
-          "refusal without it: %s" % (allowed, "" if allowed == 1 else "s",
-                                      "pass" if ok else "FAIL"))
+                 result["bin_ratio"], result["excluded"],
+                 ", refused" if result["refused"] else "", clear["peak_phase"],
+                 clear["cfar_ratio"], clear["bin_ratio"], clear["excluded"],
+                 clear["excess_over_peak"]))
+    print("acq_tone search: %d trials, %d detections away from the satellite, %d peaks away from "
+          "it passed the CFAR test at the full factor (largest ratio away from it %.2f); %d peaks "
+          "in a bin more than a quarter above the quietest, %d peak bins refused; %d detections "
+          "within one sample of the satellite" % (args.count, wrong, above, wrong_ratio, raised,
+                                                  refused, right))
+    print("acq_tone search: the same trials without the tone: %d detections within one sample "
+          "of the satellite and %d away from it; a peak on the satellite stood at most %.1f times "
+          "its own value above the smallest bin sum, against the refusal's %d"
+          % (clear_right, clear_wrong, clear_excess, 2 ** model.EXCESS_SHIFT))
+    ok = wrong == 0 and clear_wrong == 0
+    print("acq_tone search: no detection away from the satellite with or without the tone: %s"
+          % ("pass" if ok else "FAIL"))
     return 0 if ok else 1
 
 

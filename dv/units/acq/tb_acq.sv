@@ -221,9 +221,7 @@ module tb_acq;
       $fwrite(result_file, "result %s", label);
       for (int w = 0; w < 16; w++) $fwrite(result_file, " %08x", res_rec[w*32+:32]);
       $fwrite(result_file, "\n");
-      $fwrite(result_file, "cells %s %014x\n", label, dut.cell_sum);
-      $fwrite(result_file, "bins %s %012x %012x\n", label, dut.u_accum.u_peak.cand_sum,
-              dut.u_accum.u_peak.min_sum);
+      $fwrite(result_file, "bins %s %012x\n", label, dut.peak_sum);
     end
   end
 
@@ -1028,22 +1026,37 @@ module tb_acq;
       $readmemh(snap_file, snap_mem);
     end
 
-    // a strong tone: the peak of code 0 lies in a bin raised by the tone and is refused, the
-    // peak of code 1 in a bin that is not; checked against the model afterwards. The forward
-    // transforms halve in their first two stages, so that the tone does not saturate them.
+    // a strong tone that raises the bins of both codes, each peak weighed against its own bin's
+    // floor; then a tone on a line of code 0's spectrum, which raises bin 2 nine times over the
+    // quietest bin, with satellite 1 in bin 0 at code phase 1,500. Checked against the model
+    // afterwards. The forward transforms halve in their first two stages, so that the tone does
+    // not saturate them.
     if ($value$plusargs("snaptone=%s", snap_file)) begin
       $readmemh(snap_file, snap_mem);
       acq_write(12'h038, 32'h3, 1'b0);
       for (int k = 0; k < 2; k++) begin
-        label = (k == 0) ? "tone_refused" : "tone_kept";
+        label = (k == 0) ? "tone_raised" : "tone_kept";
         j = default_job(78 + k);
         j.code = k;
         push(j, 1'b0);
         wait_results(1, 200000);
         if (results.size() > 0) begin
           check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
-          check(k == 1 || field(results[0], 0, 19, 19) == 0, {label, ": not detected"});
-          check(k == 1 || field(results[0], 14, 17, 16) == 0, {label, ": CFAR failed, no dwell"});
+          void'(results.pop_front());
+        end
+      end
+      if ($value$plusargs("snapline=%s", snap_file)) begin
+        $readmemh(snap_file, snap_mem);
+        label = "tone_satellite";
+        j = default_job(77);
+        push(j, 1'b0);
+        wait_results(1, 200000);
+        if (results.size() > 0) begin
+          check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+          check(field(results[0], 0, 19, 19) == 1, {label, ": detected"});
+          check(field(results[0], 2, 15, 0) == 1500 && field(results[0], 1, 31, 24) == 0, $sformatf(
+                "%s: code phase %0d in bin %0d, satellite at 1500 in bin 0", label, field(
+                    results[0], 2, 15, 0), field(results[0], 1, 31, 24)));
           void'(results.pop_front());
         end
       end
@@ -1249,7 +1262,7 @@ module tb_acq;
     end
     acq_write(12'h040, 32'h30, 1'b0);
 
-    // sixteen bins, so that the cell sum passes 2^32
+    // sixteen bins
     label = "search_wide";
     j = default_job(60);
     j.bin_count = 16;

@@ -16,8 +16,12 @@ ACQ_SNAP16_SIGNALS = '[{"prn": 4, "phase": 5000, "doppler": 500, "cn0": 50}]'
 ACQ_SNAPCHIRP_SIGNALS = '[{"prn": 1, "phase": 1000, "doppler": 730, "cn0": 45}, \
   {"prn": 2, "phase": 2500, "doppler": -310, "cn0": 45, "flip_at": 38098}]'
 ACQ_SNAPTONE_SIGNALS = '[{"cw": 1300250, "amplitude": 3.0}]'
+# a tone on the strongest line of code 0's spectrum in bin 2, satellite 1 in bin 0
+ACQ_SNAPLINE_SIGNALS = '[{"cw": -42000, "amplitude": 1.0}, \
+  {"prn": 1, "phase": 1500, "doppler": -1000, "cn0": 42}]'
 ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex \
-  +snapchirp=$(ACQ_BUILD)/snapchirp.hex +snaptone=$(ACQ_BUILD)/snaptone.hex
+  +snapchirp=$(ACQ_BUILD)/snapchirp.hex +snaptone=$(ACQ_BUILD)/snaptone.hex \
+  +snapline=$(ACQ_BUILD)/snapline.hex
 ACQ_TRIALS ?= 20
 
 # $(call acq_directed,run name,1 for the large build,simulator command)
@@ -30,11 +34,13 @@ define acq_directed
 	  || { grep FAIL $(ACQ_BUILD)/$(1)/sim.log | head -20; echo "acq $(1): failed"; exit 1; }
 	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
 	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy \
-	  --snaptone $(ACQ_BUILD)/snaptone.hex.npy --large $(2) \
+	  --snaptone $(ACQ_BUILD)/snaptone.hex.npy --snapline $(ACQ_BUILD)/snapline.hex.npy \
+	  --large $(2) \
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
-.PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-energy-proof \
+.PHONY: test-acq test-acq-chirp test-acq-target1 test-acq-target1-100 test-acq-levels \
+  test-acq-energy-proof \
   acq-flip-margin acq-flip-study
 
 test-acq:
@@ -47,6 +53,8 @@ test-acq:
 	  --signals $(ACQ_SNAPCHIRP_SIGNALS)
 	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 12 --out $(ACQ_BUILD)/snaptone.hex \
 	  --signals $(ACQ_SNAPTONE_SIGNALS)
+	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 13 --out $(ACQ_BUILD)/snapline.hex \
+	  --signals $(ACQ_SNAPLINE_SIGNALS)
 	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/large/results.txt))
 	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
@@ -92,6 +100,21 @@ test-acq-target1:
 test-acq-target1-100:
 	$(call acq_target1,100)
 
+# the target 1 job on satellite 1 at 50, 55 and 60 dB-Hz, whose own energy raises its bin
+ACQ_LEVELS = 50,55,60
+
+test-acq-levels:
+	@mkdir -p $(ACQ_BUILD)/levels
+	$(PYTHON) $(ACQ_DIR)/acq_model.py trials --cn0 $(ACQ_LEVELS) --first 300 --dir $(ACQ_BUILD)/levels
+	$(call sim_run,tb_acq,13,$(ACQ_LARGE) +trials=$(ACQ_BUILD)/levels/trials.txt \
+	  +out=$(ACQ_BUILD)/levels/results.txt +limit_ms=20) > $(ACQ_BUILD)/levels/sim.log 2>&1 \
+	  || { tail -20 $(ACQ_BUILD)/levels/sim.log; echo "acq levels: simulator error"; exit 1; }
+	@tail -1 $(ACQ_BUILD)/levels/sim.log
+	@grep -q "^acq_target1_tb: [0-9]* passed, 0 failed" $(ACQ_BUILD)/levels/sim.log \
+	  || { grep FAIL $(ACQ_BUILD)/levels/sim.log | head; echo "acq levels: failed"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/acq_target1.py --results $(ACQ_BUILD)/levels/results.txt --count 3 \
+	  --cn0 $(ACQ_LEVELS)
+
 # flip test of the model on windows of its own at 40 and 45 dB-Hz, with and without a flip
 acq-flip-study:
 	$(PYTHON) $(ACQ_DIR)/flip_study.py --cn0 40
@@ -123,7 +146,7 @@ test-acq-energy-proof:
 	done; \
 	echo "acq_energy_reset: $$passed passed, $$failed failed"; test $$failed -eq 0
 
-UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-energy-proof
+UNIT_TESTS += test-acq test-acq-chirp test-acq-target1 test-acq-levels test-acq-energy-proof
 
 # target 4 snapshots from the models of the front end, the canceller and the resampler: the
 # satellite's post-correlation loss under the tone against the same trials without it, over
