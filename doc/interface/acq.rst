@@ -282,11 +282,11 @@ bin sum F_min of all M bins,
 A satellite's own energy raises its bin by its main lobe and the code's sidelobes, about 3
 to 5 times its peak, and the bin sums of noise alone differ by a few percent, so a
 satellite's bin stays well within the margin at every C/N0. A CW tone that the notches leave
-raises the bins that bring its lines near lines of the code's spectrum. In the target 4
-snapshots it raises most bins by a fifth to twice the quietest one, and its largest cells
-stand 6 to 9 times above their own bin's mean, so the CFAR test alone would pass them. Their
-excess is a hundred times their largest cell or more, so such bins are left out, and the
-other bins are searched in their place.
+raises the bins that bring its lines near lines of the code's spectrum. Where such a line
+is not periodic in the millisecond, its correlation varies with the code phase, and its
+largest cells can stand above CFAR times their own bin's mean. Those bins exceed the quietest
+bin by far more than their largest cells account for, so they are left out and the other
+bins are searched in their place (Measured performance, target 4).
 
 Detection test
 --------------
@@ -605,22 +605,29 @@ dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), w
 dwell at the peak can recover. The margin on the detection target is therefore one trial,
 and the false-alarm count is at its limit of 1 in 100.
 
-The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
-all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
-error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
-flagged a data-bit flip. Every job took 645,658 to 675,032 cycles, the longer ones with the
-chirp stage.
+The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
+detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
+trials. The fine Doppler RMS error was 3.27 Hz over the 20 detections (largest 6.37 Hz),
+against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,596 to 674,982
+cycles, the longer ones with the chirp stage.
+
+``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
+60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in
+bin 50, with the peak 89.8, 231.1 and 433.8 times the mean of its own bin.
 
 Target 4 places a CW tone 40 dB above the noise next to the target 1 signal.
-``make acq-tone-search`` runs the search model on the snapshots of trials 1 to 100 of ``make
-target4``, produced by the models of the front end, the canceller and the resampler with
-the AGC at its reset values. In every trial the peak lay in a bin raised by the tone's
-products, away from the satellite, at 6.83 to 8.59 times the mean of the surface, so every
-one passed the CFAR test at 6.0 without the refusal. Its bin sum was 2.75 to 3.59 times the
-smallest, and every peak was refused. The satellite's cell was the peak in none of the
-trials, so it was not detected either. In the same 100 trials without the tone no peak's bin
-was refused, and its bin sum was at most 1.070 times the smallest. Its post-correlation SNR under the tone is 15.0 dB
-below that of the same trials without it (``make acq-tone-loss``, front-end section).
+``make acq-tone-search`` runs the NumPy model of the search and the dwell on the snapshots of
+trials 1 to 100 of ``make target4``, produced by the models of the front end, the canceller
+and the resampler with the AGC at its reset values. The tone raised most bins, and 69 to 72
+of the 77 bins were left out in every trial. The peak's bin was refused in 60 trials. No
+trial was detected away from the satellite: 14 peaks away from it passed the CFAR test at
+the full factor in a bin that was not refused (the largest at 7.04 times its bin's mean),
+and the dwell confirmed none of them. The satellite was not detected in any trial either.
+In the same 100 trials without the tone no bin was left out, 60 trials were detected within
+one sample of the satellite and none elsewhere, and the bin of a peak on the satellite stood
+at most 51.4 times the peak above the smallest bin sum, against the refusal's 128. The
+satellite's post-correlation SNR under the tone is 15.0 dB below that of the same trials
+without it (``make acq-tone-loss``, front-end section).
 
 The flip test is measured on the windows of these trials by ``make acq-flip-margin`` after
 ``make test-acq-target1-100``. It rebuilds the chirp window of each of the 99 detected
