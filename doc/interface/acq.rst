@@ -259,29 +259,30 @@ b - 1. Bin b (b > 0) is left out when
   F_b > G_b + 2^7 A_b,
 
 because a bin raised that far above the quietest bin without a cell to account for it holds
-interference. With p the bin held so far (bin 0 at first), bin b that is not left out
+interference. With h the bin held so far (bin 0 at first), bin b that is not left out
 replaces it when
 
-  A_b F_p > A_p F_b,  or F_p = 0 and F_b > 0.
+  A_b F_h > A_h F_b,  or F_h = 0 and F_b > 0.
 
 Both sides are exact products of up to 78 bits, so the comparison needs no division, and a
-tie keeps the lower bin. The peak (result word 5) is A_p of the bin p held after the last
-bin, at code phase p_p (word 2 bits [15:0]) and bin p (word 1 bits [31:24]). One pass over the
+tie keeps the lower bin. The peak (result word 5) is A_h of the bin h held after the last
+bin, at code phase p_h (word 2 bits [15:0]) and bin h (word 1 bits [31:24]), the peak's bin. One pass over the
 profile in index order then gives the second peak (word 6 and word 2 bits [31:16]), the
 largest profile value at a circular distance of at least E from the peak's code phase, where
 E is the smallest integer with E times the code period at least N (5 for a C/A code at the
 4,096 rate), or zero if every cell is inside. The profile holds the largest value of every
 code phase over all bins, so the second peak can exceed the peak when another bin's floor
-is higher. The noise floor (word 7) is the mean cell of the peak's bin, floor(F_p / 2^n).
+is higher. The noise floor (word 7) is the mean cell of the peak's bin, floor(F_h / 2^n).
 
 The chosen bin is refused as interference when its sum stands that far above the smallest
 bin sum F_min of all M bins,
 
-  F_p > F_min + 2^7 A_p.
+  F_h > F_min + 2^7 A_h.
 
 A satellite's own energy raises its bin by its main lobe and the code's sidelobes, about 3
-to 5 times its peak, and the bin sums of noise alone differ by a few percent, so a
-satellite's bin stays well within the margin at every C/N0. A CW tone that the notches leave
+to 5 times its peak, and the bin sums of noise alone differ by a few percent, so the
+bin of a satellite alone stays well within the margin at every C/N0. A satellite whose own
+bin a tone also raises by more than 2^7 times its peak is refused. A CW tone that the notches leave
 raises the bins that bring its lines near lines of the code's spectrum. Where such a line
 is not periodic in the millisecond, its correlation varies with the code phase, and its
 largest cells can stand above CFAR times their own bin's mean. Those bins exceed the quietest
@@ -291,9 +292,9 @@ bins are searched in their place (Measured performance, target 4).
 Detection test
 --------------
 
-The CFAR test passes when the peak's bin is not refused, F_p is not zero and
+The CFAR test passes when the peak's bin is not refused, F_h is not zero and
 
-  peak x 2^(n+4) >= CFAR x F_p,
+  peak x 2^(n+4) >= CFAR x F_h,
 
 with CFAR the job's factor (word 1 bits [31:24], four fraction bits). The test compares the
 peak with CFAR times its own bin's mean, so a tone or a satellite that raises every cell of
@@ -326,7 +327,7 @@ the threshold in units of the noise power.
 A job whose peak's bin is not refused and whose peak fails the CFAR test but passes it at
 three quarters of the CFAR factor,
 
-  4 x peak x 2^(n+4) >= 3 x CFAR x F_p,
+  4 x peak x 2^(n+4) >= 3 x CFAR x F_h,
 
 also gets the dwell when the dwell is enabled, and then confirms only at twice the dwell
 factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR test at the
