@@ -386,11 +386,11 @@ module kg_acq_peak_checker #(
       bin_done |-> cross_state == 3'd0)
   else $error("a bin ended while the previous one was still being weighed");
 
-  // the last bin's decision ends 61 cycles after its last beat in the large build
+  // the last bin's decision ends 107 cycles after its last beat in the large build
   a_done_follows_last_bin :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q || search_start)
-      in_valid && in_end && in_last_bin |-> ##[1:80] peak_done)
-  else $error("no peak decision within 80 cycles of the last bin");
+      in_valid && in_end && in_last_bin |-> ##[1:128] peak_done)
+  else $error("no peak decision within 128 cycles of the last bin");
 
 endmodule
 

@@ -237,8 +237,8 @@ module kg_acq_peak #(
 
   // the peak's bin: bins are taken in order, and bin b replaces the held peak p when
   // A_b F_p > A_p F_b, or when F_p is zero and F_b is not. Both products are formed a bit of F
-  // per cycle, least significant first, and compared in two more cycles, well before the next
-  // bin ends. A bin whose sum exceeds the smallest bin sum so far by more than 2^7 A_b is left
+  // every two cycles, least significant first, the add split at bit 16 with its carry
+  // registered, and compared in two more cycles, well before the next bin ends. A bin whose sum exceeds the smallest bin sum so far by more than 2^7 A_b is left
   // out, and the chosen bin is refused when its sum exceeds the smallest of all by 2^7 A_p.
   localparam integer LAST_STEP = BIN_W - 1;
   localparam integer SPLIT_W = BIN_W / 2;
@@ -253,6 +253,9 @@ module kg_acq_peak #(
 
   reg [2:0] cross_state;
   reg [5:0] cross_step;
+  reg mul_high;
+  reg [LOW_W:0] ahead_low;
+  reg [LOW_W:0] held_low;
   reg cross_first;
   reg cross_last;
   reg last_seen;
@@ -276,8 +279,14 @@ module kg_acq_peak #(
   reg mid_eq;
   reg low_gt;
 
-  wire [SUM_W:0] ahead_add = {1'b0, ahead_hi} + {1'b0, (ahead_bits[0] ? ahead_value : {SUM_W{1'b0}})};
-  wire [SUM_W:0] held_add = {1'b0, held_hi} + {1'b0, (held_bits[0] ? peak_value : {SUM_W{1'b0}})};
+  wire [SUM_W-1:0] ahead_addend = ahead_bits[0] ? ahead_value : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] held_addend = held_bits[0] ? peak_value : {SUM_W{1'b0}};
+  wire [SUM_W-LOW_W:0] ahead_high = {1'b0, ahead_hi[SUM_W-1:LOW_W]} +
+      {1'b0, ahead_addend[SUM_W-1:LOW_W]} + {{(SUM_W - LOW_W) {1'b0}}, ahead_low[LOW_W]};
+  wire [SUM_W-LOW_W:0] held_high = {1'b0, held_hi[SUM_W-1:LOW_W]} +
+      {1'b0, held_addend[SUM_W-1:LOW_W]} + {{(SUM_W - LOW_W) {1'b0}}, held_low[LOW_W]};
+  wire [SUM_W:0] ahead_add = {ahead_high, ahead_low[LOW_W-1:0]};
+  wire [SUM_W:0] held_add = {held_high, held_low[LOW_W-1:0]};
   wire larger = hi_gt || (hi_eq && (mid_gt || (mid_eq && low_gt)));
 
   // excess over the smallest bin sum, on operands that stay still for the whole decision: the
@@ -317,6 +326,7 @@ module kg_acq_peak #(
     if (!rst_n) begin
       cross_state <= CROSS_IDLE;
       cross_step <= 6'd0;
+      mul_high <= 1'b0;
       cross_first <= 1'b0;
       cross_last <= 1'b0;
       last_seen <= 1'b0;
@@ -332,6 +342,7 @@ module kg_acq_peak #(
     end else if (search_start) begin
       cross_state <= CROSS_IDLE;
       cross_step <= 6'd0;
+      mul_high <= 1'b0;
       cross_first <= 1'b0;
       cross_last <= 1'b0;
       last_seen <= 1'b0;
@@ -360,9 +371,12 @@ module kg_acq_peak #(
           end
         end
         CROSS_MUL: begin
-          cross_step <= cross_step + 1'b1;
-          if ({26'd0, cross_step} == LAST_STEP) begin
-            cross_state <= CROSS_COMPARE;
+          mul_high <= !mul_high;
+          if (mul_high) begin
+            cross_step <= cross_step + 1'b1;
+            if ({26'd0, cross_step} == LAST_STEP) begin
+              cross_state <= CROSS_COMPARE;
+            end
           end
         end
         CROSS_COMPARE: begin
@@ -407,6 +421,9 @@ module kg_acq_peak #(
       ahead_lo <= {BIN_W{1'b0}};
       held_hi <= {SUM_W{1'b0}};
       held_lo <= {BIN_W{1'b0}};
+    end else if (cross_state == CROSS_MUL && !mul_high) begin
+      ahead_low <= {1'b0, ahead_hi[LOW_W-1:0]} + {1'b0, ahead_addend[LOW_W-1:0]};
+      held_low  <= {1'b0, held_hi[LOW_W-1:0]} + {1'b0, held_addend[LOW_W-1:0]};
     end else if (cross_state == CROSS_MUL) begin
       ahead_hi <= ahead_add[SUM_W:1];
       ahead_lo <= {ahead_add[0], ahead_lo[BIN_W-1:1]};
