@@ -595,16 +595,20 @@ the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass r
 6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
 false-alarm rate of 0.2 %.
 
-The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
-one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
-the chirp stage every job took 642,112 to 675,032 cycles, and the fine Doppler RMS error was
-4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
-the same trials without the second-chance dwell, made before the chirp stage was built,
-detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
-their full factors (16 Q / W of 52.4). One signal trial was rescued by the second-chance
-dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), which no
-dwell at the peak can recover. The margin on the detection target is therefore one trial,
-and the false-alarm count is at its limit of 1 in 100.
+The 100-trial run (``make test-acq-target1-100``) with the per-bin floor detected 99 of 100
+signals, all within one sample of the true code phase, and raised 1 false alarm in 100
+noise-only trials. With the chirp stage every job took 642,050 to 674,982 cycles, and the
+fine Doppler RMS error was 4.29 Hz over the 99 detections (largest 9.96 Hz), with no
+data-bit flip flagged. The run was made before the peak's products were split for timing,
+which adds 46 cycles to every job and changes no result. The false alarm (noise trial 45)
+passed the CFAR test at 6.36 times its bin's mean and the dwell at its full factor (16 Q / W
+of 52.4). The miss (signal trial 23) has its peak on a noise cell (code phase 2,958, 5.49
+times its bin's mean), which no dwell at the peak can recover. The earlier release, whose CFAR
+test took the mean of the whole surface, also detected 99 of 100 with one false alarm of the
+same dwell ratio, and a run without the second-chance dwell, made before the chirp stage was
+built, detected 98 of 100. The margin
+on the detection target is therefore one trial, and the false-alarm count is at its limit
+of 1 in 100.
 
 The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
 detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
