@@ -613,7 +613,7 @@ of 1 in 100.
 The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
 detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
 trials. The fine Doppler RMS error was 3.27 Hz over the 20 detections (largest 6.37 Hz),
-against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,596 to 674,982
+against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,642 to 675,028
 cycles, the longer ones with the chirp stage.
 
 ``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
