@@ -241,46 +241,65 @@ a 28-bit value, aligned by d = 2 (s_p - s_0): u << d saturated to 2^28-1 when d 
 positive, u >> -d when it is negative. The non-coherent sum of index k is the aligned value
 at m = 0 and the sum with the aligned value for later milliseconds, saturated to 2^32-1.
 When the bin's last millisecond streams out, the final sum A of index k updates the
-profile: at bin 0 the profile cell takes (A, 0), at later bins it takes (A, b) when A is
-greater than the held value. Every final sum A is also added into the cell sum, a 54-bit
-count of all M N cells.
-
-As the last bin's sums stream out, the peak is found: the largest profile value, ties
-resolved towards the lowest code phase, with its bin. One pass over the profile in index
-order then gives:
-
-* the second peak, the largest profile value at a circular distance of at least E from the
-  peak's code phase, where E is the smallest integer with E times the code period at least
-  N (5 for a C/A code at the 4,096 rate); zero if every cell is inside;
-* the noise floor, the sum of all N profile values shifted right by n.
+profile: at bin 0 the profile cell takes A, at later bins it takes A when A is greater than
+the held value. The final sums of bin b also give its bin sum F_b, the sum of its N values of
+A, exact in 32 + n bits, and its best cell, the largest A of the bin (A_b at code phase p_b),
+ties resolved towards the lowest code phase.
 
 Result word 8 holds the exponent 2 (e_c + s_0) + 62. Words 5 to 7 times 2 to that
 exponent are the squared correlation magnitudes of the engine's unscaled transforms.
 
+Peak
+----
+
+The peak is the best cell that stands highest above the mean of its own bin. The bins are
+weighed in order as their bin sums complete. Let G_b be the smallest bin sum of bins 0 to
+b - 1. Bin b (b > 0) is left out when
+
+  F_b > G_b + 2^7 A_b,
+
+because a bin raised that far above the quietest bin without a cell to account for it holds
+interference. With h the bin held so far (bin 0 at first), bin b that is not left out
+replaces it when
+
+  A_b F_h > A_h F_b,  or F_h = 0 and F_b > 0.
+
+Both sides are exact products of up to 78 bits, so the comparison needs no division, and a
+tie keeps the lower bin. The peak (result word 5) is A_h of the bin h held after the last
+bin, at code phase p_h (word 2 bits [15:0]) and bin h (word 1 bits [31:24]), the peak's bin. One pass over the
+profile in index order then gives the second peak (word 6 and word 2 bits [31:16]), the
+largest profile value at a circular distance of at least E from the peak's code phase, where
+E is the smallest integer with E times the code period at least N (5 for a C/A code at the
+4,096 rate), or zero if every cell is inside. The profile holds the largest value of every
+code phase over all bins, so the second peak can exceed the peak when another bin's floor
+is higher. The noise floor (word 7) is the mean cell of the peak's bin, floor(F_h / 2^n).
+
+The chosen bin is refused as interference when its sum stands that far above the smallest
+bin sum F_min of all M bins,
+
+  F_h > F_min + 2^7 A_h.
+
+A satellite's own energy raises its bin by its main lobe and the code's sidelobes, about 3
+to 5 times its peak, and the bin sums of noise alone differ by a few percent, so the
+bin of a satellite alone stays well within the margin at every C/N0. A satellite whose own
+bin a tone also raises by more than 2^7 times its peak is refused. A CW tone that the notches leave
+raises the bins that bring its lines near lines of the code's spectrum. Where such a line
+is not periodic in the millisecond, its correlation varies with the code phase, and its
+largest cells can stand above CFAR times their own bin's mean. Those bins exceed the quietest
+bin by far more than their largest cells account for, so they are left out and the other
+bins are searched in their place (Measured performance, target 4).
+
 Detection test
 --------------
 
-Let F_b be the bin sum of bin b, the sum of the final sums A of its N cells, exact in 46
-bits. The cell sum is the sum of all F_b. With F_min the smallest bin sum of the M bins and
-F_p the bin sum of the peak's bin, the peak's bin is refused as interference when
+The CFAR test passes when the peak's bin is not refused, F_h is not zero and
 
-  4 F_p > 5 F_min.
+  peak x 2^(n+4) >= CFAR x F_h,
 
-The CFAR test passes when the peak's bin is not refused and
-
-  peak x M x 2^(n+4) >= CFAR x cell sum,
-
-with CFAR the job's factor (word 1 bits [31:24], four fraction bits). A job whose search
-found every cell zero fails.
-
-Noise and satellite signals raise every bin alike, so the bin sums of a search lie within a
-few percent of each other. A strong CW tone leaves lines in the snapshot that the notches
-do not remove, namely the products of the 4-bit converter and the tone's residue. Such a
-line raises the bins that bring it near a line of the code's spectrum, and in those bins
-its correlation with the code varies with the code phase, so its largest cells stand well
-above the mean of the surface. The refusal keeps such a cell from being reported as a
-satellite. A satellite whose own bin is raised, or whose cells are weaker than a cell of a
-refused bin, is not detected.
+with CFAR the job's factor (word 1 bits [31:24], four fraction bits). The test compares the
+peak with CFAR times its own bin's mean, so a tone or a satellite that raises every cell of
+a bin alike raises that bin's threshold with it. A job whose search found every cell zero
+fails.
 
 Verification dwell
 ------------------
@@ -308,7 +327,7 @@ the threshold in units of the noise power.
 A job whose peak's bin is not refused and whose peak fails the CFAR test but passes it at
 three quarters of the CFAR factor,
 
-  4 x peak x M x 2^(n+4) >= 3 x CFAR x cell sum,
+  4 x peak x 2^(n+4) >= 3 x CFAR x F_h,
 
 also gets the dwell when the dwell is enabled, and then confirms only at twice the dwell
 factor, 8 Q >= DWELL_FACTOR x W. Result bit 16 of word 14 still reports the CFAR test at the
@@ -603,33 +622,44 @@ the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass r
 6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
 false-alarm rate of 0.2 %.
 
-The 100-trial run (``make test-acq-target1-100``) detected 99 of 100 signals, all within
-one sample of the true code phase, and raised 1 false alarm in 100 noise-only trials. With
-the chirp stage every job took 642,130 to 675,108 cycles, and the fine Doppler RMS error was
-4.30 Hz over the 99 detections (largest 9.96 Hz), with no data-bit flip flagged. A run of
-the same trials without the second-chance dwell, made before the chirp stage was built,
-detected 98 of 100 with the same false alarm. The false alarm passed the CFAR test and the dwell at
-their full factors (16 Q / W of 52.4). One signal trial was rescued by the second-chance
-dwell, and the remaining miss has its peak on a noise cell (code phase 2,958), which no
-dwell at the peak can recover. The margin on the detection target is therefore one trial,
-and the false-alarm count is at its limit of 1 in 100.
+The 100-trial run (``make test-acq-target1-100``) with the per-bin floor detected 99 of 100
+signals, all within one sample of the true code phase, and raised 1 false alarm in 100
+noise-only trials. With the chirp stage every job took 642,050 to 674,982 cycles, and the
+fine Doppler RMS error was 4.29 Hz over the 99 detections (largest 9.96 Hz), with no
+data-bit flip flagged. The run was made before the peak's products were split for timing,
+which adds 46 cycles to every job and changes no result. The false alarm (noise trial 45)
+passed the CFAR test at 6.36 times its bin's mean and the dwell at its full factor (16 Q / W
+of 52.4). The miss (signal trial 23) has its peak on a noise cell (code phase 2,958, 5.49
+times its bin's mean), which no dwell at the peak can recover. The earlier release, whose CFAR
+test took the mean of the whole surface, also detected 99 of 100 with one false alarm of the
+same dwell ratio, and a run without the second-chance dwell, made before the chirp stage was
+built, detected 98 of 100. The margin
+on the detection target is therefore one trial, and the false-alarm count is at its limit
+of 1 in 100.
 
-The 20-trial run (``make test-acq-target1``) with the chirp stage detected 20 of 20 signals,
-all within one sample, with no false alarm in 20 noise-only trials. The fine Doppler RMS
-error was 3.28 Hz over the 20 detections (largest 6.37 Hz), against 25 Hz, and no trial
-flagged a data-bit flip. Every job took 645,676 to 675,108 cycles, the longer ones with the
-chirp stage.
+The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
+detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
+trials. The fine Doppler RMS error was 3.27 Hz over the 20 detections (largest 6.37 Hz),
+against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,642 to 675,028
+cycles, the longer ones with the chirp stage.
+
+``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
+60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in
+bin 50, with the peak 89.8, 231.1 and 433.8 times the mean of its own bin.
 
 Target 4 places a CW tone 40 dB above the noise next to the target 1 signal.
-``make acq-tone-search`` runs the search model on the snapshots of trials 1 to 100 of ``make
-target4``, produced by the models of the front end, the canceller and the resampler with
-the AGC at its reset values. In every trial the peak lay in a bin raised by the tone's
-products, away from the satellite, at 6.83 to 8.59 times the mean of the surface, so every
-one passed the CFAR test at 6.0 without the refusal. Its bin sum was 2.75 to 3.59 times the
-smallest, and every peak was refused. The satellite's cell was the peak in none of the
-trials, so it was not detected either. In the same 100 trials without the tone no peak's bin
-was refused, and its bin sum was at most 1.070 times the smallest. Its post-correlation SNR under the tone is 15.0 dB
-below that of the same trials without it (``make acq-tone-loss``, front-end section).
+``make acq-tone-search`` runs the NumPy model of the search and the dwell on the snapshots of
+trials 1 to 100 of ``make target4``, produced by the models of the front end, the canceller
+and the resampler with the AGC at its reset values. The tone raised most bins, and 69 to 72
+of the 77 bins were left out in every trial. The peak's bin was refused in 60 trials. No
+trial was detected away from the satellite: 14 peaks away from it passed the CFAR test at
+the full factor in a bin that was not refused (the largest at 7.04 times its bin's mean),
+and the dwell confirmed none of them. The satellite was not detected in any trial either.
+In the same 100 trials without the tone no bin was left out, 60 trials were detected within
+one sample of the satellite and none elsewhere, and the bin of a peak on the satellite stood
+at most 51.4 times the peak above the smallest bin sum, against the refusal's 128. The
+satellite's post-correlation SNR under the tone is 15.0 dB below that of the same trials
+without it (``make acq-tone-loss``, front-end section).
 
 The flip test is measured on the windows of these trials by ``make acq-flip-margin`` after
 ``make test-acq-target1-100``. It rebuilds the chirp window of each of the 99 detected
