@@ -123,7 +123,8 @@ start state) and the registers of the cycle in which its frame uses them.
     with edge j if every other bin is at most BITSYNC.LOW, and otherwise every bin is
     cleared.
 13. C/N0 by moments. A window holds 2^L dumps (L = CN0_CTRL.LOG2). Its first dump sets
-    the reference shift s_ref = s and clears the sums. Each dump adds
+    the reference shift s_ref = max(p - 18, -15), with p of step 1, and clears the sums.
+    Each dump adds
     a = min(floor(mP 2^(s - s_ref) / 2^7), 65535) (a right shift when s < s_ref) as
     M2 = M2 + a^2 and M4 = M4 + floor(a^2 / 2^16)^2. At the last dump of a window,
     m2 = floor(M2 / 2^(L+16)), m4 = floor(M4 / 2^L) and z = 2 m2^2 - m4. The carrier
@@ -131,7 +132,9 @@ start state) and the registers of the cycle in which its frame uses them.
     When z <= 0 or Pc = 0 the estimate is 0. Otherwise, with the logarithm below,
     C/N0 = sra(sra(log(Pc) - log(Pn), 5) 24660, 16) + CN0_OFFSET, clamped to 0 to
     65535, in 1/256 dB-Hz. CN0_OFFSET holds -10 log10(T) in the same units (7680 for
-    T = 1 ms).
+    T = 1 ms). The reference follows the first dump's magnitude also where s stays 0, so
+    that a lies near 2^12 to 2^14 at any dump scale and a later dump of the window can be
+    about four times larger before a saturates.
 14. Logarithm: for 1 <= x < 2^17, log(x) = p 2^16 + f + LT[floor(f / 2^11)] with
     p = msb(x) and f = floor(x 2^16 / 2^p) - 2^16, and
     LT[i] = round(2^16 (log2(1 + (i + 0.5)/32) - (i + 0.5)/32)) for i = 0 to 31.
@@ -340,4 +343,22 @@ on 2 of the 100 seeds at 35 dB-Hz. In seed 19 the dumps of that window give 32.5
 the moments in double precision, and the estimate of step 13 reads 32.14 dB-Hz. The
 truncations of a and a^2 in step 13 lower the estimate by 0.22 dB on average over the 100
 seeds at 35 dB-Hz, 0.16 dB at 40 and 0.13 dB at 45 dB-Hz. The design and the fixed-point
-model agree bit for bit on these runs.
+model agree bit for bit on these runs. These C/N0 figures were measured while step 13
+took s_ref = s, and have not been measured again with the reference of step 13.
+
+C/N0 at small dump scales
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With s_ref = s the scale of a was fixed wherever the block shift stays 0, which covers every
+dump below 2^21. The prompt magnitudes that the correlator gives on the top level's
+target 3 band left m2 at a few units at 35 dB-Hz, so the estimate took a few coarse values,
+most of them several dB below the level. ``make test-trk`` runs three channels at 35 dB-Hz at -5,000, 0
+and +5,000 Hz with dumps a quarter of the usual scale, and requires every 32-dump window
+to read within 1 dB of the moments of the same dumps in double precision. With the
+reference of step 13 the worst of the 48 windows is 0.15 dB. With s_ref = s the same case
+had 40 of the 48 windows off by more than 1 dB, the worst by 38 dB.
+
+The reference is taken from the first dump of the window. When that dump is much weaker
+than the rest, as the first dump after a start can be because it covers part of a code
+period, the later dumps saturate a at 65535 and the window reads high. Two bits of headroom
+keep this rare. More headroom would coarsen m2 and Pn at high C/N0.

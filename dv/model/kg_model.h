@@ -518,7 +518,7 @@ class TrackingChannel {
   unsigned bins_[20] = {};
   bool bit_sync_ = false;
   unsigned window_count_ = 0;
-  unsigned s_ref_ = 0;
+  int s_ref_ = 0;
   uint64_t m2_ = 0, m4_ = 0;
   unsigned cn0_ = 0;
   bool cn0_valid_ = false;

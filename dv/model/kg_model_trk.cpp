@@ -248,11 +248,12 @@ TrackingChannel::Update TrackingChannel::dump(const Record& dump) {
   // 13. C/N0 by moments, 15. code lock and loss of lock
   unsigned log2_window = settings_.cn0_ctrl & 0xF;
   if (window_count_ == 0) {
-    s_ref_ = s;
+    s_ref_ = std::max(p - 18, -15);
     m2_ = m4_ = 0;
   }
   uint64_t magnitude = static_cast<uint64_t>(prompt.x);
-  uint64_t a = s >= s_ref_ ? (magnitude << (s - s_ref_)) >> 7 : (magnitude >> (s_ref_ - s)) >> 7;
+  int up = static_cast<int>(s) - s_ref_;
+  uint64_t a = up >= 0 ? (magnitude << std::min(up, 23)) >> 7 : (magnitude >> -up) >> 7;
   a = std::min<uint64_t>(a, 65535);
   m2_ += a * a;
   m4_ += ((a * a) >> 16) * ((a * a) >> 16);

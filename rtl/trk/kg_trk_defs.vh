@@ -9,13 +9,13 @@ localparam integer TRK_ST_MODE_CNT = 257;
 localparam integer TRK_ST_PLI = 273;
 localparam integer TRK_ST_WIN = 297;
 localparam integer TRK_ST_SREF = 307;
-localparam integer TRK_ST_M2 = 311;
-localparam integer TRK_ST_M4 = 353;
-localparam integer TRK_ST_CN0 = 395;
-localparam integer TRK_ST_LOSS = 411;
-localparam integer TRK_ST_HIST = 419;
-localparam integer TRK_ST_EDGE = 539;
-localparam integer TRK_ST_W = 544;
+localparam integer TRK_ST_M2 = 312;
+localparam integer TRK_ST_M4 = 354;
+localparam integer TRK_ST_CN0 = 396;
+localparam integer TRK_ST_LOSS = 412;
+localparam integer TRK_ST_HIST = 420;
+localparam integer TRK_ST_EDGE = 540;
+localparam integer TRK_ST_W = 545;
 
 localparam integer TRK_WIN_W = 10;
 localparam integer TRK_SUM_W = 42;
@@ -23,6 +23,7 @@ localparam integer TRK_PLI_W = 24;
 localparam integer TRK_BINS = 20;
 localparam integer TRK_BIN_W = 6;
 localparam integer TRK_SHIFT_W = 4;
+localparam integer TRK_SREF_W = 5;
 
 // configuration record fields kept per channel
 localparam integer TRK_CFG_BAND = 0;

@@ -22,6 +22,7 @@ module kg_trk_disc (
     cfg_a,
     lock_a,
     shift_a,
+    scale_a,
     bin_a,
     cordic_x,
     cordic_angle,
@@ -79,6 +80,7 @@ module kg_trk_disc (
   input wire [TRK_CFG_W-1:0] cfg_a;
   input wire [4:0] lock_a;
   input wire [TRK_SHIFT_W-1:0] shift_a;
+  input wire [TRK_SREF_W-1:0] scale_a;
   input wire [4:0] bin_a;
   input wire [TRK_CORDIC_DW-1:0] cordic_x;
   input wire [31:0] cordic_angle;
@@ -121,6 +123,7 @@ module kg_trk_disc (
   reg [TRK_CFG_W-1:0] cfg_b;
   reg [4:0] lock_b;
   reg [TRK_SHIFT_W-1:0] shift_b;
+  reg [TRK_SREF_W-1:0] scale_b;
   reg [4:0] bin_b;
   reg [31:0] theta_b;
   reg [22:0] mag_p_b;
@@ -155,12 +158,15 @@ module kg_trk_disc (
   wire signed [32:0] diff_norm = {{8{diff_b[24]}}, diff_b} <<< norm_shift;
 
   wire first_b = (state_b[TRK_ST_WIN+:TRK_WIN_W] == {TRK_WIN_W{1'b0}});
-  wire [TRK_SHIFT_W-1:0] sref_b = first_b ? shift_b : state_b[TRK_ST_SREF+:TRK_SHIFT_W];
-  wire [TRK_SHIFT_W-1:0] up_shift = shift_b - sref_b;
-  wire [TRK_SHIFT_W-1:0] down_shift = sref_b - shift_b;
-  wire [33:0] amp_wide = (shift_b >= sref_b) ? ({11'd0, mag_p_b} << up_shift) :
-      ({11'd0, mag_p_b} >> down_shift);
-  wire [26:0] amp_scaled = amp_wide[33:7];
+  wire [TRK_SREF_W-1:0] sref_b = first_b ? scale_b : state_b[TRK_ST_SREF+:TRK_SREF_W];
+
+  // a shift of 23 or more saturates every nonzero magnitude, so the shift stops there
+  wire signed [TRK_SREF_W:0] amp_shift = $signed({1'b0, shift_b}) - $signed(sref_b);
+  wire [4:0] up_shift = (amp_shift > 6'sd23) ? 5'd23 : amp_shift[4:0];
+  wire [3:0] down_shift = -amp_shift[3:0];
+  wire [45:0] amp_wide = amp_shift[TRK_SREF_W] ? ({23'd0, mag_p_b} >> down_shift) :
+      ({23'd0, mag_p_b} << up_shift);
+  wire [38:0] amp_scaled = amp_wide[45:7];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,6 +187,7 @@ module kg_trk_disc (
       cfg_b   <= cfg_a;
       lock_b  <= lock_a;
       shift_b <= shift_a;
+      scale_b <= scale_a;
       bin_b   <= bin_a;
     end
     if (ph == TRK_PH_RES_P) begin
@@ -213,8 +220,8 @@ module kg_trk_disc (
       end
     end
     if (ph == 4'd12) begin
-      state_b[TRK_ST_SREF+:TRK_SHIFT_W] <= sref_b;
-      amp_b <= (amp_scaled > 27'd65535) ? 16'hFFFF : amp_scaled[15:0];
+      state_b[TRK_ST_SREF+:TRK_SREF_W] <= sref_b;
+      amp_b <= (amp_scaled > 39'd65535) ? 16'hFFFF : amp_scaled[15:0];
     end
   end
 

@@ -37,6 +37,7 @@ module kg_trk_intake (
     cfg_a,
     lock_a,
     shift_a,
+    scale_a,
     bin_a,
     vec_issue,
     vec_op,
@@ -89,6 +90,7 @@ module kg_trk_intake (
   output reg [TRK_CFG_W-1:0] cfg_a;
   output reg [4:0] lock_a;
   output reg [TRK_SHIFT_W-1:0] shift_a;
+  output reg [TRK_SREF_W-1:0] scale_a;
   output reg [4:0] bin_a;
   output reg vec_issue;
   output reg [1:0] vec_op;
@@ -168,6 +170,10 @@ module kg_trk_intake (
   end
   wire [4:0] block_shift = (magnitude_msb > 5'd20) ? magnitude_msb - 5'd20 : 5'd0;
 
+  // moment scale, msb - 18 limited to -15: the c/n0 sums of weak dumps keep their resolution
+  // where the block shift stops at zero, with two bits of headroom over the first dump
+  wire [TRK_SREF_W-1:0] moment_scale = (magnitude_msb < 5'd3) ? 5'b10001 : magnitude_msb - 5'd18;
+
   // start state: carrier accumulator at the starting rate, all else zero
   wire [TRK_ST_W-1:0] start_state = {
     {(TRK_ST_W - 64) {1'b0}}, cfg_rd_data[TRK_CFG_CARR_RATE+:32], 32'd0
@@ -200,6 +206,7 @@ module kg_trk_intake (
     end
     if (ph == 4'd0) begin
       shift_a <= block_shift[TRK_SHIFT_W-1:0];
+      scale_a <= moment_scale;
       bin_a   <= bin_of_count(count_a);
     end
     if (ph == 4'd1) begin

@@ -194,6 +194,7 @@ module kg_trk_top (
   wire [TRK_CFG_W-1:0] cfg_a;
   wire [4:0] lock_a;
   wire [TRK_SHIFT_W-1:0] shift_a;
+  wire [TRK_SREF_W-1:0] scale_a;
   wire [4:0] bin_a;
   wire vec_issue;
   wire [1:0] vec_op;
@@ -305,6 +306,7 @@ module kg_trk_top (
       .cfg_a(cfg_a),
       .lock_a(lock_a),
       .shift_a(shift_a),
+      .scale_a(scale_a),
       .bin_a(bin_a),
       .vec_issue(vec_issue),
       .vec_op(vec_op),
@@ -383,6 +385,7 @@ module kg_trk_top (
       .cfg_a(cfg_a),
       .lock_a(lock_a),
       .shift_a(shift_a),
+      .scale_a(scale_a),
       .bin_a(bin_a),
       .cordic_x(cordic_x),
       .cordic_angle(cordic_angle),

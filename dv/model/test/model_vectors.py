@@ -703,7 +703,7 @@ class Tracker:
                     self.bins = [0] * 20
         log2w = st["cn0_ctrl"] & 15
         if self.win == 0:
-            self.sref, self.m2, self.m4 = s, 0, 0
+            self.sref, self.m2, self.m4 = max(msb(o) - 18, -15), 0, 0
         a = min((mp << (s - self.sref) if s >= self.sref else mp >> (self.sref - s)) >> 7, 65535)
         self.m2 += a * a
         self.m4 += (a * a >> 16) ** 2

@@ -64,6 +64,11 @@ module tb_trk;
     input int  which,
     input real bn
   );
+  import "DPI-C" function void model_set_scale(
+      input int  ch,
+      input real sigma
+  );
+  import "DPI-C" function real model_cn0_exact(input int ch);
   import "DPI-C" function real model_sigma_formula(
     input real bn,
     input real cn0
@@ -342,6 +347,9 @@ module tb_trk;
     bit pull_ok;
     bit fll_now;
     bit sync_seen;
+    real cn0_error;
+    real cn0_worst;
+    integer cn0_fails;
 
     if (!$value$plusargs("duration_ms=%d", duration_ms)) duration_ms = 3000;
     if (!$value$plusargs("trial=%d", trial)) trial = 0;
@@ -579,6 +587,47 @@ module tb_trk;
     check(lock_fails == 0, $sformatf(
           "lock flags equal the reference around the fold of 20 (%0d differ)", lock_fails));
     reg_write(12'h020, 32'h0000_030A);
+
+    // C/N0 at -5,000, 0 and +5,000 Hz with dumps a quarter of the usual scale, as the
+    // correlator gives them on the top level's target 3 band: every 32-dump window must
+    // read within 1 dB of the moments of the same dumps in double precision
+    reg_write(12'h004, {16'd500, 16'd1});
+    reg_write(12'h014, 32'h0000_0305);
+    reset_counts();
+    chans.delete();
+    sum_sq.delete();
+    counted.delete();
+    for (c = 0; c < 3; c = c + 1) begin
+      start_channel(20 + c, 77 + c, 35.0, -5000.0 + 5000.0 * c, 0.0, 1);
+      model_set_scale(20 + c, 16384.0);
+      chans.push_back(20 + c);
+      sum_sq.push_back(0.0);
+      counted.push_back(0);
+    end
+    cn0_worst = 0.0;
+    cn0_fails = 0;
+    for (n = 0; n < 16; n = n + 1) begin
+      reset_counts();
+      run_loop(chans, 32, 0, sum_sq, counted);
+      for (c = 0; c < 3; c = c + 1) begin
+        stat_rd_chan <= 6'd20 + c[5:0];
+        @(posedge clk);
+        @(posedge clk);
+        cn0_error = stat_cn0 / 256.0 - model_cn0_exact(20 + c);
+        if (cn0_error < 0.0) cn0_error = -cn0_error;
+        if (cn0_error > cn0_worst) cn0_worst = cn0_error;
+        if (cn0_error > 1.0 && cn0_fails < 5) begin
+          $display("ERROR: channel %0d window %0d: C/N0 %0.2f dB-Hz, moments %0.2f dB-Hz", 20 + c, n,
+                   stat_cn0 / 256.0, model_cn0_exact(20 + c));
+        end
+        if (cn0_error > 1.0) cn0_fails = cn0_fails + 1;
+      end
+    end
+    $display("C/N0 at +-5 kHz, small dumps: worst %0.2f dB from the moments over 48 windows", cn0_worst);
+    check(cn0_fails == 0, $sformatf(
+          "C/N0 of small dumps at -5, 0 and +5 kHz within 1 dB of the moments (%0d windows off)",
+          cn0_fails));
+    setup_loops(400, FLL_BN);
 
     check(exact_checks > 0 && exact_fails == 0, $sformatf(
           "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails));

@@ -107,7 +107,8 @@ struct RefChan {
   bool prev = false;
   uint32_t mode_cnt = 0;
   int32_t pli = 0;
-  uint32_t win = 0, sref = 0;
+  uint32_t win = 0;
+  int sref = 0;
   uint64_t m2 = 0, m4 = 0;
   uint32_t cn0 = 0, loss = 0;
   double em2 = 0, em4 = 0, cn0_exact = 0;
@@ -232,9 +233,9 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
 
   // moments
   bool first = (c.win == 0);
-  uint32_t sref = first ? s : c.sref;
+  int sref = first ? (p - 18 > -15 ? p - 18 : -15) : c.sref;
   c.sref = sref;
-  uint64_t a = (s >= (int)sref) ? (static_cast<uint64_t>(mp) << (s - sref)) : (static_cast<uint64_t>(mp) >> (sref - s));
+  uint64_t a = (s >= sref) ? (static_cast<uint64_t>(mp) << (s - sref)) : (static_cast<uint64_t>(mp) >> (sref - s));
   a >>= 7;
   if (a > 65535) a = 65535;
   uint64_t p2 = a * a;
@@ -434,6 +435,12 @@ void model_set_signal(int ch, int on, double cn0_dbhz) {
 }
 
 void model_set_gen(int ch, int gen) { g_sig[ch].gen = static_cast<uint32_t>(gen); }
+
+// noise sigma of the dump words of channel ch, which sets the dump scale
+void model_set_scale(int ch, double sigma) { g_sig[ch].sigma = sigma; }
+
+// C/N0 of the last window of channel ch by the moments in double precision, dB-Hz
+double model_cn0_exact(int ch) { return g_ref[ch].cn0_exact; }
 
 // code period count of the last dump of channel ch, so that the next dump carries count + 1
 void model_set_count(int ch, int count) { g_sig[ch].k = static_cast<uint32_t>(count); }
