@@ -6,6 +6,7 @@ module kg_trk_disc (
     fll_4q,
     fll_assist,
     pli_shift,
+    pli_shift_high,
     coef_k1,
     coef_k2,
     coef_k3,
@@ -64,6 +65,7 @@ module kg_trk_disc (
   input wire fll_4q;
   input wire fll_assist;
   input wire [3:0] pli_shift;
+  input wire [3:0] pli_shift_high;
   input wire [TRK_COEF_W-1:0] coef_k1;
   input wire [TRK_COEF_W-1:0] coef_k2;
   input wire [TRK_COEF_W-1:0] coef_k3;
@@ -372,8 +374,28 @@ module kg_trk_disc (
   wire signed [63:0] term_wide = {{14{term_prod[33]}}, term_prod, 16'd0};
   wire [63:0] term_value = term_wide >>> term_shift;
 
-  wire signed [23:0] pli_now = state_c[TRK_ST_PLI+:TRK_PLI_W];
-  wire signed [24:0] pli_step = pli_diff_c >>> pli_shift;
+  // the indicator sum is split at bit 12 with a registered carry, which stage d sees through
+  // state_c; each half of the step shifter has its own copy of the shift register
+  localparam integer PLI_LOW_W = 12;
+  localparam integer PLI_HIGH_W = TRK_PLI_W - PLI_LOW_W;
+  reg [TRK_ST_W-1:0] state_base_c;
+  reg [PLI_LOW_W-1:0] pli_low_c;
+  reg [PLI_HIGH_W-1:0] pli_high_c;
+  reg pli_carry_c;
+  wire signed [23:0] pli_now = {pli_high_c, pli_low_c};
+  wire signed [24:0] pli_step = {
+    pli_diff_c >>> pli_shift_high
+  } & {{(25 - PLI_LOW_W) {1'b1}}, {PLI_LOW_W{1'b0}}} | {
+    pli_diff_c >>> pli_shift
+  } & {{(25 - PLI_LOW_W) {1'b0}}, {PLI_LOW_W{1'b1}}};
+  wire [PLI_LOW_W:0] pli_low_sum = {1'b0, pli_low_c} + {1'b0, pli_step[PLI_LOW_W-1:0]};
+
+  always @(*) begin
+    state_c = state_base_c;
+    state_c[TRK_ST_PLI+:TRK_PLI_W] = {
+      pli_high_c + {{(PLI_HIGH_W - 1) {1'b0}}, pli_carry_c}, pli_low_c
+    };
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,18 +417,21 @@ module kg_trk_disc (
     term_low    <= term_low_mul;
     term_high   <= term_high_mul;
     if (ph == TRK_PH_LAST) begin
-      gen_c   <= gen_b;
-      tag_c   <= count_b[KG_EPOCH_TAG_W-1:0];
-      state_c <= state_b;
-      cfg_c   <= cfg_b;
-      lock_c  <= lock_b;
-      bin_c   <= bin_b;
+      gen_c <= gen_b;
+      tag_c <= count_b[KG_EPOCH_TAG_W-1:0];
+      state_base_c <= state_b;
+      pli_low_c <= state_b[TRK_ST_PLI+:PLI_LOW_W];
+      pli_high_c <= state_b[TRK_ST_PLI+PLI_LOW_W+:PLI_HIGH_W];
+      pli_carry_c <= 1'b0;
+      cfg_c <= cfg_b;
+      lock_c <= lock_b;
+      bin_c <= bin_b;
       trans_c <= trans_b;
       err_p_c <= err_p_b;
       err_f_c <= err_f_b;
-      den_c   <= den_b;
-      num_c   <= num_b;
-      amp_c   <= amp_b;
+      den_c <= den_b;
+      num_c <= num_b;
+      amp_c <= amp_b;
     end
 
     case (ph)
@@ -434,7 +459,9 @@ module kg_trk_disc (
           $signed({pli_now[23], pli_now});
     end
     if (ph == 4'd14) begin
-      state_c[TRK_ST_PLI+:TRK_PLI_W] <= pli_now + pli_step[23:0];
+      pli_low_c   <= pli_low_sum[PLI_LOW_W-1:0];
+      pli_carry_c <= pli_low_sum[PLI_LOW_W];
+      pli_high_c  <= pli_high_c + pli_step[TRK_PLI_W-1:PLI_LOW_W];
     end
   end
 

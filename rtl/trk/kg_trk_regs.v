@@ -17,6 +17,7 @@ module kg_trk_regs (
     output reg  [15:0] fll_dumps,
     output reg  [15:0] pullin_dumps,
     output reg  [ 3:0] pli_shift,
+    output wire [ 3:0] pli_shift_high,
     output reg  [23:0] pli_on,
     output reg  [23:0] pli_off,
     output reg  [ 3:0] cn0_log2,
@@ -171,6 +172,11 @@ module kg_trk_regs (
     end
   end
 
+  // a second copy of PLI_CTRL.SHIFT for the upper half of the indicator step, kept apart so
+  // that each half of the shifter has a driver of its own
+  (* keep *) reg [3:0] pli_shift_copy;
+  assign pli_shift_high = pli_shift_copy;
+
   // register file
   integer c;
   always @(posedge clk or negedge rst_n) begin
@@ -179,6 +185,7 @@ module kg_trk_regs (
       fll_dumps       <= 16'd100;
       pullin_dumps    <= 16'd500;
       pli_shift       <= 4'd5;
+      pli_shift_copy  <= 4'd5;
       pli_on          <= 24'h080000;
       pli_off         <= 24'h040000;
       cn0_log2        <= 4'd7;
@@ -206,7 +213,10 @@ module kg_trk_regs (
             fll_dumps    <= wdata_q[15:0];
             pullin_dumps <= wdata_q[31:16];
           end
-          A_PLI_CTRL:   pli_shift <= wdata_q[3:0];
+          A_PLI_CTRL: begin
+            pli_shift      <= wdata_q[3:0];
+            pli_shift_copy <= wdata_q[3:0];
+          end
           A_PLI_ON:     pli_on <= wdata_q[23:0];
           A_PLI_OFF:    pli_off <= wdata_q[23:0];
           A_CN0_CTRL: begin

@@ -92,6 +92,7 @@ module kg_trk_top (
   wire [15:0] fll_dumps;
   wire [15:0] pullin_dumps;
   wire [3:0] pli_shift;
+  wire [3:0] pli_shift_high;
   wire [23:0] pli_on;
   wire [23:0] pli_off;
   wire [3:0] cn0_log2;
@@ -137,6 +138,7 @@ module kg_trk_top (
       .fll_dumps(fll_dumps),
       .pullin_dumps(pullin_dumps),
       .pli_shift(pli_shift),
+      .pli_shift_high(pli_shift_high),
       .pli_on(pli_on),
       .pli_off(pli_off),
       .cn0_log2(cn0_log2),
@@ -369,6 +371,7 @@ module kg_trk_top (
       .fll_4q(ctrl[2]),
       .fll_assist(ctrl[3]),
       .pli_shift(pli_shift),
+      .pli_shift_high(pli_shift_high),
       .coef_k1(coef_k1),
       .coef_k2(coef_k2),
       .coef_k3(coef_k3),
