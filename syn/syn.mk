@@ -109,9 +109,6 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
 EQ_UNITS = $(SYN_UNITS)
-# the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
-# row, which the reference holds as x and the netlist as any value, so an x may take any value
-EQ_X_trk = auto
 # the code generator's memory arbiter reads its eligible word past bit 2 and its RAM wrappers read
 # past the end of a row
 EQ_X_cg = auto

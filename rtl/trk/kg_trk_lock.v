@@ -123,8 +123,21 @@ module kg_trk_lock (
   wire [7:0] loss_count_inc = (loss_count == 8'hFF) ? loss_count : loss_count + 8'd1;
   wire cn0_low = (cn0_f < cn0_loss);
 
-  // bit-edge histogram
-  wire [5:0] bin_value = state_f[TRK_ST_HIST+TRK_BIN_W*bin_f+:TRK_BIN_W];
+  // bit-edge histogram; the bin is selected among the 20 fields, so that no index can pass
+  // the end of the state word whatever bin_f holds
+  reg [5:0] bin_value;
+  integer b;
+  always @(*) begin
+    bin_value = 6'd0;
+    for (b = 0; b < TRK_BINS; b = b + 1) begin
+      if (b[4:0] == bin_f) begin
+        bin_value = state_f[TRK_ST_HIST+TRK_BIN_W*b+:TRK_BIN_W];
+      end
+    end
+  end
+
+  wire [5:0] bin_next = (bin_value == 6'd63) ? bin_value : bin_value + 6'd1;
+
   reg others_quiet;
   integer i;
   always @(*) begin
@@ -146,6 +159,7 @@ module kg_trk_lock (
     end
   end
 
+  integer j;
   always @(posedge clk) begin
     if (ph == TRK_PH_LAST) begin
       gen_f           <= gen_e;
@@ -220,9 +234,12 @@ module kg_trk_lock (
         end
         bin_hit_f <= 1'b0;
         if (trans_f && !lock_f[3]) begin
-          state_f[TRK_ST_HIST+TRK_BIN_W*bin_f+:TRK_BIN_W] <= (bin_value == 6'd63) ? bin_value :
-              bin_value + 6'd1;
-          bin_hit_f <= ((bin_value == 6'd63) ? bin_value : bin_value + 6'd1) >= bitsync_high;
+          for (j = 0; j < TRK_BINS; j = j + 1) begin
+            if (j[4:0] == bin_f) begin
+              state_f[TRK_ST_HIST+TRK_BIN_W*j+:TRK_BIN_W] <= bin_next;
+            end
+          end
+          bin_hit_f <= bin_next >= bitsync_high;
         end
       end
       4'd10: begin

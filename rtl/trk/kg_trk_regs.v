@@ -85,6 +85,19 @@ module kg_trk_regs (
   // decode of the held request
   wire is_coef = (addr_q >= A_K1) && (addr_q <= A_KD2) && (addr_q[1:0] == 2'b00);
   wire [2:0] coef_index = addr_q[4:2];
+
+  // coefficient read among the seven registers; offset 0x05C is not a coefficient and reads
+  // zero here, so the index never passes the end of coef_q
+  reg [20:0] coef_read;
+  integer r;
+  always @(*) begin
+    coef_read = 21'd0;
+    for (r = 0; r < 7; r = r + 1) begin
+      if (r[2:0] == coef_index) begin
+        coef_read = coef_q[r];
+      end
+    end
+  end
   wire log2_ok = (wdata_q[3:0] >= 4'd2) && (wdata_q[3:0] <= 4'd10);
   wire windows_ok = (wdata_q[15:8] != 8'd0);
 
@@ -128,7 +141,7 @@ module kg_trk_regs (
       end
       default: begin
         if (is_coef) begin
-          read_value = {11'd0, coef_q[coef_index]};
+          read_value = {11'd0, coef_read};
         end else begin
           read_ok  = 1'b0;
           write_ok = 1'b0;
@@ -242,7 +255,11 @@ module kg_trk_regs (
           end
           default: begin
             if (is_coef) begin
-              coef_q[coef_index] <= wdata_q[20:0];
+              for (c = 0; c < 7; c = c + 1) begin
+                if (c[2:0] == coef_index) begin
+                  coef_q[c] <= wdata_q[20:0];
+                end
+              end
             end
           end
         endcase

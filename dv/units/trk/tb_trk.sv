@@ -371,6 +371,16 @@ module tb_trk;
     rb_access(1'b1, 12'h084, 32'd0, v, err);
     check(err, "write of CHAN_STATUS answers an error");
 
+    // offset 0x05C, one past KD2, is the first coefficient index past the registers
+    reg_write(12'h058, 32'h0001_2345);
+    rb_access(1'b1, 12'h05C, 32'h0000_7777, v, err);
+    check(err, "write one past KD2 answers an error");
+    rb_access(1'b0, 12'h05C, 32'd0, v, err);
+    check(err && v == 32'd0, "read one past KD2 answers an error and zero");
+    reg_read(12'h058, v);
+    check(v == 32'h0001_2345, "KD2 keeps its value after the write one past it");
+    reg_write(12'h058, 32'd0);
+
     // a narrow FLL for 400 dumps: at 35 dB-Hz a 10 Hz FLL on 1 ms dumps hands over with
     // errors of 20 Hz and more, which the PLL cannot pull in
     setup_loops(400, FLL_BN);
