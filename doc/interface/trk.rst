@@ -133,8 +133,8 @@ start state) and the registers of the cycle in which its frame uses them.
     C/N0 = sra(sra(log(Pc) - log(Pn), 5) 24660, 16) + CN0_OFFSET, clamped to 0 to
     65535, in 1/256 dB-Hz. CN0_OFFSET holds -10 log10(T) in the same units (7680 for
     T = 1 ms). The reference follows the first dump's magnitude also where s stays 0, so
-    that a lies near 2^12 to 2^14 at any dump scale and a later dump of the window can be
-    about four times larger before a saturates.
+    that a of the first dump lies between about 2^11.7 and 2^13.2 at any dump scale, and a
+    later dump of the window can be about seven times larger before a saturates.
 14. Logarithm: for 1 <= x < 2^17, log(x) = p 2^16 + f + LT[floor(f / 2^11)] with
     p = msb(x) and f = floor(x 2^16 / 2^p) - 2^16, and
     LT[i] = round(2^16 (log2(1 + (i + 0.5)/32) - (i + 0.5)/32)) for i = 0 to 31.
@@ -360,5 +360,5 @@ had 40 of the 48 windows off by more than 1 dB, the worst by 38 dB.
 
 The reference is taken from the first dump of the window. When that dump is much weaker
 than the rest, as the first dump after a start can be because it covers part of a code
-period, the later dumps saturate a at 65535 and the window reads high. Two bits of headroom
-keep this rare. More headroom would coarsen m2 and Pn at high C/N0.
+period, the later dumps saturate a at 65535 and the window reads high. The headroom of
+step 13 keeps this rare. More headroom would coarsen m2 and Pn at high C/N0.
