@@ -340,11 +340,13 @@ samples.
 
 The C/N0 check of the same runs (the last 128-dump window within 2 dB of the level) missed
 on 2 of the 100 seeds at 35 dB-Hz. In seed 19 the dumps of that window give 32.59 dB-Hz by
-the moments in double precision, and the estimate of step 13 reads 32.14 dB-Hz. The
-truncations of a and a^2 in step 13 lower the estimate by 0.22 dB on average over the 100
-seeds at 35 dB-Hz, 0.16 dB at 40 and 0.13 dB at 45 dB-Hz. The design and the fixed-point
-model agree bit for bit on these runs. These C/N0 figures were measured while step 13
-took s_ref = s, and have not been measured again with the reference of step 13.
+the moments in double precision. The estimate of step 13 read 32.14 dB-Hz while step 13
+took s_ref = s, and reads 32.53 dB-Hz with the present reference (``make
+trk-jitter-seed19``). With s_ref = s the truncations of a and a^2 in step 13 lowered the
+estimate by 0.22 dB on average over the 100 seeds at 35 dB-Hz, 0.16 dB at 40 and 0.13 dB
+at 45 dB-Hz. These averages and the count of 2 misses have not been measured again with
+the present reference. The design and the fixed-point model agree bit for bit on these
+runs.
 
 C/N0 at small dump scales
 ~~~~~~~~~~~~~~~~~~~~~~~~~
