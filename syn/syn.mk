@@ -109,11 +109,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
 EQ_UNITS = $(SYN_UNITS)
-# the tracking unit reads past the end of its state word and the RAM wrappers past the end of a
-# row, which the reference holds as x and the netlist as any value, so an x may take any value
-EQ_X_trk = auto
-# the code generator and the FFT engine read no array past its end, so no x of the reference may
-# take any value
+# the code generator, the FFT engine and the tracking unit read no array past its end, so no x
+# of the reference may take any value
 EQ_X_cg = free
 EQ_X_fft = free
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the

@@ -17,6 +17,7 @@ module kg_trk_regs (
     output reg  [15:0] fll_dumps,
     output reg  [15:0] pullin_dumps,
     output reg  [ 3:0] pli_shift,
+    output wire [ 3:0] pli_shift_high,
     output reg  [23:0] pli_on,
     output reg  [23:0] pli_off,
     output reg  [ 3:0] cn0_log2,
@@ -84,6 +85,19 @@ module kg_trk_regs (
   // decode of the held request
   wire is_coef = (addr_q >= A_K1) && (addr_q <= A_KD2) && (addr_q[1:0] == 2'b00);
   wire [2:0] coef_index = addr_q[4:2];
+
+  // coefficient read among the seven registers; offset 0x05C is not a coefficient and reads
+  // zero here, so the index never passes the end of coef_q
+  reg [20:0] coef_read;
+  integer r;
+  always @(*) begin
+    coef_read = 21'd0;
+    for (r = 0; r < 7; r = r + 1) begin
+      if (r[2:0] == coef_index) begin
+        coef_read = coef_q[r];
+      end
+    end
+  end
   wire log2_ok = (wdata_q[3:0] >= 4'd2) && (wdata_q[3:0] <= 4'd10);
   wire windows_ok = (wdata_q[15:8] != 8'd0);
 
@@ -127,7 +141,7 @@ module kg_trk_regs (
       end
       default: begin
         if (is_coef) begin
-          read_value = {11'd0, coef_q[coef_index]};
+          read_value = {11'd0, coef_read};
         end else begin
           read_ok  = 1'b0;
           write_ok = 1'b0;
@@ -171,6 +185,11 @@ module kg_trk_regs (
     end
   end
 
+  // a second copy of PLI_CTRL.SHIFT for the upper half of the indicator step, kept apart so
+  // that each half of the shifter has a driver of its own
+  (* keep *) reg [3:0] pli_shift_copy;
+  assign pli_shift_high = pli_shift_copy;
+
   // register file
   integer c;
   always @(posedge clk or negedge rst_n) begin
@@ -179,6 +198,7 @@ module kg_trk_regs (
       fll_dumps       <= 16'd100;
       pullin_dumps    <= 16'd500;
       pli_shift       <= 4'd5;
+      pli_shift_copy  <= 4'd5;
       pli_on          <= 24'h080000;
       pli_off         <= 24'h040000;
       cn0_log2        <= 4'd7;
@@ -206,7 +226,10 @@ module kg_trk_regs (
             fll_dumps    <= wdata_q[15:0];
             pullin_dumps <= wdata_q[31:16];
           end
-          A_PLI_CTRL:   pli_shift <= wdata_q[3:0];
+          A_PLI_CTRL: begin
+            pli_shift      <= wdata_q[3:0];
+            pli_shift_copy <= wdata_q[3:0];
+          end
           A_PLI_ON:     pli_on <= wdata_q[23:0];
           A_PLI_OFF:    pli_off <= wdata_q[23:0];
           A_CN0_CTRL: begin
@@ -232,7 +255,11 @@ module kg_trk_regs (
           end
           default: begin
             if (is_coef) begin
-              coef_q[coef_index] <= wdata_q[20:0];
+              for (c = 0; c < 7; c = c + 1) begin
+                if (c[2:0] == coef_index) begin
+                  coef_q[c] <= wdata_q[20:0];
+                end
+              end
             end
           end
         endcase

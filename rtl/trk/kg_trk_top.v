@@ -92,6 +92,7 @@ module kg_trk_top (
   wire [15:0] fll_dumps;
   wire [15:0] pullin_dumps;
   wire [3:0] pli_shift;
+  wire [3:0] pli_shift_high;
   wire [23:0] pli_on;
   wire [23:0] pli_off;
   wire [3:0] cn0_log2;
@@ -137,6 +138,7 @@ module kg_trk_top (
       .fll_dumps(fll_dumps),
       .pullin_dumps(pullin_dumps),
       .pli_shift(pli_shift),
+      .pli_shift_high(pli_shift_high),
       .pli_on(pli_on),
       .pli_off(pli_off),
       .cn0_log2(cn0_log2),
@@ -194,6 +196,7 @@ module kg_trk_top (
   wire [TRK_CFG_W-1:0] cfg_a;
   wire [4:0] lock_a;
   wire [TRK_SHIFT_W-1:0] shift_a;
+  wire [TRK_SREF_W-1:0] scale_a;
   wire [4:0] bin_a;
   wire vec_issue;
   wire [1:0] vec_op;
@@ -305,6 +308,7 @@ module kg_trk_top (
       .cfg_a(cfg_a),
       .lock_a(lock_a),
       .shift_a(shift_a),
+      .scale_a(scale_a),
       .bin_a(bin_a),
       .vec_issue(vec_issue),
       .vec_op(vec_op),
@@ -367,6 +371,7 @@ module kg_trk_top (
       .fll_4q(ctrl[2]),
       .fll_assist(ctrl[3]),
       .pli_shift(pli_shift),
+      .pli_shift_high(pli_shift_high),
       .coef_k1(coef_k1),
       .coef_k2(coef_k2),
       .coef_k3(coef_k3),
@@ -383,6 +388,7 @@ module kg_trk_top (
       .cfg_a(cfg_a),
       .lock_a(lock_a),
       .shift_a(shift_a),
+      .scale_a(scale_a),
       .bin_a(bin_a),
       .cordic_x(cordic_x),
       .cordic_angle(cordic_angle),
