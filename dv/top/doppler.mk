@@ -44,5 +44,5 @@ $(DV_DOPPLER_MODEL): dv/top/doppler/track_doppler_model.cpp dv/top/track_doppler
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Idv/top -Isw/include $(filter %.cpp,$^) -o $@
 
 track-doppler-model: $(DV_DOPPLER_MODEL) $(DV_DOPPLER_BAND) $(DV_DOPPLER_SHORT_BAND)
-	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_DOPPLER_BAND) --cn0-log2 7,$(DV_OUT)/logs/track-doppler-model.log,track_doppler_model)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_DOPPLER_SHORT_BAND) --cn0-log2 5 --short,$(DV_OUT)/logs/track-doppler-model-short.log,track_doppler_model)
+	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_DOPPLER_BAND) --cn0-log2 7,$(DV_OUT)/logs/track-doppler-model.log,track_doppler_model)

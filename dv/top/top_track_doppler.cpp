@@ -188,6 +188,9 @@ KG_TEST(track_doppler) {
     }
     bench.checks.expect(record_differing == 0, "channel %zu: %u record words differ from the model, C/N0 and lock "
                         "flags compared at %u epochs", c, record_differing, status_compared);
+    std::printf("%s: ch %zu against the model: %zu of %zu dumps differ, %u record words differ over %zu records, "
+                "C/N0 and lock flags compared at %u epochs\n",
+                name, c, differing, compared, record_differing, records[c].size(), status_compared);
 
     kgdop::ChannelResult result =
         judge_channel(name, static_cast<unsigned>(c), sats[c], starts[c], records[c], last_epoch, short_run);

@@ -237,8 +237,8 @@ inline ChannelResult judge_channel(const char* name, unsigned channel, const Sat
   }
   if (!short_run && (result.lock & (KG_LOCK_CODE | KG_LOCK_PHASE | KG_LOCK_TRACKING)) !=
                         (KG_LOCK_CODE | KG_LOCK_PHASE | KG_LOCK_TRACKING)) {
-    std::snprintf(text, sizeof text, "channel %u (%+.0f Hz, %.0f dB-Hz): lock flags 0x%02x without CODE_LOCK, "
-                  "PHASE_LOCK and TRACKING", channel, sat.doppler, sat.cn0, result.lock);
+    std::snprintf(text, sizeof text, "channel %u (%+.0f Hz, %.0f dB-Hz): lock flags 0x%02x, CODE_LOCK, PHASE_LOCK "
+                  "and TRACKING expected", channel, sat.doppler, sat.cn0, result.lock);
     result.failures.push_back(text);
   }
   if (!(std::fabs(result.mean_chips) <= result.bound_chips)) {
