@@ -328,7 +328,8 @@ Top level
    * - one channel at each of -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz: code phase, code and
        carrier rates, C/N0 and lock flags against the truth, every dump and record against the
        model, over 200 ms and over 40 ms
-     - ``track-doppler``, ``track-doppler-short``, ``track-doppler-model`` (the model alone)
+     - ``track-doppler``, ``track-doppler-short``, ``track-doppler-model`` and
+       ``track-doppler-cn0-study`` (the model alone)
      - none yet
 
 Host interface and DMA

@@ -46,3 +46,9 @@ $(DV_DOPPLER_MODEL): dv/top/doppler/track_doppler_model.cpp dv/top/track_doppler
 track-doppler-model: $(DV_DOPPLER_MODEL) $(DV_DOPPLER_BAND) $(DV_DOPPLER_SHORT_BAND)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_DOPPLER_SHORT_BAND) --cn0-log2 5 --short,$(DV_OUT)/logs/track-doppler-model-short.log,track_doppler_model)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_DOPPLER_BAND) --cn0-log2 7,$(DV_OUT)/logs/track-doppler-model.log,track_doppler_model)
+
+# one satellite at 35 dB-Hz alone at each Doppler over ten seeds, the estimate against the
+# moments in double precision
+.PHONY: track-doppler-cn0-study
+track-doppler-cn0-study: $(DV_DOPPLER_MODEL)
+	$(PYTHON) dv/top/doppler/cn0_study.py --model $(DV_DOPPLER_MODEL) --generator dv/gen/kg_gen.py
