@@ -19,13 +19,13 @@ $(DV_DOPPLER_SHORT_BAND): dv/gen/kg_gen.py dv/top/doppler.mk
 	@mkdir -p $(dir $@)
 	$(DV_GEN) track --out $@ --samples 1660000 --seed 62 $(DV_DOPPLER_SATS)
 
-# the C/N0 window is 128 dumps over 200 ms and 32 dumps over 40 ms, so that a window ends
 DV_DOPPLER_SIM ?= verilator
 DV_DOPPLER_BUILD ?= small
 DV_DOPPLER_BIN = $(call DV_BIN,$(DV_DOPPLER_SIM),$(DV_DOPPLER_BUILD))
 
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_BIN,$(s),$(b)): dv/top/track_doppler.h)))
 
+# the C/N0 window is 128 dumps over 200 ms and 32 dumps over 40 ms, so that a window ends
 .PHONY: track-doppler track-doppler-short track-doppler-model
 track-doppler: $(DV_DOPPLER_BIN) $(DV_DOPPLER_BAND)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_BIN) --test track_doppler --seed $(DV_SEED) --band $(DV_DOPPLER_BAND) \
