@@ -19,8 +19,8 @@ $(DV_DOPPLER_SHORT_BAND): dv/gen/kg_gen.py dv/top/doppler.mk
 	@mkdir -p $(dir $@)
 	$(DV_GEN) track --out $@ --samples 1660000 --seed 62 $(DV_DOPPLER_SATS)
 
-DV_DOPPLER_SIM ?= verilator
-DV_DOPPLER_BUILD ?= small
+DV_DOPPLER_SIM ?= $(DV_LONG_SIM)
+DV_DOPPLER_BUILD ?= $(DV_LONG_BUILD)
 DV_DOPPLER_BIN = $(call DV_BIN,$(DV_DOPPLER_SIM),$(DV_DOPPLER_BUILD))
 
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_BIN,$(s),$(b)): dv/top/track_doppler.h)))
@@ -34,6 +34,9 @@ track-doppler: $(DV_DOPPLER_BIN) $(DV_DOPPLER_BAND)
 track-doppler-short: $(DV_DOPPLER_BIN) $(DV_DOPPLER_SHORT_BAND)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_BIN) --test track_doppler --seed $(DV_SEED) --band $(DV_DOPPLER_SHORT_BAND) \
 	  --cn0-log2 5 --short $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-doppler-short.log,track_doppler)
+
+# make test takes the short run, about 1,000 CPU seconds in the long-test pairing
+TOP_TESTS += track-doppler-short
 
 # the model alone, in seconds
 DV_DOPPLER_MODEL := $(DV_OUT)/model/track_doppler_model
