@@ -323,7 +323,7 @@ Top level
        ``make model-top-all``)
      - none yet
    * - target 3 end to end over 200 ms
-     - ``track-target3``
+     - ``track-target3``, ``track-target3-model`` (its band file through the model alone)
      - none yet
    * - one channel at each of -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz: code phase, code and
        carrier rates, C/N0 and lock flags against the truth, every dump and record against the

@@ -55,3 +55,9 @@ track-doppler-model: $(DV_DOPPLER_MODEL) $(DV_DOPPLER_BAND) $(DV_DOPPLER_SHORT_B
 .PHONY: track-doppler-cn0-study
 track-doppler-cn0-study: $(DV_DOPPLER_MODEL)
 	$(PYTHON) dv/top/doppler/cn0_study.py --model $(DV_DOPPLER_MODEL) --generator dv/gen/kg_gen.py
+
+# the band file of track-target3 through the model alone, with that test's starts and loops
+# (track.mk, read after this file, holds its rule)
+.PHONY: track-target3-model
+track-target3-model: $(DV_DOPPLER_MODEL) $(DV_OUT)/cases/track_target3_band.bin
+	$(call DV_CHECK_RUN,$(DV_DOPPLER_MODEL) --band $(DV_OUT)/cases/track_target3_band.bin --cn0-log2 7,$(DV_OUT)/logs/track-target3-model.log,track_doppler_model)
