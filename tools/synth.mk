@@ -65,10 +65,12 @@ equiv_check = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYN_LIBS)) $(addprefi
 
 # layout of one synthesized unit under the stock flow, with the router as its OpenROAD:
 # $(call pnr_run,unit,top,folder,netlist,constraints); the flow's results, reports and logs
-# lie below the folder
+# lie below the folder. The flow runs with one job: its stage constraints (2_1_floorplan.sdc,
+# 5_1_grt.sdc) have no rules of their own and exist only once their stage has run, so a flow
+# that shares the job server of make pnr, or of make -j pnr-<unit>, stops before its first step.
 PNR_FLOW_VARIABLES = DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_EXE)
 pnr_run = mkdir -p $(3) && \
-  $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARIABLES) WORK_HOME=$(abspath $(3)) NUM_CORES=$(PNR_CORES) \
+  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile $(PNR_FLOW_VARIABLES) WORK_HOME=$(abspath $(3)) NUM_CORES=$(PNR_CORES) \
     PNR_UNIT=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(4)) PNR_SDC=$(5) > $(3)/flow.log 2>&1 \
   || { tail -30 $(3)/flow.log; echo "layout of $(2) failed, see $(3)/flow.log"; exit 1; }
 pnr_netlist = $(abspath $(2))/results/asap7/$(1)/base/6_final.v
