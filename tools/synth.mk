@@ -4,6 +4,15 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 SYNTH_THREADS ?= 4
 # endpoints listed by slack in endpoints.rpt
 SYNTH_ENDPOINTS ?= 200
+# Figures of the layout estimate that synthesis aims at, as name:value words. The timing
+# figures are read with ideal clocks, and by default the estimate credits every input port
+# with the depth of a clock tree, so a unit's port paths were built for time that the figure
+# does not give them; latency:0 aims at ideal clocks at the ports as well. The estimate times
+# wide nets as buffered trees and the figures time them as they stand, up to about 150 ps
+# apart, so paths between registers are aimed 7% inside the period (derate:0.07).
+SYNTH_ESTIMATE ?= latency:0 derate:0.07
+# the draw of the synthesis; the same sources, settings and draw give the same netlist
+SYNTH_SEED ?= 0
 
 # one top: $(call synth_run,top,out folder,constraints,file lists,parameters,further words)
 # A constraint that fails to apply (SDC-002) or a port left without a clock (SDC-006) fails
@@ -12,10 +21,14 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
   $(SYNTH) --run-record $(2)/run.json $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(3) \
     $(addprefix list=,$(4)) $(addprefix param=,$(5)) $(addprefix lib=,$(SYN_LIBS)) \
     $(addprefix lef=,$(SYN_LEFS)) $(addprefix dont_use=,$(SYN_DONT_USE)) \
-    threads=$(SYNTH_THREADS) endpoints=$(SYNTH_ENDPOINTS) $(6) > $(2)/synth.log 2>&1 \
+    threads=$(SYNTH_THREADS) endpoints=$(SYNTH_ENDPOINTS) $(addprefix estimate=,$(SYNTH_ESTIMATE)) \
+    seed=$(SYNTH_SEED) $(6) > $(2)/synth.log 2>&1 \
   || { grep -E '^ERROR' $(2)/synth.log | head -20; echo "synthesis of $(1) failed, see $(2)/synth.log"; exit 1; }; \
   if grep -E '\[SDC-00[26]\]' $(2)/synth.log; then echo "constraints of $(1) not applied"; exit 1; fi; \
-  test -s $(2)/figures.txt && cat $(2)/figures.txt
+  test -s $(2)/figures.txt && \
+  { grep -q '"role": "rtl"' $(2)/run.json || { echo "no sources in $(2)/run.json"; exit 1; }; } && \
+  printf 'rtl_sha256=%s\n' "$$(grep '"role": "rtl"' $(2)/run.json | sha256sum | cut -c1-16)" >> $(2)/figures.txt && \
+  cat $(2)/figures.txt
 
 # timing summary of a run, as the note of the whole design gives it
 synth_summary = grep -E '\[FLOW-04[0-2]\]' $(1)/synth.log && grep -q '\[FLOW-040\]' $(1)/synth.log

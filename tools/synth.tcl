@@ -1,7 +1,9 @@
 # synthesis of one top module at the slow corner; words are name=value, and lib, lef, list,
 # param and dont_use may repeat; stages names a folder of inner stages for the equivalence check;
-# paths and endpoints set the lengths of the two slack reports
-set settings [dict create lib {} lef {} list {} param {} dont_use {} threads 1 paths 20 endpoints 200]
+# paths and endpoints set the lengths of the two slack reports; estimate holds figures of
+# set_layout_estimate as name:value words, seed the draw of synthesize
+set settings [dict create lib {} lef {} list {} param {} dont_use {} threads 1 paths 20 endpoints 200 \
+  estimate {} seed 0]
 foreach word $argv {
   set at [string first = $word]
   if {$at < 1} {
@@ -9,7 +11,7 @@ foreach word $argv {
   }
   set name [string range $word 0 [expr {$at - 1}]]
   set value [string range $word [expr {$at + 1}] end]
-  if {$name in {lib lef list param dont_use}} {
+  if {$name in {lib lef list param dont_use estimate}} {
     dict lappend settings $name $value
   } else {
     dict set settings $name $value
@@ -70,6 +72,13 @@ if {[llength [dict get $settings dont_use]] > 0} {
 foreach lef [dict get $settings lef] {
   read_lef $lef
 }
+set figures {}
+foreach figure [dict get $settings estimate] {
+  lappend figures {*}[split $figure :]
+}
+if {[llength $figures] > 0} {
+  set_layout_estimate -figures $figures
+}
 
 # design
 set_design_rules -same_polarity
@@ -83,11 +92,11 @@ foreach parameter [dict get $settings param] {
 read_rtl {*}$read_options $sources
 link_design
 read_sdc [dict get $settings sdc]
+set synthesize_options [list -seed [dict get $settings seed]]
 if {[dict exists $settings stages]} {
-  synthesize -stages [dict get $settings stages]
-} else {
-  synthesize
+  lappend synthesize_options -stages [dict get $settings stages]
 }
+synthesize {*}$synthesize_options
 
 # reports
 write_netlist $out/$top.v
@@ -109,6 +118,11 @@ foreach cell $cells {
 }
 set registers [expr {[llength [all_registers -cells]] - $macros}]
 set handle [open $out/figures.txt w]
-puts $handle [format "top=%s cells=%d registers=%d macros=%d wns_ps=%.1f tns_ps=%.1f" $top \
-  [llength $cells] $registers $macros [worst_slack -max] [total_negative_slack -max]]
+set estimate [join [dict get $settings estimate] ,]
+if {$estimate eq ""} {
+  set estimate default
+}
+puts $handle [format "top=%s cells=%d registers=%d macros=%d wns_ps=%.1f tns_ps=%.1f seed=%s estimate=%s" \
+  $top [llength $cells] $registers $macros [worst_slack -max] [total_negative_slack -max] \
+  [dict get $settings seed] $estimate]
 close $handle
