@@ -275,6 +275,72 @@ module kg_corr_lane_checker (
 
 endmodule
 
+module kg_corr_gen_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic kind_q,
+    input logic [13:0] first_q,
+    input logic [15:0] chip_q,
+    input logic [13:0] addr_q,
+    input logic [1:0] way_valid_q,
+    input logic [8:0] tag0_q,
+    input logic [8:0] tag1_q,
+    input logic [1:0] hit_q,
+    input logic advance_q,
+    input logic [1:0] ahead_cnt_q
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  // the address counter, the word hit and the advance are registers set a cycle ahead, and
+  // each equals what its definition gives from the other registers
+  addr_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      addr_q == first_q + chip_q[13:0]);
+  hit_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      hit_q == {way_valid_q[1] && (tag1_q == addr_q[13:5]), way_valid_q[0] && (tag0_q == addr_q[13:5])});
+  advance_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      advance_q == ((!kind_q || (hit_q != 2'b00)) && (ahead_cnt_q != 2'd2)));
+
+endmodule
+
+module kg_corr_nco_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic step,
+    input logic apply0_q,
+    input logic carry1_q,
+    input logic [31:0] frac_q,
+    input logic [31:0] code_rate_q,
+    input logic [31:0] code_new_q
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  logic [32:0] first_step;
+
+  always_comb begin
+    first_step = {1'b0, frac_q} + {2'b00, (apply0_q ? code_new_q[30:0] : code_rate_q[30:0])};
+  end
+
+  // the registered carry of the pair's first sample follows its definition wherever a pair
+  // step takes it; just after a load it may still follow the last context's update flag
+  carry1_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      step |-> carry1_q == first_step[32]);
+
+endmodule
+
 // start preparation at the scheduler: a pending preparation holds the grant, and a start
 // taken in the cycle of its channel's grant is handed back with no service and no deadline
 module kg_corr_sched_prep_checker #(
@@ -434,4 +500,30 @@ bind kg_corr_sched kg_corr_sched_prep_checker #(
     .in_lane_q(in_lane_q),
     .late_count(late_count),
     .deadline_count(deadline_count)
+);
+
+bind kg_corr_lane_gen kg_corr_gen_checker u_corr_gen_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kind_q(kind_q),
+    .first_q(first_q),
+    .chip_q(chip_q),
+    .addr_q(addr_q),
+    .way_valid_q(way_valid_q),
+    .tag0_q(tag_q[0]),
+    .tag1_q(tag_q[1]),
+    .hit_q(hit_q),
+    .advance_q(advance_q),
+    .ahead_cnt_q(ahead_cnt_q)
+);
+
+bind kg_corr_lane_nco kg_corr_nco_checker u_corr_nco_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .step(step),
+    .apply0_q(apply0_q),
+    .carry1_q(carry1_q),
+    .frac_q(frac_q),
+    .code_rate_q(code_rate_q),
+    .code_new_q(code_new_q)
 );

@@ -3,6 +3,7 @@ kg_corr_ring.v
 kg_corr_ring_arb.v
 kg_corr_rings.v
 kg_corr_add32.v
+kg_corr_lane_carry.v
 kg_corr_lane_chip.v
 kg_corr_lane_gen.v
 kg_corr_sincos.v

@@ -150,18 +150,23 @@ module kg_corr_lane_gen (
       .ovl_bit(ovl_bit)
   );
 
-  // chip value of the next chip
-  wire [CHIP_AW-1:0] mem_chip_addr = first_q + chip_q[CHIP_AW-1:0];
-  wire [KG_CODEMEM_AW-1:0] mem_word = mem_chip_addr[CHIP_AW-1:5];
+  // code memory cache, two ways
   reg [KG_CODEMEM_AW-1:0] tag_q[0:CACHE_WAYS-1];
   reg [KG_CODEMEM_WORD_W-1:0] data_q[0:CACHE_WAYS-1];
   reg [CACHE_WAYS-1:0] way_valid_q;
-  wire hit0 = way_valid_q[0] & (tag_q[0] == mem_word);
-  wire hit1 = way_valid_q[1] & (tag_q[1] == mem_word);
-  wire [KG_CODEMEM_WORD_W-1:0] hit_word = hit0 ? data_q[0] : data_q[1];
-  wire mem_chip = hit_word[mem_chip_addr[4:0]];
+  reg victim_q;
+
+  // the code memory address (first chip plus chip count) is a counter of its own, and the
+  // word hit and the advance are registers set from the next values of their inputs, because
+  // the sum, the tag compare and the wide advance enable did not fit in one cycle
+  reg [CHIP_AW-1:0] addr_q;
+  reg [CACHE_WAYS-1:0] hit_q;
+  reg advance_q;
+
+  wire [KG_CODEMEM_AW-1:0] mem_word = addr_q[CHIP_AW-1:5];
+  wire [KG_CODEMEM_WORD_W-1:0] hit_word = hit_q[0] ? data_q[0] : data_q[1];
+  wire mem_chip = hit_word[addr_q[4:0]];
   wire next_chip = (kind_q ? mem_chip : lfsr_bit) ^ ovl_bit;
-  wire chip_ready = ~kind_q | hit0 | hit1;
 
   // a start of a memory code fills the window from its first chip; the start of an lfsr
   // code arrives prepared, window and all
@@ -179,10 +184,86 @@ module kg_corr_lane_gen (
   reg [1:0] ahead_cnt_q;
 
   wire filling = (state_q == ST_FILL[ST_W-1:0]);
-  wire push = chip_ready & (ahead_cnt_q != 2'd2);
   wire have = (ahead_cnt_q != 2'd0);
   wire take = have & (filling | ((state_q == ST_RUN[ST_W-1:0]) & shift));
-  wire advance = push;
+
+  // a flush, a load (restore or start) and a take are decided late in the cycle, so the next
+  // address, hit and advance are formed for every case from registers, and these pick last
+  wire gen_load = restore | start_sync;
+  wire period_end = (chip_q == last_chip_q);
+  wire [CHIP_AW-1:0] desc_first = desc_data[160+:CHIP_AW];
+  wire [CHIP_AW-1:0] first_next = desc_load ? desc_first : first_q;
+
+  localparam integer CAND = 5;
+  localparam integer C_HOLD = 0;
+  localparam integer C_STEP = 1;
+  localparam integer C_DESC_HOLD = 2;
+  localparam integer C_DESC_STEP = 3;
+  localparam integer C_LOAD = 4;
+  wire [CHIP_AW-1:0] addr_cand[0:CAND-1];
+  wire [CHIP_AW-1:0] desc_sum = desc_first + chip_q[CHIP_AW-1:0];
+
+  assign addr_cand[C_HOLD] = addr_q;
+  assign addr_cand[C_STEP] = period_end ? first_q : addr_q + 1'b1;
+  assign addr_cand[C_DESC_HOLD] = desc_sum;
+  assign addr_cand[C_DESC_STEP] = period_end ? desc_first : desc_sum + 1'b1;
+  assign addr_cand[C_LOAD] = first_next + start_chip[CHIP_AW-1:0];
+
+  // next cache tags: a fill writes the victim way, a descriptor load with no read open
+  // clears both ways
+  wire fill = mem_rd_en & mem_rd_ack;
+  wire clear = ~mem_rd_en & desc_load;
+  wire kind_next = desc_load ? desc_data[0] : kind_q;
+  wire [CACHE_WAYS-1:0] hit_cand[0:CAND-1];
+
+  genvar way;
+  genvar cand;
+  generate
+    for (way = 0; way < CACHE_WAYS; way = way + 1) begin : g_way
+      wire fill_way = fill & (victim_q == way);
+      wire valid_next = ~clear & (fill_way | way_valid_q[way]);
+      wire [KG_CODEMEM_AW-1:0] tag_next = fill_way ? mem_rd_addr : tag_q[way];
+      for (cand = 0; cand < CAND; cand = cand + 1) begin : g_cand
+        assign hit_cand[cand][way] = valid_next & (tag_next == addr_cand[cand][CHIP_AW-1:5]);
+      end
+    end
+  endgenerate
+
+  // a flush keeps the chip, a running generator steps with its advance
+  wire [CHIP_AW-1:0] addr_flush = desc_load ? addr_cand[C_DESC_HOLD] : addr_cand[C_HOLD];
+  wire [CHIP_AW-1:0] addr_run = desc_load ?
+      (advance_q ? addr_cand[C_DESC_STEP] : addr_cand[C_DESC_HOLD]) :
+      (advance_q ? addr_cand[C_STEP] : addr_cand[C_HOLD]);
+  wire [CACHE_WAYS-1:0] hit_flush = desc_load ? hit_cand[C_DESC_HOLD] : hit_cand[C_HOLD];
+  wire [CACHE_WAYS-1:0] hit_run = desc_load ?
+      (advance_q ? hit_cand[C_DESC_STEP] : hit_cand[C_DESC_HOLD]) :
+      (advance_q ? hit_cand[C_STEP] : hit_cand[C_HOLD]);
+
+  // room for the next chip; a take only lowers the count
+  wire [1:0] start_ahead_cnt = restore_state[CTX_GEN_W-1-:2];
+  wire [1:0] run_cnt_kept = ahead_cnt_q + {1'b0, advance_q};
+  wire [1:0] run_cnt_taken = run_cnt_kept - 1'b1;
+  wire room_flush = (ahead_cnt_q != 2'd2);
+  wire room_load = ~restore | (start_ahead_cnt != 2'd2);
+  wire room_run = take ? (run_cnt_taken != 2'd2) : (run_cnt_kept != 2'd2);
+
+  wire ready_flush = ~kind_next | (|hit_flush);
+  wire ready_load = ~kind_next | (|hit_cand[C_LOAD]);
+  wire ready_run = ~kind_next | (|hit_run);
+  wire advance_next = flush ? (ready_flush & room_flush) :
+      (gen_load ? (ready_load & room_load) : (ready_run & room_run));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_q <= {CHIP_AW{1'b0}};
+      hit_q <= {CACHE_WAYS{1'b0}};
+      advance_q <= 1'b1;
+    end else begin
+      addr_q <= flush ? addr_flush : (gen_load ? addr_cand[C_LOAD] : addr_run);
+      hit_q <= flush ? hit_flush : (gen_load ? hit_cand[C_LOAD] : hit_run);
+      advance_q <= advance_next;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +294,7 @@ module kg_corr_lane_gen (
       ovl_q <= start_ovl;
       ahead_cnt_q <= 2'd0;
     end else begin
-      if (advance) begin
+      if (advance_q) begin
         chip_q <= chip_adv;
         g1_q <= g1_adv;
         g2_q <= g2_adv;
@@ -225,7 +306,7 @@ module kg_corr_lane_gen (
         win_q <= {ahead_q[0], win_q[CTX_WIN_W-1:1]};
       end
       case ({
-        push, take
+        advance_q, take
       })
         2'b10: begin
           ahead_q[ahead_cnt_q[0]] <= next_chip;
@@ -264,9 +345,8 @@ module kg_corr_lane_gen (
   wire [KG_CODEMEM_AW-1:0] next_word = mem_word + 1'b1;
   wire next_present = (way_valid_q[0] & (tag_q[0] == next_word)) |
       (way_valid_q[1] & (tag_q[1] == next_word));
-  reg victim_q;
-  wire fetch_miss = kind_q & ~(hit0 | hit1);
-  wire fetch_ahead = kind_q & (hit0 | hit1) & ~next_present;
+  wire fetch_miss = kind_q & ~(|hit_q);
+  wire fetch_ahead = kind_q & (|hit_q) & ~next_present;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +373,7 @@ module kg_corr_lane_gen (
     end else if (fetch_ahead) begin
       mem_rd_en <= 1'b1;
       mem_rd_addr <= next_word;
-      victim_q <= hit0;
+      victim_q <= hit_q[0];
     end
   end
 

@@ -130,6 +130,9 @@ module kg_corr_lane_nco (
   // at a register rather than behind a gate
   reg apply0_q;
   wire apply0 = apply0_q;
+  // the carry of the first sample's step is a register too, set from the next phase and rate,
+  // because the update select behind it reaches every rate and phase register of the lane
+  reg carry1_q;
 
   wire [KG_CPH_FRAC_W:0] f1_cur;
   wire [KG_CPH_FRAC_W:0] f1_new;
@@ -166,9 +169,8 @@ module kg_corr_lane_nco (
       .b  (code_twice_new_q),
       .sum(f2_nn)
   );
-  wire [KG_CPH_FRAC_W:0] f1 = apply0 ? f1_new : f1_cur;
-  assign frac1  = f1[KG_CPH_FRAC_W-1:0];
-  assign carry1 = f1[KG_CPH_FRAC_W];
+  assign frac1  = apply0 ? f1_new[KG_CPH_FRAC_W-1:0] : f1_cur[KG_CPH_FRAC_W-1:0];
+  assign carry1 = carry1_q;
   assign epoch1 = carry1 & chip_end;
   wire apply1 = epoch1 & due_q;
   wire [KG_CPH_FRAC_W:0] f2 = apply0 ? f2_nn : (apply1 ? f2_cn : f2_cc);
@@ -181,11 +183,87 @@ module kg_corr_lane_nco (
   wire due_next = upd_pend_q & ~upd_dist[KG_EPOCH_TAG_W-1];
   wire epoch0_next = load ? load_ctx[CTX_EPOCH0] : ((~prepare & step) ? epoch2 : epoch0_q);
 
+  wire apply0_next = epoch0_next & due_next;
+
+  // next first-sample carry. The top of the three-word sum frac + pair step + rate exceeds
+  // the pair step's own carry exactly when the rate carries out of the stepped phase. Without
+  // an update the pair step's carry also decides whether the next pair applies one, so it
+  // picks last.
+  wire [RATE_W-1:0] rate_cur = {1'b0, code_rate_q[RATE_W-2:0]};
+  wire [RATE_W-1:0] rate_new = {1'b0, code_new_q[RATE_W-2:0]};
+  wire [1:0] top_nn;
+  wire [1:0] top_cn;
+  wire [1:0] top_cc_new;
+  wire [1:0] top_cc_cur;
+
+  kg_corr_lane_carry u_next_nn (
+      .frac(frac_q),
+      .step(code_twice_new_q),
+      .rate(rate_new),
+      .top (top_nn)
+  );
+
+  kg_corr_lane_carry u_next_cn (
+      .frac(frac_q),
+      .step(code_mixed_q),
+      .rate(rate_new),
+      .top (top_cn)
+  );
+
+  kg_corr_lane_carry u_next_cc_new (
+      .frac(frac_q),
+      .step(code_twice_q),
+      .rate(rate_new),
+      .top (top_cc_new)
+  );
+
+  kg_corr_lane_carry u_next_cc_cur (
+      .frac(frac_q),
+      .step(code_twice_q),
+      .rate(rate_cur),
+      .top (top_cc_cur)
+  );
+
+  wire next_nn = (top_nn > {1'b0, f2_nn[KG_CPH_FRAC_W]});
+  wire next_cn = (top_cn > {1'b0, f2_cn[KG_CPH_FRAC_W]});
+  wire apply_if_carry = ~carry1_q & chip_end & due_next;
+  wire [1:0] top_cc_wrap = apply_if_carry ? top_cc_new : top_cc_cur;
+  wire next_cc = f2_cc[KG_CPH_FRAC_W] ? (top_cc_wrap == 2'd2) : (top_cc_cur != 2'd0);
+
+  wire [KG_CPH_FRAC_W:0] load_sum_cur;
+  wire [KG_CPH_FRAC_W:0] load_sum_new;
+
+  kg_corr_add32 u_add_load_cur (
+      .a  (load_ctx[CTX_FRAC+:KG_CPH_FRAC_W]),
+      .b  ({1'b0, load_ctx[CTX_CODE_RATE+:RATE_W-1]}),
+      .sum(load_sum_cur)
+  );
+
+  kg_corr_add32 u_add_load_new (
+      .a  (load_ctx[CTX_FRAC+:KG_CPH_FRAC_W]),
+      .b  ({1'b0, load_code_new[RATE_W-2:0]}),
+      .sum(load_sum_new)
+  );
+
+  reg carry1_next;
+
+  always @(*) begin
+    if (load) begin
+      carry1_next = apply0_next ? load_sum_new[KG_CPH_FRAC_W] : load_sum_cur[KG_CPH_FRAC_W];
+    end else if (~prepare & step) begin
+      carry1_next = applied ? (apply0 ? next_nn : next_cn) : next_cc;
+    end else begin
+      carry1_next = apply0_next ? f1_new[KG_CPH_FRAC_W] : f1_cur[KG_CPH_FRAC_W];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply0_q <= 1'b0;
+      carry1_q <= 1'b0;
     end else begin
-      apply0_q <= epoch0_next & due_next;
+      apply0_q <= apply0_next;
+      carry1_q <= carry1_next;
     end
   end
 

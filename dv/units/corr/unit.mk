@@ -49,7 +49,8 @@ CORR_EQUIV = $(PYTHON) dv/units/fe/reset_equiv.py --yosys $(YOSYS) --abc $(YOSYS
 CORR_EQUIV_TESTS := start_gen start_gen_seen lat_hi lat_hi_seen
 CORR_GEN_ZERO := "start_gen <= {KG_CHGEN_W{1'b0}};"
 CORR_GEN_ONES := "start_gen <= {KG_CHGEN_W{1'b1}};"
-CORR_LAT_FILES := rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_add32.v rtl/corr/kg_corr_lane_chip.v \
+CORR_LAT_FILES := rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_add32.v rtl/corr/kg_corr_lane_carry.v \
+  rtl/corr/kg_corr_lane_chip.v \
   rtl/corr/kg_corr_lane_gen.v \
   rtl/corr/kg_corr_sincos.v rtl/corr/kg_corr_lane_acc.v rtl/corr/kg_corr_lane_latch.v \
   rtl/corr/kg_corr_lane_fetch.v rtl/corr/kg_corr_lane_nco.v \
