@@ -89,6 +89,14 @@ module kg_meas_epoch (
   // arming adds the period to the next index, the last count plus one, as a carry in
   wire [KG_CNT_W-1:0] add_base = periodic_arm ? ref_last : armed;
 
+  // low word sum in two halves, the upper one formed for both carries, because synthesis
+  // built the whole word as one ripple chain
+  wire [16:0] low_half = {1'b0, add_base_q[15:0]} + {1'b0, add_period_q[15:0]} +
+      {16'd0, add_carry_q};
+  wire [16:0] high_half = {1'b0, add_base_q[31:16]} + {1'b0, add_period_q[31:16]};
+  wire [16:0] high_half_carry = {1'b0, add_base_q[31:16]} + {1'b0, add_period_q[31:16]} + 17'd1;
+  wire [32:0] low_sum = {low_half[16] ? high_half_carry : high_half, low_half[15:0]};
+
   // the next armed index takes three cycles, operands, low word, then high carry, and samples
   // are at least eight cycles apart, so no hit is missed while it settles
   always @(posedge clk or negedge rst_n) begin
@@ -113,7 +121,7 @@ module kg_meas_epoch (
         add_period_q <= period;
         add_carry_q  <= periodic_arm;
       end else if (add_sum_step) begin
-        add_low  <= {1'b0, add_base_q[31:0]} + {1'b0, add_period_q} + {32'd0, add_carry_q};
+        add_low  <= low_sum;
         add_high <= add_base_q[KG_CNT_W-1:32];
       end else if (add_busy) begin
         add_busy <= 1'b0;
