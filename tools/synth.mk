@@ -26,8 +26,9 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
   || { grep -E '^ERROR' $(2)/synth.log | head -20; echo "synthesis of $(1) failed, see $(2)/synth.log"; exit 1; }; \
   if grep -E '\[SDC-00[26]\]' $(2)/synth.log; then echo "constraints of $(1) not applied"; exit 1; fi; \
   test -s $(2)/figures.txt && \
-  { grep -q '"role": "rtl"' $(2)/run.json || { echo "no sources in $(2)/run.json"; exit 1; }; } && \
-  printf 'rtl_sha256=%s\n' "$$(grep '"role": "rtl"' $(2)/run.json | sha256sum | cut -c1-16)" >> $(2)/figures.txt && \
+  { test -s $(2)/sources.txt || { echo "no source list in $(2)"; exit 1; }; } && \
+  printf 'rtl_sha256=%s\n' "$$(sed 's|^$(CURDIR)/||' $(2)/sources.txt | sort -u | xargs sha256sum | \
+    sha256sum | cut -c1-16)" >> $(2)/figures.txt && \
   cat $(2)/figures.txt
 
 # timing summary of a run, as the note of the whole design gives it

@@ -61,6 +61,18 @@ foreach list [dict get $settings list] {
   read_file_list $list
 }
 
+# every source and include file that the run reads, for the hash beside the figures
+set handle [open $out/sources.txt w]
+foreach source $sources {
+  puts $handle $source
+}
+foreach folder $includes {
+  foreach header [lsort [glob -nocomplain -directory $folder *.vh *.svh]] {
+    puts $handle $header
+  }
+}
+close $handle
+
 # libraries: standard cells first, as the first sets the units, macros last
 set_thread_count [dict get $settings threads]
 foreach library [dict get $settings lib] {
