@@ -134,6 +134,7 @@ module kg_corr_latch (
   // collection state per band
   reg [MODE_W-1:0] mode_q[0:NB-1];
   reg [KG_BLK_W-1:0] block_q[0:NB-1];
+  reg [NB-1:0] idle_next;
   reg [OFS_W-1:0] offset_q[0:NB-1];
   reg [NCH-1:0] owed_q[0:NB-1];
   reg [NCH-1:0] nl_q[0:NB-1];
@@ -142,16 +143,12 @@ module kg_corr_latch (
   // channels of each band, and those owing the collection's block
   reg [NCH-1:0] on_band[0:NB-1];
   reg [NCH-1:0] owing_wait[0:NB-1];
-  reg [NCH-1:0] owing_epoch[0:NB-1];
-  reg [KG_BLK_W-1:0] epoch_block[0:NB-1];
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      epoch_block[b] = index_q[b][KG_CNT_W-1:OFS_W];
       for (c = 0; c < NCH; c = c + 1) begin
         on_band[b][c] = ch_sched[c] & (ch_band[c] == b[0]);
         owing_wait[b][c] = on_band[b][c] & (ch_next[c*KG_BLK_W+:KG_BLK_W] <= block_q[b]);
-        owing_epoch[b][c] = on_band[b][c] & (ch_next[c*KG_BLK_W+:KG_BLK_W] <= epoch_block[b]);
       end
     end
   end
@@ -259,6 +256,17 @@ module kg_corr_latch (
     end
   end
 
+  // a band that is idle in the next cycle takes the epoch's block when the epoch arrives, so
+  // the collection that opens a cycle later compares the channels with block_q alone; an
+  // idle band reads block_q nowhere else
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      idle_next[b] = ((mode_q[b] == MODE_IDLE[MODE_W-1:0]) & ~epoch_q) |
+          ((mode_q[b] != MODE_IDLE[MODE_W-1:0]) & (mode_q[b] != MODE_WAIT[MODE_W-1:0]) &
+          (owed_q[b] == {NCH{1'b0}}));
+    end
+  end
+
   // closures and ignored epochs
   reg [NB-1:0] dead_now;
   reg [1:0] ignored_now;
@@ -319,10 +327,12 @@ module kg_corr_latch (
       end
 
       for (b = 0; b < NB; b = b + 1) begin
+        if (epoch_valid & idle_next[b]) begin
+          block_q[b] <= epoch_index[b*KG_CNT_W+OFS_W+:KG_BLK_W];
+        end
         case (mode_q[b])
           MODE_IDLE[MODE_W-1:0]: begin
             if (epoch_q) begin
-              block_q[b]  <= epoch_block[b];
               offset_q[b] <= index_q[b][OFS_W-1:0];
               if (band_in_reset[b] | band_idle[b] | band_broken[b]) begin
                 mode_q[b] <= MODE_FIXED[MODE_W-1:0];
@@ -331,11 +341,11 @@ module kg_corr_latch (
                 for (c = 0; c < NCH; c = c + 1) begin
                   nl_status_q[b][c] <= KG_LATCH_BAND_DEAD[KG_LATCH_ST_W-1:0];
                 end
-              end else if (epoch_block[b] < band_count[b*KG_BLK_W+:KG_BLK_W]) begin
+              end else if (block_q[b] < band_count[b*KG_BLK_W+:KG_BLK_W]) begin
                 mode_q[b] <= MODE_FIXED[MODE_W-1:0];
                 if (~band_hold_ok[b] &
-                    (epoch_block[b] + 1'b1 == band_count[b*KG_BLK_W+:KG_BLK_W])) begin
-                  owed_q[b] <= owing_epoch[b];
+                    (block_q[b] + 1'b1 == band_count[b*KG_BLK_W+:KG_BLK_W])) begin
+                  owed_q[b] <= owing_wait[b];
                 end else begin
                   // too late to latch: the block may already have been served
                   owed_q[b] <= on_band[b];
