@@ -18,7 +18,7 @@ SYNTH_SEED ?= 0
 # A constraint that fails to apply (SDC-002) or a port left without a clock (SDC-006) fails
 # the run, because the timing figures would then be incomplete.
 synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
-  $(SYNTH) --run-record $(2)/run.json $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(3) \
+  $(SYNTH) --run-record $(2)/run.json $(SYNTH_SCRIPT) top=$(1) out=$(2) sdc=$(3) root=$(CURDIR) \
     $(addprefix list=,$(4)) $(addprefix param=,$(5)) $(addprefix lib=,$(SYN_LIBS)) \
     $(addprefix lef=,$(SYN_LEFS)) $(addprefix dont_use=,$(SYN_DONT_USE)) \
     threads=$(SYNTH_THREADS) endpoints=$(SYNTH_ENDPOINTS) $(addprefix estimate=,$(SYNTH_ESTIMATE)) \
@@ -27,7 +27,7 @@ synth_run = mkdir -p $(2) && rm -f $(2)/figures.txt && \
   if grep -E '\[SDC-00[26]\]' $(2)/synth.log; then echo "constraints of $(1) not applied"; exit 1; fi; \
   test -s $(2)/figures.txt && \
   { test -s $(2)/sources.txt || { echo "no source list in $(2)"; exit 1; }; } && \
-  printf 'rtl_sha256=%s\n' "$$(sed 's|^$(CURDIR)/||' $(2)/sources.txt | sort -u | xargs sha256sum | \
+  printf 'rtl_sha256=%s\n' "$$(cd $(2)/sources && sort -u ../sources.txt | xargs sha256sum | \
     sha256sum | cut -c1-16)" >> $(2)/figures.txt && \
   cat $(2)/figures.txt
 

@@ -61,15 +61,23 @@ foreach list [dict get $settings list] {
   read_file_list $list
 }
 
-# every source and include file that the run reads, for the hash beside the figures
-set handle [open $out/sources.txt w]
-foreach source $sources {
-  puts $handle $source
-}
+# every source and include file that the run reads is copied as it is read, under its path
+# below root, for the hash beside the figures
+set root [file normalize [expr {[dict exists $settings root] ? [dict get $settings root] : "."}]]
+set read_files $sources
 foreach folder $includes {
-  foreach header [lsort [glob -nocomplain -directory $folder *.vh *.svh]] {
-    puts $handle $header
+  lappend read_files {*}[lsort [glob -nocomplain -directory $folder *.vh *.svh]]
+}
+file delete -force $out/sources
+set handle [open $out/sources.txt w]
+foreach path $read_files {
+  set name [string range $path [expr {[string length $root] + 1}] end]
+  if {[string first $root/ $path] != 0} {
+    error "source $path lies outside $root"
   }
+  file mkdir [file dirname $out/sources/$name]
+  file copy -force $path $out/sources/$name
+  puts $handle $name
 }
 close $handle
 
