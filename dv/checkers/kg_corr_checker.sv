@@ -275,6 +275,34 @@ module kg_corr_lane_checker (
 
 endmodule
 
+module kg_corr_latch_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic epoch_q,
+    input logic [1:0] mode_first,
+    input logic [36:0] block_first,
+    input logic [36:0] index_first,
+    input logic [1:0] mode_last,
+    input logic [36:0] block_last,
+    input logic [36:0] index_last
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  // the block register of a band that opens a collection already holds the epoch's block
+  block_taken_early_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      epoch_q && (mode_first == 2'd0) |-> block_first == index_first);
+  block_taken_early_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      epoch_q && (mode_last == 2'd0) |-> block_last == index_last);
+
+endmodule
+
 module kg_corr_gen_checker (
     input logic clk,
     input logic rst_n,
@@ -526,4 +554,16 @@ bind kg_corr_lane_nco kg_corr_nco_checker u_corr_nco_checker (
     .frac_q(frac_q),
     .code_rate_q(code_rate_q),
     .code_new_q(code_new_q)
+);
+
+bind kg_corr_latch kg_corr_latch_checker u_corr_latch_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .epoch_q(epoch_q),
+    .mode_first(mode_q[0]),
+    .block_first(block_q[0]),
+    .index_first(index_q[0][47:11]),
+    .mode_last(mode_q[NB-1]),
+    .block_last(block_q[NB-1]),
+    .index_last(index_q[NB-1][47:11])
 );
