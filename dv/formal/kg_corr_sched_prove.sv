@@ -84,6 +84,8 @@ module kg_corr_sched_prove #(
   logic svc_in_order;
   logic svc_late;
   logic wait_over;
+  logic order_kept;
+  logic order_choice;
   logic stale_sched;
   logic grant_prepared;
   logic start_prepared;
@@ -319,6 +321,8 @@ module kg_corr_sched_prove #(
       .svc_in_order(svc_in_order),
       .svc_late(svc_late),
       .wait_over(wait_over),
+      .order_kept(order_kept),
+      .order_choice(order_choice),
       .stale_sched(stale_sched),
       .grant_prepared(grant_prepared),
       .start_prepared(start_prepared),
@@ -368,6 +372,9 @@ module kg_corr_sched_prove #(
 
       // a channel owed a grant gets one while a lane is free
       sched_grant_bound : assert (!wait_over);
+
+      // eligible channels are granted in round-robin order
+      sched_round_robin : assert (order_kept);
 
       // a start is applied with a prepared state only, and a service handed back for its
       // preparation counts no deadline

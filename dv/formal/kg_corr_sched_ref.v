@@ -5,7 +5,8 @@ module kg_corr_sched_ref #(
     parameter integer BLK_W = 37,
     parameter integer CH_W = 6,
     parameter integer IDLE_LIMIT = 6,
-    parameter integer LANE_CNT_W = 3
+    parameter integer LANE_CNT_W = 3,
+    parameter integer ORDER_LAG = 3
 ) (
     clk,
     rst_n,
@@ -48,6 +49,8 @@ module kg_corr_sched_ref #(
     svc_in_order,
     svc_late,
     wait_over,
+    order_kept,
+    order_choice,
     stale_sched,
     grant_prepared,
     start_prepared,
@@ -57,6 +60,7 @@ module kg_corr_sched_ref #(
   localparam integer WAIT_W = 8;
   localparam integer HIST = 6;
   localparam [1:0] OP_START = 2'd1;
+  localparam [CH_W-1:0] LAST_CHAN = NCH - 1;
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +103,8 @@ module kg_corr_sched_ref #(
   output reg svc_in_order;
   output reg svc_late;
   output reg wait_over;
+  output reg order_kept;
+  output reg order_choice;
   output reg stale_sched;
   output reg grant_prepared;
   output reg start_prepared;
@@ -124,6 +130,13 @@ module kg_corr_sched_ref #(
   reg [WAIT_W-1:0] idle_wait[0:NCH-1];
   reg [NCH-1:0] break_stop;
   reg [2:0] break_age[0:NCH-1];
+
+  // round-robin order: the channel granted last, the cycles each channel has been owed a
+  // grant without a break, and whether that run began as the channel left its lane
+  reg [CH_W-1:0] last_grant;
+  reg [2:0] owed_age[0:NCH-1];
+  reg [NCH-1:0] in_lane_prev;
+  reg [NCH-1:0] run_after_lane;
 
   // complete counts of the last cycles, newest first
   reg [BLK_W-1:0] count_hist[0:1][0:HIST-1];
@@ -232,6 +245,33 @@ module kg_corr_sched_ref #(
     end
   end
 
+  // a grant seen on the slot read passes over no channel that lies cyclically between the
+  // channel granted before it and itself and was owed a grant in each of the last ORDER_LAG
+  // cycles up to the pick, one cycle before the read. The lag covers the two registers of
+  // the eligibility. A run that began as the channel left its lane needs one cycle more,
+  // because the release clears the channel a cycle after its save.
+  reg order_between;
+  reg [2:0] order_need;
+
+  always @(*) begin
+    order_kept = 1'b1;
+    order_choice = 1'b0;
+    for (c = 0; c < NCH; c = c + 1) begin
+      if (rd_en && rd_chan < NCH && c != rd_chan && owed_age[c] >= ORDER_LAG) begin
+        order_choice = 1'b1;
+      end
+      if (last_grant < rd_chan) begin
+        order_between = (c > last_grant) && (c < rd_chan);
+      end else begin
+        order_between = (c > last_grant) || (c < rd_chan);
+      end
+      order_need = run_after_lane[c] ? ORDER_LAG + 1 : ORDER_LAG;
+      if (rd_en && rd_chan < NCH && order_between && owed_age[c] >= order_need) begin
+        order_kept = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_busy <= {NLANE{1'b0}};
@@ -257,6 +297,12 @@ module kg_corr_sched_ref #(
       end
       broken_q   <= 2'b00;
       break_stop <= {NCH{1'b0}};
+      last_grant <= LAST_CHAN;
+      in_lane_prev <= {NCH{1'b0}};
+      run_after_lane <= {NCH{1'b0}};
+      for (c = 0; c < NCH; c = c + 1) begin
+        owed_age[c] <= 3'd0;
+      end
       prep_q     <= {NCH{1'b0}};
       late_q     <= {LANE_CNT_W{1'b0}};
       stop_rel   <= {NCH{1'b0}};
@@ -357,6 +403,23 @@ module kg_corr_sched_ref #(
       for (l = 0; l < NLANE; l = l + 1) begin
         if (svc_valid[l] ? broken2[svc_band[0]] : broken2[lane_band[l]]) begin
           lane_busy[l] <= 1'b0;
+        end
+      end
+
+      // the last grant, and the run of owed cycles of every channel; a channel whose grant is
+      // seen in this cycle is not yet marked in flight, so its run ends here
+      if (rd_en && rd_chan < NCH) begin
+        last_grant <= rd_chan;
+      end
+      in_lane_prev <= in_lane;
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (!owed[c] || (rd_en && rd_chan == c)) begin
+          owed_age[c] <= 3'd0;
+        end else if (owed_age[c] != 3'd7) begin
+          owed_age[c] <= owed_age[c] + 1'b1;
+        end
+        if (owed[c] && owed_age[c] == 3'd0) begin
+          run_after_lane[c] <= in_lane_prev[c];
         end
       end
 

@@ -52,6 +52,8 @@ module kg_corr_sched_sva #(
   logic svc_in_order;
   logic svc_late;
   logic wait_over;
+  logic order_kept;
+  logic order_choice;
   logic stale_sched;
   logic grant_prepared;
   logic start_prepared;
@@ -107,6 +109,8 @@ module kg_corr_sched_sva #(
       .svc_in_order(svc_in_order),
       .svc_late(svc_late),
       .wait_over(wait_over),
+      .order_kept(order_kept),
+      .order_choice(order_choice),
       .stale_sched(stale_sched),
       .grant_prepared(grant_prepared),
       .start_prepared(start_prepared),
@@ -190,6 +194,14 @@ module kg_corr_sched_sva #(
         $error("sched_grant_bound");
       end
 
+      // eligible channels are granted in round-robin order
+      sched_round_robin :
+      assert property (@(posedge clk) disable iff (!rst_n) order_kept)
+      else begin
+        failures++;
+        $error("sched_round_robin");
+      end
+
       // a start is applied with a prepared state only, and a service handed back for its
       // preparation counts no deadline
       sched_prep_grant :
@@ -238,6 +250,7 @@ module kg_corr_sched_sva #(
   int starts = 0;
   int restarts = 0;
   int hand_backs = 0;
+  int order_choices = 0;
   logic [NCH-1:0] running = '0;
   logic [1:0] rd_hist = '0;
   logic [CH_W-1:0] rd_chan_hist[2];
@@ -270,6 +283,7 @@ module kg_corr_sched_sva #(
       if (svc_any && svc_dry) dry_services <= dry_services + 1;
       if (|lane_abort) aborts <= aborts + 1;
       if (|(save_ack & save_stop)) stops <= stops + 1;
+      if (order_choice) order_choices <= order_choices + 1;
     end
   end
 

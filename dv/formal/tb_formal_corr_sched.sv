@@ -316,10 +316,12 @@ module tb_formal_corr_sched;
     if (u_sched.u_sva.stops == 0) missing++;
     if (u_sched.u_sva.restarts == 0) missing++;
     if (u_sched.u_sva.hand_backs == 0) missing++;
+    if (u_sched.u_sva.order_choices == 0) missing++;
     $display("services %0d, dry %0d, lane aborts %0d, lane stops %0d", u_sched.u_sva.services,
              u_sched.u_sva.dry_services, u_sched.u_sva.aborts, u_sched.u_sva.stops);
     $display("starts %0d, of running channels %0d, services handed back %0d", u_sched.u_sva.starts,
              u_sched.u_sva.restarts, u_sched.u_sva.hand_backs);
+    $display("grants with another channel owed %0d", u_sched.u_sva.order_choices);
     $display("formal_corr_sched_sva: %0d passed, %0d failed", u_sched.u_sva.services,
              missing + u_sched.u_sva.failures);
     if (missing != 0) $error("a checked case was never reached");
