@@ -5,6 +5,7 @@ one_lane
 two_bands
 lane_abort
 band_reset
+hand_back
 cover
 
 [options]
@@ -20,6 +21,8 @@ lane_abort: mode bmc
 lane_abort: depth 16
 band_reset: mode bmc
 band_reset: depth 16
+hand_back: mode bmc
+hand_back: depth 24
 cover: mode cover
 cover: depth 16
 timeout 600
@@ -31,6 +34,7 @@ one_lane: smtbmc --keep-going bitwuzla
 two_bands: smtbmc --keep-going bitwuzla
 lane_abort: smtbmc --keep-going bitwuzla
 band_reset: smtbmc --keep-going bitwuzla
+hand_back: smtbmc --keep-going bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
@@ -40,6 +44,7 @@ one_lane: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sche
 two_bands: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove @RTL@ kg_corr_jump_env.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G ABORT_RACE=0
 lane_abort: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove @RTL@ kg_corr_jump_env.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
 band_reset: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove @RTL@ kg_corr_jump_env.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G BREAK_RACES=1
+hand_back: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove @RTL@ kg_corr_jump_env.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv -G NB=1 -G NCH=2 -G NLANE=1 -G INDUCTION=1
 cover: read_slang -DFORMAL -U SYNTHESIS -I include -I corr --top kg_corr_sched_prove @RTL@ kg_corr_jump_env.v kg_corr_sched_env.v kg_corr_sched_ref.v kg_corr_sched_prove.sv
 prep -top kg_corr_sched_prove
 flatten

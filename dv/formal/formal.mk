@@ -16,7 +16,7 @@ FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
 # sby file and task of every proof
 FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band \
   corr_sched.one_lane corr_sched.two_bands corr_sched.lane_abort corr_sched.band_reset \
-  corr_sched.cover
+  corr_sched.hand_back corr_sched.cover
 
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \

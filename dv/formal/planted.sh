@@ -29,9 +29,9 @@ faults=(
   "sched_in_lane|$sched|corr_sched:one_band|s/in_lane_q\[pick\] <= 1'b1;/in_lane_q[pick] <= 1'b0;/"
   "sched_next|$sched|corr_sched:one_lane|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
   "sched_dry|$pick|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
-  "sched_round_robin|$pick|corr_sched:one_band|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
+  "sched_round_robin|$pick|corr_sched:one_lane|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
   "sched_prep_hold|$pick|corr_sched:one_band|s/~prep_pend\[c\];/1'b1;/"
-  "sched_hand_back|$sched|corr_sched:prep|s/wire r1_wait = r1_start \& prep_pend\[r1_chan\];/wire r1_wait = 1'b0;/"
+  "sched_hand_back|$sched|corr_sched:hand_back|s/wire r1_wait = r1_start \& prep_pend\[r1_chan\];/wire r1_wait = 1'b0;/"
 )
 
 caught=0
@@ -76,10 +76,8 @@ for fault in "${faults[@]}"; do
   $sim_run --top $top --seed 5 $sources >"$dir/sim.log" 2>&1
   sim_rc=$?
 
-  # a bounded check must fail with a trace; an induction that no longer closes (UNKNOWN) is
-  # also no proof
-  if { [ "$proof" = FAIL ] || { [ "$task" = prep ] && [ "$proof" = UNKNOWN ]; }; } &&
-    [ $sim_rc -ne 0 ]; then
+  # the proof must fail with a trace from reset
+  if [ "$proof" = FAIL ] && [ $sim_rc -ne 0 ]; then
     echo "planted $name: caught (proof $proof, simulator exit $sim_rc)"
     caught=$((caught + 1))
   else
