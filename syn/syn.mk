@@ -197,6 +197,15 @@ gate-mainpath: $(GATE_BENCH) $(DV_MAINPATH_BAND)
 	$(call DV_CHECK_RUN,$(GATE_BENCH) --test mainpath --seed 1 --band $(DV_MAINPATH_BAND) \
 	  $(call DV_RANDOM_STATE,1),$(GATE_OUT)/logs/gate-mainpath.log,mainpath)
 
+# the short main path on the netlist, the same bench: one capture job of three bins through its
+# handoff and six measurement records (make mainpath-short runs it on the RTL first)
+.PHONY: gate-mainpath-short
+
+gate-mainpath-short: DV_TIMEOUT = $(GATE_MAINPATH_TIMEOUT)
+gate-mainpath-short: $(GATE_BENCH) $(DV_MAINPATH_SHORT_BAND)
+	$(call DV_CHECK_RUN,$(GATE_BENCH) --test mainpath_short --seed 1 --band $(DV_MAINPATH_SHORT_BAND) \
+	  $(call DV_RANDOM_STATE,1),$(GATE_OUT)/logs/gate-mainpath-short.log,mainpath_short)
+
 gate-simrate: $(GATE_BENCH)
 	$(call DV_CHECK_RUN,$(GATE_BENCH) --test simrate --cycles $(GATE_SIMRATE_CYCLES) \
 	  $(call DV_RANDOM_STATE,1),$(GATE_OUT)/logs/gate-simrate.log,simrate)
