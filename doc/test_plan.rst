@@ -271,6 +271,11 @@ Top level
        reset
      - ``top-mainpath`` (``make mainpath``)
      - acq_detected
+   * - the short main path for the netlist: a capture job of three bins about the truth
+       through its handoff to the channel's dumps and six measurement records
+     - ``top-mainpath_short`` (``make mainpath-short``, ``make gate-mainpath-short`` on the
+       netlist)
+     - acq_detected
    * - core reset after two of four W beats and in a load, requests waiting through the
        release (R1)
      - ``top-host_corerst``, ``top-host_reset_accept``
@@ -801,8 +806,8 @@ Shared blocks and proofs
        ``test-acq-energy-proof`` (``test-fe-equiv-clocks`` with free clocks, outside ``make
        test``)
      - none needed, proof
-   * - job queue and scheduler rules, bounded and by induction, and the planted faults they
-       must catch
+   * - job queue and scheduler rules, the scheduler's round-robin order included, bounded and
+       by induction, and the planted faults they must catch
      - ``make formal``, ``make formal-planted``
      - the proofs' own cover tasks
    * - correlator cases built in Verilator, checked as in the simulator
