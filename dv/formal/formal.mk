@@ -13,10 +13,10 @@ FORMAL_CORR_FILES := $(shell sed -e 's/\/\/.*//' rtl/corr/corr.f)
 FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
   $(addprefix rtl/corr/,$(filter kg_corr_sched%.v kg_corr_first.v kg_corr_prep.v,$(FORMAL_CORR_FILES)))
 
-# sby file and task of every proof
-FORMAL_PROOFS := acq_queue.prove acq_queue.cover corr_sched.prep corr_sched.one_band \
-  corr_sched.one_lane corr_sched.two_bands corr_sched.lane_abort corr_sched.band_reset \
-  corr_sched.hand_back corr_sched.cover
+# sby file and task of every proof, the longest first so that two jobs finish together
+FORMAL_PROOFS := corr_sched.one_lane corr_sched.one_band corr_sched.cover corr_sched.lane_abort \
+  corr_sched.two_bands acq_queue.prove corr_sched.band_reset acq_queue.cover \
+  corr_sched.hand_back corr_sched.prep
 
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \
