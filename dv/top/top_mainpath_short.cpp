@@ -13,7 +13,6 @@ constexpr unsigned kDescriptor = 9;
 constexpr unsigned kChannel = 3;
 constexpr double kBandRate = 40.92e6;
 constexpr uint32_t kEpochPeriod = 40920;
-constexpr unsigned kRecords = 6;
 
 double truth_value(const std::string& json_path, const char* key) {
   std::vector<uint8_t> bytes = kgt::read_file(json_path);
@@ -51,6 +50,9 @@ KG_TEST(mainpath_short) {
                                !std::isnan(code_rate) && !std::isnan(doppler) && !std::isnan(cn0),
                            "band file '%s' with its truth", path.c_str()))
     return;
+  // more records can be asked for, to follow the C/N0 past its first windows
+  std::string records_option = kgt::option("--records");
+  const unsigned wanted = records_option.empty() ? 6u : static_cast<unsigned>(std::stoul(records_option));
   auto truth_chips = [&](double n) {
     double chips = std::fmod((n - delay) / kBandRate * code_rate, 1023.0);
     return chips < 0 ? chips + 1023.0 : chips;
@@ -110,11 +112,11 @@ KG_TEST(mainpath_short) {
                       "channel %u after the handoff: CHAN_STATUS 0x%08x", kChannel, chan);
   kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_PERIOD, kEpochPeriod, "PERIOD");
   kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_CTRL, KG_MEAS_CTRL_PERIODIC, "CTRL");
-  bench.run_until([&] { return ring_write_index(bench, KG_RING_MEAS) >= kRecords; }, 4000000,
-                  "six measurement records");
+  bench.run_until([&] { return ring_write_index(bench, KG_RING_MEAS) >= wanted; }, 1000000 + 500000ull * wanted,
+                  "the measurement records");
 
   uint32_t dumps = ring_write_index(bench, KG_RING_DUMP);
-  bench.checks.expect(dumps >= kRecords - 1, "%u dumps of the channel", dumps);
+  bench.checks.expect(dumps >= wanted - 1, "%u dumps of the channel", dumps);
   for (uint32_t i = 1; i < dumps && i < (1u << kRingLog2); i++) {
     kgm::Record dump = kgt::read_record(bench, kDumpRing + 64u * i);
     double power[5];
@@ -136,9 +138,9 @@ KG_TEST(mainpath_short) {
     double latched = (meas[5] & 0xFFFF) + meas[4] / 4294967296.0;
     double chip_error = circular_distance(latched - truth_chips(static_cast<double>(epoch)), 1023.0);
     std::printf("mainpath_short: measurement record %u at band sample %llu: status %u, code phase %.4f chips "
-                "(%.4f from the truth), lock flags 0x%02x\n",
+                "(%.4f from the truth), C/N0 %.1f dB-Hz, lock flags 0x%02x\n",
                 i, static_cast<unsigned long long>(epoch), (meas[0] >> 24) & 7, latched, chip_error,
-                (meas[10] >> 16) & 0xFF);
+                (meas[10] & 0xFFFF) / 256.0, (meas[10] >> 16) & 0xFF);
     bench.checks.expect(((meas[0] >> 24) & 7) == KG_LATCH_OK && ((meas[0] >> 8) & 0x3F) == kChannel,
                         "measurement record %u latched channel %u: word 0 0x%08x", i, kChannel, meas[0]);
     bench.checks.expect(chip_error < 0.5, "record %u: latched code phase within half a chip of the truth: %.4f", i,
