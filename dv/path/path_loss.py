@@ -180,6 +180,9 @@ def main():
     parser.add_argument("--noise", type=float, default=NOISE, help="noise sigma at gain 32, level units")
     parser.add_argument("--extra", default="", help="further options of the stage tool")
     args = parser.parse_args()
+    if args.count < 1:
+        print("path_loss: FAIL, no trials to measure")
+        return 1
     os.makedirs(args.dir, exist_ok=True)
 
     band_chip = BAND_RATE / CA_RATE
