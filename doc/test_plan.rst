@@ -260,6 +260,16 @@ Top level
    * - target 2 through the top level
      - ``target2``
      - acq_flip_in_chirp_window
+   * - target 1 through the sample path: model front end, canceller and resampler on band
+       samples, snapshot searched by the RTL
+     - ``target1-path``, ``target1-path-full``
+     - acq_detected, top_noise_trial
+   * - target 1 through the whole top, model and RTL agreeing on one trial
+     - ``top-target1_path_top``
+     - acq_detected
+   * - the target 1 satellite's post-correlation loss after each stage of the sample path
+     - ``acq-path-loss``
+     - none, a measurement outside make test
    * - target 4: model front end, canceller and resampler, snapshot searched by the RTL
      - ``target4``, ``target4-full``
      - acq_detected
