@@ -23,7 +23,7 @@ PRN = 1
 CN0 = 40.0
 DOPPLER = 3200.0
 # a code phase of 1,000 snapshot samples for a capture whose first sample is 102,316
-DELAY = 30475.7
+DELAY = 30475.734375
 NOISE = 3.07
 SAMPLES = 770000
 MS = 16

@@ -1,6 +1,6 @@
 # target 1 through the sample path: a signal trial plays the analog file of generator seed n
 # (the worked case at the noise level the AGC regulates, code phase 1,000 snapshot samples for
-# a capture from band sample 102,316), a noise-only trial that of seed 100000 + n. The
+# a capture from band sample 102,316, exactly), a noise-only trial that of seed 100000 + n. The
 # front-end, canceller and resampler models form the snapshot, which is loaded by DMA and
 # searched by the RTL with the target 1 job, about 700,000 core cycles a trial.
 # target1-path (20 + 20) is in make test, target1-path-full (100 + 100) in make coverage.
@@ -8,13 +8,13 @@
 DV_T1P_SIM ?= $(DV_LONG_SIM)
 DV_T1P_BUILD ?= $(DV_LONG_BUILD)
 DV_T1P_NOISE := 3.07
-DV_T1P_SAT := prn=1,cn0=40,doppler=3200,delay=30475.7
+DV_T1P_SAT := prn=1,cn0=40,doppler=3200,delay=30475.734375
 DV_T1P_SAMPLES := 770000
 
 # the analog file of a trial is made in its folder and removed after the run (6 MB each)
 # $(call DV_T1P_TRIAL_RULES,sim,build)
 define DV_T1P_TRIAL_RULES
-$(DV_OUT)/target1path-$(1)-$(2)/%.log: $(call DV_BIN,$(1),$(2)) dv/gen/kg_gen.py
+$(DV_OUT)/target1path-$(1)-$(2)/%.log: $(call DV_BIN,$(1),$(2)) dv/gen/kg_gen.py dv/top/path.mk
 	@mkdir -p $$(dir $$@) $(DV_COV_DATA); $(call DV_COV_CLEAR,target1path-$(1)-$(2)-$$*)
 	@trial=$$*; seed=$$$${trial#*-}; gen_seed=$$$$seed; sat="--sat $(DV_T1P_SAT)"; args=; \
 	  if [ $$$${trial%-*} = noise ]; then gen_seed=$$$$((100000 + seed)); sat=; args="--noise-only 1"; fi; \
@@ -42,7 +42,7 @@ target1-path-full: $(call DV_T1P_LOGS,$(DV_T1P_SIM),$(DV_T1P_BUILD),$(shell seq 
 	$(DV_T1_SUMMARY) --name target1-path-full $^
 
 DV_T1P_TOP_ANALOG := $(DV_OUT)/cases/t1p-signal-1.bin
-$(DV_T1P_TOP_ANALOG): dv/gen/kg_gen.py
+$(DV_T1P_TOP_ANALOG): dv/gen/kg_gen.py dv/top/path.mk
 	@mkdir -p $(dir $@)
 	$(DV_GEN) analog --out $@ --samples $(DV_T1P_SAMPLES) --seed 1 --noise $(DV_T1P_NOISE) --sat $(DV_T1P_SAT)
 
