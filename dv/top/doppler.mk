@@ -35,8 +35,8 @@ track-doppler-short: $(DV_DOPPLER_BIN) $(DV_DOPPLER_SHORT_BAND)
 	$(call DV_CHECK_RUN,$(DV_DOPPLER_BIN) --test track_doppler --seed $(DV_SEED) --band $(DV_DOPPLER_SHORT_BAND) \
 	  --cn0-log2 5 --short $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-doppler-short.log,track_doppler)
 
-# make test takes the short run, about 1,000 CPU seconds in the long-test pairing
-TOP_TESTS += track-doppler-short
+# the short run takes about 1,000 CPU seconds, which make test on two cores has no room for, so
+# it stays a target of its own
 
 # the model alone, in seconds
 DV_DOPPLER_MODEL := $(DV_OUT)/model/track_doppler_model
