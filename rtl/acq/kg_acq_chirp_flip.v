@@ -25,6 +25,7 @@ module kg_acq_chirp_flip #(
   localparam integer Q_W = 16;
   localparam integer SUM_W = 40;
   localparam integer SUM_HALF = SUM_W / 2;
+  localparam integer ITEMS = 16;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_SCAN = 3'd1;
@@ -81,6 +82,7 @@ module kg_acq_chirp_flip #(
   reg three_carry;
   reg threshold_carry;
   reg margin_carry;
+  integer step_index;
 
   // multiply and accumulate
   wire [4:0] term_less_two = term - 5'd2;
@@ -107,23 +109,47 @@ module kg_acq_chirp_flip #(
   reg [ACC_W-1:0] acc[0:1];
   reg [ACC_W-1:0] total[0:1];
 
+  // sums and steps over all 16 item values, zero past the segments, so that no read of the
+  // 4-bit item leaves its array
+  wire [2*Z_W-1:0] seg_pair[0:ITEMS-1];
+  wire signed [W_W-1:0] w_re_item[0:ITEMS-1];
+  wire signed [W_W-1:0] w_im_item[0:ITEMS-1];
+
+  genvar item_value;
+  generate
+    for (item_value = 0; item_value < ITEMS; item_value = item_value + 1) begin : g_item
+      if (item_value <= MS_MAX) begin : g_seg
+        assign seg_pair[item_value] = seg_sums[2*item_value*Z_W+:2*Z_W];
+      end else begin : g_seg_none
+        assign seg_pair[item_value] = {(2 * Z_W) {1'b0}};
+      end
+      if (item_value >= 1 && item_value <= MS_MAX) begin : g_step
+        assign w_re_item[item_value] = w_re[item_value];
+        assign w_im_item[item_value] = w_im[item_value];
+      end else begin : g_step_none
+        assign w_re_item[item_value] = {W_W{1'b0}};
+        assign w_im_item[item_value] = {W_W{1'b0}};
+      end
+    end
+  endgenerate
+
   wire [3:0] item_back = item - 1'b1;
   wire signed [OP_A_W+5:0] part_low_shifted = part_low >>> 5;
   wire signed [OP_A_W+3:0] part_product_upper = part_high + part_low_shifted[OP_A_W+3:0];
-  wire signed [Z_W-1:0] z_re_now = seg_sums[2*item*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_im_now = seg_sums[(2*item+1)*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_re_back = seg_sums[2*item_back*Z_W+:Z_W];
-  wire signed [Z_W-1:0] z_im_back = seg_sums[(2*item_back+1)*Z_W+:Z_W];
+  wire signed [Z_W-1:0] z_re_now = seg_pair[item][Z_W-1:0];
+  wire signed [Z_W-1:0] z_im_now = seg_pair[item][2*Z_W-1:Z_W];
+  wire signed [Z_W-1:0] z_re_back = seg_pair[item_back][Z_W-1:0];
+  wire signed [Z_W-1:0] z_im_back = seg_pair[item_back][2*Z_W-1:Z_W];
   wire signed [Z_W-1:0] shifted_re_now = z_re_now >>> shift;
   wire signed [Z_W-1:0] shifted_im_now = z_im_now >>> shift;
   wire signed [Z_W-1:0] shifted_re_back = z_re_back >>> shift;
   wire signed [Z_W-1:0] shifted_im_back = z_im_back >>> shift;
   wire [Z_W-1:0] abs_re = z_re_now[Z_W-1] ? -z_re_now : z_re_now;
   wire [Z_W-1:0] abs_im = z_im_now[Z_W-1] ? -z_im_now : z_im_now;
-  wire signed [W_W-1:0] w_re_q = w_re[item] >>> 14;
-  wire signed [W_W-1:0] w_im_q = w_im[item] >>> 14;
-  wire [ACC_W-1:0] step_re_wide = {{(ACC_W - W_W) {w_re[item][W_W-1]}}, w_re[item]};
-  wire [ACC_W-1:0] step_im_wide = {{(ACC_W - W_W) {w_im[item][W_W-1]}}, w_im[item]};
+  wire signed [W_W-1:0] w_re_q = w_re_item[item] >>> 14;
+  wire signed [W_W-1:0] w_im_q = w_im_item[item] >>> 14;
+  wire [ACC_W-1:0] step_re_wide = {{(ACC_W - W_W) {w_re_item[item][W_W-1]}}, w_re_item[item]};
+  wire [ACC_W-1:0] step_im_wide = {{(ACC_W - W_W) {w_im_item[item][W_W-1]}}, w_im_item[item]};
   wire [HALF_W:0] other_re_low = {1'b0, total[0][HALF_W-1:0]} + {1'b0, ~step_re_wide[HALF_W-1:0]} +
       {{HALF_W{1'b0}}, 1'b1};
   wire [HALF_W:0] other_im_low = {1'b0, total[1][HALF_W-1:0]} + {1'b0, ~step_im_wide[HALF_W-1:0]} +
@@ -335,9 +361,11 @@ module kg_acq_chirp_flip #(
       b_re <= shifted_re_back[A_W-1:0];
       b_im <= shifted_im_back[A_W-1:0];
     end
-    if (state == ST_STEP && term == 5'd21) begin
-      w_re[item] <= acc[0][W_W-1:0];
-      w_im[item] <= acc[1][W_W-1:0];
+    for (step_index = 1; step_index <= MS_MAX; step_index = step_index + 1) begin
+      if (state == ST_STEP && term == 5'd21 && item == step_index[3:0]) begin
+        w_re[step_index] <= acc[0][W_W-1:0];
+        w_im[step_index] <= acc[1][W_W-1:0];
+      end
     end
     // reference of the boundary, the summed step less its own, in two halves
     if (state == ST_TEST && term == 5'd0) begin

@@ -265,13 +265,15 @@ module kg_acq_dwell #(
   wire item_imag;
   wire [32:0] energy_sum;
   wire [1:0] lag_index;
+  wire [LOW_W-1:0] lag_low_now;
 
   // items run to eleven, so the lag never reaches three
   assign lag_index   = (item_lag_sq == 2'd3) ? 2'd2 : item_lag_sq;
 
   // lag powers: the low half adds in the square's cycle, the high half with the carry a cycle
   // later
-  assign lag_low_sum = {1'b0, lag_low[lag_index]} + {1'b0, item_sq[LOW_W-1:0]};
+  assign lag_low_now = lag_index[1] ? lag_low[2] : lag_low[{1'b0, lag_index[0]}];
+  assign lag_low_sum = {1'b0, lag_low_now} + {1'b0, item_sq[LOW_W-1:0]};
 
   genvar lag;
   generate
