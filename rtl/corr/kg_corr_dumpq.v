@@ -22,7 +22,9 @@ module kg_corr_dumpq (
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
 
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
-  localparam integer PTR_W = KG_CH_W;
+  // a single lane is always lane 0, so its selects take no index bit
+  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
+  localparam integer PTR_W = CH_AW;
   localparam integer LATE_BIT = 29;
 
   input wire clk;
@@ -44,6 +46,7 @@ module kg_corr_dumpq (
   // one lane dump per cycle
   reg take;
   reg [LANE_W-1:0] take_lane;
+  wire [LANE_W-1:0] take_slot = take_lane & LANE_MASK;
 
   always @(*) begin
     take = 1'b0;
@@ -55,7 +58,7 @@ module kg_corr_dumpq (
       end
     end
     lane_ack = {NLANE{1'b0}};
-    lane_ack[take_lane] = take;
+    lane_ack[take_slot] = take;
   end
 
   // the dump taken is registered before it is queued, for the clock
@@ -69,12 +72,14 @@ module kg_corr_dumpq (
     end else begin
       take_q <= take;
       if (take) begin
-        take_rec <= lane_rec[take_lane*KG_REC_W+:KG_REC_W];
+        take_rec <= lane_rec[take_slot*KG_REC_W+:KG_REC_W];
       end
     end
   end
 
   wire [KG_CH_W-1:0] take_chan = take_rec[13:8];
+  // channel numbers are below NCH, a power of two, so their low bits index the arrays
+  wire [CH_AW-1:0] take_index = take_chan[CH_AW-1:0];
 
   // one queue entry per channel
   reg [NCH-1:0] queued_q;
@@ -84,7 +89,7 @@ module kg_corr_dumpq (
   reg [PTR_W:0] count_q;
   reg read_q;
 
-  wire push = take_q & ~queued_q[take_chan];
+  wire push = take_q & ~queued_q[take_index];
   wire out_free = ~dump_valid | dump_ready;
   wire pop = (count_q != {(PTR_W + 1) {1'b0}}) & ~read_q & out_free;
   wire [KG_CH_W-1:0] head_chan = order_q[head_q];
@@ -124,7 +129,7 @@ module kg_corr_dumpq (
       if (take_q) begin
         dma_dump_rec <= take_rec;
       end
-      overrun_ev <= take_q & queued_q[take_chan];
+      overrun_ev <= take_q & queued_q[take_index];
       late_ev <= take_q & take_rec[LATE_BIT];
       late_chan <= take_chan;
 
@@ -140,14 +145,14 @@ module kg_corr_dumpq (
       read_q  <= pop;
       if (leave) begin
         dump_valid <= 1'b0;
-        queued_q[dump_rec[13:8]] <= 1'b0;
+        queued_q[dump_rec[8+:CH_AW]] <= 1'b0;
       end
       if (read_q) begin
         dump_valid <= 1'b1;
         dump_rec   <= ram_rd;
       end
       if (push) begin
-        queued_q[take_chan] <= 1'b1;
+        queued_q[take_index] <= 1'b1;
       end
     end
   end

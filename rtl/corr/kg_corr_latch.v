@@ -55,6 +55,10 @@ module kg_corr_latch (
 
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
+  localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
+  // with one band or one lane every select of them is entry 0
+  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
+  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_WAIT = 1;
   localparam integer MODE_FIXED = 2;
@@ -169,6 +173,19 @@ module kg_corr_latch (
   reg [KG_CH_W-1:0] l_chan;
   reg l_band;
 
+  wire [LANE_W-1:0] lane_slot = lane_pick & LANE_MASK;
+  wire l_band_index = l_band & BAND_MASK;
+  wire nl_pick_band_index = nl_pick_band & BAND_MASK;
+  wire stop_a_band_index = stop_a_band & BAND_MASK;
+  wire stop_b_band_index = stop_b_band & BAND_MASK;
+  wire query_band_index = query_band & BAND_MASK;
+  // channel numbers are below NCH, a power of two, so their low bits index the arrays
+  wire [CH_AW-1:0] l_chan_index = l_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] nl_pick_chan_index = nl_pick_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] stop_a_chan_index = stop_a_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] stop_b_chan_index = stop_b_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] query_chan_index = query_chan[CH_AW-1:0];
+
   always @(*) begin
     lane_pick_valid = 1'b0;
     lane_pick = {LANE_W{1'b0}};
@@ -196,7 +213,7 @@ module kg_corr_latch (
     nl_pick_chan = band_any[0] ? band_first[0] : band_first[NB-1];
     nl_pick_status = band_any[0] ? band_status[0] : band_status[NB-1];
     lane_ack = {NLANE{1'b0}};
-    lane_ack[lane_pick] = lane_pick_valid;
+    lane_ack[lane_slot] = lane_pick_valid;
   end
 
   // a lane report is registered first, and leaves the next cycle
@@ -221,18 +238,18 @@ module kg_corr_latch (
       li_periods <= 32'd0;
     end else begin
       li_valid <= lane_pick_valid;
-      l_chan <= lane_chan[lane_pick*KG_CH_W+:KG_CH_W];
-      l_band <= lane_band[lane_pick*2];
-      li_status <= lane_status[lane_pick*KG_LATCH_ST_W+:KG_LATCH_ST_W];
-      li_code_phase <= lane_code_phase[lane_pick*KG_CPH_W+:KG_CPH_W];
-      li_carr_phase <= lane_carr_phase[lane_pick*2*KG_NCO_W+:2*KG_NCO_W];
-      li_code_rate <= lane_code_rate[lane_pick*KG_NCO_W+:KG_NCO_W];
-      li_carr_rate <= lane_carr_rate[lane_pick*KG_NCO_W+:KG_NCO_W];
-      li_periods <= lane_periods[lane_pick*32+:32];
+      l_chan <= lane_chan[lane_slot*KG_CH_W+:KG_CH_W];
+      l_band <= lane_band[lane_slot*2];
+      li_status <= lane_status[lane_slot*KG_LATCH_ST_W+:KG_LATCH_ST_W];
+      li_code_phase <= lane_code_phase[lane_slot*KG_CPH_W+:KG_CPH_W];
+      li_carr_phase <= lane_carr_phase[lane_slot*2*KG_NCO_W+:2*KG_NCO_W];
+      li_code_rate <= lane_code_rate[lane_slot*KG_NCO_W+:KG_NCO_W];
+      li_carr_rate <= lane_carr_rate[lane_slot*KG_NCO_W+:KG_NCO_W];
+      li_periods <= lane_periods[lane_slot*32+:32];
     end
   end
 
-  wire lane_owed = owed_q[l_band][l_chan];
+  wire lane_owed = owed_q[l_band_index][l_chan_index];
   wire [NCH-1:0] lane_bit = {{(NCH - 1) {1'b0}}, 1'b1} << l_chan;
   wire emit_lane = li_valid & lane_owed;
   wire emit_nl = ~li_valid & nl_pick_valid;
@@ -298,24 +315,24 @@ module kg_corr_latch (
 
       // reports leave the owed set
       if (emit_lane) begin
-        owed_q[l_band][l_chan] <= 1'b0;
-        nl_q[l_band][l_chan]   <= 1'b0;
+        owed_q[l_band_index][l_chan_index] <= 1'b0;
+        nl_q[l_band_index][l_chan_index]   <= 1'b0;
       end
       if (emit_nl) begin
-        owed_q[nl_pick_band][nl_pick_chan] <= 1'b0;
-        nl_q[nl_pick_band][nl_pick_chan]   <= 1'b0;
+        owed_q[nl_pick_band_index][nl_pick_chan_index] <= 1'b0;
+        nl_q[nl_pick_band_index][nl_pick_chan_index]   <= 1'b0;
       end
 
       // stops before the collection's block
-      if (stop_a & (mode_q[stop_a_band] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_a_band][stop_a_chan] &
-          (stop_a_block <= block_q[stop_a_band])) begin
-        nl_q[stop_a_band][stop_a_chan] <= 1'b1;
-        nl_status_q[stop_a_band][stop_a_chan] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
+      if (stop_a & (mode_q[stop_a_band_index] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_a_band_index][stop_a_chan_index] &
+          (stop_a_block <= block_q[stop_a_band_index])) begin
+        nl_q[stop_a_band_index][stop_a_chan_index] <= 1'b1;
+        nl_status_q[stop_a_band_index][stop_a_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
       end
-      if (stop_b & (mode_q[stop_b_band] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_b_band][stop_b_chan] &
-          (stop_b_block <= block_q[stop_b_band])) begin
-        nl_q[stop_b_band][stop_b_chan] <= 1'b1;
-        nl_status_q[stop_b_band][stop_b_chan] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
+      if (stop_b & (mode_q[stop_b_band_index] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_b_band_index][stop_b_chan_index] &
+          (stop_b_block <= block_q[stop_b_band_index])) begin
+        nl_q[stop_b_band_index][stop_b_chan_index] <= 1'b1;
+        nl_status_q[stop_b_band_index][stop_b_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
       end
 
       for (b = 0; b < NB; b = b + 1) begin
@@ -389,8 +406,8 @@ module kg_corr_latch (
     end
   end
 
-  assign query_hit = (mode_q[query_band] == MODE_FIXED[MODE_W-1:0]) & owed_q[query_band][query_chan] &
-      ~nl_q[query_band][query_chan] & (block_q[query_band] == query_block);
-  assign query_offset = offset_q[query_band];
+  assign query_hit = (mode_q[query_band_index] == MODE_FIXED[MODE_W-1:0]) & owed_q[query_band_index][query_chan_index] &
+      ~nl_q[query_band_index][query_chan_index] & (block_q[query_band_index] == query_block);
+  assign query_offset = offset_q[query_band_index];
 
 endmodule

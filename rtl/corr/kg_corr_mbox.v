@@ -88,6 +88,8 @@ module kg_corr_mbox (
   parameter integer NCH = 64;
 
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
+  // with one band every band select is band 0
+  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
 
   localparam integer CNT_W = KG_CH_W + 1;
   localparam integer PERIOD_W = 16;
@@ -206,8 +208,9 @@ module kg_corr_mbox (
   wire take_host = host_hold_q & host_ready_q & (host_wait_q | ~ho_hold_q);
   wire take_ho = ho_hold_q & ~take_host;
 
-  wire [4:0] ho_spc_e = ho_config[ho_band[0]*32+16+:5];
-  wire [4:0] ho_spc_v = ho_config[ho_band[0]*32+24+:5];
+  wire ho_band_b = ho_band[0] & BAND_MASK;
+  wire [4:0] ho_spc_e = ho_config[ho_band_b*32+16+:5];
+  wire [4:0] ho_spc_v = ho_config[ho_band_b*32+24+:5];
   reg [CMD_W-1:0] ho_payload_c;
 
   always @(*) begin
@@ -217,7 +220,7 @@ module kg_corr_mbox (
     ho_payload_c[CMD_CODE_RATE+:KG_NCO_W] = ho_code_rate;
     ho_payload_c[CMD_CARR_PHASE+:KG_NCO_W] = ho_carr_phase;
     ho_payload_c[CMD_CARR_RATE+:KG_NCO_W] = ho_carr_rate;
-    ho_payload_c[CMD_AIDING+:KG_NCO_W] = ho_aiding[ho_band[0]*32+:32];
+    ho_payload_c[CMD_AIDING+:KG_NCO_W] = ho_aiding[ho_band_b*32+:32];
     ho_payload_c[CMD_CODE_ID+:KG_CODE_ID_W] = ho_code_id;
     ho_payload_c[CMD_SPC_E+:5] = ho_spc_e;
     ho_payload_c[CMD_SPC_V+:5] = ho_spc_v;
@@ -331,21 +334,23 @@ module kg_corr_mbox (
 
   wire t_is_host = t_valid & t_host;
   wire t_is_ho = t_valid & ~t_host;
-  wire t_band_b = t_band[0];
+  wire t_band_b = t_band[0] & BAND_MASK;
+  // a channel at or past NCH is refused as bad, so its low bits may index the arrays
+  wire [CH_AW-1:0] t_index = t_chan[CH_AW-1:0];
 
   wire t_bad = ({1'b0, t_chan} >= NCH[KG_CH_W:0]) | ({1'b0, t_band} >= NB[2:0]) | (t_op == 2'd0);
-  wire t_sched = ch_sched[t_chan];
-  wire [KG_BLK_W-1:0] t_next = ch_next[t_chan*KG_BLK_W+:KG_BLK_W];
+  wire t_sched = ch_sched[t_index];
+  wire [KG_BLK_W-1:0] t_next = ch_next[t_index*KG_BLK_W+:KG_BLK_W];
   wire [KG_BLK_W-1:0] t_count = band_count[t_band_b*KG_BLK_W+:KG_BLK_W];
-  wire t_busy = t_bad | cmd_pend[t_chan] |
-      ((t_op == OP_START[1:0]) & t_sched & (ch_band[t_chan] != t_band_b)) |
+  wire t_busy = t_bad | cmd_pend[t_index] |
+      ((t_op == OP_START[1:0]) & t_sched & (ch_band[t_index] != t_band_b)) |
       ((t_op == OP_RECONFIG[1:0]) & ~t_sched) | t_short;
-  wire t_gen_fail = t_is_ho & t_gen_check & (ch_gen[t_chan*KG_CHGEN_W+:KG_CHGEN_W] != t_gen);
+  wire t_gen_fail = t_is_ho & t_gen_check & (ch_gen[t_index*KG_CHGEN_W+:KG_CHGEN_W] != t_gen);
   wire t_stale = (t_timeline != timeline_gen[t_band_b*KG_GEN_W+:KG_GEN_W]) |
       band_in_reset[t_band_b] | band_broken[t_band_b];
   wire [KG_BLK_W:0] t_block_late = {1'b0, t_block} + {{(KG_BLK_W - 2) {1'b0}}, 3'd4};
   wire t_passed = t_sched ? ((t_block < t_next) |
-      ((t_block == t_next) & ch_in_lane[t_chan])) :
+      ((t_block == t_next) & ch_in_lane[t_index])) :
       (t_block_late <= {1'b0, t_count});
   wire t_noop = (t_op == OP_STOP[1:0]) & ~t_sched;
   wire t_refused = t_busy | t_gen_fail | (t_is_ho & t_stale);
@@ -377,7 +382,7 @@ module kg_corr_mbox (
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
-      bulk_missed[c] = cmd_pend[c] & band_broken[band_q[c]];
+      bulk_missed[c] = cmd_pend[c] & band_broken[band_q[c]&BAND_MASK];
     end
   end
 
@@ -405,10 +410,10 @@ module kg_corr_mbox (
       cmd_pend <= cmd_pend & ~(cmd_clear ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_clear_chan : {NCH{1'b0}}) &
           ~(cmd_drop ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_drop_chan : {NCH{1'b0}}) & ~bulk_missed;
       if (t_accept) begin
-        cmd_pend[t_chan] <= 1'b1;
-        op_q[t_chan] <= t_op;
-        block_q[t_chan] <= t_block;
-        band_q[t_chan] <= t_band_b;
+        cmd_pend[t_index] <= 1'b1;
+        op_q[t_index] <= t_op;
+        block_q[t_index] <= t_block;
+        band_q[t_index] <= t_band_b;
       end
       // an accepted start's code is written from the preparation's copy a cycle late, for
       // the clock; a reconfiguration checked in that cycle takes the copy itself
@@ -486,8 +491,11 @@ module kg_corr_mbox (
   // update slots
   reg [SEQ_W-1:0] seq_q[0:NCH-1];
   wire upd_in_range = ({1'b0, upd_chan} < NCH[KG_CH_W:0]);
-  wire upd_take = upd_valid & upd_in_range & (ch_gen[upd_chan*KG_CHGEN_W+:KG_CHGEN_W] == upd_gen);
-  wire [SEQ_W-1:0] upd_next_seq = seq_q[upd_chan] + 1'b1;
+  wire [CH_AW-1:0] upd_index = upd_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] upd_clear_a_index = upd_clear_a_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] upd_clear_b_index = upd_clear_b_chan[CH_AW-1:0];
+  wire upd_take = upd_valid & upd_in_range & (ch_gen[upd_index*KG_CHGEN_W+:KG_CHGEN_W] == upd_gen);
+  wire [SEQ_W-1:0] upd_next_seq = seq_q[upd_index] + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,15 +504,15 @@ module kg_corr_mbox (
         seq_q[c] <= {SEQ_W{1'b0}};
       end
     end else begin
-      if (upd_clear_a & (upd_clear_a_force | (seq_q[upd_clear_a_chan] == upd_clear_a_seq))) begin
-        upd_pend[upd_clear_a_chan] <= 1'b0;
+      if (upd_clear_a & (upd_clear_a_force | (seq_q[upd_clear_a_index] == upd_clear_a_seq))) begin
+        upd_pend[upd_clear_a_index] <= 1'b0;
       end
-      if (upd_clear_b & (seq_q[upd_clear_b_chan] == upd_clear_b_seq)) begin
-        upd_pend[upd_clear_b_chan] <= 1'b0;
+      if (upd_clear_b & (seq_q[upd_clear_b_index] == upd_clear_b_seq)) begin
+        upd_pend[upd_clear_b_index] <= 1'b0;
       end
       if (upd_take) begin
-        upd_pend[upd_chan] <= 1'b1;
-        seq_q[upd_chan] <= upd_next_seq;
+        upd_pend[upd_index] <= 1'b1;
+        seq_q[upd_index] <= upd_next_seq;
       end
     end
   end

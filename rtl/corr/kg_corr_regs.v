@@ -51,6 +51,8 @@ module kg_corr_regs (
   parameter integer NCH = 64;
   parameter integer NLANE = 4;
 
+  localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
+
   localparam integer STICKY_W = 5;
   localparam integer IDLE_W = 24;
   localparam integer CNT_W = 32;
@@ -160,6 +162,8 @@ module kg_corr_regs (
   wire chan_ok = chan_area & (chan_index < NCH[CHAN_IDX_W-1:0]);
   wire chan_block_reg = rb_addr[2];
   wire [KG_CH_W-1:0] chan_sel = chan_index[KG_CH_W-1:0];
+  // a channel at or past NCH reads nothing, so the low bits of the number index the arrays
+  wire [CH_AW-1:0] chan_row = chan_index[CH_AW-1:0];
   wire band_sel = rb_addr[2];
   wire band_ok = (NB > 1) | ~band_sel;
   wire band_index = band_sel & band_ok;
@@ -168,14 +172,14 @@ module kg_corr_regs (
 
   always @(*) begin
     chan_status = 32'd0;
-    chan_status[0] = ch_sched[chan_sel];
-    chan_status[1] = ch_run[chan_sel];
-    chan_status[2] = cmd_pend[chan_sel];
-    chan_status[3] = upd_pend[chan_sel];
-    chan_status[4] = ch_in_lane[chan_sel];
-    chan_status[12:8] = ch_sticky[chan_sel*STICKY_W+:STICKY_W];
-    chan_status[23:16] = ch_gen[chan_sel*KG_CHGEN_W+:KG_CHGEN_W];
-    chan_status[25:24] = {1'b0, ch_band[chan_sel]};
+    chan_status[0] = ch_sched[chan_row];
+    chan_status[1] = ch_run[chan_row];
+    chan_status[2] = cmd_pend[chan_row];
+    chan_status[3] = upd_pend[chan_row];
+    chan_status[4] = ch_in_lane[chan_row];
+    chan_status[12:8] = ch_sticky[chan_row*STICKY_W+:STICKY_W];
+    chan_status[23:16] = ch_gen[chan_row*KG_CHGEN_W+:KG_CHGEN_W];
+    chan_status[25:24] = {1'b0, ch_band[chan_row]};
   end
 
   reg [31:0] band_status;
@@ -228,7 +232,7 @@ module kg_corr_regs (
       A_BAND_STATUS: rdata = band_status;
       default: begin
         hit   = chan_ok;
-        rdata = chan_block_reg ? ch_next[chan_sel*KG_BLK_W+:32] : chan_status;
+        rdata = chan_block_reg ? ch_next[chan_row*KG_BLK_W+:32] : chan_status;
       end
     endcase
   end

@@ -108,6 +108,9 @@ module kg_corr_sched (
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
 
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
+  // with one band or one lane every select of them is entry 0, so it takes no index bit
+  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
+  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
   localparam integer LANE_CNT_W = $clog2(NLANE + 2);
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer STICKY_W = 5;
@@ -258,6 +261,7 @@ module kg_corr_sched (
   // caught by the grant itself (g_live)
   reg g_valid_q;
   reg [LANE_W-1:0] g_lane_q;
+  wire [LANE_W-1:0] g_slot = g_lane_q & LANE_MASK;
   reg [KG_CH_W-1:0] g_chan_q;
 
   genvar g;
@@ -273,6 +277,7 @@ module kg_corr_sched (
   wire grant;
   wire [KG_CH_W-1:0] pick;
   wire [LANE_W-1:0] free_lane;
+  wire [LANE_W-1:0] free_slot = free_lane & LANE_MASK;
   wire [NCH-1:0] dry_of;
 
   kg_corr_sched_pick #(
@@ -334,10 +339,11 @@ module kg_corr_sched (
   // context ram, written only by lane saves
   reg save_pick_valid;
   reg [LANE_W-1:0] save_lane;
-  wire [KG_CH_W-1:0] save_chan_of = save_chan[save_lane*KG_CH_W+:KG_CH_W];
-  wire save_band_dead = broken_of[lane_band_q[save_lane]];
+  wire [LANE_W-1:0] save_slot = save_lane & LANE_MASK;
+  wire [KG_CH_W-1:0] save_chan_of = save_chan[save_slot*KG_CH_W+:KG_CH_W];
+  wire save_band_dead = broken_of[lane_band_q[save_slot]];
   wire save_take = save_pick_valid & ~save_band_dead;
-  wire save_write = save_take & ~save_stop[save_lane];
+  wire save_write = save_take & ~save_stop[save_slot];
   wire [CTX_W-1:0] ctx_rd;
 
   kg_lib_ram_1r1w #(
@@ -348,7 +354,7 @@ module kg_corr_sched (
       .clk(clk),
       .wr_en(save_write),
       .wr_addr(save_chan_of[CH_AW-1:0]),
-      .wr_data(save_ctx[save_lane*CTX_W+:CTX_W]),
+      .wr_data(save_ctx[save_slot*CTX_W+:CTX_W]),
       .rd_en(rd_en),
       .rd_addr(rd_chan[CH_AW-1:0]),
       .rd_data(ctx_rd)
@@ -367,13 +373,16 @@ module kg_corr_sched (
 
   always @(*) begin
     save_ack = {NLANE{1'b0}};
-    save_ack[save_lane] = save_take;
+    save_ack[save_slot] = save_take;
   end
 
   // restore, first stage: the rams answer
   reg r1_valid;
   reg [LANE_W-1:0] r1_lane;
   reg [KG_CH_W-1:0] r1_chan;
+  wire [LANE_W-1:0] r1_slot_lane = r1_lane & LANE_MASK;
+  // channel numbers are below NCH, a power of two, so their low bits index the arrays
+  wire [CH_AW-1:0] r1_index = r1_chan[CH_AW-1:0];
   reg r1_band;
   reg [KG_BLK_W-1:0] r1_block;
   reg r1_dry;
@@ -390,29 +399,29 @@ module kg_corr_sched (
 
 
   wire r1_valid_band = r1_valid & ~broken_of[r1_band];
-  wire [1:0] r1_op = cmd_op[r1_chan*2+:2];
+  wire [1:0] r1_op = cmd_op[r1_index*2+:2];
   // a command taken while the rams are read finds the channel in its lane and is refused as
   // passed, so the read data always hold the pending command
-  wire r1_cmd_hit = cmd_pend[r1_chan] & r1_cmd_match;
+  wire r1_cmd_hit = cmd_pend[r1_index] & r1_cmd_match;
   wire r1_start = r1_cmd_hit & (r1_op == OP_START[1:0]);
   wire r1_cmd_stop = r1_cmd_hit & (r1_op == OP_STOP[1:0]);
   // a start taken in the cycle of its channel's grant has no prepared state yet, so the
   // service is handed back and the channel waits for the preparation
-  wire r1_wait = r1_start & prep_pend[r1_chan];
+  wire r1_wait = r1_start & prep_pend[r1_index];
   wire r1_live = r1_valid_band & ~r1_wait;
   wire r1_miss = r1_valid & ~r1_wait & r1_dry;
   wire r1_recfg = r1_cmd_hit & (r1_op == OP_RECONFIG[1:0]);
   wire [KG_CHGEN_W-1:0] r1_gen = r1_gen_q;
   wire [KG_CHGEN_W-1:0] r1_gen_inc = r1_gen_inc_q;
-  wire r1_upd_ok = upd_pend[r1_chan] & (upd_seq[r1_chan*SEQ_W+:SEQ_W] == upd_rd_data[UPD_SEQ+:SEQ_W]) &
+  wire r1_upd_ok = upd_pend[r1_index] & (upd_seq[r1_index*SEQ_W+:SEQ_W] == upd_rd_data[UPD_SEQ+:SEQ_W]) &
       (upd_rd_data[UPD_GEN+:KG_CHGEN_W] == r1_gen) & ~r1_start;
   wire r1_upd_stop = r1_upd_ok & upd_rd_data[UPD_STOP];
   wire r1_stop = r1_cmd_stop | r1_upd_stop;
-  wire [KG_BLK_W-1:0] r1_cmd_block = cmd_block[r1_chan*KG_BLK_W+:KG_BLK_W];
-  wire r1_later = cmd_pend[r1_chan] & ~r1_cmd_hit;
+  wire [KG_BLK_W-1:0] r1_cmd_block = cmd_block[r1_index*KG_BLK_W+:KG_BLK_W];
+  wire r1_later = cmd_pend[r1_index] & ~r1_cmd_hit;
   wire r1_keep_start = r1_upd_stop & r1_later & (r1_op == OP_START[1:0]);
   wire r1_drop_cmd = r1_upd_stop & r1_later & (r1_op != OP_START[1:0]);
-  wire [2:0] r1_slot = {r1_band, r1_block[1:0]};
+  wire [2:0] r1_slot = {r1_band & BAND_MASK, r1_block[1:0]};
   wire [KG_FLAG_W-1:0] r1_flags = band_flags[r1_slot*KG_FLAG_W+:KG_FLAG_W];
 
   assign lat_query_chan  = r1_chan;
@@ -426,6 +435,9 @@ module kg_corr_sched (
   reg rel_stop_q;
   reg [LANE_W-1:0] rel_lane_q;
   reg [KG_CH_W-1:0] rel_chan_q;
+  wire [LANE_W-1:0] rel_slot = rel_lane_q & LANE_MASK;
+  wire [CH_AW-1:0] rel_index = rel_chan_q[CH_AW-1:0];
+  wire [CH_AW-1:0] sched_index = sched_chan[CH_AW-1:0];
   reg rel_used_q;
   reg [SEQ_W-1:0] rel_seq_q;
 
@@ -439,21 +451,21 @@ module kg_corr_sched (
       rel_seq_q <= {SEQ_W{1'b0}};
     end else begin
       rel_v_q <= save_take;
-      rel_stop_q <= save_stop[save_lane];
+      rel_stop_q <= save_stop[save_slot];
       rel_lane_q <= save_lane;
       rel_chan_q <= save_chan_of;
-      rel_used_q <= save_upd_used[save_lane];
-      rel_seq_q <= save_upd_seq[save_lane*SEQ_W+:SEQ_W];
+      rel_used_q <= save_upd_used[save_slot];
+      rel_seq_q <= save_upd_seq[save_slot*SEQ_W+:SEQ_W];
     end
   end
 
-  wire rel_live = rel_v_q & ~broken_of[lane_band_q[rel_lane_q]];
+  wire rel_live = rel_v_q & ~broken_of[lane_band_q[rel_slot]];
   wire rel_stop = rel_live & rel_stop_q;
   wire rel_done = rel_live & ~rel_stop_q;
-  wire [1:0] rel_op = cmd_op[rel_chan_q*2+:2];
-  wire [KG_BLK_W-1:0] rel_cmd_block = cmd_block[rel_chan_q*KG_BLK_W+:KG_BLK_W];
-  wire rel_keep_start = cmd_pend[rel_chan_q] & (rel_op == OP_START[1:0]);
-  wire rel_drop_cmd = rel_stop & cmd_pend[rel_chan_q] & (rel_op != OP_START[1:0]);
+  wire [1:0] rel_op = cmd_op[rel_index*2+:2];
+  wire [KG_BLK_W-1:0] rel_cmd_block = cmd_block[rel_index*KG_BLK_W+:KG_BLK_W];
+  wire rel_keep_start = cmd_pend[rel_index] & (rel_op == OP_START[1:0]);
+  wire rel_drop_cmd = rel_stop & cmd_pend[rel_index] & (rel_op != OP_START[1:0]);
 
   // channel state updates
   always @(posedge clk or negedge rst_n) begin
@@ -502,7 +514,7 @@ module kg_corr_sched (
         g_lane_q <= free_lane;
         g_chan_q <= pick;
         in_lane_q[pick] <= 1'b1;
-        lane_busy_q[free_lane] <= 1'b1;
+        lane_busy_q[free_slot] <= 1'b1;
       end
       r1_valid <= g_live;
       if (g_valid_q) begin
@@ -515,56 +527,56 @@ module kg_corr_sched (
         r1_band <= g_band;
         r1_block <= g_next;
         r1_dry <= g_dry;
-        lane_band_q[g_lane_q] <= g_band;
-        lane_block_q[g_lane_q] <= g_next;
-        lane_chan_q[g_lane_q] <= g_chan_q;
+        lane_band_q[g_slot] <= g_band;
+        lane_block_q[g_slot] <= g_next;
+        lane_chan_q[g_slot] <= g_chan_q;
       end
       if (g_valid_q & ~g_live) begin
-        lane_busy_q[g_lane_q] <= 1'b0;
+        lane_busy_q[g_slot] <= 1'b0;
       end
 
       // newly scheduled start, unless its band breaks in this cycle (the mailbox clears the
       // command as missed)
       if (sched_req & ~broken_of[sched_band]) begin
-        sched_q[sched_chan] <= 1'b1;
-        band_q[sched_chan] <= sched_band;
-        next_q[sched_chan] <= sched_block;
-        changed_q[sched_chan] <= 1'b1;
+        sched_q[sched_index] <= 1'b1;
+        band_q[sched_index] <= sched_band;
+        next_q[sched_index] <= sched_block;
+        changed_q[sched_index] <= 1'b1;
       end
 
       // restore outcome
       if (r1_valid_band & r1_wait) begin
-        in_lane_q[r1_chan]   <= 1'b0;
-        lane_busy_q[r1_lane] <= 1'b0;
+        in_lane_q[r1_index] <= 1'b0;
+        lane_busy_q[r1_slot_lane] <= 1'b0;
       end
       // a start pending for a later block keeps a stopped channel scheduled for it
       if (r1_live & r1_stop) begin
-        sched_q[r1_chan] <= r1_keep_start;
+        sched_q[r1_index] <= r1_keep_start;
         if (r1_keep_start) begin
-          next_q[r1_chan] <= r1_cmd_block;
+          next_q[r1_index] <= r1_cmd_block;
         end
-        changed_q[r1_chan]   <= 1'b1;
-        in_lane_q[r1_chan]   <= 1'b0;
-        lane_busy_q[r1_lane] <= 1'b0;
+        changed_q[r1_index] <= 1'b1;
+        in_lane_q[r1_index] <= 1'b0;
+        lane_busy_q[r1_slot_lane] <= 1'b0;
       end
 
       // lane release
       // the lane is free from the save, the channel from the release a cycle later
       if (save_take) begin
-        lane_busy_q[save_lane] <= 1'b0;
+        lane_busy_q[save_slot] <= 1'b0;
       end
       if (rel_done) begin
-        in_lane_q[rel_chan_q] <= 1'b0;
-        next_q[rel_chan_q] <= lane_next_q[rel_lane_q];
-        changed_q[rel_chan_q] <= 1'b1;
+        in_lane_q[rel_index] <= 1'b0;
+        next_q[rel_index] <= lane_next_q[rel_slot];
+        changed_q[rel_index] <= 1'b1;
       end
       if (rel_stop) begin
-        in_lane_q[rel_chan_q] <= 1'b0;
-        sched_q[rel_chan_q]   <= rel_keep_start;
+        in_lane_q[rel_index] <= 1'b0;
+        sched_q[rel_index]   <= rel_keep_start;
         if (rel_keep_start) begin
-          next_q[rel_chan_q] <= rel_cmd_block;
+          next_q[rel_index] <= rel_cmd_block;
         end
-        changed_q[rel_chan_q] <= 1'b1;
+        changed_q[rel_index] <= 1'b1;
         desc_stop_ev <= 1'b1;
       end
 
@@ -619,8 +631,8 @@ module kg_corr_sched (
       .rel_stop(rel_stop),
       .rel_drop_cmd(rel_drop_cmd),
       .rel_chan(rel_chan_q),
-      .rel_band(lane_band_q[rel_lane_q]),
-      .rel_block(lane_block_q[rel_lane_q]),
+      .rel_band(lane_band_q[rel_slot]),
+      .rel_block(lane_block_q[rel_slot]),
       .rel_used(rel_used_q),
       .rel_seq(rel_seq_q),
       .cmd_clear(cmd_clear),

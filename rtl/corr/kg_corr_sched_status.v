@@ -30,6 +30,7 @@ module kg_corr_sched_status (
   parameter integer NCH = 64;
   parameter integer NLANE = 4;
 
+  localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
   localparam integer STICKY_W = 5;
   localparam [STICKY_W-1:0] BAND_RESET_BITS = 5'b11000;
   localparam integer ST_DEADLINE = 0;
@@ -63,6 +64,13 @@ module kg_corr_sched_status (
 
   integer c;
   integer l;
+
+  // channel numbers are below NCH, a power of two, so their low bits index the arrays
+  wire [CH_AW-1:0] restore_index = restore_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] release_index = release_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] late_index = late_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] missed_index = missed_chan[CH_AW-1:0];
+  wire [CH_AW-1:0] clr_index = clr_chan[CH_AW-1:0];
 
   reg [NCH-1:0] run_q;
   reg [NCH-1:0] stop_pend_q;
@@ -99,49 +107,49 @@ module kg_corr_sched_status (
     end else begin
       // restore outcome
       if (restore_stop) begin
-        run_q[restore_chan] <= 1'b0;
-        if (run_q[restore_chan]) begin
-          gen_q[restore_chan] <= restore_gen;
-          stop_pend_q[restore_chan] <= 1'b1;
+        run_q[restore_index] <= 1'b0;
+        if (run_q[restore_index]) begin
+          gen_q[restore_index] <= restore_gen;
+          stop_pend_q[restore_index] <= 1'b1;
         end
       end else if (restore_start) begin
-        run_q[restore_chan] <= 1'b1;
-        gen_q[restore_chan] <= restore_gen;
-        sticky_q[restore_chan] <= {STICKY_W{1'b0}};
+        run_q[restore_index] <= 1'b1;
+        gen_q[restore_index] <= restore_gen;
+        sticky_q[restore_index] <= {STICKY_W{1'b0}};
       end
 
       // descriptor stop at the release
       if (release_stop) begin
-        run_q[release_chan] <= 1'b0;
-        gen_q[release_chan] <= gen_q[release_chan] + 1'b1;
-        stop_pend_q[release_chan] <= 1'b1;
-        sticky_q[release_chan][ST_MISSED] <= 1'b1;
+        run_q[release_index] <= 1'b0;
+        gen_q[release_index] <= gen_q[release_index] + 1'b1;
+        stop_pend_q[release_index] <= 1'b1;
+        sticky_q[release_index][ST_MISSED] <= 1'b1;
       end
 
       // sticky status
       if (restore_miss) begin
-        sticky_q[restore_chan][ST_DEADLINE] <= 1'b1;
+        sticky_q[restore_index][ST_DEADLINE] <= 1'b1;
       end
       for (l = 0; l < NLANE; l = l + 1) begin
         if (late_dry[l]) begin
-          sticky_q[lane_chan[l*KG_CH_W+:KG_CH_W]][ST_DEADLINE] <= 1'b1;
+          sticky_q[lane_chan[l*KG_CH_W+:CH_AW]][ST_DEADLINE] <= 1'b1;
         end
       end
       if (late_ev) begin
-        sticky_q[late_chan][ST_LATE] <= 1'b1;
+        sticky_q[late_index][ST_LATE] <= 1'b1;
       end
       if (missed_ev) begin
-        sticky_q[missed_chan][ST_MISSED] <= 1'b1;
+        sticky_q[missed_index][ST_MISSED] <= 1'b1;
       end
       if (clr_valid) begin
-        sticky_q[clr_chan] <= sticky_q[clr_chan] & ~clr_bits;
+        sticky_q[clr_index] <= sticky_q[clr_index] & ~clr_bits;
       end
 
       // stop notices
       chan_stop_valid <= stop_any;
       chan_stop_chan  <= stop_first;
       if (stop_any) begin
-        stop_pend_q[stop_first] <= 1'b0;
+        stop_pend_q[stop_first[CH_AW-1:0]] <= 1'b0;
       end
 
       // band reset
