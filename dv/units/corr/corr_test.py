@@ -820,7 +820,32 @@ def case_restart(c):
         c.restarts.append((ch, blk, frac, chip, code, carr_phase, carr))
 
 
-CASES = {"restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+def case_edge(c):
+    """Channels at the ends of the build: the first and the last channel run side by side,
+    and in a build of fewer than 64 channels a command and a status read for the first
+    number past the last channel are refused and leave channel 0 as it was."""
+    for b in range(c.nb):
+        c.noise_band(b, 12)
+    some_codes(c, 3)
+    c.rb_err_expect = []
+    c.start(300, 0, 0, 1, 1, c.rates[1], 15000)
+    c.start(500, c.nch - 1, c.nb - 1, 1, 2, c.rates[2], -25000 & 0xFFFFFFFF)
+    c.start(700, c.nch - 2, 0, 2, 3, c.rates[3], 8000)
+    if c.nch < 64:
+        t = block_done_cycle(3) + 2000
+        c.host_cmd(t, c.nch, OP_STOP, 0, 6)
+        c.rb_err_expect.append((0x028, c.nch | (OP_STOP << 8)))
+        c.host_cmd(t + 200, c.nch, OP_START, 0, 7, 1, code_rate=c.rates[1], carr_rate=1)
+        c.rb_err_expect.append((0x028, c.nch | (OP_START << 8)))
+        c.ev(t + 400, "R", 0x100 + 8 * c.nch)
+        c.rb_err_expect.append((0x100 + 8 * c.nch, 0))
+    # generation, scheduled and running; the update flag follows the tracking traffic
+    for chan in (0, c.nch - 1):
+        c.expect_read(block_done_cycle(10), 0x100 + 8 * chan, ((c.gen[chan] & 0xFF) << 16) | 3,
+                      0x00FF0007)
+
+
+CASES = {"edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
