@@ -22,8 +22,6 @@ module kg_corr_dumpq (
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
 
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
-  // a single lane is always lane 0, so its selects take no index bit
-  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
   localparam integer PTR_W = CH_AW;
   localparam integer LATE_BIT = 29;
 
@@ -46,7 +44,8 @@ module kg_corr_dumpq (
   // one lane dump per cycle
   reg take;
   reg [LANE_W-1:0] take_lane;
-  wire [LANE_W-1:0] take_slot = take_lane & LANE_MASK;
+  // with one lane or one band every select of them is entry 0
+  wire [LANE_W-1:0] take_slot = (NLANE > 1) ? take_lane : {LANE_W{1'b0}};
 
   always @(*) begin
     take = 1'b0;

@@ -56,9 +56,6 @@ module kg_corr_latch (
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
-  // with one band or one lane every select of them is entry 0
-  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
-  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
   localparam integer MODE_IDLE = 0;
   localparam integer MODE_WAIT = 1;
   localparam integer MODE_FIXED = 2;
@@ -173,12 +170,13 @@ module kg_corr_latch (
   reg [KG_CH_W-1:0] l_chan;
   reg l_band;
 
-  wire [LANE_W-1:0] lane_slot = lane_pick & LANE_MASK;
-  wire l_band_index = l_band & BAND_MASK;
-  wire nl_pick_band_index = nl_pick_band & BAND_MASK;
-  wire stop_a_band_index = stop_a_band & BAND_MASK;
-  wire stop_b_band_index = stop_b_band & BAND_MASK;
-  wire query_band_index = query_band & BAND_MASK;
+  // with one lane or one band every select of them is entry 0
+  wire [LANE_W-1:0] lane_slot = (NLANE > 1) ? lane_pick : {LANE_W{1'b0}};
+  wire l_band_index = (NB > 1) ? l_band : 1'b0;
+  wire nl_pick_band_index = (NB > 1) ? nl_pick_band : 1'b0;
+  wire stop_a_band_index = (NB > 1) ? stop_a_band : 1'b0;
+  wire stop_b_band_index = (NB > 1) ? stop_b_band : 1'b0;
+  wire query_band_index = (NB > 1) ? query_band : 1'b0;
   // channel numbers are below NCH, a power of two, so their low bits index the arrays
   wire [CH_AW-1:0] l_chan_index = l_chan[CH_AW-1:0];
   wire [CH_AW-1:0] nl_pick_chan_index = nl_pick_chan[CH_AW-1:0];

@@ -88,8 +88,6 @@ module kg_corr_mbox (
   parameter integer NCH = 64;
 
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
-  // with one band every band select is band 0
-  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
 
   localparam integer CNT_W = KG_CH_W + 1;
   localparam integer PERIOD_W = 16;
@@ -208,7 +206,8 @@ module kg_corr_mbox (
   wire take_host = host_hold_q & host_ready_q & (host_wait_q | ~ho_hold_q);
   wire take_ho = ho_hold_q & ~take_host;
 
-  wire ho_band_b = ho_band[0] & BAND_MASK;
+  // with one lane or one band every select of them is entry 0
+  wire ho_band_b = (NB > 1) ? ho_band[0] : 1'b0;
   wire [4:0] ho_spc_e = ho_config[ho_band_b*32+16+:5];
   wire [4:0] ho_spc_v = ho_config[ho_band_b*32+24+:5];
   reg [CMD_W-1:0] ho_payload_c;
@@ -334,7 +333,7 @@ module kg_corr_mbox (
 
   wire t_is_host = t_valid & t_host;
   wire t_is_ho = t_valid & ~t_host;
-  wire t_band_b = t_band[0] & BAND_MASK;
+  wire t_band_b = (NB > 1) ? t_band[0] : 1'b0;
   // a channel at or past NCH is refused as bad, so its low bits may index the arrays
   wire [CH_AW-1:0] t_index = t_chan[CH_AW-1:0];
 
@@ -382,7 +381,7 @@ module kg_corr_mbox (
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
-      bulk_missed[c] = cmd_pend[c] & band_broken[band_q[c]&BAND_MASK];
+      bulk_missed[c] = cmd_pend[c] & band_broken[(NB>1)?band_q[c] : 1'b0];
     end
   end
 

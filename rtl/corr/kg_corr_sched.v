@@ -108,9 +108,6 @@ module kg_corr_sched (
   localparam integer CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
 
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
-  // with one band or one lane every select of them is entry 0, so it takes no index bit
-  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
-  localparam [LANE_W-1:0] LANE_MASK = (NLANE > 1) ? {LANE_W{1'b1}} : {LANE_W{1'b0}};
   localparam integer LANE_CNT_W = $clog2(NLANE + 2);
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer STICKY_W = 5;
@@ -261,7 +258,8 @@ module kg_corr_sched (
   // caught by the grant itself (g_live)
   reg g_valid_q;
   reg [LANE_W-1:0] g_lane_q;
-  wire [LANE_W-1:0] g_slot = g_lane_q & LANE_MASK;
+  // with one lane or one band every select of them is entry 0
+  wire [LANE_W-1:0] g_slot = (NLANE > 1) ? g_lane_q : {LANE_W{1'b0}};
   reg [KG_CH_W-1:0] g_chan_q;
 
   genvar g;
@@ -277,7 +275,7 @@ module kg_corr_sched (
   wire grant;
   wire [KG_CH_W-1:0] pick;
   wire [LANE_W-1:0] free_lane;
-  wire [LANE_W-1:0] free_slot = free_lane & LANE_MASK;
+  wire [LANE_W-1:0] free_slot = (NLANE > 1) ? free_lane : {LANE_W{1'b0}};
   wire [NCH-1:0] dry_of;
 
   kg_corr_sched_pick #(
@@ -339,7 +337,7 @@ module kg_corr_sched (
   // context ram, written only by lane saves
   reg save_pick_valid;
   reg [LANE_W-1:0] save_lane;
-  wire [LANE_W-1:0] save_slot = save_lane & LANE_MASK;
+  wire [LANE_W-1:0] save_slot = (NLANE > 1) ? save_lane : {LANE_W{1'b0}};
   wire [KG_CH_W-1:0] save_chan_of = save_chan[save_slot*KG_CH_W+:KG_CH_W];
   wire save_band_dead = broken_of[lane_band_q[save_slot]];
   wire save_take = save_pick_valid & ~save_band_dead;
@@ -380,7 +378,7 @@ module kg_corr_sched (
   reg r1_valid;
   reg [LANE_W-1:0] r1_lane;
   reg [KG_CH_W-1:0] r1_chan;
-  wire [LANE_W-1:0] r1_slot_lane = r1_lane & LANE_MASK;
+  wire [LANE_W-1:0] r1_slot_lane = (NLANE > 1) ? r1_lane : {LANE_W{1'b0}};
   // channel numbers are below NCH, a power of two, so their low bits index the arrays
   wire [CH_AW-1:0] r1_index = r1_chan[CH_AW-1:0];
   reg r1_band;
@@ -421,7 +419,8 @@ module kg_corr_sched (
   wire r1_later = cmd_pend[r1_index] & ~r1_cmd_hit;
   wire r1_keep_start = r1_upd_stop & r1_later & (r1_op == OP_START[1:0]);
   wire r1_drop_cmd = r1_upd_stop & r1_later & (r1_op != OP_START[1:0]);
-  wire [2:0] r1_slot = {r1_band & BAND_MASK, r1_block[1:0]};
+  wire r1_band_index = (NB > 1) ? r1_band : 1'b0;
+  wire [2:0] r1_slot = {r1_band_index, r1_block[1:0]};
   wire [KG_FLAG_W-1:0] r1_flags = band_flags[r1_slot*KG_FLAG_W+:KG_FLAG_W];
 
   assign lat_query_chan  = r1_chan;
@@ -435,7 +434,7 @@ module kg_corr_sched (
   reg rel_stop_q;
   reg [LANE_W-1:0] rel_lane_q;
   reg [KG_CH_W-1:0] rel_chan_q;
-  wire [LANE_W-1:0] rel_slot = rel_lane_q & LANE_MASK;
+  wire [LANE_W-1:0] rel_slot = (NLANE > 1) ? rel_lane_q : {LANE_W{1'b0}};
   wire [CH_AW-1:0] rel_index = rel_chan_q[CH_AW-1:0];
   wire [CH_AW-1:0] sched_index = sched_chan[CH_AW-1:0];
   reg rel_used_q;

@@ -77,8 +77,6 @@ module kg_corr_top (
   parameter integer NCH = 64;
   parameter integer NLANE = 4;
 
-  // with one band every band select is band 0
-  localparam BAND_MASK = (NB > 1) ? 1'b1 : 1'b0;
   localparam integer OFS_W = KG_BLK_LOG2;
   localparam integer IDLE_W = 24;
   localparam integer STICKY_W = 5;
@@ -333,7 +331,7 @@ module kg_corr_top (
   genvar l;
   generate
     for (l = 0; l < NLANE; l = l + 1) begin : g_lane
-      wire band_of = lane_ring_band[l*2] & BAND_MASK;
+      wire band_of = (NB > 1) ? lane_ring_band[l*2] : 1'b0;
       wire gnt_of = ring_gnt[band_of*NLANE+l];
       wire ack_of = ring_ack[band_of*NLANE+l];
 
