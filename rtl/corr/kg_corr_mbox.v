@@ -206,7 +206,7 @@ module kg_corr_mbox (
   wire take_host = host_hold_q & host_ready_q & (host_wait_q | ~ho_hold_q);
   wire take_ho = ho_hold_q & ~take_host;
 
-  // with one lane or one band every select of them is entry 0
+  // with one band every band select is band 0
   wire ho_band_b = (NB > 1) ? ho_band[0] : 1'b0;
   wire [4:0] ho_spc_e = ho_config[ho_band_b*32+16+:5];
   wire [4:0] ho_spc_v = ho_config[ho_band_b*32+24+:5];
