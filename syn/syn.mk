@@ -119,10 +119,9 @@ EQ_X_fft = free
 # the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
 # dwell its lag list, and the job queue its RAM wrapper past the end of a row
 EQ_X_acq = auto
-# below 64 channels or with one band, the correlator's scheduler, mailbox, latch, dump queue and
-# registers read their per-channel and per-band arrays with indices wider than the arrays, and
-# its RAM wrappers read past the end of a row
-EQ_X_corr = auto
+# the correlator reads no array past its end at either size, so no x of the reference may take
+# any value
+EQ_X_corr = free
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
