@@ -116,8 +116,8 @@ EQ_X_trk = auto
 # take any value
 EQ_X_cg = free
 EQ_X_fft = free
-# the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
-# dwell its lag list, and the job queue its RAM wrapper past the end of a row
+# the acquisition's chirp stage reads its alternate samples with a 4-bit boundary number past
+# the tenth entry, which the reference holds as x and the netlist as any value
 EQ_X_acq = auto
 # the correlator reads no array past its end at either size, so no x of the reference may take
 # any value
