@@ -113,13 +113,12 @@ EQ_UNITS = $(SYN_UNITS)
 # of the reference may take any value
 EQ_X_cg = free
 EQ_X_fft = free
-# the acquisition controller's chirp flip test reads its sums and twiddles past their ends, the
-# dwell its lag list, and the job queue its RAM wrapper past the end of a row
+# the acquisition's chirp stage reads its alternate samples with a 4-bit boundary number past
+# the tenth entry, which the reference holds as x and the netlist as any value
 EQ_X_acq = auto
-# below 64 channels or with one band, the correlator's scheduler, mailbox, latch, dump queue and
-# registers read their per-channel and per-band arrays with indices wider than the arrays, and
-# its RAM wrappers read past the end of a row
-EQ_X_corr = auto
+# the correlator reads no array past its end at either size, so no x of the reference may take
+# any value
+EQ_X_corr = free
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 

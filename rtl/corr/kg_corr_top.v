@@ -331,7 +331,7 @@ module kg_corr_top (
   genvar l;
   generate
     for (l = 0; l < NLANE; l = l + 1) begin : g_lane
-      wire band_of = lane_ring_band[l*2];
+      wire band_of = (NB > 1) ? lane_ring_band[l*2] : 1'b0;
       wire gnt_of = ring_gnt[band_of*NLANE+l];
       wire ack_of = ring_ack[band_of*NLANE+l];
 
