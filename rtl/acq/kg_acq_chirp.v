@@ -291,12 +291,18 @@ module kg_acq_chirp (
     end
   end
 
-  // the flipped boundary's decimated sample takes its alternate
+  // the flipped boundary's decimated sample takes its alternate; the entries past the last
+  // boundary read zero, so no boundary number selects past the end
+  localparam integer ALT_ENTRIES = 16;
+
   wire [3:0] flip_entry = (boundary == 4'd0) ? 4'd0 : boundary - 1'b1;
+  wire [ALT_ENTRIES*2*Y_W-1:0] alt_padded = {
+    {((ALT_ENTRIES - MS_MAX) * 2 * Y_W) {1'b0}}, alt_values
+  };
 
   always @(posedge clk) begin
     if (state == ST_FLIP && flip_done) begin
-      flip_value <= alt_values[flip_entry*2*Y_W+:2*Y_W];
+      flip_value <= alt_padded[flip_entry*2*Y_W+:2*Y_W];
     end
   end
 
