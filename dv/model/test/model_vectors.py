@@ -1150,7 +1150,9 @@ def main():
     lane_cases(rng, args.out)
     closed_forms(rng)
     trk_cases(rng, args.out)
-    chirp_cases(rng, args.out)
+    # the chirp cases draw from a stream of their own, so that a change in how many numbers an
+    # earlier section draws does not draw them anew
+    chirp_cases(np.random.default_rng([args.seed, 7]), args.out)
     for what in failures[:20]:
         print(f"model_vectors: FAIL {what}")
     print(f"model_vectors: {len(failures)} closed-form checks failed")
