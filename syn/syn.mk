@@ -109,16 +109,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(SYN_OUT)/lists/%.f
 # equivalence of one unit's netlist with its RTL
 SYN_CLOCKS_fe = clk fe_clk
 EQ_UNITS = $(SYN_UNITS)
-# the code generator, the FFT engine and the tracking unit read no array past its end, so no x
-# of the reference may take any value
-EQ_X_cg = free
-EQ_X_fft = free
-# the acquisition's chirp stage reads its alternate samples with a 4-bit boundary number past
-# the tenth entry, which the reference holds as x and the netlist as any value
-EQ_X_acq = auto
-# the correlator reads no array past its end at either size, so no x of the reference may take
-# any value
-EQ_X_corr = free
+# no unit reads an array past its end, so every proof takes the strict x rule, under which no x
+# of the reference may take any value (EQ_X_<unit>=auto on the command line relaxes it)
 
 .PHONY: $(addprefix equiv-unit-,$(EQ_UNITS))
 
