@@ -172,11 +172,13 @@ that covers it. A row whose test does not exist yet says so.
        the correlation surface of a few bins. Their largest cells pass the CFAR test away
        from the satellite, and a wrong code phase is handed off.
      - high
-     - The bin sums of the search are kept. A peak whose bin sum exceeds the smallest bin sum
-       by a quarter is refused as interference and gets no dwell.
-     - test-acq (a tone snapshot with a refused and a kept peak, bin sums against the model);
-       top-level acq_refusal test; make acq-tone-search (100 target 4 snapshots from the
-       models); make target4
+     - Each bin's best cell is weighed against its own bin sum, so the CFAR threshold is the
+       mean of the peak's bin (row R25). A bin whose sum exceeds the smallest bin sum so far
+       by more than 2^7 times its best cell is left out, and the chosen bin is refused on the
+       same test against the smallest sum of all.
+     - test-acq (tone_raised, tone_kept, tone_satellite); top-level acq_raised_bin test;
+       make acq-tone-search (100 target 4 snapshots from the models: none detected away from
+       the satellite); make target4
    * - R23
      - A soft reset resets the acquisition controller, so queued jobs, the running job and an
        abandoned load end without a result.
@@ -191,8 +193,75 @@ that covers it. A row whose test does not exist yet says so.
        wipe-off delay is one sample off, and on noise, so the fine Doppler moves by tens of
        hertz.
      - medium
-     - The flip decision compares each millisecond step with a threshold formed from the
-       mean step of the window, with no divider.
+     - The flip decision compares each step with a threshold formed from the other steps of
+       the window, with no divider. The steps are taken at code period boundaries (row R29).
      - test-acq-chirp (flips on every millisecond boundary, windows without a flip);
        make acq-flip-margin after make test-acq-target1-100 (no flag in 297 windows at the
        job's delay and one sample either side)
+   * - R25
+     - A satellite of about 54 to 56 dB-Hz raises its own bin sum by a quarter through its
+       main lobe and code sidelobes, so the refusal against the quietest bin drops it as
+       interference, and a satellite in a bin raised by a residual tone is dropped with no
+       other bin searched.
+     - high
+     - The CFAR floor is set per bin. Each bin's best cell is compared with the held bin's by
+       cross-multiplication with the bin sums, and the CFAR test and the noise floor word
+       use the peak's own bin.
+     - make test-acq-levels (50, 55 and 60 dB-Hz, detected at code phase 1,000); top-level
+       target1_strong (55 dB-Hz) and acq_raised_bin; make test-acq-target1 and
+       test-acq-target1-100
+   * - R26
+     - A dominant tone near full scale saturates the converter. Saturated samples passed the
+       notches unfiltered like blanked ones, but a saturated sample holds the tone, so the
+       tone leaks through on every one and a tone at full scale leaves no satellite signal.
+     - high
+     - An engaged notch subtracts its estimate from a saturated sample and holds its
+       adaptation on it. The flag travels on to the requantizer and the snapshot.
+     - test-ic (saturated: a settled notch on a tone at 1.05 and 1.2 times full scale, against
+       the model); make acq-tone-loss (tone peaks from 0.9 to 2 times full scale, subtraction
+       against erasure); make target4
+   * - R27
+     - Target 1 was judged on generator snapshots loaded by DMA. The product's own front end,
+       canceller and resampler were assumed to lose about 0.5 dB, and a model study found only
+       72 of 100 satellite peaks near the CFAR factor through them.
+     - medium
+     - No design defect was found. The path loses 0.61 dB (converter 0.15, prefilter 0.26,
+       interpolator 0.08, requantizer 0.11), and the 72 of 100 came from that study's noise
+       level, 32.7 dB below the level the AGC regulates. Target 1 is now also measured
+       through the path.
+     - make acq-path-loss; make target1-path (20 + 20, in make test), make target1-path-full
+       (100 + 100, in make coverage) and target1_path_top through the whole top
+   * - R28
+     - Two channels at 35 dB-Hz read C/N0 of 30.0 and 31.0 dB-Hz and left CODE_LOCK clear.
+       The moment estimator scaled the prompt magnitude only downward, so at the top level's
+       dump amplitudes its second moment held single digits and the estimate fell on a
+       lattice 2 to 3 dB apart.
+     - medium
+     - The window's moment reference follows the magnitude of its first dump, up as well as
+       down, so the second moment keeps its resolution.
+     - test-trk (three channels at -5,000, 0 and +5,000 Hz with small dumps, every window
+       within 1 dB of the moments in double precision); make track-doppler-model and
+       track-target3-model; make track-doppler-short (six channels at +-5 kHz and 0 Hz against
+       the model)
+   * - R29
+     - The flip test summed whole milliseconds, so a flip inside a millisecond was split
+       between two sums. At 40 dB-Hz 340 of 400 flips were found and 13 of 400 noise windows
+       were flagged.
+     - medium
+     - The window is summed over segments split at the code periods of the found delay, so
+       every flip falls between two sums, and a flagged flip is corrected from its boundary on.
+     - make acq-flip-study (400 windows each, boundaries 1 to 10, random code phases);
+       test-acq-chirp (a flip at every boundary, code phases at both ends); make
+       acq-flip-margin
+   * - R30
+     - An index that can leave its array (the RAM wrappers' bank, lane and tile address
+       selects, the code memory arbiter, the bit-edge histogram, the loop coefficients, the
+       host's ring registers, the dwell's lag list, the chirp stage's flip sums and alternate
+       samples, the correlator's channel, band and lane selects at 16 channels) reads x in simulation and any value in the netlist, so the
+       equivalence proofs had to take an x as any value.
+     - medium
+     - Every such select covers every value of its index by construction, through padding,
+       a select by comparison or no select at a single entry.
+     - make test-ram-bound, make ram-map-check, test-cg, test-trk, test-corr (first and last
+       channel); make equiv-unit-cg, equiv-unit-fft, equiv-unit-trk, equiv-unit-corr and
+       equiv-unit-acq with the strict x rule
