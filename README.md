@@ -18,14 +18,17 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 
 ## Release 1.0
 
-This is release 1.0. Both builds hold every unit and feature of the specification at the
-top level, and every unit is laid out clean at the slow and fast corners (Layout). The
-measured results below name the make target that measured each figure, and the known
-issues list every missed target or check with its figure and reason: target 4's detection
-under the tone, target 3's jitter at 35 dB-Hz on one seed in 20 and two low C/N0 readings
-end to end, the correlator's and the whole build's ideal-clock slack, the gate-level main
-path that did not finish, and coverage not measured again after the last test changes. No
-known fault corrupts data or hangs the block.
+This is release 1.0. Both builds hold every unit and feature of the specification at the top
+level. Every unit is laid out again on this release's RTL with every net routed, no router
+DRC violation and positive setup and hold slack at the slow and fast corners, and every
+routed netlist but the acquisition controller's, whose proof had not finished, is proved
+equal to its RTL with no x of the RTL taken as any value (Layout). The measured results
+below name the make target that measured each figure, and the known issues list every missed
+target or check with its figure and reason: target 4's detection under the tone, target 3's
+jitter at 35 dB-Hz on one seed in 20, the whole build's ideal-clock slack in synthesis, the
+gate-level main path that did not finish, target 3 end to end not run again to its end, and
+the coverage, mutant and CI runs not repeated on this tree. No known fault corrupts data or
+hangs the block.
 
 ## Builds
 
@@ -55,6 +58,10 @@ known fault corrupts data or hangs the block.
 | `make acq-tone-loss`, `make acq-tone-search` | the satellite's loss under the target 4 tone over a sweep of the tone's level, and the search model on 100 target 4 snapshots, both from the front-end, canceller and resampler models |
 | `make acq-flip-margin`, `make acq-flip-study` | the chirp flip test on the windows of the 100 target 1 trials, and on windows of its own seeds with and without flips |
 | `make track-target3-xcorr` | the jitter ratios that thermal noise and the codes' cross-correlation predict for the target 3 satellite list |
+| `make target1-path`, `make target1-path-full`, `make target1-path-top`, `make acq-path-loss` | target 1's 20 + 20 and 100 + 100 trials from band samples through the front-end, canceller and resampler models into the RTL search (the 20 + 20 and trial 1 through the whole top in `make test`, the 100 + 100 in `make coverage`), and the satellite's loss after each stage of the path |
+| `make track-doppler-short`, `make track-doppler`, `make track-doppler-model`, `make track-target3-model`, `make track-doppler-cn0-study` | six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz through the top level over 40 and 200 ms, the same and the target 3 list through the model alone, and the C/N0 estimate of one satellite over ten seeds against the moments in double precision, outside `make test` |
+| `make mainpath-short`, `make gate-mainpath-short` | a capture job of three bins through its handoff to six measurement records, on the RTL and on the netlist |
+| `make formal-planted`, `make test-ram-bound` | the planted faults of the proofs, each on a copy of its RTL; every word of the RAM wrappers in both views |
 
 `.ci/run` installs the system and Python packages the tests use and runs lint, elab,
 `make test`, coverage, formal and mutants, each under `make -k` with a time-out. A failed
@@ -71,12 +78,13 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   generations, raw-code histogram, pulse blanking with hold-off, saturation flag, DC
   removal, AGC loop driving the 6-bit gain word, one gain step per window with a fast
   attack of sixteen steps after an overloaded window.
-- Canceller: two cascaded complex LMS notches per band (one-pole, one-zero, normalized step)
-  that adapt as their own shadow while released, the second on the shadow output of the
-  first, so that two tones of equal power are taken one by each. A notch engages and
+- Canceller: two cascaded complex LMS notches per band (one-pole, one-zero, normalized
+  step) that adapt as their own shadow while released, the second on the shadow output of
+  the first, so that two tones of equal power are taken one by each. A notch engages and
   releases with hysteresis on what its filter removes against the residual floor of the
-  cascade, holds on flagged samples, flags settling samples and reports frequency, depth
-  and state. A requantizer gives 4-bit ring codes with a power-tracking scale.
+  cascade, holds its adaptation on flagged samples, subtracts its estimate from saturated
+  ones, flags settling samples and reports frequency, depth and state. A requantizer gives
+  4-bit ring codes with a power-tracking scale.
 - Resampler and capture: carrier mixer, moving-sum prefilter and Farrow interpolator to
   4.096 or 16.384 Msps with an exact band-sample mapping, a 65,536-sample snapshot buffer
   with per-millisecond flags and metadata, capture abort on a reset or silent band, load
@@ -87,24 +95,26 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 - FFT engine: four-lane radix-2^2 delay-feedback pipeline, 4,096 and 16,384 points,
   forward and inverse, stage-scaling schedule and block exponent.
 - Acquisition: 32-entry job queue, capture, reuse and load sources, coarse search by
-  circular correlation over Doppler bins, non-coherent sums, CFAR test without a divider,
-  refusal of a peak in a bin raised by interference, peak and second peak, verification
-  dwell, chirp stage (code and carrier wipe-off over 10 ms, CORDIC chirps, three 4,096-point
-  engine passes, outputs read from offset N-1, interpolated fine Doppler, data-bit flip
-  detection against the mean millisecond step), result records and handoff with exact
-  phase propagation from the fine Doppler. Every accepted job yields one result, a soft
-  reset included.
+  circular correlation over Doppler bins, non-coherent sums, a CFAR floor per Doppler bin
+  (each bin's best cell weighed against its own bin sum by cross-multiplication, no
+  divider) with bins raised by interference left out, peak and second peak, verification
+  dwell, chirp stage (code and carrier wipe-off over 10 ms, CORDIC chirps, three
+  4,096-point engine passes, outputs read from offset N-1, interpolated fine Doppler,
+  data-bit flip detection and correction on segments split at the code periods of the
+  found delay), result records and handoff with exact phase propagation from the fine
+  Doppler. Every accepted job yields one result, a soft reset included.
 - Correlator: per-band sample rings, round-robin scheduler with deadline detection, start
   states prepared by an LFSR jump before the first service, lanes of two samples per cycle
   with five complex taps, context switch in 15 cycles, channel mailbox with command and
   update slots, generations, overlay phase at a start, dump queue and the epoch latch with
   the code period count.
-- Tracking: FLL-assisted third-order PLL and carrier-aided DLL with a shared CORDIC,
-  C/N0 and lock estimators, bit-edge histogram, loss of lock and reacquisition jobs.
+- Tracking: FLL-assisted third-order PLL and carrier-aided DLL with a shared CORDIC, C/N0
+  by moments referenced to each window's first dump, lock estimators, bit-edge histogram,
+  loss of lock and reacquisition jobs.
 - Measurement: periodic and time-mark epochs, latch collection with time-out, records.
-- Host: AXI4-Lite registers and interrupts, three DMA record rings with drop counts,
-  error stop and restart, snapshot load, soft reset that first ends every accepted job with
-  its result and then drains the DMA engine.
+- Host: AXI4-Lite registers and interrupts, three DMA record rings with drop counts, error
+  stop and restart, snapshot load, soft reset that first ends every accepted job with its
+  result and then drains the DMA engine.
 
 ## Measured results
 
@@ -112,41 +122,66 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 |---|---|---|---|
 | target 1, detection (20 seeds, unit) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
 | target 1, false alarms (20 seeds, unit) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
-| target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms | `make test-acq-target1-100` |
-| target 1, cycles per job with the chirp stage | < 800,000 | 645,676 to 675,062 (20), 642,112 to 675,032 (100, earlier release of the chirp stage) | `make test-acq-target1`, `make test-acq-target1-100` |
-| target 1 through the top level, 16 ms snapshots loaded by DMA, chirp stage on (20 + 20, large build) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,153 cycles, every result word by word against the model | `make target1` |
-| target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.28 Hz, largest 6.37 Hz (20), 4.30 Hz (99 detections, earlier release of the chirp stage) | `make test-acq-target1`, `make test-acq-target1-100` |
-| target 2 through the top level (20 trials) | <= 25 Hz | 3.19 Hz, worst 5.96 Hz, no flip flagged | `make target2` |
-| chirp flip test on windows without a flip, wiped at the job's delay and one sample either side (99 detected trials) | | 0 of 297 windows flagged, closest at 0.75 of the threshold | `make acq-flip-margin` |
-| chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 82.9 dB (4 ms) | `make test-acq-chirp` |
-| target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.09 (35 dB-Hz), 0.99 (40), 1.00 (45) | `make test-trk-jitter` |
-| target 3 end to end, 200 ms of live L1 samples, 12 satellites, 4 channels per level, pooled (small build) | within 25% | 0.886 (35 dB-Hz), 0.953 (40), 0.941 (45); two C/N0 checks at 35 dB-Hz fail (Known issues) | `make track-target3 DV_TRACK_T3_BUILD=small` |
+| target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms (per-bin floor, run before the peak's products were split for timing and before the segment flip test) | `make test-acq-target1-100` |
+| target 1, cycles per job with the chirp stage | < 800,000 | 645,642 to 675,074 (20); 642,050 to 674,982 (100, as above) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1 through the sample path: band samples through the front-end, canceller and resampler models into the RTL search (20 + 20, small build) | >= 98, <= 1 of 100 | 20 of 20 within one sample, 0 of 20 false alarms, worst 668,845 cycles, every result word by word against the model | `make target1-path` |
+| the same, 100 + 100 | >= 98, <= 1 | 100 of 100 within one sample, 1 of 100 false alarms, worst 668,896 cycles | `make target1-path-full` |
+| target 1 through the sample path and the whole top, trial 1 (small build) | agreement | result, CLIP_COUNT, AGC_GAIN and NOTCH_STATUS word for word with the models | `make target1-path-top` |
+| sample path implementation loss, 20 trials at 40 dB-Hz | | 0.61 dB (converter 0.15, prefilter 0.26, interpolator 0.08, requantizer 0.11), snapshot within 0.03 samples of the truth | `make acq-path-loss` |
+| target 1's case at 50, 55 and 60 dB-Hz (unit) | detected within one sample | 3 of 3 at code phase 1,000, peak 89.8, 231.1 and 433.8 times its bin's mean | `make test-acq-levels` |
+| target 1's case at 55 dB-Hz through the top level (small build) | detected within one sample | at 1,000, 668,754 cycles, word by word against the model | `make test` (target1_strong) |
+| target 1 through the top level, 16 ms snapshots loaded by DMA (20 + 20, large build, earlier release) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,153 cycles | `make target1` |
+| target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.27 Hz, largest 6.37 Hz (20), 4.29 Hz (99 detections, as above) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 2 through the sample path (20 trials) | <= 25 Hz | 4.85 Hz, worst 12.93 Hz | `make target1-path` |
+| target 2 through the top level (20 trials, earlier release) | <= 25 Hz | 3.19 Hz, worst 5.96 Hz | `make target2` |
+| chirp flip test at 40 dB-Hz, 400 windows without a flip and 400 with one at boundaries 1 to 10, random code phases | <= 1 in 100 flagged, >= 95 in 100 found | 1 of 400 flagged, 385 of 400 found and corrected | `make acq-flip-study` |
+| chirp flip test on the windows of the 99 detected target 1 trials, wiped at the job's delay and one sample either side | | 0 of 99 flagged at the delay and one sample early, 1 of 99 one sample late | `make acq-flip-margin` |
+| chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 83.5 dB (4 ms) | `make test-acq-chirp` |
+| target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.092 (35 dB-Hz, seed 19 at 1.349), 0.992 (40), 0.999 (45) | `make test-trk-jitter` |
+| C/N0 with small dumps at -5,000, 0 and +5,000 Hz, 35 dB-Hz (unit) | | every 32-dump window within 0.15 dB of the moments in double precision | `make test-trk` |
+| six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz, 40 ms through the top level (small build) | dumps and records equal to the model | all equal; mean code error within 0.005 chips | `make track-doppler-short` |
+| the same six channels over 200 ms, and the target 3 list of 12 satellites, through the model | C/N0 within 3 dB, CODE_LOCK set | 33.73 to 45.27 dB-Hz with CODE_LOCK and PHASE_LOCK on all six; 34.71 to 44.97 dB-Hz with CODE_LOCK on all 12 | `make track-doppler-model`, `make track-target3-model` |
+| target 3 end to end, 200 ms of live L1 samples, 12 satellites (small build, earlier release) | within 25% | 0.886 (35 dB-Hz), 0.953 (40), 0.941 (45) (Known issues) | `make track-target3 DV_TRACK_T3_BUILD=small` |
 | target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.076 ms worst | `make target4` |
 | target 4, detection with the tone (20 trials, model front end, RTL search on the small build) | >= 95 of 100 | 0 of 20 within one sample, none elsewhere | `make target4` |
-| target 4, detections away from the satellite (100 model trials) | none | 0 of 100; every peak raised by the tone (100 of 100) refused as interference | `make acq-tone-search` |
-| target 4, the satellite's post-correlation loss under the tone (20 model trials) | | 15.0 dB with the AGC at its reset values | `make acq-tone-loss` |
-| target 4, trial 1 through the whole top against the model (small build) | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.058 ms (polled) | `make target4-top` |
+| target 4, detections away from the satellite (100 model trials) | none | 0 of 100; 69 to 72 of the 77 bins left out per trial, the peak's bin refused in 60 | `make acq-tone-search` |
+| target 4, the satellite's post-correlation loss under the tone (20 model trials) | | 15.0 dB with the AGC at its reset values; 11.5, 13.4 and 24.1 dB with the tone's peak at 0.9, 0.95 and 1.0 times full scale at a fixed gain | `make acq-tone-loss` |
+| target 4, trial 1 through the whole top against the model (small build) | agreement | result word by word, notch and requantizer registers, gain timing; settle 0.058 ms | `make target4-top` |
+| a settled notch on a tone at 1.05 and 1.2 times full scale, 74.6% and 96.0% of the samples saturated | | output on saturated samples 21.7 and 16.3 dB below the input, within the converter's own error | `make test-ic` (saturated) |
 | two tones of equal power, together 40 dB over the noise, settling of both notches (small build) | <= 2 ms | 0.070 ms (1 MHz apart), 0.070 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
-| notch settling for a 40 dB tone that appears after 5 ms of noise (small build) | <= 2 ms | 0.27 ms (11,081 samples), residue 5.8 dB over the floor | `make notch` (notch_late) |
+| notch settling for a 40 dB tone that appears after 5 ms of noise (small build) | <= 2 ms | 0.27 ms (11,081 samples), residue 3.1 dB over the floor | `make notch` (notch_late) |
 | one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test` (host_softrst_jobs) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
-| simulated core cycles per second in the simulator, large and small build | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | 98.8% of lines, 98.9% of branches; 38 of 46 cover points hit (Known issues) | `make coverage-report` after `make test` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | 26 killed, 7 proved equivalent, 2 waived (the two waivers allowed) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation | pass | 13 of 13 | `make formal` |
-| `.ci/run` on two cores | <= 120 min | 90 min (5,411 s wall, 10,371 CPU s) | `.ci/run` under `taskset -c 0,1` |
+| simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | not run whole on this release; 26 killed, 7 proved equivalent, 2 waived in the last release (Known issues) | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 | `make formal` |
+| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 | `make formal-planted` |
+| `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
-(`make synth-unit-<unit>`): front end +471.3 ps, canceller +133.0 ps, resampler +29.1 ps,
-code generator +93.0 ps, FFT engine +155.7 ps, acquisition +3.8 ps (after the flip test's steps were widened), correlator -137.1 ps,
-tracking +38.6 ps, measurement +18.9 ps and host +319.2 ps. The whole large build (`make synth`): 865,728 cells and
--160.3 ps with ideal clocks. Its worst paths are the tracking discriminator's state sum
-(-160.3 ps, a 30-bit carry chain behind a register of fan-out 29), the correlator lanes'
-carrier NCO low word (-140.1 ps) and the measurement unit's epoch index into the
-correlator's epoch latch (-111.2 ps). The synthesis tool's layout estimate meets the clock
-by 3.9 ps.
+at full size on this release's RTL (`make synth-unit-<unit>`, `make synth-units`): front end
++512.9 ps, canceller +161.3 ps, resampler +153.8 ps, code generator +105.4 ps, FFT engine
++185.6 ps, acquisition +1.8 ps, correlator +45.7 ps, tracking +103.4 ps, measurement +167.8
+ps and host +179.2 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
+between registers, and each run's figures.txt names its seed, these settings and a hash of
+the sources it read (tools/README.rst). The same sources, settings and seed give the same
+netlist, so a figure belongs to the RTL it names; a change anywhere in a flat design draws
+its cells anew, and the same correlator RTL gave +14.3 and +50.1 ps with seeds 0 and 1. The
+paths that missed in the last release were restructured: the lane code generator's
+code-memory address is its own counter with the word hit and the chip advance registered a
+cycle ahead, the lane NCO's first-sample code carry is a register, the epoch latch takes the
+epoch's block a cycle early, the measurement unit's armed index is added in two halves, and
+the tracking unit's phase-lock indicator sum is split with a registered carry. None of them
+is among the failing paths of the whole build. The whole large build (`make synth`) has
+867,212 cells and misses by 64.8 ps with ideal clocks, and the synthesis tool's layout
+estimate misses by 8 ps. Its 19 failing endpoints are products and compares that meet in
+their own unit's synthesis: the tracking loop's aiding partial product (-64.8 ps), the
+acquisition peak's cross-multiplied compare (-62.9 ps), the chirp peak's squares (-40.7 ps),
+the tracking loop's carrier difference clamp (-20.3 ps), a tracking discriminator term
+(-15.1 ps) and the FFT engine's twiddle lookup product (-14.7 ps).
 
 ### Layout
 
@@ -155,164 +190,184 @@ syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the fron
 and on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period.
 Slack is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past
 40,000 cells is laid out at a reduced size. The figures below are those of `make pnr-table`
-(syn/pnr_table.py). Cells are the placed standard cells and macros without fill, and area
-is in square micrometres.
+(syn/pnr_table.py), all on this release's RTL. Cells are the placed standard cells and
+macros without fill, and area is in square micrometres. Every routed netlist is proved
+equal to the RTL it was laid out from by `make equiv-pnr-<unit>` with the strict x rule,
+under which no x of the RTL may take any value.
 
 | unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | fe | full (one band) | 11,682 | 1,634.2 | 47.9% | +680.4 ps | +51.7 ps | +1,278.0 ps | +16.1 ps | 11,280 of 11,280 | 0 | proved |
-| ic | full (one band) | 38,391 | 5,620.4 | 47.9% | +196.6 ps | +51.4 ps | +889.3 ps | +19.8 ps | 41,392 of 41,392 | 0 | proved |
-| rs | full (NB=2, 16,384 points) | 27,547 | 29,995.5 | 45.9% | +314.0 ps | +42.1 ps | +957.2 ps | +15.6 ps | 22,586 of 22,586 | 0 | proved |
-| cg | NLANE=1 | 98,368 | 13,842.2 | 53.2% | +324.4 ps | +65.4 ps | +962.8 ps | +20.1 ps | 95,851 of 95,851 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
-| fft | 4,096 points | 259,121 | 40,952.6 | 47.0% | +434.9 ps | +51.9 ps | +1,142.1 ps | +10.7 ps | 277,543 of 277,543 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
-| acq | NB=1, NCH=16, 4,096 points | 172,468 | 69,530.7 | 47.5% | +173.3 ps | +25.9 ps | +591.9 ps | +5.2 ps | 176,867 of 176,867 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
-| corr | NB=1, NCH=16, NLANE=1 | 116,351 | 20,717.6 | 50.5% | +241.7 ps | +40.9 ps | +927.8 ps | +9.7 ps | 113,690 of 113,690 | 0 | proved against the RTL laid out, an x of the RTL taken as any value (Known issues) |
-| trk | NCH=16 | 59,268 | 9,118.5 | 48.7% | +325.3 ps | +51.9 ps | +638.8 ps | +5.9 ps | 59,531 of 59,531 | 0 | proved, an x of the RTL taken as any value (Known issues) |
-| meas | full (NB=2, NCH=64) | 10,708 | 1,451.6 | 50.6% | +259.8 ps | +32.6 ps | +803.8 ps | +17.4 ps | 10,559 of 10,559 | 0 | proved |
-| host | full | 54,484 | 7,173.9 | 54.1% | +679.0 ps | +43.6 ps | +1,210.9 ps | +23.1 ps | 55,031 of 55,031 | 0 | proved |
+| ic | full (one band) | 38,380 | 5,620.6 | 47.9% | +328.2 ps | +56.5 ps | +947.3 ps | +19.8 ps | 41,381 of 41,381 | 0 | proved |
+| rs | full (NB=2, 16,384 points) | 27,797 | 30,023.2 | 46.0% | +341.9 ps | +40.7 ps | +973.7 ps | +15.2 ps | 22,836 of 22,836 | 0 | proved |
+| cg | NLANE=1 | 87,787 | 12,972.9 | 49.9% | +473.0 ps | +39.9 ps | +1,030.9 ps | +14.6 ps | 85,333 of 85,333 | 0 | proved |
+| fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | proved |
+| acq | NB=1, NCH=16, 4,096 points | 173,438 | 65,424.9 | 47.7% | +141.3 ps | +34.9 ps | +560.4 ps | +6.7 ps | 177,533 of 177,533 | 0 | proof not finished (Known issues) |
+| corr | NB=1, NCH=16, NLANE=1 | 115,576 | 20,569.4 | 50.0% | +256.2 ps | +37.7 ps | +937.8 ps | +12.0 ps | 113,009 of 113,009 | 0 | proved |
+| trk | NCH=16 | 59,181 | 9,127.9 | 48.7% | +329.8 ps | +43.8 ps | +610.7 ps | +12.9 ps | 59,600 of 59,600 | 0 | proved |
+| meas | full (NB=2, NCH=64) | 10,337 | 1,426.6 | 49.8% | +440.8 ps | +10.9 ps | +799.4 ps | +21.4 ps | 10,187 of 10,187 | 0 | proved |
+| host | full | 54,124 | 7,107.1 | 53.6% | +669.1 ps | +38.8 ps | +1,233.1 ps | +25.6 ps | 54,671 of 54,671 | 0 | proved |
 
-The host synthesizes to 39,464 cells (`make synth-unit-host`) and is laid out whole. At
-their full sizes the tracking unit synthesizes to 51,066 cells and the code generator to
-99,035 (`make synth-unit-<unit>`). At the sizes laid out (`make pnr-<unit>`) the tracking
-unit has 49,250 cells, the code generator 71,305, the FFT engine 233,369, the acquisition
-controller 116,273 and the correlator 86,434 after synthesis. The code generator stays past
-40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. The
-layout blocks M5 along each register-file macro's signal pins (syn/pnr_macro_pins.tcl),
-because an access via dropped on a pin reaches the macro's own M4 supply rail. The
-equivalence proofs are `make equiv-pnr-<unit>`. The layouts of cg, fft, acq and corr were
-made before this release's changes to the code generator's overlay length, the
-correlator's chip step module and the acquisition job check and flip test widths, and
-those of the other units on the current RTL of each unit.
+The host synthesizes to 39,480 cells (`make synth-unit-host`) and is laid out whole. At
+their full sizes the tracking unit synthesizes to 51,302 cells and the code generator to
+99,028 (`make synth-unit-<unit>`). At the sizes laid out the tracking unit has 49,383
+cells after synthesis, the code generator 71,283, the FFT engine 233,703, the acquisition
+controller 118,709 and the correlator 87,232. The code generator stays past 40,000 cells at
+one lane because its 64 descriptors of 256 bits are held in registers. The layouts of fe,
+ic, rs, cg, fft, trk and host were synthesized before the synthesis settings of this
+release's timing paragraph, those of acq, corr and meas with them; the layout's own
+timing is what signs off. The layout blocks M5 along each register-file macro's signal pins
+(syn/pnr_macro_pins.tcl), because an access via dropped on a pin reaches the macro's own M4
+supply rail. The flow runs with one job, because its stage constraints have no rules of
+their own (tools/synth.mk).
 
-The small build's synthesized top (`make gate-synth`, 641,505 cells) passes the register
-test of the top-level testbench (`make gate-top`, 874 checks). Started from X with no
-initial values and timing checks off (`make gate-reset`), it drives no bus valid or ready
-in reset, every control output (epoch pulse, interrupt, gain word, AXI valids and readies)
-is known in each of the 400 cycles after release, and the gain word reads 32.
+The small build's synthesized top (`make gate-synth`, 645,557 cells, +20.4 ps with ideal
+clocks), started from X with no initial values and timing checks off (`make gate-reset`),
+drives no bus valid or ready in reset, every control output (epoch pulse, interrupt, gain
+word, AXI valids and readies) is known in each of the 400 cycles after release, and the gain
+word reads 32. The register test on this netlist (`make gate-top`) was started, but its
+bench had not finished building when this release was cut; it passed its 874 checks on the
+last release's netlist.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.098 ms
+- Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.076 ms
   of the tone's onset, but no trial detected the satellite within one sample of its code
   phase. The satellite's post-correlation SNR under the tone is 15.0 dB below that of the
-  same trials without it (`make acq-tone-loss`). The loss falls to 9.4 to 12.1 dB only where
-  the tone's peak lands on one of the converter's decision levels, each about 2% wide
-  against a 6% gain step, so no AGC level holds the tone there and the AGC keeps its reset
-  values. The architecture expects this at 4-bit samples, because a tone 40 dB above the
-  noise no longer lets the noise dither the quantizer (review row R11). The figure comes
-  from snapshots formed by the front-end, canceller and resampler models and searched by
-  the RTL; `make target4-top` shows on trial 1 that the RTL path gives the models' result
-  word for word. The 100 trials of `make target4-full` and the whole-top runs `make
-  target4-top20` and `make target4-top-full` were not run in this release.
-- A tone whose peak reaches full scale leaves no satellite signal, because saturated
-  samples pass the notches unfiltered (`make acq-tone-loss`, tone peak 1.0 to 2.0 times full
-  scale).
-- The bin refusal compares a peak's bin with the quietest bin. In a search of few bins that a
-  tone raises alike, the tone's peak is kept and goes to the dwell (the five-bin tone_kept
-  case of `make test-acq`). A satellite whose own bin is raised by the tone is not detected,
-  and no peak of another bin is searched in its place.
-- Through the modelled front end and resampler without a tone, 72 of 100 satellite peaks of
-  the target 1 case stand within one sample at three quarters of the CFAR factor or above
-  (`make acq-tone-search`), fewer than with the ideal snapshots of the target 1 trials; the
-  target 1 figures come from snapshots written by the generator.
-- Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise
-  formula (seed 19 at 1.35, its C/N0 estimate 32.14 dB-Hz) in `make test-trk-jitter`,
-  97 of 100 in `make test-trk-jitter-all`. `make trk-jitter-study` gives the same figures
-  with an exact arctangent and a pooled 0.999 with a linear discriminator, so the excess
-  comes from the arctangent discriminator at a 5 dB dump SNR, not from the fixed-point
-  arithmetic. The C/N0 estimator reads 0.22 dB low on average at 35 dB-Hz.
-- Target 3 end to end (`make track-target3 DV_TRACK_T3_BUILD=small`, 12 satellites over
-  200 ms) meets its jitter criterion at every level, but two of the four channels at
-  35 dB-Hz, those of the largest Dopplers (PRN 1 at -5,000 Hz and PRN 10 at +4,750 Hz),
-  read C/N0 estimates of 30.0 and 31.0 dB-Hz against the test's 3 dB bound and leave
-  CODE_LOCK clear while PHASE_LOCK is set; the cause was not found. The run on the large
-  build stopped at its 7,200 s time-out at 180 of 200 ms while the machine was loaded, so
-  the figures are from the small build, which tracks the 12 satellites on L1 with the same
-  correlator and tracking RTL. The earlier list of 24 satellites 337 Hz apart gave 1.02,
-  1.24 and 1.21, from the codes' cross-correlation lines inside the loop's bandwidth, as
-  `make track-target3-xcorr` predicts; the make target now holds the 12-satellite list.
-- Timing: the correlator misses by 137.1 ps with ideal clocks (`make synth-unit-corr`) on
-  the lane code generator's path from the chip counter through the code-memory address
-  adder and word hit to the chip advance enable (fan-out 58) into the LFSR state, after two
-  attempts. The same lane RTL gave -92.0 ps before the scheduler's status logic moved to its
-  own module and -101.9 ps before the chip step was shared, and the best run was -83.0 ps.
-  The whole large build misses by 160.3 ps (`make synth`, paths above, measured before
-  these changes). Results of similar RTL moved by tens and up to 200 ps between synthesis
-  runs.
-- The routed netlists of cg (one lane), fft (4,096 points), acq (NB=1, NCH=16) and corr
-  (NB=1, NCH=16, NLANE=1) are proved equal to the RTL they were laid out from (`make
-  equiv-pnr-<unit>` with RTL_DIR at that RTL), which predates this release's changes to the
-  code generator's overlay length, the correlator's chip step and scheduler split, and the
-  acquisition job check and flip test widths. The current RTL of cg, corr and acq is proved
-  as a synthesized netlist at the layout's parameters (`make equiv-unit-<unit>`), corr
-  before its scheduler split. The proofs of cg, fft, acq, corr and trk take an x of the RTL
-  as any value where the synthesis findings name it, so they do not judge the netlist where
-  the RTL reads past the end of an array, and those reads were not all checked for
-  reachability.
-- The tracking unit's proofs (`make equiv-unit-trk`, 64 channels, and `make
-  equiv-pnr-trk`, 16 channels) pass only with an x of the RTL taken as any value, where
-  the synthesis findings name it: the bit-edge histogram is read at a bin index that can
-  pass the end of its state word (kg_trk_lock.v), and the RAM wrappers select a row and lane
-  past the end of a row. meas, fe, rs, ic and host are proved with the strict rule.
-- The gate-level main path (`make gate-mainpath`, about 11 million core cycles) has not
-  passed: the netlist simulates about 1,081 core cycles per second (`make gate-simrate`),
-  about 2.8 hours for the test, and the one run, on the netlist synthesized from the tree
-  before this release's correlator, code generator and acquisition changes, was stopped
-  unfinished after 2 hours 15 minutes when this release was cut. The gate-level runs that
-  passed are the register test (`make gate-top`) and the reset from X (`make gate-reset`).
-- The chirp stage's flip test flags 13 of 400 noise-only windows at 40 dB-Hz, and 340 of
-  400 windows whose data bit flips at a code period 1,000 samples into a millisecond
-  (`make acq-flip-study`).
+  same trials without it (`make acq-tone-loss`), with the AGC holding the tone at 0.62 to
+  0.74 of full scale, where few samples saturate. The loss falls to 9.8 dB only where the
+  tone's peak lands on one of the converter's decision levels, each about 2% wide against a
+  6% gain step, so no AGC level holds the tone there. The architecture expects this at 4-bit
+  samples, because a tone 40 dB above the noise no longer lets the noise dither the
+  quantizer (review row R11). The figure comes from snapshots formed by the front-end,
+  canceller and resampler models and searched by the RTL; `make target4-top` shows on trial
+  1 that the RTL path gives the models' result word for word. The 100 trials of `make
+  target4-full` and the whole-top runs `make target4-top20` and `make target4-top-full` were
+  not run in this release.
+- A tone whose peak reaches about 1.24 times full scale saturates every sample, so no notch
+  can adapt to it. At 1.2 times full scale no notch engaged in 20 trials and the satellite
+  lost more than 33.9 dB (`make acq-tone-loss`). From 0.975 to 1.1 times full scale the loss
+  is 21.2 to 24.3 dB with the notch's estimate subtracted from saturated samples. Erasing
+  them instead measured lower at four of those six levels, by up to 3.7 dB and within the
+  noise of the measurement, but lost more at 0.9 to 0.95, where the loss is least, so the
+  subtraction was kept.
+- Under the target 4 tone, no detection away from the satellite rests on the dwell: 14 of
+  100 peaks in bins that were not left out passed the CFAR test at the full factor, the
+  largest at 7.04 times its bin's mean, and the dwell confirmed none (`make
+  acq-tone-search`). A satellite whose own bin a tone raises by more than 2^7 times its peak
+  above the quietest bin is refused; the top-level acq_raised_bin case stands at 107 of 128
+  and the unit tone_raised case at 136. The margin of 2^7 was chosen from model runs. The
+  second peak (word 6) is taken over every bin and can exceed the peak of word 5, which is
+  weighed against its own bin.
+- The bin choice and refusal are implemented bit for bit only in the C++ model and checked
+  against the RTL word by word (acq_raised_bin, target1_strong, job, target 4). The NumPy
+  model of the unit bench implements them in floating point.
+- The sample path loses 0.61 dB against the 0.5 dB that the budget assumed (`make
+  acq-path-loss`), mostly in the specified moving-sum prefilter (0.26 dB). The requantizer's
+  reset scale puts the snapshot at 3.8 levels for the AGC's reset level, against about 5 in
+  the resampler section's rule of thumb; a scale of 0x2B8 would lose 0.04 dB less. The
+  trials of `make acq-tone-search` without the tone play noise 32.7 dB below the level the
+  AGC regulates, which loses 3.1 dB more, so their 60 of 100 detections do not measure
+  target 1.
+- Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise formula
+  in `make test-trk-jitter` (seed 19 at 1.349, its C/N0 estimate 32.53 dB-Hz), 97 of 100 in
+  `make test-trk-jitter-all` before the C/N0 change below, which was not run again. `make
+  trk-jitter-study` gives the same figures with an exact arctangent and a pooled 0.999 with
+  a linear discriminator, so the excess comes from the arctangent discriminator at a 5 dB
+  dump SNR, not from the fixed-point arithmetic.
+- The C/N0 moments now take their reference from the window's first dump, so that small
+  dumps keep their resolution (review row R28). A window whose first dump is much weaker
+  than the rest saturates the later dumps and reads high, which can happen just after a
+  start, and 45 dB-Hz windows read up to about 0.9 dB low in the model. The short main path
+  (`make mainpath-short`, outside `make test`) reads 36.6 dB-Hz against 45 over its first
+  window of four dumps after the handoff and fails that check; its other 64 checks pass, and
+  longer runs read 44.4 and 46.5 dB-Hz in the next two windows.
+- Target 3 end to end was not run again to its end on this release. Before the C/N0 change,
+  `make track-target3 DV_TRACK_T3_BUILD=small` (12 satellites over 200 ms) met its jitter
+  criterion at every level, but the two channels at 35 dB-Hz with the largest Dopplers read
+  C/N0 estimates of 30.0 and 31.0 dB-Hz and left CODE_LOCK clear. The model alone gives
+  those readings on the same band file, and with the C/N0 change it reads 34.71 and 34.84
+  dB-Hz with CODE_LOCK set on all 12 channels (`make track-target3-model`). A run of `make
+  track-target3 DV_TRACK_T3_BUILD=small` on this RTL had reached 120 of 200 ms after 80
+  minutes on a loaded machine when it was stopped for this release, so no figure of it is
+  given. A run on the large build, started on the RTL before the C/N0 change, was stopped at
+  about 70 of 200 ms for the same reason. `make track-doppler` (six channels at -5,000, 0
+  and +5,000 Hz over 200 ms on the RTL) was not run; its short variant `make
+  track-doppler-short` passes and stays outside `make test` for the CI time on two cores.
+- Timing: the whole large build misses by 64.8 ps with ideal clocks (`make synth`, paths in
+  the timing paragraph). The last release's failing paths were restructured and no longer
+  fail. Runs of this release gave -87.4, -75.2 and -63.7 ps on intermediate trees, -119.9 ps
+  once the acquisition and tracking changes were merged and -64.8 ps on this RTL. The
+  failing paths are single-stage products and compares that meet in their own unit's
+  synthesis and in every layout, and a change anywhere in the flat build moves them by tens
+  of picoseconds. The acquisition unit meets by 1.8 ps on this RTL and missed by 40.7 ps on
+  the RTL before the chirp stage's last one-line select change, from the cells drawn alone.
+- The acquisition controller was laid out last on this RTL (Layout), and its routed
+  netlist's proof (`make equiv-pnr-acq`) had not finished when this release was cut. Its
+  synthesized netlist at full size is proved equal with the strict rule (`make
+  equiv-unit-acq`).
+- The gate-level main path has never finished. `make gate-mainpath` (about 11 million core
+  cycles) takes about 2.8 hours at the netlist's 1,081 core cycles per second (`make
+  gate-simrate`), and its one run was stopped unfinished in the last release. Its short
+  variant (`make gate-mainpath-short`, 9,958,164 core cycles, most of them the 16 ms capture
+  that every small-build snapshot fills) would take about 2.6 hours and was not run. The
+  gate-level runs that passed are the register test (`make gate-top`) and the reset from X
+  (`make gate-reset`), on the netlist of the last release.
+- The flip test finds flips at the window's first and last code period boundary less often:
+  35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
+  acq-flip-study`). The step across an end boundary is formed with a partial period, and a
+  flip a few hundred samples from the window's edge cannot be told from noise at that level.
+  With the code wiped one sample off the found delay, it flags 4 (early) and 12 (late) of
+  400 windows without a flip, and 8 of 400 windows of noise alone. In the 4 ms window of the
+  16,384 rate it misses 2 of the 45 dB-Hz flip cases of its unit bench (reported as known by
+  `make test-acq-chirp`), and no flip study was run at that rate.
 - The chirp stage keeps its own rotation-only CORDIC. With the library CORDIC in its place
-  the chirp tests pass bit for bit, but the acquisition unit misses timing by 13.0 ps on the
-  dwell's energy sum (`make synth-unit-acq`).
+  the chirp tests pass bit for bit, but the acquisition unit missed timing by 13.0 ps on the
+  dwell's energy sum (`make synth-unit-acq`, an earlier release).
 - Two equal tones 200 kHz apart each take one notch, but each notch is pulled 6 to 26 kHz
-  toward the other tone, so the pair is suppressed by 11.7 dB against 22.1 dB at 1 MHz
-  apart (`make test-ic`, equal_tones). A single tone can engage notch 1 briefly while notch
-  0 is still settling. Sweeps faster than 20 MHz/ms are not tested.
-- The soft reset's exception for a job in its handoff step is covered by the unit bench
-  only (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The
-  specification gives no cycle at which the abort step ends, and host_softrst assumes two
-  cycles after the last result record's response.
-- The model's bin refusal has no second implementation in NumPy; it is checked against the
-  RTL only (acq_refusal, target 1, job).
-- The scheduler proofs are bounded at depths 16 to 24 (`make formal`); the three rules of
-  the start preparation are proved unbounded by induction. Hand-backs and restarts lie past
-  the bounded depths and are checked by the induction rules and the simulator runs. The
-  preparation's 47-cycle bound is not checked. `make formal-planted`, run on the current
-  scheduler, has the proofs fail on 8 of its 10 planted faults and the simulator runs on
-  all 10: sched_round_robin passes its bounded proof, and the prep induction gives no
-  answer on sched_hand_back, so `make formal-planted` fails on sched_round_robin.
-- Coverage over the Verilator runs of `make test` (20 seeds of each statistical target; CI's
-  coverage step, `make coverage-report`) is 98.8% of lines and 98.9% of branches of the RTL
-  of both builds, measured on the tree before the last test changes of this release. In
-  that run 38 of the 46 cover points were hit. Since then top_read_after_reset was corrected
-  to the first cycle an AXI master may present an access, and the resets, host_live and
-  corners tests were extended for the access after each front-end reset, DECERR on the dump
-  ring and SLVERR on the measurement ring, a load error and a capture on a silent band.
-  Each of those tests was run alone and its points were seen hit, but no whole `make test`
-  and report has run on this tree, so `make coverage-report` stays listed. `make coverage`
-  with the 100-seed trials of targets 1 to 4 was not run whole. The unit testbenches compile
-  no cover file, and their random-start runs stay in the simulator and count no coverage.
+  toward the other tone, so the pair is suppressed by 11.7 dB against 22.1 dB at 1 MHz apart
+  (`make test-ic`, equal_tones). A single tone can engage notch 1 briefly while notch 0 is
+  still settling. Sweeps faster than 20 MHz/ms are not tested.
+- The soft reset's exception for a job in its handoff step is covered by the unit bench only
+  (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The specification
+  gives no cycle at which the abort step ends, and host_softrst assumes two cycles after the
+  last result record's response.
+- The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
+  the start preparation are proved unbounded by induction and, from reset, to depth 24 by
+  the hand_back task, which reaches a hand-back. The round-robin order does not judge a
+  channel owed a grant for fewer than three cycles (four after a release). The preparation's
+  47-cycle bound is not checked. `make formal` took 6 minutes 18 seconds at two jobs under a
+  load average of 27 to 33.
+- Coverage was not measured on this release's tree: no whole `make test` followed by `make
+  coverage-report` finished before it was cut, and `make coverage` with the 100-seed trials
+  was not run whole. The last figures are 98.8% of lines and 98.9% of branches with 38 of 46
+  cover points hit, on the last release's tree before its last test changes, so `make
+  coverage-report` stays listed. The unit testbenches compile no cover file, and their
+  random-start runs stay in the simulator and count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
-  only, row 9's proof has no control, and row 33's proof relies on the x propagation of
-  the synthesis tool being conservative, with the notch's inputs taken as known. Rows 3 and
-  32 are waived as equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv).
-  The unit testbenches finish their checks after a first failure, so a killed row still
-  runs its bench to the end.
-- `.ci/run` was timed whole on two cores only (90 minutes, dv/README.rst, on the tree before
-  the last test and document changes), not on eight. Its test step failed there on
-  `dv-model`, a make variable name taken twice, which was fixed and run again alone. The
-  acquisition unit bench is the longest unit run in Verilator (782 CPU seconds for its two
-  builds and runs).
-- The front end's free-clock equivalence proof of the count reset value gave no answer
-  after 68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
+  only, row 9's proof has no control, and row 33's proof relies on the x propagation of the
+  synthesis tool being conservative, with the notch's inputs taken as known. Rows 3 and 32
+  are waived as equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv). Row 36
+  left the table with its line, the chirp front's millisecond group test. The unit
+  testbenches finish their checks after a first failure, so a killed row still runs its
+  bench to the end.
+- `.ci/run` was not timed whole on this release, on two cores or on eight, and `make
+  mutants` was not run whole on this release's lines (dv/README.rst). On two cores the run
+  is estimated at about 108 minutes of the 120-minute limit from the last release's run and
+  the CPU seconds this release adds.
+- The front end's free-clock equivalence proof of the count reset value gave no answer after
+  68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
+- The RAM wrappers' two views differ at an address at or past the array's depth (the flop
+  view reads x, the macro view zero or a wrapped word); every caller keeps its addresses
+  below the depth. The correlator takes the low bits of a channel number as its index, so an
+  out-of-range number aliases onto a low channel, and only the mailbox's and the registers'
+  refusals keep such a number out. `make test-ram-bound` is not in `make test`.
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
-  FFT engine's latency (4,155 cycles) exceeds one transform, so four spectrum slots are
-  used per 4,096-point job. A handoff start takes overlay phase 0.
+  FFT engine's latency (4,155 cycles) exceeds one transform, so four spectrum slots are used
+  per 4,096-point job. A handoff start takes overlay phase 0.
