@@ -157,8 +157,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | not run whole on this release; 26 killed, 7 proved equivalent, 2 waived in the last release (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 | `make formal` |
-| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 | `make formal-planted` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 before the correlator's index changes; three scheduler tasks ran past their time-out on this tree (Known issues) | `make formal` |
+| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10, before the correlator's index changes | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
@@ -335,6 +335,14 @@ dv/known_failures.tsv, which CI reads.
   (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The specification
   gives no cycle at which the abort step ends, and host_softrst assumes two cycles after the
   last result record's response.
+- `make formal` did not pass on this tree: the scheduler tasks one_band, one_lane and cover
+  ran past their 600-second time-out while the release's layouts, proofs and test runs used
+  the machine (load average 16 to 25), one_band at step 16 of its 20. Before the
+  correlator's channel, band and lane index changes, with the round-robin order rule,
+  one_band and one_lane passed in 145 and 187 s and `make formal-planted` caught 10 of 10.
+  On this tree the rules of those three tasks are therefore not shown to their depths, and
+  `formal` is listed in dv/known_failures.tsv. The simulator runs of the same rules and the
+  other proofs passed.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
   the start preparation are proved unbounded by induction and, from reset, to depth 24 by
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
