@@ -2,6 +2,7 @@
 #include <cstdlib>
 
 #include "kg_top_util.h"
+#include "top_sample_util.h"
 
 namespace {
 
@@ -14,13 +15,7 @@ constexpr unsigned kChannel = 3;
 constexpr double kBandRate = 40.92e6;
 constexpr uint32_t kEpochPeriod = 40920;
 
-double truth_value(const std::string& json_path, const char* key) {
-  std::vector<uint8_t> bytes = kgt::read_file(json_path);
-  std::string text(bytes.begin(), bytes.end());
-  size_t at = text.find(std::string("\"") + key + "\"");
-  if (at == std::string::npos) return NAN;
-  return std::strtod(text.c_str() + text.find(':', at) + 1, nullptr);
-}
+using kgs::truth_number;
 
 double circular_distance(double value, double period) {
   double r = std::fmod(value, period);
@@ -41,11 +36,11 @@ uint32_t ring_write_index(kg::Bench& bench, unsigned ring) {
 KG_TEST(mainpath_short) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
-  double prn = truth_value(path + ".json", "prn");
-  double delay = truth_value(path + ".json", "delay_samples");
-  double code_rate = truth_value(path + ".json", "code_rate_chips_per_s");
-  double doppler = truth_value(path + ".json", "doppler_hz");
-  double cn0 = truth_value(path + ".json", "cn0_dbhz");
+  double prn = truth_number(path + ".json", "prn");
+  double delay = truth_number(path + ".json", "delay_samples");
+  double code_rate = truth_number(path + ".json", "code_rate_chips_per_s");
+  double doppler = truth_number(path + ".json", "doppler_hz");
+  double cn0 = truth_number(path + ".json", "cn0_dbhz");
   if (!bench.checks.expect(samples.size() >= 930000 && !std::isnan(prn) && !std::isnan(delay) &&
                                !std::isnan(code_rate) && !std::isnan(doppler) && !std::isnan(cn0),
                            "band file '%s' with its truth", path.c_str()))
