@@ -27,11 +27,11 @@ faults=(
   "queue_flush_pop|$queue|acq_queue:bmc|s/flush_count <= depth - {{(DEPTH_W - 1) {1'b0}}, do_pop};/flush_count <= depth;/"
   "queue_reacq_first|$queue|acq_queue:bmc|s/assign wr_word = host_push ?/assign wr_word = !reacq_valid ?/"
   "sched_in_lane|$sched|corr_sched:one_band|s/in_lane_q\[pick\] <= 1'b1;/in_lane_q[pick] <= 1'b0;/"
-  "sched_next|$sched|corr_sched:one_lane|s/next_q\[rel_chan_q\] <= lane_next_q\[rel_lane_q\];/next_q[rel_chan_q] <= lane_block_q[rel_lane_q];/"
+  "sched_next|$sched|corr_sched:one_lane|s/next_q\[rel_index\] <= lane_next_q\[rel_slot\];/next_q[rel_index] <= lane_block_q[rel_slot];/"
   "sched_dry|$pick|corr_sched:one_band|s/(distance\[KG_BLK_W-1:2\] != {(KG_BLK_W - 2) {1'b0}})/(distance[KG_BLK_W-1:3] != {(KG_BLK_W - 3) {1'b0}})/"
   "sched_round_robin|$pick|corr_sched:one_lane|s/upper_q\[c\] <= (c > pick);/upper_q[c] <= 1'b1;/"
   "sched_prep_hold|$pick|corr_sched:one_band|s/~prep_pend\[c\];/1'b1;/"
-  "sched_hand_back|$sched|corr_sched:hand_back|s/wire r1_wait = r1_start \& prep_pend\[r1_chan\];/wire r1_wait = 1'b0;/"
+  "sched_hand_back|$sched|corr_sched:hand_back|s/wire r1_wait = r1_start \& prep_pend\[r1_index\];/wire r1_wait = 1'b0;/"
 )
 
 caught=0
