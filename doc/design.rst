@@ -148,7 +148,11 @@ with the channel, its new generation and its configuration record, and
 ``upd_valid``, tagged with the code period count of the epoch at which it applies and the
 channel generation, or a stop request with ``upd_stop``. Reacquisition jobs go to the
 acquisition queue with ``reacq_valid`` and ``reacq_ready``, and the job is retried while the
-queue is full. ``stat_rd_chan`` reads a channel's C/N0 and lock flags one cycle later.
+queue is full. ``stat_rd_chan`` reads a channel's C/N0, lock flags and shape-monitor state
+(``stat_mon``) one cycle later. ``recfg_valid`` tells the tracking unit of every reconfigure
+that the correlator applies, with the channel and its new spacings, and the configuration
+record of a start carries the spacings too. The tracking unit's ``mon_irq`` level goes to
+the host interface, which shows it in IRQ_LEVEL.
 
 Epoch latch
 -----------

@@ -142,6 +142,8 @@ offset   name            access  reset     description
 0x00C    STATUS          RO      0         [0] SOFT_RST_BUSY
 0x010    IRQ_STATUS      W1C     0         sticky status bits, see Interrupts
 0x014    IRQ_ENABLE      RW      0         one enable per status bit
+0x018    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
+0x01C    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
 0x040    ring 0          --      --        result ring registers, see Rings
 0x060    ring 1          --      --        dump ring registers
 0x080    ring 2          --      --        measurement ring registers
@@ -188,7 +190,9 @@ Interrupts
 
 IRQ_STATUS bits are set by one-cycle events and stay set until the host writes a one to
 them. A write of one and a new event in the same cycle leave the bit set. irq is the OR of
-the IRQ_STATUS bits whose IRQ_ENABLE bit is set.
+the IRQ_STATUS bits whose IRQ_ENABLE bit is set and of the IRQ_LEVEL bits whose
+IRQ_LEVEL_EN bit is set. IRQ_LEVEL bits are levels of other units and are cleared at their
+source: DISTORT follows the tracking unit's MON_DISTORT and MON_DISTORT_EN registers.
 
 =====  ==================  ==========================================================
 bit    name                event
@@ -309,7 +313,19 @@ word   bits      field
 10     15:0      C/N0 in 1/256 dB-Hz
 10     23:16     lock flags, see the tracking section
 11     31:0      code period count at the epoch
+12     15:0      shape monitor, wide asymmetry WA, signed, 2^-14
+12     31:16     shape monitor, early-late asymmetry ELA
+13     15:0      shape monitor, ratio RATIO
+13     31:16     shape monitor, wide ratio WRATIO
+14     0         shape monitor, MON_VALID
+14     1         shape monitor, BASE_VALID
+14     2         shape monitor, DISTORT
+14     15:8      shape monitor, deviation count
+14     31:16     shape monitor, windows since the last start
 =====  ========  ==================================================================
+
+Words 12 to 14 are the channel's monitor state when the record is formed, as given in the
+tracking section. Word 15 is reserved.
 
 Job descriptor
 ==============

@@ -273,7 +273,9 @@ start          The generation is incremented. The channel takes the command's co
 stop           The generation is incremented, the channel is no longer scheduled and
                ``chan_stop_valid`` is sent. The block is not served.
 reconfigure    The code rate, carrier rate and spacings are replaced from sample 0 of
-               the block. The phases, the open dump and the generation are kept.
+               the block. The phases, the open dump and the generation are kept, and
+               ``recfg_valid`` is sent with the channel and the command's spacings
+               (``recfg_spacing`` [4:0] e, [9:5] v).
 =============  =======================================================================
 
 A handoff start takes its spacings from HO_CONFIG and its code aiding ratio from HO_AIDING
@@ -288,7 +290,10 @@ bits       field
 71:40      carrier rate word
 103:72     code aiding ratio, unsigned, 2^-32 units, code rate change per
            carrier rate change
-127:104    reserved, zero
+108:104    early spacing e, as the command gives it
+111:109    reserved, zero
+116:112    very early spacing v, as the command gives it
+127:117    reserved, zero
 =========  ==================================================================
 
 Update slot

@@ -61,8 +61,9 @@ is still refused. A ``latch_band_done`` outside a collection is ignored.
 
 Every ``latch_valid`` produces exactly one measurement record, with ``meas_valid`` asserted
 for one cycle two cycles later (a report in cycle L gives its record in cycle L+2). The unit
-reads the channel's C/N0 and lock flags by driving ``stat_rd_chan`` with ``latch_chan`` in
-cycle L, and takes ``stat_cn0`` and ``stat_lock`` in cycle L+1. The epoch fields of the
+reads the channel's C/N0, lock flags and monitor state by driving ``stat_rd_chan`` with
+``latch_chan`` in cycle L, and takes ``stat_cn0``, ``stat_lock`` and ``stat_mon`` in cycle
+L+1. The epoch fields of the
 record are those of the collection open in cycle L. A report in a cycle with no collection
 open still gives a record, with the fields of the last epoch whose collection opened before
 it, and is counted in LATE. Before the first epoch these fields are zero.
@@ -93,7 +94,8 @@ word   bits      source
 10     15:0      ``stat_cn0``
 10     23:16     ``stat_lock``
 11     31:0      ``latch_periods``
-12-15  --        0
+12-14  95:0      ``stat_mon``
+15     --        0
 =====  ========  ==================================================================
 
 Every bit not listed is zero. The status and the latched values are copied as reported,

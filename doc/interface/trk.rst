@@ -54,6 +54,8 @@ bits       field of ``start_cfg``
 39:8       starting code rate word R_code0
 71:40      starting carrier rate word R_carr0
 103:72     code aiding ratio A, unsigned, 2^-32 units
+108:104    early spacing e, for the shape monitor
+116:112    very early spacing v, for the shape monitor
 =========  ==============================================================================
 
 ``chan_stop_valid`` clears the channel's tracking state and sets its slip flag (a stop
@@ -196,6 +198,189 @@ bit    flag            meaning
 7      CN0_VALID       at least one C/N0 window has ended since the last start
 =====  ==============  ==============================================================
 
+Correlation-shape monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor watches the shape of each channel's correlation peak through the powers of its
+five taps and flags a channel whose peak is distorted, as a second replica of the same code
+distorts it while the two overlap. Multipath distorts the peak too, so DISTORT names a
+distortion and the host decides what it means. The monitor is a stage of the tracking
+pipeline with its own state RAMs. It never changes a loop, a lock flag or an update.
+
+Counted dumps
+^^^^^^^^^^^^^
+
+A taken dump counts when MON_CTRL.EN is set, its code period count (word 1) is not 1, its
+settle flag (word 0 bit 27) and deadline-miss bit (word 0 bit 28) are clear, and it is not
+one of the two dumps skipped after a reconfigure (below). Gap, saturation and blank flags
+do not stop a dump from counting, because they remove the same samples from every tap.
+Phase lock and the loop mode do not matter. A dump that does not count leaves the window
+as it is, except that a dump with its deadline-miss bit set discards the window in
+progress.
+
+For a counted dump of band b, each of the ten tap words v (words 4 to 13) is scaled as
+v' = min(max(sra(v, MON_SHIFT.SH_b), -32767), 32767), and the power of each tap is
+p = I'^2 + Q'^2 (at most 2 x 32767^2). The five powers are added to the channel's sums
+S_VE, S_E, S_P, S_L and S_VL (41 bits each, unsigned) and the window's dump count n is
+incremented. When n reaches 2^W (W = MON_CTRL.W of the cycle in which the dump's monitor
+update takes effect) the window ends: its sums go to the queue, and the sums and n are
+cleared for the next window. A count above 2^W, left by a lowered W, ends the window at
+the next counted dump.
+
+The monitor update of a dump takes effect in its write-back cycle, 97 cycles after the
+dump is taken. It is suppressed, with no effect at all, when a start, stop or reconfigure
+notice of the channel arrives in any cycle from the one after the dump is taken to its
+write-back cycle, or when the tracking write-back of the same dump is suppressed.
+
+Window ends and the queue
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ended window of band b gives the corrected sums C_x = S_x - MON_NOISE_b 2^W, signed
+(43 bits), with W as at the window end. They are brought to a common scale: with
+u = OR over the five taps of (C_x XOR sra(C_x, 42)) and e = max(0, msb(u) - 22),
+c_x = sra(C_x, e), so that every c_x lies in [-2^23, 2^23).
+
+The entry (channel, generation, configuration count, band and the five c_x) is written to
+the queue 112 cycles after the window's last dump was taken. The queue holds at most one
+entry per channel. A window that ends while an earlier entry of its channel still waits in
+the queue is dropped and counted in MON_OVERRUN, and its sums are cleared as at any window
+end. Because a code period spans at least 2,048 samples, 16 counted dumps of a channel
+take longer than the queue takes to serve all 64 channels, so an overrun needs a change of
+W during a burst and is not expected in operation.
+
+The queue is served in order. The head entry is taken in the cycle after it is written, or
+96 cycles after the previous entry was taken, whichever is later. The outcome of an entry
+takes effect 95 cycles after it is taken. The entry is stale, and is dropped and counted
+in MON_STALE with no other effect, when in the cycle it is taken the channel does not
+track, its generation differs from the entry's, or its configuration count differs from
+the entry's, or when a start, a stop or a reconfigure that changes the spacings of the
+channel arrives in any cycle from the one it is taken to the one its outcome takes effect.
+
+Metrics
+^^^^^^^
+
+For a non-stale entry with c_P > 0 the four metrics are signed 16-bit fractions. With
+div(x, d, F) = sgn(x) min(floor(\|x\| 2^F / d), 32767):
+
+=============================  ===============================  ============
+metric                         value                            unit
+=============================  ===============================  ============
+WA, wide asymmetry             div(c_VE - c_VL, c_P, 14)        2^-14
+ELA, early-late asymmetry      div(c_E - c_L, c_P, 14)          2^-14
+RATIO                          div(c_E + c_L, c_P, 13)          2^-14
+WRATIO, wide ratio             div(c_VE + c_VL, c_P, 13)        2^-14
+=============================  ===============================  ============
+
+RATIO and WRATIO are thus (c_E + c_L) / 2 c_P and (c_VE + c_VL) / 2 c_P. An entry with
+c_P <= 0 is a weak window: its four metrics are 0, it does not touch the baseline, it is no
+deviation, and it clears the deviation count.
+
+Every non-stale entry, weak or not, replaces the channel's latest metrics, sets MON_VALID,
+increments the channel's window count (16 bits, saturating) and MON_WINDOWS.
+
+Baseline and deviations
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Each metric k has a baseline value base_k (signed, 24 bits, 8 of them below the metric's
+unit) and the channel has a baseline window count nb. While BASE_VALID is clear, every
+metric of a window that is not weak is added, base_k = base_k + m_k, and nb is
+incremented. The window that brings nb to 2^B (B = MON_CTRL.B) sets
+base_k = base_k 2^(8 - B) and BASE_VALID. The baseline is thus the mean of the first 2^B
+windows that are not weak.
+
+A window that is not weak is a deviation when any metric k has \|m_k\| > LIM_b,k of the
+channel's band, or when BASE_VALID was set before the window and
+\|m_k - sra(base_k, 8)\| > TOL_k. The limits apply while the baseline is learned too, so a
+replica present from the start is caught. After BASE_VALID is set, a window that is not a
+deviation moves the baseline by base_k = base_k + sra(m_k 2^8 - base_k, MON_CTRL.SMOOTH).
+A deviation leaves the baseline as it is, so a slowly growing distortion is not learned.
+
+A deviation increments the channel's deviation count (8 bits, saturating at 255), and any
+other window that is not weak clears it. A window that leaves the count at MON_CTRL.N or
+more sets the channel's sticky DISTORT flag, which is its bit of MON_DISTORT.
+
+Clearing
+^^^^^^^^
+
+A start (``start_valid``) clears the channel's window (sums and n), its skip count, latest
+metrics, MON_VALID, baseline, nb, BASE_VALID, deviation count, window count and DISTORT,
+and stores the spacings of its configuration record. A stop (``chan_stop_valid``) clears
+the window and the skip count only, so the flags of a lost channel can still be read.
+
+A reconfigure notice (``recfg_valid``) is the host's code NCO and spacing write. It clears
+the window and sets the skip count to 2, so that the next two dumps taken for the channel
+do not count. They can hold samples from before the reconfigure, because the dump queue
+may hold a dump formed before it and the next dump spans it. When the notice's spacings
+differ from the stored ones, the notice also clears the channel's metric state and DISTORT
+as a start does, increments the channel's 2-bit configuration count and stores the new
+spacings. Every taken dump of the channel decrements a skip count above 0, whether or not
+it would have counted.
+
+Clearing and setting take effect at the end of the cycle that causes them. A read in
+cycle c (the host's read-back registers, ``stat_rd_chan``) sees every change that took
+effect before cycle c.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+============================================  =============================================
+requests in the same cycle, same channel      outcome
+============================================  =============================================
+start and stop                                the start, as for the loops
+start or stop and a dump's monitor update     the notice, the update is suppressed
+reconfigure and a dump's monitor update       the notice, the update is suppressed
+start, stop or spacing change and an entry    the notice, the entry is stale
+outcome
+host W1C of DISTORT and an outcome that sets  DISTORT stays set
+it
+start and host W1C of DISTORT                 DISTORT is clear
+window end and an earlier entry waiting       the new window is dropped (MON_OVERRUN)
+a host read and any change                    the read sees the state before the change
+============================================  =============================================
+
+A start and a reconfigure of one channel are never sent in the same cycle, because each
+correlator service applies at most one command.
+
+The ten tap words give at most 2^41 in a sum over 2^10 dumps, so no sum overflows. The
+monitor's state is kept in RAMs behind the wrapper: the window (five sums, n and the skip
+count) in one, the queue entries in a second, and the latest metrics, baseline and counts
+in a third.
+
+Setting the noise figure
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+MON_NOISE_b is the noise power of one tap of one dump in the units of p. For dumps of N
+samples of a band whose ring samples have the mean power P (E[I^2] of the values 2c + 1,
+as set by the requantizer's set-point) it is about 2 N P G 2^(-2 SH_b), where
+G = 960.4 is the mean of C(k)^2 + S(k)^2 over the correlator's carrier table. The figure
+is the band's and is never taken from a channel's own C/N0 estimate, which a second
+replica can move. With it removed, the metrics of a clean channel depend on the spacings
+and the front end's filtering alone, and a fade does not move them. SH_b is chosen so that
+the strongest expected tap stays below 2^15.
+
+Measurement record and status
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``stat_rd_chan`` returns ``stat_mon`` (96 bits, words 12 to 14 of the measurement record)
+in the next cycle, beside ``stat_cn0`` and ``stat_lock``.
+
+=====  ========  ==================================================================
+word   bits      field of ``stat_mon``
+=====  ========  ==================================================================
+12     15:0      WA, latest
+12     31:16     ELA, latest
+13     15:0      RATIO, latest
+13     31:16     WRATIO, latest
+14     0         MON_VALID, a window's metrics were formed since the last start
+14     1         BASE_VALID
+14     2         DISTORT
+14     15:8      deviation count
+14     31:16     window count since the last start, saturating at 65535
+=====  ========  ==================================================================
+
+``mon_irq`` is a register, asserted while any channel has both its MON_DISTORT bit and
+its MON_DISTORT_EN bit set, one cycle behind them.
+
 Registers
 ~~~~~~~~~
 
@@ -237,10 +422,49 @@ offset   name             access  reset       fields
                                               reads 0
 0x08C    STALE            RO      0           dumps discarded as stale
 0x090    LOSSES           RO      0           losses of lock
+0x0A0    MON_CTRL         RW      0x00046280  [0] EN, [7:4] W, 4 to 10, [11:8] B, 0 to 8,
+                                              [15:12] SMOOTH, [23:16] N, 1 to 255 (other
+                                              values of W, B and N refused)
+0x0A4    MON_SHIFT        RW      0x00000404  [4:0] SH_0, [12:8] SH_1, 0 to 16 (others
+                                              refused)
+0x0A8    MON_NOISE0       RW      0           [31:0] noise power per tap, band 0, unsigned
+0x0AC    MON_NOISE1       RW      0           as MON_NOISE0, band 1
+0x0B0    MON_TOL0         RW      0x03330333  [15:0] TOL of WA, [31:16] TOL of ELA,
+                                              unsigned, 2^-14
+0x0B4    MON_TOL1         RW      0x03330333  [15:0] TOL of RATIO, [31:16] TOL of WRATIO
+0x0B8    MON_LIM0_0       RW      0x7FFF7FFF  band 0 limits on \|m\| of WA [15:0] and ELA
+                                              [31:16], unsigned, 2^-14
+0x0BC    MON_LIM1_0       RW      0x7FFF7FFF  band 0 limits of RATIO [15:0], WRATIO [31:16]
+0x0C0    MON_LIM0_1       RW      0x7FFF7FFF  as MON_LIM0_0, band 1
+0x0C4    MON_LIM1_1       RW      0x7FFF7FFF  as MON_LIM1_0, band 1
+0x0C8    MON_SEL          RW      0           [5:0] channel for the read-back below
+0x0CC    MON_METRIC0      RO      0           [15:0] WA, [31:16] ELA, latest, of MON_SEL
+0x0D0    MON_METRIC1      RO      0           [15:0] RATIO, [31:16] WRATIO, latest
+0x0D4    MON_BASE0        RO      0           [15:0] sra(base, 8) of WA, [31:16] of ELA
+0x0D8    MON_BASE1        RO      0           as MON_BASE0, RATIO and WRATIO
+0x0DC    MON_STATE        RO      0           word 14 of ``stat_mon`` for MON_SEL
+0x0E0    MON_DISTORT_LO   W1C     0           DISTORT of channels 31 to 0
+0x0E4    MON_DISTORT_HI   W1C     0           DISTORT of channels 63 to 32
+0x0E8    MON_DISTORT_EN   RW      0           interrupt enable of channels 31 to 0
+         _LO
+0x0EC    MON_DISTORT_EN   RW      0           interrupt enable of channels 63 to 32
+         _HI
+0x0F0    MON_STALE        RO      0           queue entries dropped as stale
+0x0F4    MON_OVERRUN      RO      0           windows dropped while their channel's entry
+                                              waited
+0x0F8    MON_WINDOWS      RO      0           entries whose metrics were formed
 =======  ===============  ======  ==========  ==============================================
 
 The counters are 32 bits and wrap. A slip event in the cycle of a SLIP_CLEAR write to the
 same channel leaves the flag set.
+
+MON_DISTORT_LO and MON_DISTORT_HI are one 64-bit value: reading the low word latches the
+high word for the next read of MON_DISTORT_HI. A write of ones clears the named bits.
+Bits of channels at or above the channel count read zero and ignore writes. In the
+one-band build MON_NOISE1, MON_LIM0_1 and MON_LIM1_1 answer an error, and SH_1 reads
+zero. The monitor's registers, like the loop coefficients, should be changed only while
+no channel tracks, with two exceptions: EN can be changed at any time, and the read-back,
+status and enable registers are meant for use while channels track.
 
 Events
 ~~~~~~
