@@ -306,7 +306,9 @@ restores the channel, after applying any command, and drops it if its generation
 longer the channel's.
 
 A stop request (``upd_stop``) is applied at that restore like a stop command, after a
-reconfigure or stop command of the same block. A stop that finds a start pending for a later
+reconfigure or stop command of the same block. A reconfigure so followed by a stop request
+is applied and sends its ``recfg_valid``, although the block is not served. The stop's
+``chan_stop_valid`` follows it. A stop that finds a start pending for a later
 block leaves the channel scheduled for that start, and any other pending command is then
 cleared as missed. An NCO update with tag t is applied at the
 first code epoch with count K for which (K - 1 - t) mod 2^16 is below 2^15. It is on time
