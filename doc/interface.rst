@@ -43,7 +43,7 @@ fe_i, fe_q       in     4 NB          fe_clk[b]     two's complement sample code
 fe_gain          out    6 NB          fe_clk[b]     gain word to the front end, reset 32
 time_mark        in     1             async         time mark, rising edge counts
 epoch_pulse      out    1             core          one cycle at each measurement epoch
-irq              out    1             core          level, OR of enabled sticky status bits
+irq              out    1             core          level, OR of the enabled status and level bits
 s_axil_*         --     32-bit data   core          AXI4-Lite slave, 16-bit byte address
 m_axi_*          --     128-bit data  core          AXI4 master, 32-bit address, 4-bit ID
 ===============  =====  ============  ============  ===========================================
@@ -142,8 +142,8 @@ offset   name            access  reset     description
 0x00C    STATUS          RO      0         [0] SOFT_RST_BUSY
 0x010    IRQ_STATUS      W1C     0         sticky status bits, see Interrupts
 0x014    IRQ_ENABLE      RW      0         one enable per status bit
-0x018    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
-0x01C    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
+0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
+0x028    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
 0x040    ring 0          --      --        result ring registers, see Rings
 0x060    ring 1          --      --        dump ring registers
 0x080    ring 2          --      --        measurement ring registers

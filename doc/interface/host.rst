@@ -60,6 +60,8 @@ offset   name            access  reset     description
                                            a read latches bits [63:32]
 0x01C    CYCLES_HI       RO      0         bits [63:32] latched by the last CYCLES_LO read
 0x020    RB_TIMEOUTS     RC      0         register bus time-outs, held at 2^32 - 1
+0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
+0x028    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
 =======  ==============  ======  ========  ===================================================
 
 The ring registers behave as follows.

@@ -460,9 +460,10 @@ same channel leaves the flag set.
 
 MON_DISTORT_LO and MON_DISTORT_HI are one 64-bit value: reading the low word latches the
 high word for the next read of MON_DISTORT_HI. A write of ones clears the named bits.
-Bits of channels at or above the channel count read zero and ignore writes. In the
-one-band build MON_NOISE1, MON_LIM0_1 and MON_LIM1_1 answer an error, and SH_1 reads
-zero. The monitor's registers, like the loop coefficients, should be changed only while
+Bits of channels at or above the channel count, in MON_DISTORT_LO, MON_DISTORT_HI,
+MON_DISTORT_EN_LO and MON_DISTORT_EN_HI alike, read zero and ignore writes. In the one-band
+build MON_NOISE1, MON_LIM0_1 and MON_LIM1_1 answer an error, and SH_1 reads zero. A write
+of SH_1 above 16 is still refused there, as in the two-band build. The monitor's registers, like the loop coefficients, should be changed only while
 no channel tracks, with two exceptions: EN can be changed at any time, and the read-back,
 status and enable registers are meant for use while channels track.
 
