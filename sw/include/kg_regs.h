@@ -22,6 +22,9 @@
 #define KG_STATUS_SOFT_RST_BUSY (1u << 0)
 #define KG_IRQ_STATUS 0x010u
 #define KG_IRQ_ENABLE 0x014u
+#define KG_IRQ_LEVEL 0x024u
+#define KG_IRQ_LEVEL_EN 0x028u
+#define KG_IRQ_LEVEL_DISTORT (1u << 0)
 
 /* rings: 0 results, 1 dumps, 2 measurements */
 #define KG_RING_RESULT 0u
@@ -317,6 +320,52 @@
 #define KG_LOCK_TRACKING (1u << 5)
 #define KG_LOCK_LOST (1u << 6)
 #define KG_LOCK_CN0_VALID (1u << 7)
+
+/* correlation-shape monitor */
+#define KG_TRK_MON_CTRL 0x0A0u
+#define KG_TRK_MON_CTRL_EN (1u << 0)
+#define KG_TRK_MON_CTRL_W(w) (((w) & 0xFu) << 4)
+#define KG_TRK_MON_CTRL_B(b) (((b) & 0xFu) << 8)
+#define KG_TRK_MON_CTRL_SMOOTH(s) (((s) & 0xFu) << 12)
+#define KG_TRK_MON_CTRL_N(n) (((n) & 0xFFu) << 16)
+#define KG_TRK_MON_CTRL_RESET 0x00046280u
+#define KG_TRK_MON_SHIFT 0x0A4u
+#define KG_TRK_MON_SHIFT_SH(b, sh) (((sh) & 0x1Fu) << (8u * (b)))
+#define KG_TRK_MON_SHIFT_RESET 0x00000404u
+#define KG_TRK_MON_NOISE(b) (0x0A8u + 4u * (b))
+#define KG_TRK_MON_TOL0 0x0B0u
+#define KG_TRK_MON_TOL1 0x0B4u
+#define KG_TRK_MON_TOL_RESET 0x03330333u
+#define KG_TRK_MON_LIM0(b) (0x0B8u + 8u * (b))
+#define KG_TRK_MON_LIM1(b) (0x0BCu + 8u * (b))
+#define KG_TRK_MON_LIM_RESET 0x7FFF7FFFu
+#define KG_TRK_MON_PAIR(lo, hi) (((lo) & 0xFFFFu) | (((hi) & 0xFFFFu) << 16))
+#define KG_TRK_MON_SEL 0x0C8u
+#define KG_TRK_MON_METRIC0 0x0CCu
+#define KG_TRK_MON_METRIC1 0x0D0u
+#define KG_TRK_MON_BASE0 0x0D4u
+#define KG_TRK_MON_BASE1 0x0D8u
+#define KG_TRK_MON_STATE 0x0DCu
+#define KG_TRK_MON_DISTORT_LO 0x0E0u
+#define KG_TRK_MON_DISTORT_HI 0x0E4u
+#define KG_TRK_MON_DISTORT_EN_LO 0x0E8u
+#define KG_TRK_MON_DISTORT_EN_HI 0x0ECu
+#define KG_TRK_MON_STALE 0x0F0u
+#define KG_TRK_MON_OVERRUN 0x0F4u
+#define KG_TRK_MON_WINDOWS 0x0F8u
+
+/* monitor state, MON_STATE and measurement record word 14 */
+#define KG_MON_VALID (1u << 0)
+#define KG_MON_BASE_VALID (1u << 1)
+#define KG_MON_DISTORT (1u << 2)
+#define KG_MON_DEVIATIONS(s) (((s) >> 8) & 0xFFu)
+#define KG_MON_WINDOW_COUNT(s) (((s) >> 16) & 0xFFFFu)
+/* MON_METRIC, MON_BASE and record words 12 and 13 hold two signed 16-bit halves */
+#define KG_MON_LO(w) ((w) & 0xFFFFu)
+#define KG_MON_HI(w) (((w) >> 16) & 0xFFFFu)
+#define KG_MEAS_WORD_MON_ASYM 12u
+#define KG_MEAS_WORD_MON_RATIO 13u
+#define KG_MEAS_WORD_MON_STATE 14u
 
 /* measurement registers */
 #define KG_MEAS_CTRL 0x000u
