@@ -72,3 +72,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kg_top.v" -match "*'rb_addr'[15:12]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kg_top.v" -match "*'timeline_break'*"
 // canceller: the magnitude logarithm keeps only the four bits below the leading one
 lint_off -rule UNUSEDSIGNAL -file "*ic/kg_ic_notch.v" -match "*'wide'*"
+// tracking: the unit reads its band count from the build header and leaves the other sizes
+lint_off -rule UNUSEDPARAM -file "*include/*/kg_build.vh" -match "*"

@@ -1,4 +1,6 @@
-module kg_trk_checker (
+module kg_trk_checker #(
+    parameter integer NCH = 64
+) (
     input wire clk,
     input wire rst_n,
     input wire [3:0] ph,
@@ -14,7 +16,29 @@ module kg_trk_checker (
     input wire rot_valid,
     input wire cordic_out_valid,
     input wire [15:0] disc_at,
-    input wire [15:0] loop_at
+    input wire [15:0] loop_at,
+    input wire [511:0] dump_rec,
+    input wire [5:0] upd_chan,
+    input wire mon_upd_slot,
+    input wire [5:0] mon_upd_chan,
+    input wire mon_win_wr,
+    input wire mon_window_end,
+    input wire mon_overrun,
+    input wire mon_entry_valid,
+    input wire [5:0] mon_entry_chan,
+    input wire [NCH-1:0] mon_queued,
+    input wire mon_take,
+    input wire [5:0] mon_head_chan,
+    input wire mon_head_valid,
+    input wire mon_fetch,
+    input wire [6:0] mon_ram_count,
+    input wire mon_ram_wr,
+    input wire [6:0] mon_gap,
+    input wire mon_outcome,
+    input wire mon_serve_busy,
+    input wire div_start,
+    input wire div_busy,
+    input wire div_done
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -51,9 +75,117 @@ module kg_trk_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) disc_at == (16'd1 << ph));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) loop_at == (16'd1 << ph));
 
+  // monitor: histories of the events that the timing rules start from, newest in bit 0
+  wire dump_take = dump_valid && dump_ready;
+  logic [111:0] take_hist_q;
+  logic [5:0] take_chan_hist_q[97];
+  logic [14:0] end_hist_q;
+  logic [94:0] mon_take_hist_q;
+  logic [15:0] div_start_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_hist_q      <= '0;
+      end_hist_q       <= '0;
+      mon_take_hist_q  <= '0;
+      div_start_hist_q <= '0;
+    end else begin
+      take_hist_q      <= {take_hist_q[110:0], dump_take};
+      end_hist_q       <= {end_hist_q[13:0], mon_window_end && !mon_overrun};
+      mon_take_hist_q  <= {mon_take_hist_q[93:0], mon_take};
+      div_start_hist_q <= {div_start_hist_q[14:0], div_start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take_chan_hist_q[0] <= dump_rec[13:8];
+    for (int i = 1; i < 97; i++) take_chan_hist_q[i] <= take_chan_hist_q[i-1];
+  end
+
+  // a dump's monitor update 97 cycles after its take, in the cycle of its nco update
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_upd_slot |-> upd_valid && (upd_chan == mon_upd_chan));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_upd_slot |-> take_hist_q[96] && (take_chan_hist_q[96] == mon_upd_chan));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_win_wr |-> mon_upd_slot);
+
+  // a window end reaches the queue 112 cycles after its last dump was taken, unless dropped
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_window_end && !mon_overrun |-> ##15 mon_entry_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_entry_valid |-> end_hist_q[14] && take_hist_q[111]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_overrun |-> mon_window_end);
+
+  // queue: one entry per channel, no overflow
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_entry_valid |-> !mon_queued[mon_entry_chan[$clog2(
+      NCH
+  )-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_ram_wr |-> (32'(mon_ram_count) < NCH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $countones(
+      mon_queued
+  ) == mon_ram_count + mon_head_valid + mon_fetch);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> mon_queued[mon_head_chan[$clog2(
+      NCH
+  )-1:0]]);
+
+  // queue: entries leave in the order they came
+  logic [5:0] order_q[NCH];
+  logic [$clog2(NCH)-1:0] order_wr_q;
+  logic [$clog2(NCH)-1:0] order_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (mon_entry_valid) begin
+        order_q[order_wr_q] <= mon_entry_chan;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (mon_take) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> (mon_head_chan == order_q[order_rd_q]));
+
+  // queue: a take at most every 96 cycles, and at once when the queue is idle
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |=> !mon_take [* 95]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_entry_valid && !mon_head_valid && !mon_fetch && (mon_ram_count == 0) && (mon_gap <= 1)
+      |=> mon_take);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_head_valid && (mon_gap == 0) |-> mon_take);
+
+  // an entry's outcome 95 cycles after its take
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> ##95 mon_outcome);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_outcome |-> mon_take_hist_q[94]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> !mon_serve_busy);
+
+  // divider: started only when idle, one result 16 cycles after each start
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) div_start |-> !div_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) div_start |-> ##16 div_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      div_done |-> div_start_hist_q[15]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      div_start |-> mon_serve_busy);
+
 endmodule
 
-bind kg_trk_top kg_trk_checker u_trk_checker (
+bind kg_trk_top kg_trk_checker #(
+    .NCH(NCH)
+) u_trk_checker (
     .clk(clk),
     .rst_n(rst_n),
     .ph(ph),
@@ -69,5 +201,27 @@ bind kg_trk_top kg_trk_checker u_trk_checker (
     .rot_valid(rot_valid),
     .cordic_out_valid(cordic_out_valid),
     .disc_at(u_disc.at),
-    .loop_at(u_loop.at)
+    .loop_at(u_loop.at),
+    .dump_rec(dump_rec),
+    .upd_chan(upd_chan),
+    .mon_upd_slot(u_mon.upd_slot),
+    .mon_upd_chan(u_mon.upd_chan),
+    .mon_win_wr(mon_win_wr),
+    .mon_window_end(mon_window_end),
+    .mon_overrun(u_mon.overrun),
+    .mon_entry_valid(mon_entry_valid),
+    .mon_entry_chan(mon_entry[TRK_MON_EN_CHAN+:6]),
+    .mon_queued(mon_queued),
+    .mon_take(mon_take),
+    .mon_head_chan(mon_head[TRK_MON_EN_CHAN+:6]),
+    .mon_head_valid(u_mon_queue.head_valid),
+    .mon_fetch(u_mon_queue.fetch_q),
+    .mon_ram_count(7'(u_mon_queue.ram_count)),
+    .mon_ram_wr(u_mon_queue.ram_wr),
+    .mon_gap(u_mon_queue.gap),
+    .mon_outcome(mon_outcome),
+    .mon_serve_busy(u_mon_base.serve_busy),
+    .div_start(u_mon_base.div_start),
+    .div_busy(u_mon_base.div_busy),
+    .div_done(u_mon_base.div_done)
 );

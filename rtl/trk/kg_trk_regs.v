@@ -1,4 +1,7 @@
-module kg_trk_regs (
+module kg_trk_regs #(
+    parameter integer NB  = 2,
+    parameter integer NCH = 64
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        rb_req,
@@ -39,7 +42,31 @@ module kg_trk_regs (
     output wire [20:0] coef_kd2,
     output reg  [ 5:0] chan_sel,
     output reg         slip_clear,
-    output reg  [ 5:0] slip_clear_chan
+    output reg  [ 5:0] slip_clear_chan,
+    input  wire [31:0] mon_view_metric0,
+    input  wire [31:0] mon_view_metric1,
+    input  wire [31:0] mon_view_base0,
+    input  wire [31:0] mon_view_base1,
+    input  wire [31:0] mon_view_state,
+    input  wire [63:0] mon_view_distort,
+    input  wire        mon_stale_event,
+    input  wire        mon_overrun_event,
+    input  wire        mon_windows_event,
+    output reg         mon_en,
+    output reg  [ 3:0] mon_w,
+    output reg  [ 3:0] mon_b,
+    output reg  [ 3:0] mon_smooth,
+    output reg  [ 7:0] mon_n,
+    output reg  [ 4:0] mon_shift0,
+    output wire [ 4:0] mon_shift1,
+    output reg  [31:0] mon_noise0,
+    output wire [31:0] mon_noise1,
+    output wire [63:0] mon_tol,
+    output wire [63:0] mon_lim0,
+    output wire [63:0] mon_lim1,
+    output reg  [ 5:0] mon_sel,
+    output wire [63:0] mon_distort_en,
+    output wire [63:0] mon_distort_clear
 );
 
   localparam [11:0] A_CTRL = 12'h000;
@@ -61,6 +88,34 @@ module kg_trk_regs (
   localparam [11:0] A_SLIP_CLEAR = 12'h088;
   localparam [11:0] A_STALE = 12'h08C;
   localparam [11:0] A_LOSSES = 12'h090;
+  localparam [11:0] A_MON_CTRL = 12'h0A0;
+  localparam [11:0] A_MON_SHIFT = 12'h0A4;
+  localparam [11:0] A_MON_NOISE0 = 12'h0A8;
+  localparam [11:0] A_MON_NOISE1 = 12'h0AC;
+  localparam [11:0] A_MON_TOL0 = 12'h0B0;
+  localparam [11:0] A_MON_TOL1 = 12'h0B4;
+  localparam [11:0] A_MON_LIM0_0 = 12'h0B8;
+  localparam [11:0] A_MON_LIM1_0 = 12'h0BC;
+  localparam [11:0] A_MON_LIM0_1 = 12'h0C0;
+  localparam [11:0] A_MON_LIM1_1 = 12'h0C4;
+  localparam [11:0] A_MON_SEL = 12'h0C8;
+  localparam [11:0] A_MON_METRIC0 = 12'h0CC;
+  localparam [11:0] A_MON_METRIC1 = 12'h0D0;
+  localparam [11:0] A_MON_BASE0 = 12'h0D4;
+  localparam [11:0] A_MON_BASE1 = 12'h0D8;
+  localparam [11:0] A_MON_STATE = 12'h0DC;
+  localparam [11:0] A_MON_DISTORT_LO = 12'h0E0;
+  localparam [11:0] A_MON_DISTORT_HI = 12'h0E4;
+  localparam [11:0] A_MON_DISTORT_EN_LO = 12'h0E8;
+  localparam [11:0] A_MON_DISTORT_EN_HI = 12'h0EC;
+  localparam [11:0] A_MON_STALE = 12'h0F0;
+  localparam [11:0] A_MON_OVERRUN = 12'h0F4;
+  localparam [11:0] A_MON_WINDOWS = 12'h0F8;
+
+  localparam [31:0] MON_TOL_RESET = 32'h0333_0333;
+  localparam [31:0] MON_LIM_RESET = 32'h7FFF_7FFF;
+  localparam [63:0] CHAN_MASK = (NCH >= 64) ? {64{1'b1}} : ((64'd1 << NCH) - 64'd1);
+  localparam TWO_BANDS = (NB > 1);
 
   localparam [31:0] REACQ_WORD0_MASK = 32'h00C0_04C0;
   localparam [31:0] REACQ_WORD1_MASK = 32'hFF00_FFFF;
@@ -99,11 +154,41 @@ module kg_trk_regs (
     end
   end
   wire log2_ok = (wdata_q[3:0] >= 4'd2) && (wdata_q[3:0] <= 4'd10);
+  wire mon_ctrl_ok = (wdata_q[7:4] >= 4'd4) && (wdata_q[7:4] <= 4'd10) &&
+      (wdata_q[11:8] <= 4'd8) && (wdata_q[23:16] != 8'd0);
+  wire mon_shift_ok = (wdata_q[4:0] <= 5'd16) && (wdata_q[12:8] <= 5'd16);
+
+  // monitor registers kept in arrays, and their outputs
+  reg [31:0] mon_tol_q[0:1];
+  reg [31:0] mon_lim_q[0:3];
+  reg [31:0] mon_noise1_q;
+  reg [4:0] mon_shift1_q;
+  reg [63:0] distort_en_q;
+  reg [31:0] distort_high_latch;
+  reg [31:0] mon_stale_count;
+  reg [31:0] mon_overrun_count;
+  reg [31:0] mon_windows_count;
+  wire [63:0] distort_view = mon_view_distort & CHAN_MASK;
+
+  assign mon_noise1 = TWO_BANDS ? mon_noise1_q : 32'd0;
+  assign mon_shift1 = TWO_BANDS ? mon_shift1_q : 5'd0;
+  assign mon_tol = {mon_tol_q[1], mon_tol_q[0]};
+  assign mon_lim0 = {mon_lim_q[1], mon_lim_q[0]};
+  assign mon_lim1 = TWO_BANDS ? {mon_lim_q[3], mon_lim_q[2]} : 64'd0;
+  assign mon_distort_en = distort_en_q;
+
   wire windows_ok = (wdata_q[15:8] != 8'd0);
 
   reg read_ok;
   reg write_ok;
   reg [31:0] read_value;
+  wire accept_write = req_q && write_q && write_ok && strobe_ok_q;
+
+  // a write of ones clears DISTORT bits in the cycle the write is accepted
+  wire distort_write = accept_write &&
+      ((addr_q == A_MON_DISTORT_LO) || (addr_q == A_MON_DISTORT_HI));
+  assign mon_distort_clear = distort_write ?
+      (((addr_q == A_MON_DISTORT_HI) ? {wdata_q, 32'd0} : {32'd0, wdata_q}) & CHAN_MASK) : 64'd0;
 
   always @(*) begin
     read_ok = 1'b1;
@@ -139,6 +224,71 @@ module kg_trk_regs (
         read_value = loss_count;
         write_ok   = 1'b0;
       end
+      A_MON_CTRL: begin
+        read_value = {8'd0, mon_n, mon_smooth, mon_b, mon_w, 3'd0, mon_en};
+        write_ok   = mon_ctrl_ok;
+      end
+      A_MON_SHIFT: begin
+        read_value = {19'd0, mon_shift1, 3'd0, mon_shift0};
+        write_ok   = mon_shift_ok;
+      end
+      A_MON_NOISE0: read_value = mon_noise0;
+      A_MON_NOISE1: begin
+        read_value = mon_noise1;
+        read_ok    = TWO_BANDS;
+        write_ok   = TWO_BANDS;
+      end
+      A_MON_TOL0: read_value = mon_tol_q[0];
+      A_MON_TOL1: read_value = mon_tol_q[1];
+      A_MON_LIM0_0: read_value = mon_lim_q[0];
+      A_MON_LIM1_0: read_value = mon_lim_q[1];
+      A_MON_LIM0_1: begin
+        read_value = mon_lim_q[2];
+        read_ok    = TWO_BANDS;
+        write_ok   = TWO_BANDS;
+      end
+      A_MON_LIM1_1: begin
+        read_value = mon_lim_q[3];
+        read_ok    = TWO_BANDS;
+        write_ok   = TWO_BANDS;
+      end
+      A_MON_SEL: read_value = {26'd0, mon_sel};
+      A_MON_METRIC0: begin
+        read_value = mon_view_metric0;
+        write_ok   = 1'b0;
+      end
+      A_MON_METRIC1: begin
+        read_value = mon_view_metric1;
+        write_ok   = 1'b0;
+      end
+      A_MON_BASE0: begin
+        read_value = mon_view_base0;
+        write_ok   = 1'b0;
+      end
+      A_MON_BASE1: begin
+        read_value = mon_view_base1;
+        write_ok   = 1'b0;
+      end
+      A_MON_STATE: begin
+        read_value = mon_view_state;
+        write_ok   = 1'b0;
+      end
+      A_MON_DISTORT_LO: read_value = distort_view[31:0];
+      A_MON_DISTORT_HI: read_value = distort_high_latch;
+      A_MON_DISTORT_EN_LO: read_value = distort_en_q[31:0];
+      A_MON_DISTORT_EN_HI: read_value = distort_en_q[63:32];
+      A_MON_STALE: begin
+        read_value = mon_stale_count;
+        write_ok   = 1'b0;
+      end
+      A_MON_OVERRUN: begin
+        read_value = mon_overrun_count;
+        write_ok   = 1'b0;
+      end
+      A_MON_WINDOWS: begin
+        read_value = mon_windows_count;
+        write_ok   = 1'b0;
+      end
       default: begin
         if (is_coef) begin
           read_value = {11'd0, coef_read};
@@ -150,7 +300,6 @@ module kg_trk_regs (
     endcase
   end
 
-  wire accept_write = req_q && write_q && write_ok && strobe_ok_q;
 
   // request held one cycle, answered in the next
   always @(posedge clk or negedge rst_n) begin
@@ -263,6 +412,84 @@ module kg_trk_regs (
             end
           end
         endcase
+      end
+    end
+  end
+
+  // monitor registers
+  integer m;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_en       <= 1'b0;
+      mon_w        <= 4'd8;
+      mon_b        <= 4'd2;
+      mon_smooth   <= 4'd6;
+      mon_n        <= 8'd4;
+      mon_shift0   <= 5'd4;
+      mon_shift1_q <= 5'd4;
+      mon_noise0   <= 32'd0;
+      mon_noise1_q <= 32'd0;
+      mon_sel      <= 6'd0;
+      distort_en_q <= 64'd0;
+      for (m = 0; m < 2; m = m + 1) begin
+        mon_tol_q[m] <= MON_TOL_RESET;
+      end
+      for (m = 0; m < 4; m = m + 1) begin
+        mon_lim_q[m] <= MON_LIM_RESET;
+      end
+    end else if (accept_write) begin
+      case (addr_q)
+        A_MON_CTRL: begin
+          mon_en     <= wdata_q[0];
+          mon_w      <= wdata_q[7:4];
+          mon_b      <= wdata_q[11:8];
+          mon_smooth <= wdata_q[15:12];
+          mon_n      <= wdata_q[23:16];
+        end
+        A_MON_SHIFT: begin
+          mon_shift0   <= wdata_q[4:0];
+          mon_shift1_q <= wdata_q[12:8];
+        end
+        A_MON_NOISE0: mon_noise0 <= wdata_q;
+        A_MON_NOISE1: mon_noise1_q <= wdata_q;
+        A_MON_TOL0: mon_tol_q[0] <= wdata_q;
+        A_MON_TOL1: mon_tol_q[1] <= wdata_q;
+        A_MON_LIM0_0: mon_lim_q[0] <= wdata_q;
+        A_MON_LIM1_0: mon_lim_q[1] <= wdata_q;
+        A_MON_LIM0_1: mon_lim_q[2] <= wdata_q;
+        A_MON_LIM1_1: mon_lim_q[3] <= wdata_q;
+        A_MON_SEL: mon_sel <= wdata_q[5:0];
+        A_MON_DISTORT_EN_LO: distort_en_q <= {distort_en_q[63:32], wdata_q} & CHAN_MASK;
+        A_MON_DISTORT_EN_HI: distort_en_q <= {wdata_q, distort_en_q[31:0]} & CHAN_MASK;
+        default: ;
+      endcase
+    end
+  end
+
+  // a read of the low DISTORT word keeps the high word for MON_DISTORT_HI
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      distort_high_latch <= 32'd0;
+    end else if (req_q && !write_q && (addr_q == A_MON_DISTORT_LO)) begin
+      distort_high_latch <= distort_view[63:32];
+    end
+  end
+
+  // monitor counters; each event arrives a cycle after it takes effect
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_stale_count   <= 32'd0;
+      mon_overrun_count <= 32'd0;
+      mon_windows_count <= 32'd0;
+    end else begin
+      if (mon_stale_event) begin
+        mon_stale_count <= mon_stale_count + 32'd1;
+      end
+      if (mon_overrun_event) begin
+        mon_overrun_count <= mon_overrun_count + 32'd1;
+      end
+      if (mon_windows_event) begin
+        mon_windows_count <= mon_windows_count + 32'd1;
       end
     end
   end

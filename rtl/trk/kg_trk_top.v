@@ -31,13 +31,20 @@ module kg_trk_top (
     stat_rd_chan,
     stat_cn0,
     stat_lock,
+    recfg_valid,
+    recfg_chan,
+    recfg_spacing,
+    stat_mon,
+    mon_irq,
     evt
 );
 
   `include "kg_defs.vh"
+  `include "kg_build.vh"
   `include "kg_trk_defs.vh"
 
   parameter integer NCH = 64;
+  parameter integer NB = KG_NB;
 
   localparam integer DW = TRK_CORDIC_DW;
   localparam integer CW = (NCH > 1) ? $clog2(NCH) : 1;
@@ -75,6 +82,11 @@ module kg_trk_top (
   input wire [KG_CH_W-1:0] stat_rd_chan;
   output wire [KG_CN0_W-1:0] stat_cn0;
   output wire [KG_LOCK_W-1:0] stat_lock;
+  input wire recfg_valid;
+  input wire [KG_CH_W-1:0] recfg_chan;
+  input wire [KG_SPACING_W-1:0] recfg_spacing;
+  output wire [KG_MON_STAT_W-1:0] stat_mon;
+  output wire mon_irq;
   output reg [KG_TRK_EVT_W-1:0] evt;
 
   // frame counter
@@ -118,8 +130,35 @@ module kg_trk_top (
   wire [15:0] status_cn0;
   wire [7:0] status_lock;
   wire stale_event;
+  wire mon_en;
+  wire [3:0] mon_w;
+  wire [3:0] mon_b;
+  wire [3:0] mon_smooth;
+  wire [7:0] mon_n;
+  wire [4:0] mon_shift0;
+  wire [4:0] mon_shift1;
+  wire [31:0] mon_noise0;
+  wire [31:0] mon_noise1;
+  wire [63:0] mon_tol;
+  wire [63:0] mon_lim0;
+  wire [63:0] mon_lim1;
+  wire [5:0] mon_sel;
+  wire [63:0] mon_distort_en;
+  wire [63:0] mon_distort_clear;
+  wire [31:0] mon_view_metric0;
+  wire [31:0] mon_view_metric1;
+  wire [31:0] mon_view_base0;
+  wire [31:0] mon_view_base1;
+  wire [31:0] mon_view_state;
+  wire [63:0] mon_view_distort;
+  wire mon_stale_event;
+  wire mon_overrun_event;
+  wire mon_windows_event;
 
-  kg_trk_regs u_regs (
+  kg_trk_regs #(
+      .NB (NB),
+      .NCH(NCH)
+  ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
       .rb_req(rb_req),
@@ -160,7 +199,31 @@ module kg_trk_top (
       .coef_kd2(coef_kd2),
       .chan_sel(chan_sel),
       .slip_clear(slip_clear),
-      .slip_clear_chan(slip_clear_chan)
+      .slip_clear_chan(slip_clear_chan),
+      .mon_view_metric0(mon_view_metric0),
+      .mon_view_metric1(mon_view_metric1),
+      .mon_view_base0(mon_view_base0),
+      .mon_view_base1(mon_view_base1),
+      .mon_view_state(mon_view_state),
+      .mon_view_distort(mon_view_distort),
+      .mon_stale_event(mon_stale_event),
+      .mon_overrun_event(mon_overrun_event),
+      .mon_windows_event(mon_windows_event),
+      .mon_en(mon_en),
+      .mon_w(mon_w),
+      .mon_b(mon_b),
+      .mon_smooth(mon_smooth),
+      .mon_n(mon_n),
+      .mon_shift0(mon_shift0),
+      .mon_shift1(mon_shift1),
+      .mon_noise0(mon_noise0),
+      .mon_noise1(mon_noise1),
+      .mon_tol(mon_tol),
+      .mon_lim0(mon_lim0),
+      .mon_lim1(mon_lim1),
+      .mon_sel(mon_sel),
+      .mon_distort_en(mon_distort_en),
+      .mon_distort_clear(mon_distort_clear)
   );
 
   // channel flags and status
@@ -575,6 +638,121 @@ module kg_trk_top (
       .status_lock(status_lock)
   );
 
+  // shape monitor: window sums at the write-back, queue, metrics and flags
+  wire [NCH-1:0] mon_queued;
+  wire [NCH*TRK_MON_CFGCNT_W-1:0] mon_cfg_count;
+  wire mon_recfg_change;
+  wire mon_win_wr;
+  wire [KG_CH_W-1:0] mon_win_wr_chan;
+  wire mon_window_end;
+  wire mon_skip_used;
+  wire mon_entry_valid;
+  wire [TRK_MON_ENTRY_W-1:0] mon_entry;
+  wire mon_take;
+  wire [TRK_MON_ENTRY_W-1:0] mon_head;
+  wire mon_outcome;
+  wire mon_outcome_ok;
+  wire mon_weak;
+  wire mon_base_set;
+  wire mon_distort_set;
+
+  kg_trk_mon #(
+      .NCH(NCH),
+      .NB (NB)
+  ) u_mon (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ph(ph),
+      .dump_take(dump_valid && dump_ready),
+      .dump_rec(dump_rec),
+      .wb_ok(wb_ok),
+      .chan_f(chan_f),
+      .gen_f(gen_f),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
+      .start_cfg(start_cfg),
+      .chan_stop_valid(chan_stop_valid),
+      .chan_stop_chan(chan_stop_chan),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
+      .mon_en(mon_en),
+      .mon_w(mon_w),
+      .mon_shift0(mon_shift0),
+      .mon_shift1(mon_shift1),
+      .mon_noise0(mon_noise0),
+      .mon_noise1(mon_noise1),
+      .queued(mon_queued),
+      .cfg_count(mon_cfg_count),
+      .recfg_change(mon_recfg_change),
+      .win_wr(mon_win_wr),
+      .win_wr_chan(mon_win_wr_chan),
+      .window_end(mon_window_end),
+      .skip_used(mon_skip_used),
+      .entry_valid(mon_entry_valid),
+      .entry_data(mon_entry),
+      .overrun_event(mon_overrun_event)
+  );
+
+  kg_trk_mon_queue #(
+      .NCH(NCH)
+  ) u_mon_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(mon_entry_valid),
+      .wr_entry(mon_entry),
+      .take(mon_take),
+      .head(mon_head),
+      .queued(mon_queued)
+  );
+
+  kg_trk_mon_base #(
+      .NCH(NCH)
+  ) u_mon_base (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(mon_take),
+      .entry(mon_head),
+      .tracking(tracking),
+      .upd_valid(upd_valid),
+      .upd_stop(upd_stop),
+      .upd_chan(upd_chan),
+      .chan_gen(chan_gen),
+      .cfg_count(mon_cfg_count),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
+      .chan_stop_valid(chan_stop_valid),
+      .chan_stop_chan(chan_stop_chan),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_change(mon_recfg_change),
+      .mon_b(mon_b),
+      .mon_smooth(mon_smooth),
+      .mon_n(mon_n),
+      .mon_tol(mon_tol),
+      .mon_lim0(mon_lim0),
+      .mon_lim1(mon_lim1),
+      .mon_sel(mon_sel),
+      .distort_en(mon_distort_en),
+      .distort_clear(mon_distort_clear),
+      .stat_rd_chan(stat_rd_chan),
+      .stat_mon(stat_mon),
+      .mon_irq(mon_irq),
+      .view_metric0(mon_view_metric0),
+      .view_metric1(mon_view_metric1),
+      .view_base0(mon_view_base0),
+      .view_base1(mon_view_base1),
+      .view_state(mon_view_state),
+      .view_distort(mon_view_distort),
+      .outcome(mon_outcome),
+      .outcome_ok(mon_outcome_ok),
+      .weak_window(mon_weak),
+      .base_set(mon_base_set),
+      .distort_set(mon_distort_set),
+      .stale_event(mon_stale_event),
+      .windows_event(mon_windows_event)
+  );
+
   // nco update and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,5 +780,18 @@ module kg_trk_top (
 
   wire unused_inputs = ^{chan_f, state_rd_chan, start_cfg[KG_CFG_W-1:TRK_CFG_W]};
   wire unused_cordic = ^{cordic_y, cordic_out_valid, cordic_out_tag};
+
+  // monitor events, read by the bound checker and cover points
+  wire unused_monitor = ^{
+    mon_win_wr,
+    mon_win_wr_chan,
+    mon_window_end,
+    mon_skip_used,
+    mon_outcome,
+    mon_outcome_ok,
+    mon_weak,
+    mon_base_set,
+    mon_distort_set
+  };
 
 endmodule

@@ -145,6 +145,11 @@ module tb_trk;
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),
       .stat_lock(stat_lock),
+      .recfg_valid(1'b0),
+      .recfg_chan(6'd0),
+      .recfg_spacing(10'd0),
+      .stat_mon(),
+      .mon_irq(),
       .evt(evt)
   );
 
