@@ -210,18 +210,18 @@ pipeline with its own state RAMs. It never changes a loop, a lock flag or an upd
 Counted dumps
 ^^^^^^^^^^^^^
 
-A taken dump counts when MON_CTRL.EN is set, its code period count (word 1) is not 1, its
-settle flag (word 0 bit 27) and deadline-miss bit (word 0 bit 28) are clear, and it is not
-one of the two dumps skipped after a reconfigure (below). Gap, saturation and blank flags
-do not stop a dump from counting, because they remove the same samples from every tap.
-Phase lock and the loop mode do not matter. A dump that does not count leaves the window
-as it is, except that a dump with its deadline-miss bit set discards the window in
-progress.
+A taken dump counts when MON_CTRL.EN is set in the cycle in which its monitor update takes
+effect, its code period count (word 1) is not 1, its settle flag (word 0 bit 27) and
+deadline-miss bit (word 0 bit 28) are clear, and it is not one of the two dumps skipped
+after a reconfigure (below). Gap, saturation and blank flags do not stop a dump from
+counting, because they remove the same samples from every tap. Phase lock and the loop mode
+do not matter. A dump that does not count leaves the window as it is, except that a dump
+with its deadline-miss bit set discards the window in progress.
 
-For a counted dump of band b, each of the ten tap words v (words 4 to 13) is scaled as
-v' = min(max(sra(v, MON_SHIFT.SH_b), -32767), 32767), and the power of each tap is
-p = I'^2 + Q'^2 (at most 2 x 32767^2). The five powers are added to the channel's sums
-S_VE, S_E, S_P, S_L and S_VL (41 bits each, unsigned) and the window's dump count n is
+For a counted dump of band b (word 0 [15:14]), each of the ten tap words v (words 4 to 13)
+is scaled as v' = min(max(sra(v, MON_SHIFT.SH_b), -32767), 32767), and the power of each
+tap is p = I'^2 + Q'^2 (at most 2 x 32767^2). The five powers are added to the channel's
+sums S_VE, S_E, S_P, S_L and S_VL (41 bits each, unsigned) and the window's dump count n is
 incremented. When n reaches 2^W (W = MON_CTRL.W of the cycle in which the dump's monitor
 update takes effect) the window ends: its sums go to the queue, and the sums and n are
 cleared for the next window. A count above 2^W, left by a lowered W, ends the window at
@@ -241,12 +241,14 @@ u = OR over the five taps of (C_x XOR sra(C_x, 42)) and e = max(0, msb(u) - 22),
 c_x = sra(C_x, e), so that every c_x lies in [-2^23, 2^23).
 
 The entry (channel, generation, configuration count, band and the five c_x) is written to
-the queue 112 cycles after the window's last dump was taken. The queue holds at most one
-entry per channel. A window that ends while an earlier entry of its channel still waits in
-the queue is dropped and counted in MON_OVERRUN, and its sums are cleared as at any window
-end. Because a code period spans at least 2,048 samples, 16 counted dumps of a channel
-take longer than the queue takes to serve all 64 channels, so an overrun needs a change of
-W during a burst and is not expected in operation.
+the queue 112 cycles after the window's last dump was taken. Its generation and
+configuration count are the channel's at the window end. The queue holds at most one entry
+per channel. A window that ends while an earlier entry of its channel still waits in the
+queue, an entry taken in the same cycle included, is dropped and counted in MON_OVERRUN,
+and its sums are cleared as at any window end. Because a code period spans at least 2,048
+samples, 16 counted dumps of a channel take longer than the queue takes to serve all 64
+channels, so an overrun needs a change of W during a burst and is not expected in
+operation.
 
 The queue is served in order. The head entry is taken in the cycle after it is written, or
 96 cycles after the previous entry was taken, whichever is later. The outcome of an entry
@@ -313,12 +315,16 @@ do not count. They can hold samples from before the reconfigure, because the dum
 may hold a dump formed before it and the next dump spans it. When the notice's spacings
 differ from the stored ones, the notice also clears the channel's metric state and DISTORT
 as a start does, increments the channel's 2-bit configuration count and stores the new
-spacings. Every taken dump of the channel decrements a skip count above 0, whether or not
-it would have counted.
+spacings. Every dump of the channel whose monitor update takes effect decrements a skip
+count above 0, whether or not it would have counted. A stale dump and a dump whose update
+is suppressed leave the skip count as it is.
 
 Clearing and setting take effect at the end of the cycle that causes them. A read in
 cycle c (the host's read-back registers, ``stat_rd_chan``) sees every change that took
-effect before cycle c.
+effect before cycle c. For the host, c is the cycle of ``rb_req``. A register write, a
+clear of MON_DISTORT included, takes effect at the end of the cycle after its ``rb_req``.
+MON_STALE and MON_WINDOWS count an entry in the cycle of its outcome, and MON_OVERRUN
+counts a window in the cycle of its end.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
@@ -342,9 +348,11 @@ A start and a reconfigure of one channel are never sent in the same cycle, becau
 correlator service applies at most one command.
 
 The ten tap words give at most 2^41 in a sum over 2^10 dumps, so no sum overflows. The
-monitor's state is kept in RAMs behind the wrapper: the window (five sums, n and the skip
-count) in one, the queue entries in a second, and the latest metrics, baseline and counts
-in a third.
+monitor's state is kept in RAMs behind the wrapper: the window (five sums and n) in one,
+the queue entries in a second, and the baseline and counts in a third. Because each RAM has
+a single read port, two more hold the latest metrics and counts, one for ``stat_rd_chan``
+and one, with sra(base, 8) of each metric, for the host's read-back. The skip count, the stored spacings and the
+configuration count are registers per channel.
 
 Setting the noise figure
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -465,6 +473,10 @@ one-band build MON_NOISE1, MON_LIM0_1 and MON_LIM1_1 answer an error, and SH_1 r
 zero. The monitor's registers, like the loop coefficients, should be changed only while
 no channel tracks, with two exceptions: EN can be changed at any time, and the read-back,
 status and enable registers are meant for use while channels track.
+
+MON_DISTORT_HI returns the high word latched by the last read of MON_DISTORT_LO, zero before
+the first such read. With MON_SEL at or above the channel count, MON_METRIC0 to MON_STATE
+read zero.
 
 Events
 ~~~~~~
