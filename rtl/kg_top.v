@@ -297,6 +297,9 @@ module kg_top (
   wire [KG_CH_W-1:0] start_chan;
   wire [KG_CHGEN_W-1:0] start_gen;
   wire [KG_CFG_W-1:0] start_cfg;
+  wire recfg_valid;
+  wire [KG_CH_W-1:0] recfg_chan;
+  wire [KG_SPACING_W-1:0] recfg_spacing;
   wire chan_stop_valid;
   wire [KG_CH_W-1:0] chan_stop_chan;
 
@@ -322,6 +325,8 @@ module kg_top (
   wire [KG_CH_W-1:0] stat_rd_chan;
   wire [KG_CN0_W-1:0] stat_cn0;
   wire [KG_LOCK_W-1:0] stat_lock;
+  wire [KG_MON_STAT_W-1:0] stat_mon;
+  wire mon_irq;
   wire meas_valid;
   wire [KG_REC_W-1:0] meas_rec;
 
@@ -404,6 +409,7 @@ module kg_top (
       .rb_rdata(rb_rdata),
       .evt(evt),
       .irq(irq),
+      .mon_irq(mon_irq),
       .res_valid(res_valid),
       .res_ready(res_ready),
       .res_rec(res_rec),
@@ -754,6 +760,9 @@ module kg_top (
       .start_chan(start_chan),
       .start_gen(start_gen),
       .start_cfg(start_cfg),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
       .chan_stop_valid(chan_stop_valid),
       .chan_stop_chan(chan_stop_chan),
       .dump_valid(dump_valid),
@@ -803,6 +812,9 @@ module kg_top (
       .start_chan(start_chan),
       .start_gen(start_gen),
       .start_cfg(start_cfg),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
       .chan_stop_valid(chan_stop_valid),
       .chan_stop_chan(chan_stop_chan),
       .upd_valid(upd_valid),
@@ -818,6 +830,8 @@ module kg_top (
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),
       .stat_lock(stat_lock),
+      .stat_mon(stat_mon),
+      .mon_irq(mon_irq),
       .evt(trk_evt)
   );
 
@@ -858,6 +872,7 @@ module kg_top (
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),
       .stat_lock(stat_lock),
+      .stat_mon(stat_mon),
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
       .epoch_pulse(epoch_pulse),

@@ -18,7 +18,10 @@ module kg_corr_top_checker #(
     input logic [5:0] svc_chan,
     input logic [NLANE-1:0] save_ack,
     input logic [NLANE*6-1:0] save_chan,
-    input logic [NLANE-1:0] lane_abort
+    input logic [NLANE-1:0] lane_abort,
+    input logic start_valid,
+    input logic [127:0] start_cfg,
+    input logic recfg_valid
 );
 
   // flops behind a reset synchronizer that powers up asserted keep their random start values
@@ -36,6 +39,14 @@ module kg_corr_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) !rb_ack |-> rb_rdata == 32'd0);
   ho_answer :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) ho_valid |-> ##[1:8] ho_resp_valid);
+
+  // a service applies one command, so a start and a reconfigure never share a cycle
+  start_or_recfg :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      !(start_valid && recfg_valid));
+  start_cfg_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      start_valid |-> start_cfg[111:109] == 3'd0 && start_cfg[127:117] == 11'd0);
 
   // dump handshake holds its record
   dump_held :
@@ -449,7 +460,10 @@ bind kg_corr_top kg_corr_top_checker #(
     .svc_chan(svc_chan),
     .save_ack(lane_save_ack),
     .save_chan(lane_save_chan),
-    .lane_abort(lane_abort)
+    .lane_abort(lane_abort),
+    .start_valid(start_valid),
+    .start_cfg(start_cfg),
+    .recfg_valid(recfg_valid)
 );
 
 bind kg_corr_sched kg_corr_sched_checker #(

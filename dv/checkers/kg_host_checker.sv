@@ -49,7 +49,12 @@ module kg_host_checker (
     input logic         res_empty,
     input logic         soft_busy,
     input logic         soft_drain,
-    input logic         soft_req
+    input logic         soft_req,
+    input logic         irq,
+    input logic         mon_irq,
+    input logic [ 31:0] irq_status,
+    input logic [ 31:0] irq_enable,
+    input logic         level_enable
 );
 
   // a flop behind a reset synchronizer that powers up asserted sees no reset edge and keeps
@@ -66,6 +71,11 @@ module kg_host_checker (
   assert property (@(posedge clk) !rst_n && reset_seen_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
                    !m_axi_bready && !m_axi_rready && !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // irq is the registered OR of the enabled status and level bits
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) 1'b1 |=>
+                   irq == $past(|(irq_status & irq_enable) || (mon_irq && level_enable)));
 
   // master channels hold valid and payload until ready
   a_aw_hold :
@@ -353,7 +363,12 @@ bind kg_host_top kg_host_checker u_host_checker (
     .res_empty(res_empty),
     .soft_busy(soft_busy),
     .soft_drain(soft_drain),
-    .soft_req(soft_abort)
+    .soft_req(soft_abort),
+    .irq(irq),
+    .mon_irq(mon_irq),
+    .irq_status(u_regs.irq_status_q),
+    .irq_enable(u_regs.irq_enable_q),
+    .level_enable(u_regs.level_enable_q[0])
 );
 
 bind kg_host_rec_fifo kg_host_fifo_checker u_fifo_checker (

@@ -76,6 +76,9 @@ module kg_corr_sched (
     start_chan,
     start_gen,
     start_cfg,
+    recfg_valid,
+    recfg_chan,
+    recfg_spacing,
     chan_stop_valid,
     chan_stop_chan,
     late_ev,
@@ -189,6 +192,9 @@ module kg_corr_sched (
   output wire [KG_CH_W-1:0] start_chan;
   output wire [KG_CHGEN_W-1:0] start_gen;
   output wire [KG_CFG_W-1:0] start_cfg;
+  output wire recfg_valid;
+  output wire [KG_CH_W-1:0] recfg_chan;
+  output wire [KG_SPACING_W-1:0] recfg_spacing;
   output wire chan_stop_valid;
   output wire [KG_CH_W-1:0] chan_stop_chan;
   input wire late_ev;
@@ -673,7 +679,10 @@ module kg_corr_sched (
       .start_valid(start_valid),
       .start_chan(start_chan),
       .start_gen(start_gen),
-      .start_cfg(start_cfg)
+      .start_cfg(start_cfg),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing)
   );
 
   // run flags, generations, sticky status and stop notices

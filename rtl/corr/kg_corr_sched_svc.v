@@ -74,7 +74,10 @@ module kg_corr_sched_svc (
     start_valid,
     start_chan,
     start_gen,
-    start_cfg
+    start_cfg,
+    recfg_valid,
+    recfg_chan,
+    recfg_spacing
 );
 
   `include "kg_defs.vh"
@@ -162,8 +165,24 @@ module kg_corr_sched_svc (
   output reg [KG_CH_W-1:0] start_chan;
   output reg [KG_CHGEN_W-1:0] start_gen;
   output reg [KG_CFG_W-1:0] start_cfg;
+  output reg recfg_valid;
+  output reg [KG_CH_W-1:0] recfg_chan;
+  output reg [KG_SPACING_W-1:0] recfg_spacing;
 
   reg [CTX_W-1:0] r1_ctx;
+  reg [KG_CFG_W-1:0] r1_cfg;
+
+  // configuration record of a start
+  always @(*) begin
+    r1_cfg = {KG_CFG_W{1'b0}};
+    r1_cfg[0] = r1_band;
+    r1_cfg[2+:KG_CODE_ID_W] = cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W];
+    r1_cfg[8+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
+    r1_cfg[40+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
+    r1_cfg[72+:KG_NCO_W] = cmd_rd_data[CMD_AIDING+:KG_NCO_W];
+    r1_cfg[KG_CFG_SP_E+:KG_SP_W] = cmd_rd_data[CMD_SPC_E+:KG_SP_W];
+    r1_cfg[KG_CFG_SP_V+:KG_SP_W] = cmd_rd_data[CMD_SPC_V+:KG_SP_W];
+  end
 
   always @(*) begin
     r1_ctx = ctx_rd;
@@ -211,6 +230,9 @@ module kg_corr_sched_svc (
       start_chan <= {KG_CH_W{1'b0}};
       start_gen <= {KG_CHGEN_W{1'b0}};
       start_cfg <= {KG_CFG_W{1'b0}};
+      recfg_valid <= 1'b0;
+      recfg_chan <= {KG_CH_W{1'b0}};
+      recfg_spacing <= {KG_SPACING_W{1'b0}};
       cmd_clear <= 1'b0;
       cmd_clear_chan <= {KG_CH_W{1'b0}};
       cmd_drop <= 1'b0;
@@ -255,15 +277,12 @@ module kg_corr_sched_svc (
       start_valid <= r1_live & r1_start & ~r1_stop;
       start_chan <= r1_chan;
       start_gen <= r1_gen_inc;
-      start_cfg <= {
-        24'd0,
-        cmd_rd_data[CMD_AIDING+:KG_NCO_W],
-        cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W],
-        cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W],
-        cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W],
-        1'b0,
-        r1_band
-      };
+      start_cfg <= r1_cfg;
+
+      // a tracking stop request of the same restore is applied after the reconfigure
+      recfg_valid <= r1_live & r1_recfg;
+      recfg_chan <= r1_chan;
+      recfg_spacing <= {cmd_rd_data[CMD_SPC_V+:KG_SP_W], cmd_rd_data[CMD_SPC_E+:KG_SP_W]};
 
       cmd_clear <= r1_live & (r1_cmd_hit | r1_drop_cmd);
       cmd_clear_chan <= r1_chan;

@@ -41,6 +41,9 @@ module kg_corr_top (
     start_chan,
     start_gen,
     start_cfg,
+    recfg_valid,
+    recfg_chan,
+    recfg_spacing,
     chan_stop_valid,
     chan_stop_chan,
     dump_valid,
@@ -125,6 +128,9 @@ module kg_corr_top (
   output wire [KG_CH_W-1:0] start_chan;
   output wire [KG_CHGEN_W-1:0] start_gen;
   output wire [KG_CFG_W-1:0] start_cfg;
+  output wire recfg_valid;
+  output wire [KG_CH_W-1:0] recfg_chan;
+  output wire [KG_SPACING_W-1:0] recfg_spacing;
   output wire chan_stop_valid;
   output wire [KG_CH_W-1:0] chan_stop_chan;
   output wire dump_valid;
@@ -479,6 +485,9 @@ module kg_corr_top (
       .start_chan(start_chan),
       .start_gen(start_gen),
       .start_cfg(start_cfg),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
       .chan_stop_valid(chan_stop_valid),
       .chan_stop_chan(chan_stop_chan),
       .late_ev(late_ev),

@@ -12,6 +12,7 @@ module kg_host_regs (
     evt,
     host_evt,
     irq,
+    mon_irq,
     soft_start,
     soft_busy,
     load_busy,
@@ -57,6 +58,9 @@ module kg_host_regs (
   localparam [KG_RB_AW-1:0] OFF_CYCLES_LO = 12'h018;
   localparam [KG_RB_AW-1:0] OFF_CYCLES_HI = 12'h01C;
   localparam [KG_RB_AW-1:0] OFF_RB_TIMEOUTS = 12'h020;
+  localparam [KG_RB_AW-1:0] OFF_IRQ_LEVEL = 12'h024;
+  localparam [KG_RB_AW-1:0] OFF_IRQ_LEVEL_EN = 12'h028;
+  localparam integer LEVEL_W = 1;
 
   // ring register index, address bits [4:2]
   localparam [2:0] RING_BASE = 3'd0;
@@ -83,6 +87,7 @@ module kg_host_regs (
   input wire [KG_IRQ_W-1:0] evt;
   input wire [HOST_EVT_W-1:0] host_evt;
   output reg irq;
+  input wire mon_irq;
 
   output reg soft_start;
   input wire soft_busy;
@@ -111,6 +116,8 @@ module kg_host_regs (
 
   reg [KG_IRQ_W-1:0] irq_status_q;
   reg [KG_IRQ_W-1:0] irq_enable_q;
+  reg [LEVEL_W-1:0] level_enable_q;
+  wire [LEVEL_W-1:0] irq_level = mon_irq;
   reg [31:0] cycles_lo_q;
   reg [31:0] cycles_hi_q;
   reg cycles_carry_q;
@@ -238,6 +245,13 @@ module kg_host_regs (
           read_data = irq_enable_q;
           writable  = 1'b1;
         end
+        OFF_IRQ_LEVEL: begin
+          read_data = {{(KG_RB_DW - LEVEL_W) {1'b0}}, irq_level};
+        end
+        OFF_IRQ_LEVEL_EN: begin
+          read_data = {{(KG_RB_DW - LEVEL_W) {1'b0}}, level_enable_q};
+          writable  = 1'b1;
+        end
         OFF_CYCLES_LO: begin
           read_data = cycles_lo_q;
         end
@@ -271,6 +285,7 @@ module kg_host_regs (
   wire wr_ctrl = acc_ok_write & ~ring_hit & (host_offset == OFF_CTRL);
   wire wr_irq_status = acc_ok_write & ~ring_hit & (host_offset == OFF_IRQ_STATUS);
   wire wr_irq_enable = acc_ok_write & ~ring_hit & (host_offset == OFF_IRQ_ENABLE);
+  wire wr_level_enable = acc_ok_write & ~ring_hit & (host_offset == OFF_IRQ_LEVEL_EN);
   wire rd_cycles_lo = acc_read & ~ring_hit & (host_offset == OFF_CYCLES_LO);
 
   reg [NRING-1:0] wr_ring;
@@ -407,6 +422,7 @@ module kg_host_regs (
     if (!rst_n) begin
       irq_status_q <= {KG_IRQ_W{1'b0}};
       irq_enable_q <= {KG_IRQ_W{1'b0}};
+      level_enable_q <= {LEVEL_W{1'b0}};
       irq <= 1'b0;
       soft_start <= 1'b0;
     end else begin
@@ -414,7 +430,10 @@ module kg_host_regs (
       if (wr_irq_enable) begin
         irq_enable_q <= host_wdata;
       end
-      irq <= |(irq_status_q & irq_enable_q);
+      if (wr_level_enable) begin
+        level_enable_q <= host_wdata[LEVEL_W-1:0];
+      end
+      irq <= (|(irq_status_q & irq_enable_q)) | (|(irq_level & level_enable_q));
       soft_start <= wr_ctrl & host_wdata[0];
     end
   end

@@ -66,6 +66,7 @@ module kg_host_top (
     rb_rdata,
     evt,
     irq,
+    mon_irq,
     res_valid,
     res_ready,
     res_rec,
@@ -178,6 +179,7 @@ module kg_host_top (
   // events and interrupt
   input wire [KG_IRQ_W-1:0] evt;
   output wire irq;
+  input wire mon_irq;
 
   // record sources
   input wire res_valid;
@@ -301,6 +303,7 @@ module kg_host_top (
       .evt(evt),
       .host_evt(host_evt),
       .irq(irq),
+      .mon_irq(mon_irq),
       .soft_start(soft_start),
       .soft_busy(soft_busy),
       .load_busy(load_busy),

@@ -31,6 +31,7 @@ module kg_meas_top (
     stat_rd_chan,
     stat_cn0,
     stat_lock,
+    stat_mon,
     meas_valid,
     meas_rec,
     epoch_pulse,
@@ -93,6 +94,7 @@ module kg_meas_top (
   output wire [KG_CH_W-1:0] stat_rd_chan;
   input wire [KG_CN0_W-1:0] stat_cn0;
   input wire [KG_LOCK_W-1:0] stat_lock;
+  input wire [KG_MON_STAT_W-1:0] stat_mon;
   output reg meas_valid;
   output reg [KG_REC_W-1:0] meas_rec;
   output wire epoch_pulse;
@@ -387,7 +389,8 @@ module kg_meas_top (
     end
     if (rec_valid_q) begin
       meas_rec <= {
-        128'd0,
+        32'd0,
+        stat_mon,
         rec_periods_q,
         {8'd0, stat_lock, stat_cn0},
         rec_code_rate_q,

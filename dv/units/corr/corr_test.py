@@ -7,6 +7,7 @@ usage: corr_test.py gen TEST DIR [--build large|small] [--seed N]
 """
 
 import argparse
+from collections import Counter
 import json
 import os
 import random
@@ -712,6 +713,26 @@ def case_stresscg(c):
     c.real_cg = True
 
 
+def case_recfgstop(c):
+    """Reconfigures for the block at which a tracking stop request applies: each is applied
+    and sends its notice, and the channel then stops."""
+    blocks = 14
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 4)
+    lives = [c.start(300 + 100 * ch, ch, 0, 1, ch, c.rates[ch], 1000 * ch, mode=0, stop_at=3)
+             for ch in (1, 2)]
+    band = bands_of({"slots": c.slots})[0][0][0]
+    for life, (e, v) in zip(lives, ((3, 27), (12, 20))):
+        _, _, stop_block = cm.run_life(life, band, cm.Descriptor(c.descs[life.code_id]),
+                                       c.code_mem, blocks * BLOCK, [])
+        del life.vague_k
+        code = c.rates[life.code_id] + 2000
+        c.host_cmd(block_done_cycle(1) + 3000 + 100 * life.chan, life.chan, OP_RECONFIG, 0,
+                   stop_block, code_rate=code, carr_rate=7777, spc_e=e, spc_v=v)
+        life.reconfigs.append((stop_block, code, 7777, e, v))
+
+
 def case_periodcg(c):
     """The period case with the code generator on the lane ports."""
     case_period(c)
@@ -845,7 +866,7 @@ def case_edge(c):
                       0x00FF0007)
 
 
-CASES = {"edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+CASES = {"edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
@@ -857,7 +878,8 @@ CASES = {"edge": case_edge, "restart": case_restart, "starts": case_starts, "ove
 def parse_log(path):
     """Log records by kind; each record gets the era (core resets seen before it)."""
     recs = {"DUMP": [], "DMA": [], "LATCH": [], "START": [], "STOP": [], "BANDDONE": [],
-            "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": []}
+            "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": [],
+            "RECFG": []}
     era = 0
     with open(path) as f:
         for line in f:
@@ -1171,7 +1193,7 @@ def check_overrun(chk, scen, log):
         chk.ok(value == missing, "overrun count %d for %d dumps not queued" % (value, missing))
 
 
-def check_notices(chk, log, lives):
+def check_notices(chk, log, lives, race=()):
     starts = {}
     for p in log["START"]:
         starts.setdefault((p[-1], int(p[1]), int(p[2])), []).append(int(p[3], 16))
@@ -1179,7 +1201,7 @@ def check_notices(chk, log, lives):
         if life.block >= life.horizon:
             continue
         cfg = (life.band | (life.code_id << 2) | (life.code_rate << 8) | (life.carr_rate << 40)
-               | (life.aiding << 72))
+               | (life.aiding << 72) | (life.spc_e << 104) | (life.spc_v << 112))
         got = starts.get((life.era, life.chan, life.gen), [])
         chk.ok(got == [cfg], "start notice of channel %d generation %d" % (life.chan, life.gen))
     stops = {}
@@ -1192,6 +1214,45 @@ def check_notices(chk, log, lives):
         if counted and not getattr(life, "silent", False):
             want[life.chan] = want.get(life.chan, 0) + 1
     chk.ok(stops == want, "stop notices %s, expected %s" % (stops, want))
+    check_recfg(chk, log, lives, race)
+
+
+def check_recfg(chk, log, lives, race):
+    """One reconfigure notice with the command's spacings for every reconfigure applied. A
+    reconfigure in the block of a tracking stop request is applied before the stop. Those
+    at or past the horizon may or may not be served by the end of the run, and so may those
+    of a race whose outcome the dumps leave open."""
+    got = {}
+    for p in log["RECFG"]:
+        got.setdefault((p[-1], int(p[1])), []).append(int(p[2], 16))
+    need = {}
+    may = {}
+    for life in lives:
+        end = life_end(life)
+        key = (life.era, life.chan)
+        for block, _, _, e, v in life.reconfigs:
+            spacing = (e & 31) | ((v & 31) << 5)
+            if end is not None and block > end:
+                continue
+            if block < life.horizon and not getattr(life, "race_open", False):
+                need.setdefault(key, []).append(spacing)
+            else:
+                may.setdefault(key, []).append(spacing)
+        if getattr(life, "race_open", False):
+            chosen = [(r[0], r[3], r[4]) for r in life.reconfigs]
+            for r in race:
+                if r[0] == life.chan and (r[1], r[4], r[5]) not in chosen:
+                    may.setdefault(key, []).append((r[4] & 31) | ((r[5] & 31) << 5))
+    for key in sorted(set(got) | set(need) | set(may)):
+        seen = Counter(got.get(key, []))
+        low = Counter(need.get(key, []))
+        high = low + Counter(may.get(key, []))
+        chk.ok(all(seen[k] >= n for k, n in low.items()) and all(high[k] >= n for k, n in
+                                                                 seen.items()),
+               "reconfigure notices of channel %d (era %d): %s, expected %s and maybe %s" % (
+                   key[1], key[0], got.get(key, []), need.get(key, []), may.get(key, [])))
+    total = sum(len(v) for v in need.values())
+    print("corr_%s: %d reconfigure notices, %d required" % (chk.name, len(log["RECFG"]), total))
 
 
 def dump_key(p):
@@ -1318,7 +1379,7 @@ def check(test, d):
     if scen.get("stall"):
         check_overrun(chk, scen, log)
     check_latches(chk, scen, log, bands, lives, latches, nb)
-    check_notices(chk, log, lives)
+    check_notices(chk, log, lives, scen.get("race") or ())
     check_rb(chk, scen, log)
     if scen.get("band_events") is not None:
         broken = [int(p[0]) for p in log["EVT"] if (int(p[1]) >> 3) & 1]

@@ -59,6 +59,9 @@ module tb_corr;
   wire [5:0] start_chan;
   wire [7:0] start_gen;
   wire [127:0] start_cfg;
+  wire recfg_valid;
+  wire [5:0] recfg_chan;
+  wire [9:0] recfg_spacing;
   wire chan_stop_valid;
   wire [5:0] chan_stop_chan;
   wire dump_valid;
@@ -133,6 +136,9 @@ module tb_corr;
       .start_chan(start_chan),
       .start_gen(start_gen),
       .start_cfg(start_cfg),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
       .chan_stop_valid(chan_stop_valid),
       .chan_stop_chan(chan_stop_chan),
       .dump_valid(dump_valid),
@@ -344,6 +350,7 @@ module tb_corr;
         late_have[start_chan] <= 1'b0;
         $fdisplay(log_fd, "START %0d %0d %0d %h", cycle, start_chan, start_gen, start_cfg);
       end
+      if (recfg_valid) $fdisplay(log_fd, "RECFG %0d %0d %h", cycle, recfg_chan, recfg_spacing);
       if (chan_stop_valid) $fdisplay(log_fd, "STOP %0d %0d", cycle, chan_stop_chan);
       if (ho_resp_valid) $fdisplay(log_fd, "HORESP %0d %0d", cycle, ho_resp_status);
       if (|evt) $fdisplay(log_fd, "EVT %0d %0d", cycle, evt);

@@ -74,8 +74,10 @@ task automatic test_regs();
   int t0;
   logic [31:0] lo1;
   logic [31:0] lo2;
-  logic [15:0] read_only[6] = '{A_ID, A_BUILD, A_STATUS, A_CYCLES_LO, A_CYCLES_HI, A_RB_TIMEOUTS};
-  logic [15:0] undefined[7] = '{16'h024, 16'h028, 16'h03C, 16'h0A0, 16'h100, 16'h400, 16'hFFC};
+  logic [15:0] read_only[7] = '{
+      A_ID, A_BUILD, A_STATUS, A_IRQ_LEVEL, A_CYCLES_LO, A_CYCLES_HI, A_RB_TIMEOUTS
+  };
+  logic [15:0] undefined[7] = '{16'h02C, 16'h030, 16'h03C, 16'h0A0, 16'h100, 16'h400, 16'hFFC};
 
   first_cycle_access();
 
@@ -86,6 +88,8 @@ task automatic test_regs();
   rd_expect(A_STATUS, 0, "STATUS reset");
   rd_expect(A_IRQ_STATUS, 0, "IRQ_STATUS reset");
   rd_expect(A_IRQ_ENABLE, 0, "IRQ_ENABLE reset");
+  rd_expect(A_IRQ_LEVEL, 0, "IRQ_LEVEL reset");
+  rd_expect(A_IRQ_LEVEL_EN, 0, "IRQ_LEVEL_EN reset");
   rd_expect(A_RB_TIMEOUTS, 0, "RB_TIMEOUTS reset");
   for (int r = 0; r < NRING; r++) begin
     for (int o = 0; o < 7; o++)
@@ -117,6 +121,10 @@ task automatic test_regs();
   wr(A_IRQ_ENABLE, v);
   rd_expect(A_IRQ_ENABLE, v, "IRQ_ENABLE");
   wr(A_IRQ_ENABLE, 0);
+  wr(A_IRQ_LEVEL_EN, 32'hFFFF_FFFF);
+  rd_expect(A_IRQ_LEVEL_EN, 1, "IRQ_LEVEL_EN keeps bit 0 only");
+  wr(A_IRQ_LEVEL_EN, 32'hFFFF_FFFE);
+  rd_expect(A_IRQ_LEVEL_EN, 0, "IRQ_LEVEL_EN cleared");
   wr(A_CTRL, 32'hFFFF_FFFE);
   rd_expect(A_CTRL, 0, "CTRL reads 0");
 
@@ -831,6 +839,76 @@ task automatic test_irq();
   rd_expect(A_IRQ_STATUS, 0, "host bits cleared");
   tick(2);
   check(!irq, "irq low at the end");
+  irq_level_case();
+endtask
+
+// the level input shows in IRQ_LEVEL and drives irq through its enable, one cycle behind
+task automatic irq_level_case();
+  logic [31:0] d;
+  logic [1:0] resp;
+  wr(A_IRQ_ENABLE, 0);
+  wr(A_IRQ_LEVEL_EN, 0);
+  rd_expect(A_IRQ_LEVEL, 0, "IRQ_LEVEL low");
+  mon_irq = 1'b1;
+  tick();
+  rd_expect(A_IRQ_LEVEL, 1, "IRQ_LEVEL follows mon_irq");
+  check(!irq, "irq low while IRQ_LEVEL_EN is clear");
+  rd_expect(A_IRQ_STATUS, 0, "a level sets no IRQ_STATUS bit");
+  wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+  rd_expect(A_IRQ_LEVEL, 1, "IRQ_STATUS W1C leaves IRQ_LEVEL");
+  axil_write(A_IRQ_LEVEL, 32'h0, 4'hF, resp);
+  check(resp == SLVERR, "IRQ_LEVEL write refused");
+  rd_expect(A_IRQ_LEVEL, 1, "refused write leaves IRQ_LEVEL");
+  check(!irq, "irq low after the refused write");
+
+  // irq is registered: one edge after the enable write lands, and one edge after the level
+  fork
+    wr(A_IRQ_LEVEL_EN, 1);
+    begin
+      while (!(dut.host_acc && dut.host_write && dut.host_offset == 12'h028)) tick();
+      check(!irq, "irq low in the cycle of the enable write");
+      tick();
+      check(!irq, "irq low in the cycle after the enable write");
+      tick();
+      check(irq, "irq one cycle after the enable");
+    end
+  join
+  rd_expect(A_IRQ_LEVEL_EN, 1, "IRQ_LEVEL_EN set");
+  @(negedge clk);
+  mon_irq = 1'b0;
+  check(irq, "irq high in the cycle mon_irq falls");
+  @(posedge clk);
+  #0.2;
+  check(!irq, "irq low one cycle after mon_irq");
+  rd_expect(A_IRQ_LEVEL, 0, "IRQ_LEVEL clear");
+  @(negedge clk);
+  mon_irq = 1'b1;
+  check(!irq, "irq low in the cycle mon_irq rises");
+  @(posedge clk);
+  #0.2;
+  check(irq, "irq high one cycle after mon_irq");
+
+  // the level and the enabled status bits are ORed
+  wr(A_IRQ_ENABLE, 32'h100);
+  evt = 32'h100;
+  tick();
+  evt = 0;
+  mon_irq = 1'b0;
+  tick(2);
+  check(irq, "irq held by the status bit alone");
+  wr(A_IRQ_STATUS, 32'h100);
+  tick(2);
+  check(!irq, "irq low with both cleared");
+  mon_irq = 1'b1;
+  tick(2);
+  check(irq, "irq back on the level");
+  wr(A_IRQ_LEVEL_EN, 0);
+  tick(2);
+  check(!irq, "irq low with the level disabled");
+  rd(A_IRQ_STATUS, d);
+  check(d == 0, "IRQ_STATUS untouched by the level");
+  mon_irq = 1'b0;
+  wr(A_IRQ_ENABLE, 0);
 endtask
 
 task automatic load_case(logic [31:0] addr, int words, int err_beat, logic [1:0] resp);

@@ -32,6 +32,9 @@ LATCH_BAND_RESET = 2
 LATCH_DEADLINE = 3
 LATCH_BAND_DEAD = 4
 
+# shape monitor state, words 12 to 14 of a record
+MON_STAT_W = 96
+
 # measurement record fields: name, word, low bit, width
 RECORD_FIELDS = [
     ("type", 0, 0, 4),
@@ -52,6 +55,9 @@ RECORD_FIELDS = [
     ("cn0", 10, 0, 16),
     ("lock", 10, 16, 8),
     ("code_count", 11, 0, 32),
+    ("mon_wa_ela", 12, 0, 32),
+    ("mon_ratios", 13, 0, 32),
+    ("mon_state", 14, 0, 32),
 ]
 
 
@@ -167,7 +173,7 @@ class MeasModel:
         """Take the inputs of cycle t. inp holds: reset (bool), valid {band: count},
         band_rst set, mark (level sampled at the end of the cycle), start (chan, gen, band),
         latch (chan, status, code, carr, code_rate, carr_rate, periods), done (mask), req
-        (write, addr, data, strobe) and stat {chan: (cn0, lock)} for the reported channel."""
+        (write, addr, data, strobe) and stat (cn0, lock, mon) of the reported channel."""
         nb = self.bands
         if inp.get("reset"):
             if not self.in_reset:
@@ -275,7 +281,7 @@ class MeasModel:
         if latch is not None:
             chan, status, code, carr, code_rate, carr_rate, periods = latch
             band, gen = self.table.get(chan, (None, None))
-            cn0, lock = inp["stat"]
+            cn0, lock, mon = inp["stat"]
             if band is None:
                 index = None
             else:
@@ -299,6 +305,9 @@ class MeasModel:
                 "cn0": cn0,
                 "lock": lock,
                 "code_count": periods,
+                "mon_wa_ela": mon & MASK32,
+                "mon_ratios": (mon >> 32) & MASK32,
+                "mon_state": mon >> 64,
             })
             if not self.opened:
                 self.late = (self.late + 1) & MASK32

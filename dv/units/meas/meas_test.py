@@ -22,6 +22,8 @@ class Bench:
         self.rng = random.Random(seed)
         # code period counts come from a stream of their own, so the scenario stays the same
         self.count_rng = random.Random(seed + 1000)
+        # monitor words come from a stream of their own, so the scenarios keep their draws
+        self.mon_rng = random.Random(seed + 2000)
         self.bands = bands
         self.cycles = cycles
         self.spacing = spacing
@@ -37,7 +39,7 @@ class Bench:
         self.latch_used = set()
         self.mark_level = 0
         self.marks = {}
-        self.stat = {c: (0, 0) for c in range(64)}
+        self.stat = {c: (0, 0, 0) for c in range(64)}
         self.chan_band = {}
         self.chan_gen = {}
         self.epochs = []
@@ -134,9 +136,9 @@ class Bench:
         self.line(t, f"S {chan} {gen} {band}")
         self.inp(t)["start"] = (chan, gen, band)
 
-    def set_stat(self, t, chan, cn0, lock):
-        self.line(t, f"C {chan} {cn0:x} {lock:x}")
-        self.hook(t, lambda: self.stat.__setitem__(chan, (cn0, lock)))
+    def set_stat(self, t, chan, cn0, lock, mon):
+        self.line(t, f"C {chan} {cn0:x} {lock:x} {mon:x}")
+        self.hook(t, lambda: self.stat.__setitem__(chan, (cn0, lock, mon)))
 
     # correlator: one report a cycle, then the band's done in the cycle after its last one
     def free_latch(self, t):
@@ -336,7 +338,7 @@ def stat_changes(bench, chans, first, last, count):
     for _ in range(count):
         at = bench.rng.randrange(first, last)
         bench.set_stat(at, bench.rng.choice(chans), bench.rng.randrange(1 << 16),
-                       bench.rng.randrange(256))
+                       bench.rng.randrange(256), bench.mon_rng.randrange(1 << mm.MON_STAT_W))
 
 
 def marks(bench, first, last, count):

@@ -44,6 +44,7 @@ module tb_meas;
   wire [KG_CH_W-1:0] stat_rd_chan;
   reg [KG_CN0_W-1:0] stat_cn0 = '0;
   reg [KG_LOCK_W-1:0] stat_lock = '0;
+  reg [KG_MON_STAT_W-1:0] stat_mon = '0;
   wire meas_valid;
   wire [KG_REC_W-1:0] meas_rec;
   wire epoch_pulse;
@@ -85,24 +86,29 @@ module tb_meas;
       .stat_rd_chan(stat_rd_chan),
       .stat_cn0(stat_cn0),
       .stat_lock(stat_lock),
+      .stat_mon(stat_mon),
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
       .epoch_pulse(epoch_pulse),
       .evt(evt)
   );
 
-  // tracking unit: C/N0 and lock flags of each channel, answered one cycle after the read
+  // tracking unit: C/N0, lock flags and monitor state of each channel, answered one cycle
+  // after the read
   reg [KG_CN0_W-1:0] cn0_table[0:63];
   reg [KG_LOCK_W-1:0] lock_table[0:63];
+  reg [KG_MON_STAT_W-1:0] mon_table[0:63];
   initial begin
     for (int c = 0; c < 64; c++) begin
       cn0_table[c]  = '0;
       lock_table[c] = '0;
+      mon_table[c]  = '0;
     end
   end
   always @(posedge clk) begin
     stat_cn0  <= cn0_table[stat_rd_chan];
     stat_lock <= lock_table[stat_rd_chan];
+    stat_mon  <= mon_table[stat_rd_chan];
   end
 
   // files
@@ -144,6 +150,7 @@ module tb_meas;
   logic [63:0] h2;
   logic [63:0] h3;
   logic [63:0] h4;
+  logic [KG_MON_STAT_W-1:0] mon_value;
 
   task automatic apply_line();
     case (kind)
@@ -187,9 +194,10 @@ module tb_meas;
         rb_wstrb = h2[3:0];
       end
       "C": begin
-        void'($fscanf(stim_fd, "%d %h %h", a0, h0, h1));
+        void'($fscanf(stim_fd, "%d %h %h %h", a0, h0, h1, mon_value));
         cn0_table[a0] = h0[KG_CN0_W-1:0];
         lock_table[a0] = h1[KG_LOCK_W-1:0];
+        mon_table[a0] = mon_value;
       end
       "M": begin
         // an asynchronous change, a given number of picoseconds after the clock edge
