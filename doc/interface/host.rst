@@ -184,8 +184,16 @@ Interrupts
 ----------
 
 Bits 7:0 of IRQ_STATUS are set by the host interface's own events. DUMP_DROP and MEAS_DROP
-are set by every drop, whatever its cause. ``irq`` is a register, one cycle behind
-IRQ_STATUS and IRQ_ENABLE.
+are set by every drop, whatever its cause.
+
+IRQ_LEVEL shows the ``mon_irq`` input of the tracking unit in bit 0 (DISTORT) as it stands
+in the cycle of the read. The host cannot clear it here. It falls when the tracking unit's
+MON_DISTORT bits are cleared or their MON_DISTORT_EN bits are disabled. IRQ_LEVEL_EN keeps
+bit 0 of a write and reads the other bits as zero. IRQ_LEVEL sets no IRQ_STATUS bit.
+
+``irq`` is a register. In every cycle it takes the OR of the IRQ_STATUS bits whose
+IRQ_ENABLE bit is set and of the IRQ_LEVEL bits whose IRQ_LEVEL_EN bit is set, so it
+follows a change of any of them one cycle later.
 
 Soft reset
 ----------
