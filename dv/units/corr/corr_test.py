@@ -1221,11 +1221,20 @@ def check_recfg(chk, log, lives, race):
     """One reconfigure notice with the command's spacings for every reconfigure applied. A
     reconfigure in the block of a tracking stop request is applied before the stop. Those
     at or past the horizon may or may not be served by the end of the run, and so may those
-    of a race whose outcome the dumps leave open."""
+    of a race whose outcome the dumps leave open. Where every notice of a channel is
+    required, each one lies between the dumps formed before its block and those formed from
+    it on."""
     got = {}
+    cycles = {}
     for p in log["RECFG"]:
         got.setdefault((p[-1], int(p[1])), []).append(int(p[2], 16))
+        cycles.setdefault((p[-1], int(p[1])), []).append(int(p[0]))
+    formed = {}
+    for p in log["DMA"]:
+        key, words = dump_key(p)
+        formed.setdefault(key[:3], []).append((int(p[0]), words[2]))
     need = {}
+    placed = {}
     may = {}
     for life in lives:
         end = life_end(life)
@@ -1236,6 +1245,7 @@ def check_recfg(chk, log, lives, race):
                 continue
             if block < life.horizon and not getattr(life, "race_open", False):
                 need.setdefault(key, []).append(spacing)
+                placed.setdefault(key, []).append((block, spacing, life.gen))
             else:
                 may.setdefault(key, []).append(spacing)
         if getattr(life, "race_open", False):
@@ -1251,6 +1261,15 @@ def check_recfg(chk, log, lives, race):
                                                                  seen.items()),
                "reconfigure notices of channel %d (era %d): %s, expected %s and maybe %s" % (
                    key[1], key[0], got.get(key, []), need.get(key, []), may.get(key, [])))
+        if key in may or len(got.get(key, [])) != len(need.get(key, [])):
+            continue
+        notices = sorted(zip(cycles[key], got[key]))
+        for (t, spacing), (block, want, gen) in zip(notices, sorted(placed[key])):
+            dumps = formed.get((key[0], key[1], gen), [])
+            chk.ok(spacing == want and all((c < t) == (b < block) for c, b in dumps),
+                   "reconfigure notice of channel %d at %d for block %d, spacing %x, expected "
+                   "%x, between the dumps of blocks before it and from it on" % (
+                       key[1], t, block, spacing, want))
     total = sum(len(v) for v in need.values())
     print("corr_%s: %d reconfigure notices, %d required" % (chk.name, len(log["RECFG"]), total))
 
