@@ -22,6 +22,13 @@ struct Build {
 
 using Record = std::array<uint32_t, 16>;
 
+// words 12 to 14 of a measurement record, the channel's shape-monitor state (stat_mon)
+using MonWords = std::array<uint32_t, 3>;
+
+// the monitor state of a channel while MON_CTRL.EN is clear and no window has ended: every
+// field zero
+inline MonWords monitor_quiet() { return MonWords{0, 0, 0}; }
+
 // register answer; known is false where the value depends on timing the model does not follow
 struct Answer {
   uint8_t resp = OKAY;
@@ -54,6 +61,9 @@ class HostModel {
   Ring ring[3];
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
+  // IRQ_LEVEL follows the tracking unit's mon_irq, which the test sets
+  uint32_t irq_level = 0;
+  uint32_t irq_level_en = 0;
   bool soft_reset_busy = false;
   bool load_busy = false;
   bool load_error = false;
@@ -72,7 +82,7 @@ class HostModel {
   void record_error(unsigned ring_id, uint8_t resp);
   void record_dropped(unsigned ring_id);
   void event(unsigned bit) { irq_status |= 1u << bit; }
-  bool irq() const { return (irq_status & irq_enable) != 0; }
+  bool irq() const { return (irq_status & irq_enable) != 0 || (irq_level & irq_level_en) != 0; }
 };
 
 // code descriptor of the code generator window
@@ -164,6 +174,62 @@ struct RegisterReset {
 
 // every register with a stated reset value that does not move without traffic
 std::vector<RegisterReset> reset_values(const Build& build);
+
+// offsets of the monitor's registers and of the host's level interrupt, as the interface
+// specification gives them; the register test compares the header's names with these
+namespace mon {
+constexpr uint32_t kIrqLevel = 0x024;
+constexpr uint32_t kIrqLevelEn = 0x028;
+constexpr uint32_t kCtrl = 0x0A0;
+constexpr uint32_t kShift = 0x0A4;
+constexpr uint32_t kNoise0 = 0x0A8;
+constexpr uint32_t kNoise1 = 0x0AC;
+constexpr uint32_t kTol0 = 0x0B0;
+constexpr uint32_t kTol1 = 0x0B4;
+constexpr uint32_t kLim0Band0 = 0x0B8;
+constexpr uint32_t kLim1Band0 = 0x0BC;
+constexpr uint32_t kLim0Band1 = 0x0C0;
+constexpr uint32_t kLim1Band1 = 0x0C4;
+constexpr uint32_t kSel = 0x0C8;
+constexpr uint32_t kMetric0 = 0x0CC;
+constexpr uint32_t kMetric1 = 0x0D0;
+constexpr uint32_t kBase0 = 0x0D4;
+constexpr uint32_t kBase1 = 0x0D8;
+constexpr uint32_t kState = 0x0DC;
+constexpr uint32_t kDistortLo = 0x0E0;
+constexpr uint32_t kDistortHi = 0x0E4;
+constexpr uint32_t kDistortEnLo = 0x0E8;
+constexpr uint32_t kDistortEnHi = 0x0EC;
+constexpr uint32_t kStale = 0x0F0;
+constexpr uint32_t kOverrun = 0x0F4;
+constexpr uint32_t kWindows = 0x0F8;
+
+constexpr uint32_t kCtrlReset = 0x00046280;
+constexpr uint32_t kShiftReset = 0x00000404;
+constexpr uint32_t kTolReset = 0x03330333;
+constexpr uint32_t kLimReset = 0x7FFF7FFF;
+
+// MON_CTRL fields
+inline uint32_t ctrl(bool enable, unsigned w, unsigned b, unsigned smooth, unsigned n) {
+  return (enable ? 1u : 0u) | ((w & 0xF) << 4) | ((b & 0xF) << 8) | ((smooth & 0xF) << 12) | ((n & 0xFF) << 16);
+}
+}  // namespace mon
+
+// a writable register: the bits a write keeps and the values it refuses
+struct RegisterRule {
+  uint32_t addr;
+  const char* name;
+  uint32_t reset;
+  uint32_t mask;
+  bool (*refused)(uint32_t value);
+};
+
+// the monitor's writable registers in the tracking window and IRQ_LEVEL_EN of the host window
+std::vector<RegisterRule> monitor_writable(const Build& build);
+// the monitor's read-only registers (and IRQ_LEVEL), every one reset to 0 and refusing writes
+std::vector<RegisterReset> monitor_read_only(const Build& build);
+// offsets of the monitor that answer an error in this build
+std::vector<uint32_t> monitor_missing(const Build& build);
 
 }  // namespace kgm
 
@@ -270,7 +336,8 @@ class ChannelModel {
   std::vector<Record> dumps(const std::vector<uint8_t>& ring, uint64_t end) const;
 
   // the measurement record of a latched report at an epoch
-  Record latch(uint64_t epoch_sample, uint32_t epoch_count, bool time_mark, unsigned cn0, unsigned lock) const;
+  Record latch(uint64_t epoch_sample, uint32_t epoch_count, bool time_mark, unsigned cn0, unsigned lock,
+               const MonWords& monitor = monitor_quiet()) const;
 
  private:
   ChannelStart start_;
@@ -598,6 +665,6 @@ DumpHandler tracking_handler(TrackingChannel& tracking, TrackingLog& log);
 
 // the measurement record of a latched report
 Record measurement(const LaneStart& start, const Latch& latch, uint32_t epoch_count, bool time_mark, unsigned cn0,
-                   unsigned lock);
+                   unsigned lock, const MonWords& monitor = monitor_quiet());
 
 }  // namespace kgm

@@ -118,7 +118,7 @@ std::vector<Record> ChannelModel::dumps(const std::vector<uint8_t>& ring, uint64
 }
 
 Record ChannelModel::latch(uint64_t epoch_sample, uint32_t epoch_count, bool time_mark, unsigned cn0,
-                           unsigned lock) const {
+                           unsigned lock, const MonWords& monitor) const {
   Record record{};
   uint64_t code = code_phase_at(epoch_sample);
   int64_t carrier = carrier_phase_at(epoch_sample);
@@ -137,6 +137,7 @@ Record ChannelModel::latch(uint64_t epoch_sample, uint32_t epoch_count, bool tim
   unsigned __int128 unwrapped = static_cast<unsigned __int128>(epoch_sample - start_sample()) *
                                     (start_.code_rate & 0x7FFFFFFFu) + start_.code_phase;
   record[11] = static_cast<uint32_t>(unwrapped / period_units);
+  for (unsigned w = 0; w < 3; w++) record[12 + w] = monitor[w];
   return record;
 }
 

@@ -19,6 +19,8 @@ void HostModel::reset() {
   for (Ring& r : ring) r = Ring();
   irq_status = 0;
   irq_enable = 0;
+  irq_level = 0;
+  irq_level_en = 0;
   soft_reset_busy = false;
   load_busy = false;
   load_error = false;
@@ -66,6 +68,12 @@ Answer HostModel::read(uint32_t addr) {
       return answer;
     case KG_RB_TIMEOUTS:
       answer.data = 0;
+      return answer;
+    case mon::kIrqLevel:
+      answer.data = irq_level & 1;
+      return answer;
+    case mon::kIrqLevelEn:
+      answer.data = irq_level_en;
       return answer;
     default:
       break;
@@ -123,6 +131,9 @@ Answer HostModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       return answer;
     case KG_IRQ_ENABLE:
       irq_enable = data;
+      return answer;
+    case mon::kIrqLevelEn:
+      irq_level_en = data & 1;
       return answer;
     default:
       break;

@@ -158,7 +158,7 @@ DumpHandler tracking_handler(TrackingChannel& tracking, TrackingLog& log) {
 }
 
 Record measurement(const LaneStart& start, const Latch& latch, uint32_t epoch_count, bool time_mark, unsigned cn0,
-                   unsigned lock) {
+                   unsigned lock, const MonWords& monitor) {
   Record record{};
   record[0] = KG_REC_TYPE_MEAS | (start.channel << 8) | (start.band << 14) | ((start.generation & 0xFF) << 16);
   record[1] = epoch_count;
@@ -172,6 +172,7 @@ Record measurement(const LaneStart& start, const Latch& latch, uint32_t epoch_co
   record[9] = latch.code_rate;
   record[10] = (cn0 & 0xFFFF) | ((lock & 0xFF) << 16);
   record[11] = latch.periods;
+  for (unsigned w = 0; w < 3; w++) record[12 + w] = monitor[w];
   return record;
 }
 

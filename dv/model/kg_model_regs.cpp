@@ -145,7 +145,72 @@ std::vector<RegisterReset> reset_values(const Build& build) {
     regs.push_back({KG_ACQ_BASE + KG_ACQ_CODE_RATE(1), 1073741824, "ACQ CODE_RATE(1)"});
     regs.push_back({KG_ACQ_BASE + KG_ACQ_CODE_AID(1), 59814, "ACQ CODE_AID(1)"});
   }
+  for (const RegisterRule& rule : monitor_writable(build)) regs.push_back({rule.addr, rule.reset, rule.name});
+  for (const RegisterReset& reg : monitor_read_only(build)) regs.push_back(reg);
+  regs.push_back({KG_TRK_BASE + mon::kDistortLo, 0, "MON_DISTORT_LO"});
+  regs.push_back({KG_TRK_BASE + mon::kDistortHi, 0, "MON_DISTORT_HI"});
   return regs;
+}
+
+namespace {
+
+bool never(uint32_t) { return false; }
+
+bool ctrl_refused(uint32_t value) {
+  unsigned w = (value >> 4) & 0xF, b = (value >> 8) & 0xF, n = (value >> 16) & 0xFF;
+  return w < 4 || w > 10 || b > 8 || n == 0;
+}
+
+bool shift_refused(uint32_t value) { return (value & 0x1F) > 16 || ((value >> 8) & 0x1F) > 16; }
+
+// channel bits of the build in the low and high words of a 64-bit channel mask
+uint32_t channel_mask(const Build& build, unsigned word) {
+  unsigned first = 32 * word;
+  if (build.channels <= first) return 0;
+  unsigned count = build.channels - first;
+  return count >= 32 ? 0xFFFFFFFFu : (1u << count) - 1;
+}
+
+}  // namespace
+
+std::vector<RegisterRule> monitor_writable(const Build& build) {
+  const uint32_t trk = KG_TRK_BASE;
+  std::vector<RegisterRule> regs = {
+      {trk + mon::kCtrl, "MON_CTRL", mon::kCtrlReset, 0x00FFFFF1, ctrl_refused},
+      {trk + mon::kShift, "MON_SHIFT", build.bands > 1 ? mon::kShiftReset : mon::kShiftReset & 0x1F,
+       build.bands > 1 ? 0x1F1Fu : 0x001Fu, shift_refused},
+      {trk + mon::kNoise0, "MON_NOISE0", 0, 0xFFFFFFFF, never},
+      {trk + mon::kTol0, "MON_TOL0", mon::kTolReset, 0xFFFFFFFF, never},
+      {trk + mon::kTol1, "MON_TOL1", mon::kTolReset, 0xFFFFFFFF, never},
+      {trk + mon::kLim0Band0, "MON_LIM0_0", mon::kLimReset, 0xFFFFFFFF, never},
+      {trk + mon::kLim1Band0, "MON_LIM1_0", mon::kLimReset, 0xFFFFFFFF, never},
+      {trk + mon::kSel, "MON_SEL", 0, 0x3F, never},
+      {trk + mon::kDistortEnLo, "MON_DISTORT_EN_LO", 0, channel_mask(build, 0), never},
+      {trk + mon::kDistortEnHi, "MON_DISTORT_EN_HI", 0, channel_mask(build, 1), never},
+      {KG_HOST_BASE + mon::kIrqLevelEn, "IRQ_LEVEL_EN", 0, 0x1, never},
+  };
+  if (build.bands > 1) {
+    regs.push_back({trk + mon::kNoise1, "MON_NOISE1", 0, 0xFFFFFFFF, never});
+    regs.push_back({trk + mon::kLim0Band1, "MON_LIM0_1", mon::kLimReset, 0xFFFFFFFF, never});
+    regs.push_back({trk + mon::kLim1Band1, "MON_LIM1_1", mon::kLimReset, 0xFFFFFFFF, never});
+  }
+  return regs;
+}
+
+std::vector<RegisterReset> monitor_read_only(const Build&) {
+  const uint32_t trk = KG_TRK_BASE;
+  return {
+      {trk + mon::kMetric0, 0, "MON_METRIC0"},      {trk + mon::kMetric1, 0, "MON_METRIC1"},
+      {trk + mon::kBase0, 0, "MON_BASE0"},          {trk + mon::kBase1, 0, "MON_BASE1"},
+      {trk + mon::kState, 0, "MON_STATE"},          {trk + mon::kStale, 0, "MON_STALE"},
+      {trk + mon::kOverrun, 0, "MON_OVERRUN"},      {trk + mon::kWindows, 0, "MON_WINDOWS"},
+      {KG_HOST_BASE + mon::kIrqLevel, 0, "IRQ_LEVEL"},
+  };
+}
+
+std::vector<uint32_t> monitor_missing(const Build& build) {
+  if (build.bands > 1) return {};
+  return {KG_TRK_BASE + mon::kNoise1, KG_TRK_BASE + mon::kLim0Band1, KG_TRK_BASE + mon::kLim1Band1};
 }
 
 }  // namespace kgm

@@ -75,6 +75,15 @@ inline void expect_record(kg::Bench& bench, const kgm::Record& seen, const kgm::
   }
 }
 
+// words 12 to 15 of a measurement record: the monitor state of the model, and word 15 zero
+inline bool expect_monitor_words(kg::Bench& bench, const kgm::Record& seen, const kgm::MonWords& expected,
+                                 const char* what) {
+  bool equal = seen[12] == expected[0] && seen[13] == expected[1] && seen[14] == expected[2] && seen[15] == 0;
+  bench.checks.expect(equal, "%s words 12 to 15: expected %08x %08x %08x 00000000, seen %08x %08x %08x %08x", what,
+                      expected[0], expected[1], expected[2], seen[12], seen[13], seen[14], seen[15]);
+  return equal;
+}
+
 // writes of the memory model into one ring's entries
 inline std::vector<const kg::WriteRecord*> ring_writes(kg::Bench& bench, uint32_t base, unsigned size_log2) {
   std::vector<const kg::WriteRecord*> found;

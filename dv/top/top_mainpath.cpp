@@ -124,6 +124,12 @@ KG_TEST(mainpath) {
   }
 
   uint32_t records = ring_index(bench, KG_RING_MEAS);
+  // the monitor is disabled, so every record carries its quiet state
+  for (uint32_t i = 0; i < records && i < (1u << kRingLog2); i++) {
+    char what[48];
+    std::snprintf(what, sizeof what, "measurement record %u", i);
+    kgt::expect_monitor_words(bench, kgt::read_record(bench, kMeasRing + 64u * i), kgm::monitor_quiet(), what);
+  }
   kgm::Record last = kgt::read_record(bench, kMeasRing + 64u * ((records - 1) & ((1u << kRingLog2) - 1)));
   uint64_t epoch = last[2] | (static_cast<uint64_t>(last[3] & 0xFFFF) << 32);
   double latched = (last[5] & 0xFFFF) + last[4] / 4294967296.0;

@@ -129,6 +129,9 @@ KG_TEST(mainpath_short) {
   uint32_t records = ring_write_index(bench, KG_RING_MEAS);
   for (uint32_t i = 0; i < records && i < (1u << kRingLog2); i++) {
     kgm::Record meas = kgt::read_record(bench, kMeasRing + 64u * i);
+    char what[48];
+    std::snprintf(what, sizeof what, "measurement record %u", i);
+    kgt::expect_monitor_words(bench, meas, kgm::monitor_quiet(), what);
     uint64_t epoch = meas[2] | (static_cast<uint64_t>(meas[3] & 0xFFFF) << 32);
     double latched = (meas[5] & 0xFFFF) + meas[4] / 4294967296.0;
     double chip_error = circular_distance(latched - truth_chips(static_cast<double>(epoch)), 1023.0);

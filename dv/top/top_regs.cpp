@@ -24,6 +24,101 @@ void replay_against_model(kg::Bench& bench, kgm::HostModel& model, size_t first_
   }
 }
 
+// header names of the monitor's registers against the offsets of the specification
+void check_header_offsets(kg::Bench& bench) {
+  struct Name {
+    const char* name;
+    long header;
+    uint32_t spec;
+  };
+  const Name names[] = {
+#define KG_MON_NAME(macro, spec) {#macro, macro, spec}
+#define KG_MON_ABSENT(macro, spec) {#macro, -1, spec}
+#ifdef KG_IRQ_LEVEL
+      KG_MON_NAME(KG_IRQ_LEVEL, kgm::mon::kIrqLevel),
+#else
+      KG_MON_ABSENT(KG_IRQ_LEVEL, kgm::mon::kIrqLevel),
+#endif
+#ifdef KG_IRQ_LEVEL_EN
+      KG_MON_NAME(KG_IRQ_LEVEL_EN, kgm::mon::kIrqLevelEn),
+#else
+      KG_MON_ABSENT(KG_IRQ_LEVEL_EN, kgm::mon::kIrqLevelEn),
+#endif
+#ifdef KG_TRK_MON_CTRL
+      KG_MON_NAME(KG_TRK_MON_CTRL, kgm::mon::kCtrl),
+#else
+      KG_MON_ABSENT(KG_TRK_MON_CTRL, kgm::mon::kCtrl),
+#endif
+#ifdef KG_TRK_MON_DISTORT_LO
+      KG_MON_NAME(KG_TRK_MON_DISTORT_LO, kgm::mon::kDistortLo),
+#else
+      KG_MON_ABSENT(KG_TRK_MON_DISTORT_LO, kgm::mon::kDistortLo),
+#endif
+#ifdef KG_TRK_MON_WINDOWS
+      KG_MON_NAME(KG_TRK_MON_WINDOWS, kgm::mon::kWindows),
+#else
+      KG_MON_ABSENT(KG_TRK_MON_WINDOWS, kgm::mon::kWindows),
+#endif
+#undef KG_MON_NAME
+#undef KG_MON_ABSENT
+  };
+  for (const Name& name : names) {
+    if (name.header < 0) bench.checks.fail("the register header has no %s (specified at 0x%03x)", name.name, name.spec);
+    else
+      bench.checks.expect(static_cast<uint32_t>(name.header) == name.spec, "register header %s is 0x%03lx, specified 0x%03x",
+                          name.name, name.header, name.spec);
+  }
+}
+
+// writable bits and refused values of every writable monitor register, then its reset value again
+void check_monitor_registers(kg::Bench& bench) {
+  const kgm::Build build = kgt::build();
+  for (const kgm::RegisterRule& rule : kgm::monitor_writable(build)) {
+    std::vector<uint32_t> values = {0xFFFFFFFF, 0, 0x55555555, 0xAAAAAAAA, bench.random.u32(), bench.random.u32()};
+    if (rule.addr == KG_TRK_BASE + kgm::mon::kCtrl) {
+      using kgm::mon::ctrl;
+      values = {ctrl(true, 4, 0, 0, 1),       ctrl(false, 10, 8, 15, 255), ctrl(true, 3, 2, 6, 4),
+                ctrl(true, 11, 2, 6, 4),      ctrl(true, 8, 9, 6, 4),      ctrl(true, 8, 2, 6, 0),
+                ctrl(true, 8, 2, 6, 4) | 0xFF00000Eu, 0xFFFFFFFF,           ctrl(true, 15, 0, 0, 1),
+                ctrl(false, 7, 1, 3, 2)};
+    }
+    if (rule.addr == KG_TRK_BASE + kgm::mon::kShift)
+      values = {0x1010, 0x1011, 0x1110, 0xFFFFF0F0, 0x0000, 0x0903, 0x001F, 0x1F00, 0x0C05};
+    uint32_t current = rule.reset;
+    for (uint32_t value : values) {
+      bool refused = rule.refused(value);
+      uint8_t resp = bench.write(rule.addr, value);
+      bench.checks.expect(resp == (refused ? kg::RESP_SLVERR : kg::RESP_OKAY), "%s write 0x%08x: expected resp %u, seen %u",
+                          rule.name, value, refused ? kg::RESP_SLVERR : kg::RESP_OKAY, resp);
+      if (!refused) current = value & rule.mask;
+      uint32_t seen = bench.read(rule.addr, &resp);
+      bench.checks.expect(resp == kg::RESP_OKAY && seen == current, "%s after a write of 0x%08x: expected 0x%08x, seen 0x%08x resp %u",
+                          rule.name, value, current, seen, resp);
+    }
+    kgt::write_ok(bench, rule.addr, rule.reset, rule.name);
+    kgt::expect_read(bench, rule.addr, rule.reset, rule.name);
+  }
+  for (const kgm::RegisterReset& reg : kgm::monitor_read_only(build)) {
+    kgt::expect_resp(bench, true, reg.addr, kg::RESP_SLVERR, reg.name);
+    kgt::expect_read(bench, reg.addr, reg.value, reg.name);
+  }
+  for (uint32_t addr : kgm::monitor_missing(build)) {
+    kgt::expect_resp(bench, false, addr, kg::RESP_SLVERR, "monitor register of band 1");
+    kgt::expect_resp(bench, true, addr, kg::RESP_SLVERR, "monitor register of band 1");
+  }
+  // the status bits are write-one-to-clear and read zero with no window formed
+  for (uint32_t offset : {kgm::mon::kDistortLo, kgm::mon::kDistortHi}) {
+    kgt::write_ok(bench, KG_TRK_BASE + offset, 0xFFFFFFFF, "MON_DISTORT");
+    kgt::expect_read(bench, KG_TRK_BASE + offset, 0, "MON_DISTORT");
+  }
+  kgt::expect_resp(bench, true, KG_TRK_BASE + kgm::mon::kCtrl, kg::RESP_SLVERR, "MON_CTRL partial", 0x1);
+  kgt::expect_read(bench, KG_TRK_BASE + kgm::mon::kCtrl, kgm::mon::kCtrlReset, "MON_CTRL after a partial write");
+  for (uint32_t offset : {0x094u, 0x098u, 0x09Cu, 0x0FCu, 0x100u}) {
+    kgt::expect_resp(bench, false, KG_TRK_BASE + offset, kg::RESP_SLVERR, "undefined tracking offset");
+    kgt::expect_resp(bench, true, KG_TRK_BASE + offset, kg::RESP_SLVERR, "undefined tracking offset");
+  }
+}
+
 }  // namespace
 
 KG_TEST(regs) {
@@ -56,14 +151,14 @@ KG_TEST(regs) {
     kgt::expect_resp(bench, false, window << 12, kg::RESP_SLVERR, "window");
     kgt::expect_resp(bench, true, (window << 12) | 0x10, kg::RESP_SLVERR, "window");
   }
-  const uint32_t undefined[] = {0x024, 0x028, 0x03C, 0x05C, 0x07C, 0x09C, 0x0A0, 0x100, 0xFFC};
+  const uint32_t undefined[] = {0x02C, 0x030, 0x03C, 0x05C, 0x07C, 0x09C, 0x0A0, 0x100, 0xFFC};
   for (uint32_t offset : undefined) {
     kgt::expect_resp(bench, false, offset, kg::RESP_SLVERR, "undefined host offset");
     kgt::expect_resp(bench, true, offset, kg::RESP_SLVERR, "undefined host offset");
   }
   const uint32_t read_only[] = {KG_ID, KG_BUILD, KG_STATUS, KG_CYCLES_LO, KG_CYCLES_HI, KG_RB_TIMEOUTS,
                                 KG_RING_BASE(0) + KG_RING_WR_INDEX, KG_RING_BASE(1) + KG_RING_STATUS,
-                                KG_RING_BASE(2) + KG_RING_DROPS};
+                                KG_RING_BASE(2) + KG_RING_DROPS, kgm::mon::kIrqLevel};
   for (uint32_t offset : read_only) kgt::expect_resp(bench, true, offset, kg::RESP_SLVERR, "read-only");
   kgt::expect_read(bench, KG_ID, KG_ID_VALUE, "ID after a refused write");
 
@@ -112,10 +207,11 @@ KG_TEST(regs) {
   bench.lite.max_channel_delay = 4;
   const uint32_t targets[] = {KG_IRQ_ENABLE, KG_RING_BASE(0) + KG_RING_ADDR, KG_RING_BASE(1) + KG_RING_SIZE,
                               KG_RING_BASE(2) + KG_RING_RD_INDEX, KG_RING_BASE(0) + KG_RING_RD_INDEX,
-                              KG_ID, KG_BUILD, 0x0030, KG_RING_BASE(1) + KG_RING_ADDR};
+                              KG_ID, KG_BUILD, 0x0030, KG_RING_BASE(1) + KG_RING_ADDR,
+                              kgm::mon::kIrqLevelEn, kgm::mon::kIrqLevel};
   size_t first_random = bench.lite.ops.size();
   for (int i = 0; i < 400; i++) {
-    uint32_t addr = targets[bench.random.range(0, 8)];
+    uint32_t addr = targets[bench.random.range(0, 10)];
     uint32_t data = bench.random.u32();
     if (addr == KG_RING_BASE(1) + KG_RING_SIZE) data &= 0x1F;
     uint8_t strb = bench.random.chance(0.05) ? 0x3 : 0xF;
@@ -143,5 +239,7 @@ KG_TEST(regs) {
   kgt::expect_resp(bench, false, KG_RS_BASE + 0x0FC, kg::RESP_SLVERR, "RS undefined");
   kgt::expect_resp(bench, false, KG_FE_BASE(0) + 0x0FC, kg::RESP_SLVERR, "FE undefined");
   kgt::expect_resp(bench, true, KG_FE_BASE(0) + KG_FE_DROPS, kg::RESP_SLVERR, "FE read-only");
+  check_header_offsets(bench);
+  check_monitor_registers(bench);
   kgt::expect_read(bench, KG_RB_TIMEOUTS, 0, "no register bus time-out so far");
 }

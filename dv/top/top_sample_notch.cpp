@@ -435,6 +435,8 @@ KG_TEST(notch_sweep) {
   unsigned unlocked = 0;
   for (const kgm::Record& m : meas) {
     uint64_t epoch = m[2] | (static_cast<uint64_t>(m[3] & 0xFFFF) << 32);
+    // the monitor is disabled, so every record carries its quiet state
+    kgt::expect_monitor_words(bench, m, kgm::monitor_quiet(), "measurement record");
     bool locked = ((m[10] >> 16) & 0xFF) & KG_LOCK_CODE;
     if (!locked && epoch >= onset) unlocked++;
     double error = chip_error(m, epoch);

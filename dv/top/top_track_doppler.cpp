@@ -178,7 +178,7 @@ KG_TEST(track_doppler) {
       kgm::Record expected = kgm::measurement(starts[c], latch, epoch, false, cn0, lock);
       bool settled = latch.dumps_before == 0 || latch.sample - latch.last_dump_sample >= kTrackingSettle;
       status_compared += settled ? 1 : 0;
-      for (unsigned w = 4; w <= 11; w++) {
+      for (unsigned w = 4; w <= 15; w++) {
         if (w == 10 && !settled) continue;
         if (found->second[w] == expected[w]) continue;
         if (record_differing++ == 0)

@@ -127,7 +127,14 @@ KG_TEST(track_restart) {
   uint32_t record_count = ring_index(bench, KG_RING_MEAS);
   std::vector<kgm::Record> records = ring_records(bench, kMeasRing, kRingLog2, record_count);
   unsigned new_records = 0;
+  unsigned monitor_differing = 0;
   for (const kgm::Record& record : records) {
+    // the monitor is disabled, so every record of every generation carries its quiet state
+    const kgm::MonWords quiet = kgm::monitor_quiet();
+    if (record[12] != quiet[0] || record[13] != quiet[1] || record[14] != quiet[2] || record[15] != 0) {
+      if (monitor_differing++ < 4)
+        kgt::expect_monitor_words(bench, record, quiet, "measurement record");
+    }
     if (record_generation(record) != 3) continue;
     uint64_t n = record_epoch_index(record);
     double chip_error = std::fabs(record_chips(record) - new_sat.chips_at(static_cast<double>(n)));
@@ -141,6 +148,8 @@ KG_TEST(track_restart) {
                         static_cast<unsigned long long>(n), record_status(record), chip_error, rate_hz(record[8]), lock);
     new_records++;
   }
+  bench.checks.expect(monitor_differing == 0, "%u of %zu measurement records with monitor words other than the model's",
+                      monitor_differing, records.size());
   bench.checks.expect(new_records >= kTrackedEpochs, "%u measurement records of generation 3", new_records);
   uint32_t status = bench.read(KG_CORR_BASE + KG_CORR_CHAN_STATUS(kChannel));
   bench.checks.expect((status & 3) == 3 && ((status >> 16) & 0xFF) == 3,

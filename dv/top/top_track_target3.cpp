@@ -125,9 +125,14 @@ KG_TEST(track_target3) {
   uint32_t records = bench.read(KG_RING_BASE(KG_RING_MEAS) + KG_RING_WR_INDEX);
   bench.checks.expect(records < (1u << kRingLog2), "%u measurement records fit the ring", records);
   std::map<std::pair<unsigned, uint32_t>, kgm::Record> by_epoch;
-  unsigned bad_status = 0;
+  unsigned bad_status = 0, monitor_differing = 0;
+  const kgm::MonWords quiet = kgm::monitor_quiet();
   for (uint32_t i = 0; i < records && i < (1u << kRingLog2); i++) {
     kgm::Record record = kgt::read_record(bench, kMeasRing + 64ull * i);
+    // the monitor is disabled, so every record carries its quiet state
+    if (record[12] != quiet[0] || record[13] != quiet[1] || record[14] != quiet[2] || record[15] != 0) {
+      if (monitor_differing++ < 4) kgt::expect_monitor_words(bench, record, quiet, "measurement record");
+    }
     unsigned channel = (record[0] >> 8) & 0x3F;
     bool ok = (record[0] & 0xF) == KG_REC_TYPE_MEAS && ((record[0] >> 24) & 7) == KG_LATCH_OK &&
               ((record[0] >> 14) & 3) == 0 && ((record[0] >> 16) & 0xFF) == 1 && channel < sats.size() &&
@@ -148,6 +153,8 @@ KG_TEST(track_target3) {
                 entry.first.second, record[4], record[5], record[6], record[7], record[8], record[9], record[10]);
   }
   bench.checks.expect(bad_status == 0, "%u measurement records not latched or with wrong fields", bad_status);
+  bench.checks.expect(monitor_differing == 0, "%u measurement records with monitor words other than the model's",
+                      monitor_differing);
 
   // jitter against the truth, pooled per level
   std::map<int, Level> levels;
