@@ -17,6 +17,9 @@ SNAPSHOT_RATES = {4096: 4.096e6, 16384: 16.384e6}
 CA_CHIP_RATE = 1.023e6
 CA_LENGTH = 1023
 L1_HZ = 1575.42e6
+L5_CHIP_RATE = 10.23e6
+L5_LENGTH = 10230
+L5_HZ = 1176.45e6
 BIT_CODE_PERIODS = 20
 
 # G2 phase-select stages of each C/A satellite
@@ -30,10 +33,19 @@ CA_PHASE_SELECT = {
 G1_TAPS = (3, 10)
 G2_TAPS = (2, 3, 6, 8, 9, 10)
 
+# L5 codes: XA short-cycled after 8,190 chips, XB from a state of its own, both 13 stages
+L5_XA_TAPS = (9, 10, 12, 13)
+L5_XB_TAPS = (1, 3, 4, 6, 7, 8, 12, 13)
+L5_XA_SHORT = 8190
 
-def lfsr_outputs(taps, outputs, length, steps):
-    """Fibonacci register, all ones at the start, stage 1 fed by the XOR of the taps."""
-    stages = [1] * (length + 1)
+
+def lfsr_outputs(taps, outputs, length, steps, state=None):
+    """Fibonacci register, all ones at the start unless a state is given (stage k in bit
+    k-1), stage 1 fed by the XOR of the taps."""
+    if state is None:
+        stages = [1] * (length + 1)
+    else:
+        stages = [0] + [(state >> k) & 1 for k in range(length)]
     chips = np.zeros(steps, dtype=np.uint8)
     for n in range(steps):
         value = 0
@@ -55,6 +67,21 @@ def ca_chips(prn):
     return g1 ^ g2
 
 
+def l5_chips(xb_state):
+    """Chips of the L5-style code with the XB initial state xb_state, as 0 and 1."""
+    xa = lfsr_outputs(L5_XA_TAPS, (13,), 13, L5_XA_SHORT)
+    xb = lfsr_outputs(L5_XB_TAPS, (13,), 13, L5_LENGTH, xb_state)
+    return xa[np.arange(L5_LENGTH) % L5_XA_SHORT] ^ xb
+
+
+def code_of(sat):
+    """Chips, chip rate and carrier frequency of a satellite: C/A by prn, or an L5-style code
+    when l5 gives the XB state."""
+    if sat.get("l5") is not None:
+        return l5_chips(int(sat["l5"])), L5_CHIP_RATE, L5_HZ
+    return ca_chips(int(sat["prn"])), CA_CHIP_RATE, L1_HZ
+
+
 def quantize(x, levels_per_unit=1.0):
     """Level x (in units of the code levels 2c+1) to the code c, saturating at -8 and +7."""
     return np.clip(np.floor(x * levels_per_unit / 2.0), -8, 7).astype(np.int16)
@@ -74,12 +101,14 @@ def parse_pairs(text):
 
 def satellite_signal(sat, count, rate, noise_sigma, rng):
     """Complex baseband of one satellite; noise_sigma is per component, in level units."""
-    prn = int(sat["prn"])
+    prn = int(sat.get("prn", 0))
     cn0_db = sat.get("cn0", 45.0)
     doppler = sat.get("doppler", 0.0)
     delay = sat.get("delay", 0.0)
     phase = sat.get("phase", 0.0)
-    code_rate = CA_CHIP_RATE * (1.0 + doppler / L1_HZ)
+    chips, chip_rate, carrier_hz = code_of(sat)
+    length = len(chips)
+    code_rate = chip_rate * (1.0 + doppler / carrier_hz)
 
     # C/N0 against a white noise floor of 2 sigma^2 over the sample rate
     amplitude = np.sqrt(10.0 ** (cn0_db / 10.0) * 2.0 * noise_sigma ** 2 / rate)
@@ -87,13 +116,13 @@ def satellite_signal(sat, count, rate, noise_sigma, rng):
     k = np.arange(count, dtype=np.float64)
     chips_elapsed = (k - delay) / rate * code_rate
     chip_index = np.floor(chips_elapsed).astype(np.int64)
-    code = ca_chips(prn)[np.mod(chip_index, CA_LENGTH)]
+    code = chips[np.mod(chip_index, length)]
     sign = 1.0 - 2.0 * code.astype(np.float64)
 
     bits = None
     if sat.get("data", 0.0):
         bit_offset = int(sat.get("bit_offset", 0))
-        periods = np.floor_divide(chip_index, CA_LENGTH) + bit_offset
+        periods = np.floor_divide(chip_index, length) + bit_offset
         bit_index = np.floor_divide(periods, BIT_CODE_PERIODS)
         first = int(bit_index.min())
         bits = rng.integers(0, 2, int(bit_index.max()) - first + 1)
@@ -103,10 +132,14 @@ def satellite_signal(sat, count, rate, noise_sigma, rng):
     # one sign change at the start of code period flip, counted from the code's first period
     flip = sat.get("flip")
     if flip is not None:
-        periods = np.floor_divide(chip_index, CA_LENGTH)
+        periods = np.floor_divide(chip_index, length)
         sign = sign * np.where(periods >= int(flip), -1.0, 1.0)
 
     carrier = np.exp(1j * (2.0 * np.pi * doppler * k / rate + phase))
+    # a signal that appears at a sample is zero before it
+    start = int(sat.get("start", 0))
+    if start > 0:
+        carrier[:start] = 0
     truth = {
         "prn": prn,
         "cn0_dbhz": cn0_db,
@@ -115,12 +148,18 @@ def satellite_signal(sat, count, rate, noise_sigma, rng):
         "code_rate_chips_per_s": code_rate,
         "carrier_phase_rad": phase,
         "amplitude_levels": amplitude,
+        "code_length_chips": length,
+        "first_chips": "".join(str(int(c)) for c in chips[:32]),
     }
+    if sat.get("l5") is not None:
+        truth["l5_xb_state"] = int(sat["l5"])
+    if start > 0:
+        truth["start_sample"] = start
     if bits is not None:
         truth["data_bits"] = bits
     if flip is not None:
         truth["flip_period"] = int(flip)
-        truth["flip_sample"] = delay + int(flip) * CA_LENGTH * rate / code_rate
+        truth["flip_sample"] = delay + int(flip) * length * rate / code_rate
     return amplitude * sign * carrier, truth
 
 
@@ -153,13 +192,46 @@ def interference(args, count, rate, noise_sigma):
     return signal, truth
 
 
+def replica_of(sats, text, rate):
+    """A second replica of satellite n (in --sat order) with the same code: at sample align its
+    code lags the satellite's by lag chips and its carrier leads by phase radians, and its
+    Doppler is offset by doppler Hz with the code rate that goes with it. It appears at
+    sample start and has C/N0 cn0."""
+    rep = parse_pairs(text)
+    sat = dict(sats[int(rep.get("of", 0))])
+    align = rep.get("align", rep.get("start", 0.0))
+    _, chip_rate, carrier_hz = code_of(sat)
+    doppler = sat.get("doppler", 0.0)
+    code_rate = chip_rate * (1.0 + doppler / carrier_hz)
+    chips_at_align = (align - sat.get("delay", 0.0)) / rate * code_rate
+    new_doppler = doppler + rep.get("doppler", 0.0)
+    new_rate = chip_rate * (1.0 + new_doppler / carrier_hz)
+    sat["doppler"] = new_doppler
+    sat["delay"] = align - (chips_at_align - rep.get("lag", 0.0)) * rate / new_rate
+    sat["phase"] = sat.get("phase", 0.0) + rep.get("phase", 0.0) - 2.0 * np.pi * rep.get("doppler", 0.0) * align / rate
+    sat["cn0"] = rep.get("cn0", sat.get("cn0", 45.0))
+    sat["start"] = rep.get("start", 0.0)
+    for key in ("data", "flip"):
+        sat.pop(key, None)
+    return sat, {"replica_of": int(rep.get("of", 0)), "lag_chips": rep.get("lag", 0.0),
+                 "doppler_offset_hz": rep.get("doppler", 0.0), "phase_offset_rad": rep.get("phase", 0.0),
+                 "align_sample": align}
+
+
 def make_samples(args, count, rate, noise_sigma, gain_scale):
     rng = np.random.default_rng(args.seed)
     noise = noise_sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
     total = noise.copy()
     sats = []
-    for text in args.sat or []:
-        signal, truth = satellite_signal(parse_pairs(text), count, rate, noise_sigma, rng)
+    given = [parse_pairs(text) for text in args.sat or []]
+    for sat in given:
+        signal, truth = satellite_signal(sat, count, rate, noise_sigma, rng)
+        total += signal
+        sats.append(truth)
+    for text in getattr(args, "replica", None) or []:
+        sat, extra = replica_of(given, text, rate)
+        signal, truth = satellite_signal(sat, count, rate, noise_sigma, rng)
+        truth.update(extra)
         total += signal
         sats.append(truth)
     extra, extra_truth = interference(args, count, rate, noise_sigma)
@@ -353,7 +425,10 @@ def main():
         p.add_argument("--out", required=True)
         p.add_argument("--seed", type=int, default=1)
         p.add_argument("--sat", action="append",
-                       help="prn=N,cn0=DBHZ,doppler=HZ,delay=SAMPLES[,phase=RAD][,data=1][,bit_offset=P][,flip=P]")
+                       help="prn=N,cn0=DBHZ,doppler=HZ,delay=SAMPLES[,phase=RAD][,data=1][,bit_offset=P][,flip=P]"
+                            "[,start=SAMPLE], or l5=XB_STATE in place of prn for an L5-style code")
+        p.add_argument("--replica", action="append",
+                       help="of=N,cn0=DBHZ,lag=CHIPS,doppler=HZ[,phase=RAD][,start=SAMPLE][,align=SAMPLE]")
         p.add_argument("--cw", action="append", help="freq=HZ,db=DB[,phase=RAD][,start=S][,stop=S]")
         p.add_argument("--pulse", action="append", help="period=S,width=S[,start=S][,amplitude=LEVELS]")
 
