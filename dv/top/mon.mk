@@ -1,0 +1,29 @@
+# the correlation-shape monitor on live samples of both bands, outside make test: on L1 a
+# second replica of the same code 0.25 chip behind the satellite, in phase and at its carrier
+# frequency, and on L5 one 0.2 chip behind that drifts away at 2 chip/s (230 Hz), both 3 dB
+# stronger and appearing at 18 ms, after the channels' baseline window; a clean satellite
+# beside each. The files hold 70 ms, and the run stops once both distorted channels are flagged.
+DV_TRACK_MON_L1 := $(DV_OUT)/cases/track_mon_l1.bin
+DV_TRACK_MON_L5 := $(DV_OUT)/cases/track_mon_l5.bin
+DV_TRACK_MON_SAMPLES := 2864400
+DV_TRACK_MON_ON := 736560
+
+$(DV_TRACK_MON_L1): dv/gen/kg_gen.py dv/top/mon.mk
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples $(DV_TRACK_MON_SAMPLES) --seed 61 \
+	  --sat prn=11,cn0=50,doppler=1800,delay=5000,phase=0.4 --sat prn=23,cn0=50,doppler=-2600,delay=21000,phase=1.7 \
+	  --replica of=0,cn0=53,lag=0.25,doppler=0,phase=0,start=$(DV_TRACK_MON_ON)
+
+$(DV_TRACK_MON_L5): dv/gen/kg_gen.py dv/top/mon.mk
+	@mkdir -p $(dir $@)
+	$(DV_GEN) band --out $@ --samples $(DV_TRACK_MON_SAMPLES) --seed 62 \
+	  --sat l5=1234,cn0=50,doppler=1300,delay=7000,phase=0.9 --sat l5=4321,cn0=50,doppler=-2100,delay=26000,phase=2.5 \
+	  --replica of=0,cn0=53,lag=0.2,doppler=-230,phase=0,start=$(DV_TRACK_MON_ON)
+
+DV_TRACK_MON_SIM ?= verilator
+DV_TRACK_MON_BUILD := large
+
+.PHONY: track-mon-top
+track-mon-top: $(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) $(DV_TRACK_MON_L1) $(DV_TRACK_MON_L5)
+	$(call DV_CHECK_RUN,$(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) --test track_mon --seed $(DV_SEED) \
+	  --band $(DV_TRACK_MON_L1) --band5 $(DV_TRACK_MON_L5) $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-mon-top.log,track_mon)
