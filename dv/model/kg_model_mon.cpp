@@ -285,6 +285,15 @@ uint32_t MonModel::window_count(uint64_t cycle) {
   return windows_;
 }
 
+uint64_t MonModel::pending_outcome(uint64_t cycle, int chan) {
+  advance(cycle);
+  for (const auto& e : outcomes_)
+    if (e.chan == chan) return e.take + kOutcomeDelay;
+  for (const auto& e : queue_)
+    if (e.chan == chan) return e.take + kOutcomeDelay;
+  return 0;
+}
+
 std::vector<MonModel::Outcome> MonModel::take_outcomes(uint64_t cycle) {
   advance(cycle);
   std::vector<Outcome> out;
@@ -381,6 +390,7 @@ void MonModel::process(uint64_t cycle) {
     e.take = any_taken_ ? std::max(cycle + 1, last_take_ + kServiceSpacing) : cycle + 1;
     any_taken_ = true;
     last_take_ = e.take;
+    chan_[e.chan].entry_take = e.take;
     queue_.push_back(e);
   }
   while (!queue_.empty() && queue_.front().take == cycle) {

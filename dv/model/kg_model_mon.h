@@ -40,8 +40,8 @@ class MonModel {
     uint32_t deviations = 0;
     uint32_t windows = 0;
     bool distort = false;
-    bool entry_waiting = false;
-    uint64_t entry_take = 0;
+    bool entry_waiting = false;  // from the window end to the take
+    uint64_t entry_take = 0;     // once written
     // dumps of this channel since the last start that were counted, skipped by the skip
     // count, and discarded by a deadline miss
     uint64_t counted = 0, skipped = 0, deadline_discards = 0;
@@ -76,6 +76,9 @@ class MonModel {
   uint32_t stale_count(uint64_t cycle);
   uint32_t overrun_count(uint64_t cycle);
   uint32_t window_count(uint64_t cycle);
+  // the cycle in which the outcome of the channel's entry (written or taken) takes effect,
+  // 0 when it has none
+  uint64_t pending_outcome(uint64_t cycle, int chan);
 
   // outcomes since the last call, in cycle order, up to the cycle before this one
   std::vector<Outcome> take_outcomes(uint64_t cycle);
