@@ -318,7 +318,25 @@ it would have counted.
 
 Clearing and setting take effect at the end of the cycle that causes them. A read in
 cycle c (the host's read-back registers, ``stat_rd_chan``) sees every change that took
-effect before cycle c.
+effect before cycle c. The cycle of a host access is the cycle of its request (``rb_req``),
+so a register write takes effect at the end of its request cycle.
+
+The rules above are read as follows where they leave a choice.
+
+* MON_CTRL.EN, W, MON_SHIFT and MON_NOISE_b of a dump are those of its write-back cycle.
+* A dump that the tracking unit discards as stale has no monitor update, so it neither
+  counts nor decrements the skip count. "Every taken dump" in the skip rule means every
+  dump whose monitor update takes effect.
+* A dump with its deadline-miss bit set discards the window whenever its update takes
+  effect, also when the skip count or a clear EN keeps it from counting.
+* A stale entry is counted in MON_STALE in the cycle in which its outcome would have
+  taken effect.
+* An earlier entry waits from the end of its window to the cycle in which it is taken,
+  that cycle included.
+* ``mon_irq`` follows a change of MON_DISTORT or MON_DISTORT_EN that takes effect at the
+  end of cycle c from cycle c + 2 on.
+* Bits of channels at or above the channel count read zero and ignore writes in
+  MON_DISTORT_EN_LO and MON_DISTORT_EN_HI as in MON_DISTORT_LO and MON_DISTORT_HI.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
