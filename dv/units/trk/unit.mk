@@ -86,3 +86,4 @@ trk-jitter-study:
 	mkdir -p $(BUILD)/trk/study
 	$(CXX) -O2 -std=c++17 -o $(BUILD)/trk/study/jitter_study dv/units/trk/jitter_study.cpp
 	$(BUILD)/trk/study/jitter_study 100 19 | tee $(BUILD)/trk/study/study.log
+-include dv/units/trk/mon.mk

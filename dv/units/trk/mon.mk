@@ -1,0 +1,58 @@
+# shape monitor of the tracking unit: two-replica dumps in a closed loop, every channel's
+# monitor state against the reference model, detection and false-flag trials, directed cases
+TRK_MON_SOURCES := +incdir+$(CURDIR)/rtl/include +incdir+$(CURDIR)/rtl/include/large \
+  -F $(CURDIR)/rtl/trk/trk.f $(CURDIR)/rtl/lib/kg_lib_cordic.v $(CURDIR)/rtl/lib/kg_lib_ram_1r1w.v \
+  $(wildcard $(CURDIR)/dv/checkers/kg_trk_checker.sv) \
+  $(CURDIR)/dv/units/trk/tb_trk_mon.sv $(CURDIR)/dv/units/trk/mon_bench.cpp \
+  $(CURDIR)/dv/model/kg_model_mon.cpp
+
+TRK_MON_OUT = $(BUILD)/trk/mon
+TRK_MON_BATCHES := 1 2 3 4 5
+
+# every run leaves its log and exit status; the summaries decide
+define trk_mon_run
+	rm -rf $(TRK_MON_OUT)/$(1) && mkdir -p $(TRK_MON_OUT)/$(1)
+	cd $(TRK_MON_OUT)/$(1) && { $(call sim_run,tb_trk_mon,1,$(TRK_MON_SOURCES) $(2)) > tb_trk_mon.log 2>&1; \
+	  echo "exit $$?" >> tb_trk_mon.log; }
+endef
+
+.PHONY: trk-mon-directed $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES)) trk-mon-false-set0 \
+  trk-mon-false-set1
+
+trk-mon-directed:
+	$(call trk_mon_run,directed,+mode=directed)
+
+# twenty detection trials per batch, seeds 20 (b - 1) + 1 to 20 b
+$(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES)): trk-mon-detect-batch%:
+	$(call trk_mon_run,detect$*,+mode=detect +trials=20 +seed0=$$((20 * ($* - 1) + 1)) +need=-1)
+
+# twenty clean trials at 35 and 40 dB-Hz (set 0), at 45 dB-Hz and with fades at 40 dB-Hz (set 1)
+trk-mon-false-set0 trk-mon-false-set1: trk-mon-false-set%:
+	$(call trk_mon_run,false$*,+mode=false +set=$* +trials=20 +seed0=1 +seconds=20)
+
+.PHONY: test-trk-mon test-trk-mon-100 trk-mon-false trk-mon-study
+UNIT_TESTS += test-trk-mon
+
+test-trk-mon: trk-mon-directed trk-mon-detect-batch1
+	$(PYTHON) dv/units/trk/mon_summary.py --detect 19 --trials 20 --directed $(TRK_MON_OUT)/directed/tb_trk_mon.log \
+	  $(TRK_MON_OUT)/detect1/tb_trk_mon.log
+
+# the hundred trials of make coverage
+test-trk-mon-100: $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES))
+	$(PYTHON) dv/units/trk/mon_summary.py --detect 95 --trials 100 \
+	  $(foreach b,$(TRK_MON_BATCHES),$(TRK_MON_OUT)/detect$(b)/tb_trk_mon.log)
+
+trk-mon-false: trk-mon-false-set0 trk-mon-false-set1
+	$(PYTHON) dv/units/trk/mon_summary.py --false 80 $(TRK_MON_OUT)/false0/tb_trk_mon.log \
+	  $(TRK_MON_OUT)/false1/tb_trk_mon.log
+
+# the register settings on the fixed-point loops and the model alone (figures only)
+trk-mon-study:
+	mkdir -p $(TRK_MON_OUT)/study
+	$(CXX) -O2 -std=c++17 -DMON_STUDY -Idv/units/trk -o $(TRK_MON_OUT)/study/mon_study \
+	  dv/units/trk/mon_bench.cpp dv/model/kg_model_mon.cpp
+	cd $(TRK_MON_OUT)/study && for s in 1 51; do \
+	  ./mon_study --mode detect --cn0 45 --trials 50 --seed $$s --seconds 6; \
+	  for c in 35 40 45; do ./mon_study --mode clean --cn0 $$c --trials 50 --seed $$s --seconds 20; done; \
+	  ./mon_study --mode fade --cn0 40 --trials 50 --seed $$s --seconds 20; \
+	done | grep '^study' | tee study.log

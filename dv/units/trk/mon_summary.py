@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+"""Counts the shape monitor's detection and false-flag trials over their logs."""
+import argparse
+import re
+import sys
+
+PASSED = re.compile(r"^tb_trk_mon: (\d+) passed, (\d+) failed$")
+DETECT = re.compile(r"^detection trial (\d+): (DISTORT at|no DISTORT up to) a separation of ([0-9.]+) chip$")
+FALSE_LINE = re.compile(r"^false flags at ([0-9]+) dB-Hz( with fades)?: (\d+) of (\d+) trials of (\d+) s$")
+
+
+def read_log(path, problems):
+    try:
+        lines = open(path).read().splitlines()
+    except OSError as err:
+        problems.append(f"{path}: {err}")
+        return []
+    ok = [m for m in (PASSED.match(l) for l in lines) if m]
+    if not ok:
+        problems.append(f"{path}: no closing line")
+    elif ok[-1].group(2) != "0":
+        problems.append(f"{path}: {ok[-1].group(2)} checks failed")
+    if "exit 0" not in lines:
+        problems.append(f"{path}: the simulator did not exit with 0")
+    for line in lines:
+        if line.startswith("FAIL") or line.startswith("ERROR"):
+            print(f"{path}: {line}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--detect", type=int, help="trials that must be flagged before 0.5 chip")
+    parser.add_argument("--trials", type=int, help="detection trials expected in the logs")
+    parser.add_argument("--false", type=int, dest="false_trials", help="clean trials expected in the logs")
+    parser.add_argument("--directed", help="log of the directed cases")
+    parser.add_argument("logs", nargs="+")
+    args = parser.parse_args()
+    problems = []
+    if args.directed:
+        read_log(args.directed, problems)
+    seps = {}
+    false_total = 0
+    false_flags = 0
+    for path in args.logs:
+        for line in read_log(path, problems):
+            m = DETECT.match(line)
+            if m:
+                seps[int(m.group(1))] = float(m.group(3)) if m.group(2) == "DISTORT at" else None
+            m = FALSE_LINE.match(line)
+            if m:
+                print(line)
+                false_flags += int(m.group(3))
+                false_total += int(m.group(4))
+    if args.detect is not None:
+        if len(seps) != args.trials:
+            problems.append(f"{len(seps)} detection trials in the logs, {args.trials} expected")
+        flagged = [s for s in seps.values() if s is not None and s < 0.5]
+        found = [s for s in seps.values() if s is not None]
+        span = f", separations {min(found):.3f} to {max(found):.3f} chip" if found else ""
+        print(f"detection at 45 dB-Hz: {len(flagged)} of {len(seps)} trials flagged before 0.5 chip{span}")
+        if len(flagged) < args.detect:
+            problems.append(f"detection in {len(flagged)} trials, at least {args.detect} required")
+    if args.false_trials is not None:
+        print(f"false flags: {false_flags} in {false_total} trials of 20 s")
+        if false_total != args.false_trials:
+            problems.append(f"{false_total} clean trials in the logs, {args.false_trials} expected")
+        if false_flags:
+            problems.append(f"{false_flags} false flags")
+    for p in problems:
+        print(f"FAIL: {p}")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,857 @@
+`timescale 1ns / 1ps
+
+module tb_trk_mon;
+
+  localparam integer NCH = 64;
+  localparam real BN = 15.0;
+  localparam real FLL_BN = 1.5;
+
+  // monitor settings of every detection and false-flag trial
+  localparam [31:0] MON_CTRL_TRIAL = 32'h0005_6281;
+  localparam [31:0] MON_SHIFT_TRIAL = 32'h0000_0606;
+  localparam integer MON_SH = 6;
+  localparam [31:0] MON_TOL0_TRIAL = 32'h07AE_07AE;
+  localparam [31:0] MON_TOL1_TRIAL = 32'h02E1_02E1;
+  localparam [31:0] MON_LIM_TRIAL = 32'h7FFF_7FFF;
+
+  // directed cases: 16-dump windows, a baseline of two windows, two deviations set DISTORT
+  localparam [31:0] MON_CTRL_DIRECTED = 32'h0002_6141;
+
+  localparam [11:0] A_MON_CTRL = 12'h0A0;
+  localparam [11:0] A_MON_SHIFT = 12'h0A4;
+  localparam [11:0] A_MON_NOISE0 = 12'h0A8;
+  localparam [11:0] A_MON_NOISE1 = 12'h0AC;
+  localparam [11:0] A_MON_TOL0 = 12'h0B0;
+  localparam [11:0] A_MON_TOL1 = 12'h0B4;
+  localparam [11:0] A_MON_LIM0_0 = 12'h0B8;
+  localparam [11:0] A_MON_LIM1_0 = 12'h0BC;
+  localparam [11:0] A_MON_LIM0_1 = 12'h0C0;
+  localparam [11:0] A_MON_LIM1_1 = 12'h0C4;
+  localparam [11:0] A_MON_SEL = 12'h0C8;
+  localparam [11:0] A_MON_METRIC0 = 12'h0CC;
+  localparam [11:0] A_MON_BASE0 = 12'h0D4;
+  localparam [11:0] A_MON_BASE1 = 12'h0D8;
+  localparam [11:0] A_MON_STATE = 12'h0DC;
+  localparam [11:0] A_MON_DISTORT_LO = 12'h0E0;
+  localparam [11:0] A_MON_DISTORT_HI = 12'h0E4;
+  localparam [11:0] A_MON_DISTORT_EN_LO = 12'h0E8;
+  localparam [11:0] A_MON_DISTORT_EN_HI = 12'h0EC;
+  localparam [11:0] A_MON_STALE = 12'h0F0;
+  localparam [11:0] A_MON_OVERRUN = 12'h0F4;
+  localparam [11:0] A_MON_WINDOWS = 12'h0F8;
+
+  localparam integer FLAG_GAP = 32'h0100_0000;
+  localparam integer FLAG_SAT = 32'h0200_0000;
+  localparam integer FLAG_BLANK = 32'h0400_0000;
+  localparam integer FLAG_SETTLE = 32'h0800_0000;
+  localparam integer FLAG_DEADLINE = 32'h1000_0000;
+
+  import "DPI-C" function void model_reg(
+    input int which,
+    input int value
+  );
+  import "DPI-C" function int model_coef(
+    input int  which,
+    input real bn
+  );
+  import "DPI-C" function void mon_gen_start(
+    input int  ch,
+    input int  gen,
+    input int  seed,
+    input real cn0,
+    input real doppler,
+    input real doppler_err,
+    input real code_err,
+    input int  spoof,
+    input int  fade,
+    input int  early,
+    input int  very_early,
+    input int  band
+  );
+  import "DPI-C" function int mon_gen_cfg_word(
+    input int ch,
+    input int word
+  );
+  import "DPI-C" function void mon_gen_dump(
+    input  int ch,
+    output int w [16]
+  );
+  import "DPI-C" function void mon_gen_flags(
+    input int ch,
+    input int flags
+  );
+  import "DPI-C" function void mon_gen_spacings(
+    input int ch,
+    input int early,
+    input int very_early
+  );
+  import "DPI-C" function int mon_gen_update(
+    input int ch,
+    input int tag,
+    input int code_rate,
+    input int carr_rate,
+    input int stop
+  );
+  import "DPI-C" function real mon_gen_delta(input int ch);
+  import "DPI-C" function int mon_gen_noise(
+    input int ch,
+    input int shift
+  );
+  import "DPI-C" function void mm_reset(input int channels);
+  import "DPI-C" function void mm_dump(
+    input longint cycle,
+    input int     w [16]
+  );
+  import "DPI-C" function void mm_start(
+    input longint cycle,
+    input int     ch,
+    input int     gen,
+    input int     cfg3
+  );
+  import "DPI-C" function void mm_stop(
+    input longint cycle,
+    input int     ch
+  );
+  import "DPI-C" function void mm_recfg(
+    input longint cycle,
+    input int     ch,
+    input int     spacing
+  );
+  import "DPI-C" function void mm_lost(
+    input longint cycle,
+    input int     ch
+  );
+  import "DPI-C" function int mm_claims(input int offset);
+  import "DPI-C" function int mm_write(
+    input longint cycle,
+    input int     offset,
+    input int     data,
+    input int     strobe
+  );
+  import "DPI-C" function int mm_read(
+    input  longint cycle,
+    input  int     offset,
+    output int     data
+  );
+  import "DPI-C" function void mm_stat(
+    input  longint cycle,
+    input  int     ch,
+    output int     w [3]
+  );
+  import "DPI-C" function int mm_irq(input longint cycle);
+  import "DPI-C" function longint mm_chan(
+    input longint cycle,
+    input int     ch,
+    input int     what
+  );
+  import "DPI-C" function longint mm_pending_outcome(
+    input longint cycle,
+    input int     ch
+  );
+  import "DPI-C" function int mm_entry_waiting(
+    input longint cycle,
+    input int     ch
+  );
+  import "DPI-C" function longint mm_counter(
+    input longint cycle,
+    input int     which
+  );
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.11 clk = ~clk;
+
+  reg rb_req = 1'b0;
+  reg rb_write = 1'b0;
+  reg [11:0] rb_addr = 12'd0;
+  reg [31:0] rb_wdata = 32'd0;
+  reg [3:0] rb_wstrb = 4'hF;
+  wire rb_ack;
+  wire rb_err;
+  wire [31:0] rb_rdata;
+  reg dump_valid = 1'b0;
+  wire dump_ready;
+  reg [511:0] dump_rec = 512'd0;
+  reg start_valid = 1'b0;
+  reg [5:0] start_chan = 6'd0;
+  reg [7:0] start_gen = 8'd0;
+  reg [127:0] start_cfg = 128'd0;
+  reg chan_stop_valid = 1'b0;
+  reg [5:0] chan_stop_chan = 6'd0;
+  reg recfg_valid = 1'b0;
+  reg [5:0] recfg_chan = 6'd0;
+  reg [9:0] recfg_spacing = 10'd0;
+  wire upd_valid;
+  wire [5:0] upd_chan;
+  wire [7:0] upd_gen;
+  wire [15:0] upd_tag;
+  wire [31:0] upd_code_rate;
+  wire [31:0] upd_carr_rate;
+  wire upd_stop;
+  wire reacq_valid;
+  reg reacq_ready = 1'b1;
+  wire [255:0] reacq_job;
+  reg [5:0] stat_rd_chan = 6'd0;
+  wire [15:0] stat_cn0;
+  wire [7:0] stat_lock;
+  wire [95:0] stat_mon;
+  wire mon_irq;
+  wire [1:0] evt;
+
+  kg_trk_top #(
+      .NCH(NCH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rb_req(rb_req),
+      .rb_write(rb_write),
+      .rb_addr(rb_addr),
+      .rb_wdata(rb_wdata),
+      .rb_wstrb(rb_wstrb),
+      .rb_ack(rb_ack),
+      .rb_err(rb_err),
+      .rb_rdata(rb_rdata),
+      .dump_valid(dump_valid),
+      .dump_ready(dump_ready),
+      .dump_rec(dump_rec),
+      .start_valid(start_valid),
+      .start_chan(start_chan),
+      .start_gen(start_gen),
+      .start_cfg(start_cfg),
+      .chan_stop_valid(chan_stop_valid),
+      .chan_stop_chan(chan_stop_chan),
+      .recfg_valid(recfg_valid),
+      .recfg_chan(recfg_chan),
+      .recfg_spacing(recfg_spacing),
+      .upd_valid(upd_valid),
+      .upd_chan(upd_chan),
+      .upd_gen(upd_gen),
+      .upd_tag(upd_tag),
+      .upd_code_rate(upd_code_rate),
+      .upd_carr_rate(upd_carr_rate),
+      .upd_stop(upd_stop),
+      .reacq_valid(reacq_valid),
+      .reacq_ready(reacq_ready),
+      .reacq_job(reacq_job),
+      .stat_rd_chan(stat_rd_chan),
+      .stat_cn0(stat_cn0),
+      .stat_lock(stat_lock),
+      .stat_mon(stat_mon),
+      .mon_irq(mon_irq),
+      .evt(evt)
+  );
+
+  integer passed = 0;
+  integer failed = 0;
+  integer stat_checks = 0;
+  integer stat_fails = 0;
+  integer irq_checks = 0;
+  integer irq_fails = 0;
+  integer reg_checks = 0;
+  integer reg_fails = 0;
+  integer update_checks = 0;
+  integer update_fails = 0;
+  integer losses = 0;
+  integer updates_seen[0:NCH-1];
+  reg [7:0] gen_of[0:NCH-1];
+  reg [7:0] lock_seen[0:NCH-1];
+  reg [95:0] mon_seen[0:NCH-1];
+  bit ever_distort[0:NCH-1];
+  longint cyc = 0;
+  reg [5:0] prev_rd_chan = 6'd0;
+  bit prev_rd_valid = 1'b0;
+  integer sweep_n = 1;
+  bit active[0:NCH-1];
+
+  // expected register answers, in request order
+  int exp_kind[$];
+  int exp_ok[$];
+  int exp_data[$];
+  int exp_addr[$];
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed = passed + 1;
+    end else begin
+      failed = failed + 1;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  // every cycle: stat_mon, mon_irq and the monitor's register answers against the model,
+  // then the cycle's events into the model; a query of cycle c comes before the events of c
+  always @(posedge clk) begin : observer
+    int w[16];
+    int s[3];
+    int d;
+    int ok;
+    integer i;
+    if (rst_n) begin
+      if (prev_rd_valid) begin
+        mm_stat(cyc - 1, int'(prev_rd_chan), s);
+        stat_checks = stat_checks + 1;
+        if (stat_mon !== {s[2], s[1], s[0]}) begin
+          stat_fails = stat_fails + 1;
+          if (stat_fails <= 10)
+            $display("ERROR: cycle %0d: stat_mon of channel %0d %024x, model %08x%08x%08x", cyc, prev_rd_chan,
+                     stat_mon, s[2], s[1], s[0]);
+        end
+        lock_seen[prev_rd_chan] = stat_lock;
+        mon_seen[prev_rd_chan] = stat_mon;
+        if (stat_mon[66]) ever_distort[prev_rd_chan] = 1'b1;
+      end
+      irq_checks = irq_checks + 1;
+      ok = mm_irq(cyc);
+      if (mon_irq !== (ok != 0)) begin
+        irq_fails = irq_fails + 1;
+        if (irq_fails <= 10) $display("ERROR: cycle %0d: mon_irq %0b, model %0d", cyc, mon_irq, ok);
+      end
+      if (rb_req) begin
+        exp_addr.push_back(int'(rb_addr));
+        if (mm_claims(int'(rb_addr)) != 0 && rb_write) begin
+          exp_kind.push_back(1);
+          exp_ok.push_back(mm_write(cyc, int'(rb_addr), rb_wdata, int'(rb_wstrb)));
+          exp_data.push_back(0);
+        end else if (mm_claims(int'(rb_addr)) != 0) begin
+          exp_kind.push_back(2);
+          ok = mm_read(cyc, int'(rb_addr), d);
+          exp_ok.push_back(ok);
+          exp_data.push_back(d);
+        end else begin
+          exp_kind.push_back(0);
+          exp_ok.push_back(0);
+          exp_data.push_back(0);
+        end
+      end
+      if (rb_ack) begin
+        if (exp_kind.size() == 0) begin
+          reg_fails = reg_fails + 1;
+          $display("ERROR: cycle %0d: register answer with no request", cyc);
+        end else begin
+          if (exp_kind[0] != 0) begin
+            reg_checks = reg_checks + 1;
+            if (rb_err !== (exp_ok[0] == 0) || (exp_kind[0] == 2 && exp_ok[0] != 0 && rb_rdata !== exp_data[0]))
+                begin
+              reg_fails = reg_fails + 1;
+              if (reg_fails <= 10)
+                $display("ERROR: cycle %0d: %s 0x%03x answered err %0b data %08x, model err %0d data %08x", cyc,
+                         exp_kind[0] == 1 ? "write" : "read", exp_addr[0], rb_err, rb_rdata, exp_ok[0] == 0,
+                         exp_data[0]);
+            end
+          end
+          void'(exp_kind.pop_front());
+          void'(exp_ok.pop_front());
+          void'(exp_data.pop_front());
+          void'(exp_addr.pop_front());
+        end
+      end
+      if (dump_valid && dump_ready) begin
+        for (i = 0; i < 16; i = i + 1) w[i] = dump_rec[32*i+:32];
+        mm_dump(cyc, w);
+      end
+      if (start_valid) mm_start(cyc, int'(start_chan), int'(start_gen), start_cfg[127:96]);
+      if (chan_stop_valid) mm_stop(cyc, int'(chan_stop_chan));
+      if (recfg_valid) mm_recfg(cyc, int'(recfg_chan), int'(recfg_spacing));
+      if (upd_valid) begin
+        updates_seen[upd_chan] = updates_seen[upd_chan] + 1;
+        update_checks = update_checks + 1;
+        if (upd_stop) begin
+          mm_lost(cyc, int'(upd_chan));
+          losses = losses + 1;
+        end
+        if (mon_gen_update(int'(upd_chan), int'(upd_tag), upd_code_rate, upd_carr_rate, int'(upd_stop)) != 0 ||
+            upd_gen != gen_of[upd_chan])
+          update_fails = update_fails + 1;
+      end
+      prev_rd_chan  = stat_rd_chan;
+      prev_rd_valid = 1'b1;
+    end
+    cyc = cyc + 1;
+  end
+
+  // stat_rd_chan sweeps the channels in use, one per cycle
+  always @(posedge clk) begin
+    if (rst_n) stat_rd_chan <= (int'(stat_rd_chan) + 1 >= sweep_n) ? 6'd0 : stat_rd_chan + 6'd1;
+  end
+
+  task automatic rb_access(input bit write, input [11:0] addr, input [31:0] data, input [3:0] strobe,
+                           output [31:0] rdata, output bit err);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= write;
+    rb_addr  <= addr;
+    rb_wdata <= data;
+    rb_wstrb <= strobe;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack) @(posedge clk);
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  // a request in exactly the given cycle
+  task automatic rb_access_at(input longint at, input bit write, input [11:0] addr, input [31:0] data,
+                              output [31:0] rdata, output bit err);
+    while (cyc < at) @(negedge clk);
+    check(cyc == at, $sformatf("request placed in cycle %0d (%0d)", at, cyc));
+    rb_req   = 1'b1;
+    rb_write = write;
+    rb_addr  = addr;
+    rb_wdata = data;
+    rb_wstrb = 4'hF;
+    @(posedge clk);
+    rb_req <= 1'b0;
+    while (!rb_ack) @(posedge clk);
+    rdata = rb_rdata;
+    err   = rb_err;
+  endtask
+
+  task automatic reg_write(input [11:0] addr, input [31:0] data);
+    reg [31:0] unused;
+    bit err;
+    rb_access(1'b1, addr, data, 4'hF, unused, err);
+    check(!err, $sformatf("register write 0x%03x answered without error", addr));
+    model_reg(int'(addr), data);
+  endtask
+
+  task automatic reg_read(input [11:0] addr, output [31:0] data);
+    bit err;
+    rb_access(1'b0, addr, 32'd0, 4'hF, data, err);
+    check(!err, $sformatf("register read 0x%03x answered without error", addr));
+  endtask
+
+  task automatic start_channel(input integer ch, input integer seed, input real cn0, input int spoof,
+                               input int fade, input int early, input int very_early, input int band);
+    gen_of[ch] = gen_of[ch] + 8'd1;
+    mon_gen_start(ch, int'(gen_of[ch]), seed, cn0, 1500.0 - 47.0 * ch, 3.0, 0.0, spoof, fade, early,
+                  very_early, band);
+    @(posedge clk);
+    start_valid <= 1'b1;
+    start_chan <= ch[5:0];
+    start_gen <= gen_of[ch];
+    start_cfg <= {
+      mon_gen_cfg_word(ch, 3), mon_gen_cfg_word(ch, 2), mon_gen_cfg_word(ch, 1), mon_gen_cfg_word(ch, 0)
+    };
+    @(posedge clk);
+    start_valid <= 1'b0;
+    active[ch] = 1'b1;
+    updates_seen[ch] = 0;
+  endtask
+
+  task automatic reconfigure(input integer ch, input int early, input int very_early);
+    mon_gen_spacings(ch, early, very_early);
+    @(posedge clk);
+    recfg_valid <= 1'b1;
+    recfg_chan <= ch[5:0];
+    recfg_spacing <= {very_early[4:0], early[4:0]};
+    @(posedge clk);
+    recfg_valid <= 1'b0;
+  endtask
+
+  // valid falls one cycle after the dump is taken, as in the tracking testbench
+  task automatic send_dump(input int w[16]);
+    integer i;
+    for (i = 0; i < 16; i = i + 1) dump_rec[32*i+:32] <= w[i];
+    dump_valid <= 1'b1;
+    @(posedge clk);
+    while (!dump_ready) @(posedge clk);
+    dump_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // one dump of every active channel, then every update back
+  task automatic round();
+    int w[16];
+    integer ch, wait_cycles;
+    integer expect_updates[0:NCH-1];
+    for (ch = 0; ch < NCH; ch = ch + 1) begin
+      expect_updates[ch] = updates_seen[ch];
+      if (active[ch]) begin
+        mon_gen_dump(ch, w);
+        send_dump(w);
+        expect_updates[ch] = expect_updates[ch] + 1;
+      end
+    end
+    for (ch = 0; ch < NCH; ch = ch + 1) begin
+      wait_cycles = 0;
+      while (active[ch] && updates_seen[ch] < expect_updates[ch] && wait_cycles < 400) begin
+        @(posedge clk);
+        wait_cycles = wait_cycles + 1;
+      end
+    end
+  endtask
+
+  task automatic setup_loops();
+    reg_write(12'h040, model_coef(0, BN));
+    reg_write(12'h044, model_coef(1, BN));
+    reg_write(12'h048, model_coef(2, BN));
+    reg_write(12'h04C, model_coef(3, FLL_BN));
+    reg_write(12'h050, 32'd0);
+    reg_write(12'h054, model_coef(5, 1.0));
+    reg_write(12'h058, 32'd0);
+    reg_write(12'h000, 32'h0000_0000);
+    reg_write(12'h004, {16'd500, 16'd400});
+    reg_write(12'h014, 32'h0000_0307);
+    reg_write(12'h01C, 32'h1000_2000);
+  endtask
+
+  task automatic setup_monitor(input [31:0] ctrl);
+    reg_write(A_MON_SHIFT, MON_SHIFT_TRIAL);
+    reg_write(A_MON_NOISE0, mon_gen_noise(0, MON_SH));
+    reg_write(A_MON_NOISE1, mon_gen_noise(0, MON_SH));
+    reg_write(A_MON_TOL0, MON_TOL0_TRIAL);
+    reg_write(A_MON_TOL1, MON_TOL1_TRIAL);
+    reg_write(A_MON_LIM0_0, MON_LIM_TRIAL);
+    reg_write(A_MON_LIM1_0, MON_LIM_TRIAL);
+    reg_write(A_MON_LIM0_1, MON_LIM_TRIAL);
+    reg_write(A_MON_LIM1_1, MON_LIM_TRIAL);
+    reg_write(A_MON_CTRL, ctrl);
+  endtask
+
+  // register reset values and refused writes, literal from the register table
+  task automatic register_checks();
+    reg [31:0] v;
+    bit err;
+    integer i;
+    reg [11:0] ro[$];
+    reg_read(A_MON_CTRL, v);
+    check(v == 32'h0004_6280, $sformatf("MON_CTRL reset value (%08x)", v));
+    reg_read(A_MON_SHIFT, v);
+    check(v == 32'h0000_0404, $sformatf("MON_SHIFT reset value (%08x)", v));
+    reg_read(A_MON_NOISE0, v);
+    check(v == 0, "MON_NOISE0 reset value");
+    reg_read(A_MON_NOISE1, v);
+    check(v == 0, "MON_NOISE1 reset value");
+    reg_read(A_MON_TOL0, v);
+    check(v == 32'h0333_0333, "MON_TOL0 reset value");
+    reg_read(A_MON_TOL1, v);
+    check(v == 32'h0333_0333, "MON_TOL1 reset value");
+    for (i = 0; i < 4; i = i + 1) begin
+      reg_read(A_MON_LIM0_0 + 4 * i, v);
+      check(v == 32'h7FFF_7FFF, $sformatf("MON_LIM register %0d reset value", i));
+    end
+    for (i = 12'h0C8; i <= 12'h0F8; i = i + 4) begin
+      reg_read(i[11:0], v);
+      check(v == 0, $sformatf("monitor register 0x%03x resets to 0 (%08x)", i, v));
+    end
+    check(!mon_irq && stat_mon == 96'd0, "mon_irq and stat_mon are 0 after reset");
+
+    // refused values change nothing
+    rb_access(1'b1, A_MON_CTRL, 32'h0004_6231, 4'hF, v, err);
+    check(err, "MON_CTRL with W = 3 is refused");
+    rb_access(1'b1, A_MON_CTRL, 32'h0004_62B1, 4'hF, v, err);
+    check(err, "MON_CTRL with W = 11 is refused");
+    rb_access(1'b1, A_MON_CTRL, 32'h0004_6981, 4'hF, v, err);
+    check(err, "MON_CTRL with B = 9 is refused");
+    rb_access(1'b1, A_MON_CTRL, 32'h0000_6281, 4'hF, v, err);
+    check(err, "MON_CTRL with N = 0 is refused");
+    rb_access(1'b1, A_MON_CTRL, 32'h0004_6281, 4'h7, v, err);
+    check(err, "MON_CTRL with a partial strobe is refused");
+    reg_read(A_MON_CTRL, v);
+    check(v == 32'h0004_6280, "refused MON_CTRL writes leave the reset value");
+    rb_access(1'b1, A_MON_SHIFT, 32'h0000_0411, 4'hF, v, err);
+    check(err, "MON_SHIFT with SH_0 = 17 is refused");
+    rb_access(1'b1, A_MON_SHIFT, 32'h0000_1104, 4'hF, v, err);
+    check(err, "MON_SHIFT with SH_1 = 17 is refused");
+    reg_read(A_MON_SHIFT, v);
+    check(v == 32'h0000_0404, "refused MON_SHIFT writes leave the reset value");
+    ro = '{A_MON_METRIC0, 12'h0D0, A_MON_BASE0, A_MON_BASE1, A_MON_STATE, A_MON_STALE, A_MON_OVERRUN,
+           A_MON_WINDOWS};
+    foreach (ro[i]) begin
+      rb_access(1'b1, ro[i], 32'hFFFF_FFFF, 4'hF, v, err);
+      check(err, $sformatf("write of read-only 0x%03x is refused", ro[i]));
+    end
+
+    // edge values that are taken, and undefined bits that read zero
+    rb_access(1'b1, A_MON_CTRL, 32'hFFFF_F0A0, 4'hF, v, err);
+    check(!err, "MON_CTRL with W = 10, B = 0, N = 255 is taken");
+    reg_read(A_MON_CTRL, v);
+    check(v == 32'h00FF_F0A0, $sformatf("MON_CTRL keeps its fields and reads its undefined bits 0 (%08x)", v));
+    rb_access(1'b1, A_MON_CTRL, 32'h0001_0841, 4'hF, v, err);
+    check(!err, "MON_CTRL with W = 4, B = 8, N = 1 is taken");
+    rb_access(1'b1, A_MON_SHIFT, 32'hFFFF_F0F0, 4'hF, v, err);
+    check(!err, "MON_SHIFT with SH_0 = 16, SH_1 = 16 is taken");
+    reg_read(A_MON_SHIFT, v);
+    check(v == 32'h0000_1010, $sformatf("MON_SHIFT reads its fields alone (%08x)", v));
+    reg_write(A_MON_DISTORT_EN_LO, 32'hA5A5_5A5A);
+    reg_read(A_MON_DISTORT_EN_LO, v);
+    check(v == 32'hA5A5_5A5A, "MON_DISTORT_EN_LO reads back");
+    reg_write(A_MON_DISTORT_EN_LO, 32'd0);
+    reg_write(A_MON_SEL, 32'hFFFF_FFFF);
+    reg_read(A_MON_SEL, v);
+    check(v == 32'h0000_003F, "MON_SEL holds six bits");
+    reg_write(A_MON_SEL, 32'd0);
+    rb_access(1'b1, A_MON_DISTORT_LO, 32'hFFFF_FFFF, 4'hF, v, err);
+    check(!err, "W1C of MON_DISTORT_LO with nothing set is taken");
+  endtask
+
+  task automatic report_compare();
+    check(stat_checks > 0 && stat_fails == 0, $sformatf(
+          "stat_mon equal to the model in %0d cycles, %0d differ", stat_checks, stat_fails));
+    check(irq_checks > 0 && irq_fails == 0, $sformatf(
+          "mon_irq equal to the model in %0d cycles, %0d differ", irq_checks, irq_fails));
+    check(reg_checks > 0 && reg_fails == 0, $sformatf(
+          "monitor register answers equal to the model: %0d, %0d differ", reg_checks, reg_fails));
+    check(update_checks > 0 && update_fails == 0, $sformatf(
+          "loop updates equal to the fixed-point reference: %0d, %0d differ", update_checks, update_fails));
+    check(exp_kind.size() == 0, "every register request answered");
+  endtask
+
+  // detection trials: DISTORT before the replicas are 0.5 chip apart
+  task automatic detection(input integer trials, input integer seed0, input integer need);
+    integer c, n, flagged, counted_unlocked, done;
+    longint counted_before[0:NCH-1];
+    real delta_at[0:NCH-1];
+    bit seen[0:NCH-1];
+    real lo, hi;
+    sweep_n = trials;
+    for (c = 0; c < trials; c = c + 1) begin
+      start_channel(c, seed0 + c, 45.0, 1, 0, 8, 16, 0);
+      seen[c] = 1'b0;
+      counted_before[c] = 0;
+    end
+    counted_unlocked = 0;
+    done = 0;
+    for (n = 0; n < 5100 && done < trials; n = n + 1) begin
+      round();
+      for (c = 0; c < trials; c = c + 1) begin
+        if (!lock_seen[c][1]) counted_unlocked = counted_unlocked + int'(mm_chan(cyc, c, 0) - counted_before[c]);
+        counted_before[c] = mm_chan(cyc, c, 0);
+        if (!seen[c] && ever_distort[c]) begin
+          seen[c] = 1'b1;
+          delta_at[c] = mon_gen_delta(c);
+          active[c] = 1'b0;
+          done = done + 1;
+        end
+      end
+    end
+    flagged = 0;
+    lo = 10.0;
+    hi = 0.0;
+    for (c = 0; c < trials; c = c + 1) begin
+      if (seen[c] && delta_at[c] < 0.5) flagged = flagged + 1;
+      if (seen[c]) begin
+        if (delta_at[c] < lo) lo = delta_at[c];
+        if (delta_at[c] > hi) hi = delta_at[c];
+        $display("detection trial %0d: DISTORT at a separation of %0.3f chip", seed0 + c, delta_at[c]);
+      end else begin
+        $display("detection trial %0d: no DISTORT up to a separation of %0.3f chip", seed0 + c, mon_gen_delta(c));
+      end
+    end
+    $display("detection at 45 dB-Hz: %0d of %0d trials flagged before 0.5 chip, separations %0.3f to %0.3f chip",
+             flagged, trials, lo, hi);
+    $display("S1: %0d dumps counted while PHASE_LOCK read clear", counted_unlocked);
+    check(counted_unlocked > 0, "S1: dumps count while PHASE_LOCK is clear");
+    // the count over several runs is checked by mon_summary.py
+    if (need > 0)
+      check(flagged >= need, $sformatf("detection in at least %0d of %0d trials (%0d)", need, trials, flagged));
+  endtask
+
+  // clean and fading trials of 20 s: no DISTORT
+  task automatic false_flags(input integer set, input integer trials, input integer seed0, input integer seconds);
+    integer c, n, flags[2];
+    reg [31:0] lo, hi;
+    real level[2];
+    integer fade[2];
+    level[0] = set == 0 ? 35.0 : 45.0;
+    level[1] = 40.0;
+    fade[0] = 0;
+    fade[1] = set == 0 ? 0 : 1;
+    sweep_n = 2 * trials;
+    for (c = 0; c < 2 * trials; c = c + 1)
+      start_channel(c, seed0 + (c % trials), level[c/trials], 0, fade[c/trials], 8, 16, 0);
+    for (n = 0; n < 1000 * seconds; n = n + 1) round();
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    flags[0] = 0;
+    flags[1] = 0;
+    for (c = 0; c < 2 * trials; c = c + 1) begin
+      if (ever_distort[c]) begin
+        flags[c/trials] = flags[c/trials] + 1;
+        $display("false flag: trial %0d at %0.0f dB-Hz%s", seed0 + (c % trials), level[c/trials],
+                 fade[c/trials] ? " with fades" : "");
+      end
+    end
+    for (c = 0; c < 2; c = c + 1) begin
+      $display("false flags at %0.0f dB-Hz%s: %0d of %0d trials of %0d s", level[c], fade[c] ? " with fades" : "",
+               flags[c], trials, seconds);
+      check(flags[c] == 0, $sformatf("no false flag at %0.0f dB-Hz%s", level[c], fade[c] ? " with fades" : ""));
+    end
+    check(lo == 0 && hi == 0, "MON_DISTORT reads zero after the clean trials");
+    check(losses == 0, $sformatf("no loss of lock in the clean trials (%0d)", losses));
+  endtask
+
+  // design review cases S3 and S5, the reconfigures and a W1C meeting a set
+  task automatic directed();
+    integer c, n, dumps, k_deadline, k_recfg, restart_dumps;
+    reg [31:0] v, lo, hi, stale_before;
+    bit err;
+    longint t;
+    integer expect_windows[0:NCH-1];
+    // wide tolerances keep the band 0 channels clear on 16-dump windows
+    reg_write(A_MON_TOL0, 32'h2000_2000);
+    reg_write(A_MON_TOL1, 32'h2000_2000);
+    reg_write(A_MON_LIM1_1, 32'h7FFF_0000);
+    sweep_n = 41;
+    for (c = 0; c < 40; c = c + 1) start_channel(c, 500 + c, 45.0, 0, 0, 8, 16, 0);
+    start_channel(40, 540, 45.0, 0, 0, 8, 16, 1);
+    reg_write(A_MON_DISTORT_EN_HI, 32'h0000_0100);
+
+    // S3: flagged dumps in windows of channels 1 to 4; channel 2 is the plain reference
+    k_deadline = 1 + 16 * 2 + 10;
+    for (n = 1; n <= 60; n = n + 1) begin
+      if (n == 20) mon_gen_flags(1, FLAG_BLANK);
+      if (n == 21) mon_gen_flags(1, FLAG_GAP);
+      if (n == 22) mon_gen_flags(1, FLAG_SAT | FLAG_BLANK | FLAG_GAP);
+      if (n == 24) mon_gen_flags(3, FLAG_SETTLE);
+      if (n == k_deadline) mon_gen_flags(4, FLAG_DEADLINE);
+      round();
+    end
+    check(mm_chan(cyc, 1, 0) == 59 && mm_chan(cyc, 3, 0) == 58 && mm_chan(cyc, 4, 0) == 58,
+          "S3: blank and gap dumps are counted by the model, settle and deadline dumps are not");
+    check(mm_chan(cyc, 4, 2) == 1, "S3: the deadline miss discarded a window in the model");
+
+    // a reconfigure with unchanged spacings on channel 5 and with new ones on channel 6
+    reg_write(A_MON_SEL, 32'd6);
+    reg_read(A_MON_STATE, v);
+    check(v[1], $sformatf("channel 6 has its baseline before the reconfigure (%08x)", v));
+    k_recfg = 60;
+    reconfigure(5, 8, 16);
+    reconfigure(6, 6, 12);
+    repeat (4) @(posedge clk);
+    reg_read(A_MON_STATE, v);
+    check(v == 32'd0, $sformatf("a reconfigure with new spacings clears the metric state (%08x)", v));
+    reg_read(A_MON_BASE0, v);
+    reg_read(A_MON_BASE1, lo);
+    check(v == 0 && lo == 0, "a reconfigure with new spacings clears the baseline");
+    reg_write(A_MON_SEL, 32'd5);
+    reg_read(A_MON_STATE, v);
+    check(v[1] && v[31:16] == 3, $sformatf("a reconfigure with the same spacings keeps the metric state (%08x)", v));
+    check(mm_chan(cyc, 5, 4) == 2 && mm_chan(cyc, 6, 4) == 2, "both reconfigures set the skip count to 2");
+
+    // S5: channel 39 is restarted while its window's entry waits behind those of the others
+    for (n = 61; n <= 64; n = n + 1) round();
+    check(mm_chan(cyc, 39, 3) == 15, $sformatf("channel 39 is one dump before its window end (%0d)",
+                                                mm_chan(cyc, 39, 3)));
+    reg_read(A_MON_STALE, stale_before);
+    round();
+    repeat (20) @(posedge clk);
+    check(mm_entry_waiting(cyc, 39) != 0, "S5: the entry of channel 39 waits in the queue");
+    t = mm_pending_outcome(cyc, 39);
+    start_channel(39, 939, 45.0, 0, 0, 8, 16, 0);
+    while (cyc <= t + 4) @(posedge clk);
+    reg_read(A_MON_STALE, v);
+    check(v == stale_before + 1, $sformatf("S5: the waiting entry is dropped as stale (%0d, before %0d)", v,
+                                           stale_before));
+    reg_write(A_MON_SEL, 32'd39);
+    reg_read(A_MON_STATE, v);
+    reg_read(A_MON_BASE0, lo);
+    reg_read(A_MON_BASE1, hi);
+    check(v == 0 && lo == 0 && hi == 0, $sformatf(
+          "S5: the new generation's state and baseline are untouched (%08x %08x %08x)", v, lo, hi));
+    restart_dumps = 0;
+
+    // W1C of DISTORT: channel 40 deviates at every window by its band's limit
+    for (n = 66; n <= 100; n = n + 1) begin
+      round();
+      restart_dumps = restart_dumps + 1;
+    end
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(lo == 0 && hi == 32'h0000_0100, $sformatf("DISTORT of channel 40 alone (%08x %08x)", hi, lo));
+    repeat (4) @(posedge clk);
+    check(mon_irq, "mon_irq with DISTORT and its enable set");
+    t = mm_pending_outcome(cyc, 40);
+    while (t != 0 && cyc <= t + 2) @(posedge clk);
+    reg_write(A_MON_DISTORT_HI, 32'h0000_0100);
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 0, $sformatf("W1C clears DISTORT of channel 40 (%08x)", hi));
+    repeat (4) @(posedge clk);
+    check(!mon_irq, "mon_irq falls after the W1C");
+    for (n = 101; n <= 113; n = n + 1) begin
+      round();
+      restart_dumps = restart_dumps + 1;
+    end
+    repeat (20) @(posedge clk);
+    t = mm_pending_outcome(cyc, 40);
+    check(t > cyc, "an outcome of channel 40 is pending");
+    rb_access_at(t, 1'b1, A_MON_DISTORT_HI, 32'h0000_0100, v, err);
+    check(!err, "W1C in the cycle of the outcome is taken");
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 32'h0000_0100, $sformatf("a W1C meeting a set leaves DISTORT set (%08x)", hi));
+
+    // drain the queue, then the window counts of the S3 and reconfigure channels
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    dumps = 113;
+    expect_windows[2] = (dumps - 1) / 16;
+    expect_windows[1] = (dumps - 1) / 16;
+    expect_windows[3] = (dumps - 2) / 16;
+    expect_windows[4] = 2 + (dumps - k_deadline) / 16;
+    expect_windows[5] = (k_recfg - 1) / 16 + (dumps - k_recfg - 2) / 16;
+    expect_windows[6] = (dumps - k_recfg - 2) / 16;
+    reg_write(A_MON_SEL, 32'd39);
+    reg_read(A_MON_STATE, v);
+    check(v[31:16] == (restart_dumps - 1) / 16, $sformatf(
+          "channel 39 after its restart: %0d windows, expected %0d", v[31:16], (restart_dumps - 1) / 16));
+    for (c = 1; c <= 6; c = c + 1) begin
+      reg_write(A_MON_SEL, c);
+      reg_read(A_MON_STATE, v);
+      check(v[31:16] == expect_windows[c], $sformatf("channel %0d: %0d windows, expected %0d", c, v[31:16],
+                                                     expect_windows[c]));
+    end
+    reg_read(A_MON_OVERRUN, v);
+    check(v == 0, "no overrun in the directed cases");
+  endtask
+
+  initial begin : main
+    integer c;
+    string mode;
+    integer trials, seed0, need, set, seconds;
+    if (!$value$plusargs("mode=%s", mode)) mode = "directed";
+    if (!$value$plusargs("trials=%d", trials)) trials = 20;
+    if (!$value$plusargs("seed0=%d", seed0)) seed0 = 1;
+    if (!$value$plusargs("need=%d", need)) need = 19;
+    if (!$value$plusargs("set=%d", set)) set = 0;
+    if (!$value$plusargs("seconds=%d", seconds)) seconds = 20;
+    for (c = 0; c < NCH; c = c + 1) begin
+      gen_of[c] = 8'd0;
+      active[c] = 1'b0;
+      updates_seen[c] = 0;
+      lock_seen[c] = 8'd0;
+      mon_seen[c] = 96'd0;
+      ever_distort[c] = 1'b0;
+    end
+    mm_reset(NCH);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    setup_loops();
+    if (mode == "directed") begin
+      register_checks();
+      setup_monitor(MON_CTRL_DIRECTED);
+      directed();
+    end else if (mode == "detect") begin
+      setup_monitor(MON_CTRL_TRIAL);
+      detection(trials, seed0, need);
+    end else begin
+      setup_monitor(MON_CTRL_TRIAL);
+      false_flags(set, trials, seed0, seconds);
+    end
+    repeat (200) @(posedge clk);
+    report_compare();
+    $display("tb_trk_mon: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("tb_trk_mon failed");
+    $finish;
+  end
+
+  initial begin
+    #(2_000_000_000);
+    $display("tb_trk_mon: %0d passed, %0d failed (watchdog)", passed, failed + 1);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
