@@ -30,10 +30,18 @@ $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES)): trk-mon-detect-batch%:
 trk-mon-false-set0 trk-mon-false-set1: trk-mon-false-set%:
 	$(call trk_mon_run,false$*,+mode=false +set=$* +trials=20 +seed0=1 +seconds=20)
 
-.PHONY: test-trk-mon test-trk-mon-100 trk-mon-false trk-mon-study
+.PHONY: test-trk-mon test-trk-mon-100 trk-mon-false trk-mon-study trk-mon-model
 UNIT_TESTS += test-trk-mon
 
-test-trk-mon: trk-mon-directed trk-mon-detect-batch1
+# the model's own directed checks, with expected values worked out by hand
+trk-mon-model:
+	mkdir -p $(TRK_MON_OUT)/model
+	$(CXX) -O2 -std=c++17 -o $(TRK_MON_OUT)/model/mon_model_test dv/units/trk/mon_model_test.cpp \
+	  dv/model/kg_model_mon.cpp
+	$(TRK_MON_OUT)/model/mon_model_test | tee $(TRK_MON_OUT)/model/mon_model_test.log
+	grep -q '^mon_model_test: [0-9]* passed, 0 failed$$' $(TRK_MON_OUT)/model/mon_model_test.log
+
+test-trk-mon: trk-mon-model trk-mon-directed trk-mon-detect-batch1
 	$(PYTHON) dv/units/trk/mon_summary.py --detect 19 --trials 20 --directed $(TRK_MON_OUT)/directed/tb_trk_mon.log \
 	  $(TRK_MON_OUT)/detect1/tb_trk_mon.log
 

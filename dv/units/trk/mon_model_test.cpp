@@ -1,0 +1,215 @@
+// Directed checks of the shape-monitor model, with every expected value worked out by hand
+// from the monitor's rules.
+#include <cstdio>
+#include <cstdint>
+
+#include "../../model/kg_model_mon.h"
+
+namespace {
+
+int g_passed = 0, g_failed = 0;
+
+void check(bool ok, const char* what) {
+  if (ok) {
+    ++g_passed;
+  } else {
+    ++g_failed;
+    std::printf("FAIL: %s\n", what);
+  }
+}
+
+struct Bench {
+  kgm::MonModel m{64, 2};
+  uint32_t k[64] = {};
+
+  void dump(uint64_t cycle, int ch, uint32_t flags = 0, uint32_t gen = 1, int32_t prompt = 1000) {
+    uint32_t w[16] = {};
+    k[ch] += 1;
+    w[0] = 2 | (ch << 8) | (gen << 16) | flags;
+    w[1] = k[ch];
+    const int32_t taps[5] = {100, 300, prompt, 300, 100};
+    for (int t = 0; t < 5; ++t) w[4 + 2 * t] = static_cast<uint32_t>(taps[t]);
+    m.dump(cycle, w);
+  }
+  uint32_t state(uint64_t cycle, int ch) {
+    uint32_t w[3];
+    m.stat(cycle, ch, w);
+    return w[2];
+  }
+  uint32_t read(uint64_t cycle, uint32_t offset) {
+    uint32_t v = 0;
+    m.read(cycle, offset, &v);
+    return v;
+  }
+};
+
+// W = 4, no noise: the window of dumps 2 to 17 ends in the write-back of dump 17
+void timing_and_metrics() {
+  Bench b;
+  b.m.write(10, 0x0A4, 0);
+  b.m.write(11, 0x0A8, 5000);
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+  // last dump taken in 4200: write-back 4297, entry 4312, taken 4313, outcome 4408
+  check(b.state(4408, 0) == 0, "no metrics before the outcome cycle has ended");
+  check(b.state(4409, 0) == ((1u << 16) | 1u), "one window and MON_VALID after the outcome");
+  uint32_t w[3];
+  b.m.stat(4409, 0, w);
+  // C = 16 p - 16 x 5000, e = 1: c_VE 40000, c_E 680000, c_P 7960000
+  check(w[0] == 0, "WA and ELA of a symmetric peak are 0");
+  check((w[1] & 0xFFFF) == 1399 && (w[1] >> 16) == 82, "RATIO 1399 and WRATIO 82");
+  check(b.read(4409, 0x0F8) == 1, "MON_WINDOWS counts the window");
+}
+
+// windows of two channels 16 cycles apart: the second entry waits for the 96-cycle spacing
+void queue_spacing() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  b.m.start_spacings(101, 1, 1, 8, 16);
+  for (int j = 0; j <= 16; ++j) {
+    b.dump(1000 + 200 * j, 0);
+    b.dump(1016 + 200 * j, 1);
+  }
+  // ch 0: entry 4312, taken 4313, outcome 4408; ch 1: entry 4328, taken 4409, outcome 4504
+  check(b.state(4409, 0) & 1, "first channel's outcome 95 cycles after the take");
+  check(!(b.state(4504, 1) & 1) && (b.state(4505, 1) & 1), "second entry taken 96 cycles after the first");
+}
+
+// a restart while the entry waits: stale, counted, and the new generation untouched
+void stale_restart() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  b.m.start_spacings(101, 1, 1, 8, 16);
+  for (int j = 0; j <= 16; ++j) {
+    b.dump(1000 + 200 * j, 0);
+    b.dump(1016 + 200 * j, 1);
+  }
+  check(b.m.channel(4350, 1).entry_waiting, "the second entry waits");
+  b.m.start_spacings(4350, 1, 2, 8, 16);
+  check(b.read(4504, 0x0F0) == 0 && b.read(4505, 0x0F0) == 1, "stale entry counted at its outcome cycle");
+  check(b.state(4505, 1) == 0, "restarted channel has no metrics, baseline or windows");
+  check(b.read(4505, 0x0F8) == 1, "only the first entry formed metrics");
+}
+
+// skip count after a reconfigure with the same spacings; a changed spacing clears the state
+void reconfigure() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  uint64_t t = 1000;
+  for (int j = 0; j <= 16; ++j, t += 200) b.dump(t, 0);
+  b.m.reconfigure(t, 0, 8 | (16 << 5));
+  check(b.m.channel(t + 1, 0).skip == 2, "skip count of 2");
+  t += 200;
+  for (int j = 0; j < 17; ++j, t += 200) b.dump(t, 0);
+  check(b.m.channel(t, 0).n == 15 && b.m.channel(t, 0).skipped == 2, "two dumps skipped, 15 counted");
+  check((b.state(t, 0) >> 16) == 1, "window count kept by an unchanged reconfigure");
+  b.m.reconfigure(t, 0, 6 | (12 << 5));
+  check(b.state(t + 1, 0) == 0 && b.m.channel(t + 1, 0).config == 1, "changed spacings clear the state");
+  // a reconfigure in the pipeline of a dump suppresses its update, which does not take a skip
+  b.dump(t + 100, 0);
+  b.m.reconfigure(t + 150, 0, 6 | (12 << 5));
+  check(b.m.channel(t + 300, 0).skipped == 2, "a suppressed update is not taken as a skipped dump");
+}
+
+// settle and deadline dumps do not count; a deadline miss discards the window; gap and blank do
+void flags() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  uint64_t t = 1000;
+  b.dump(t, 0);
+  t += 200;
+  for (int j = 0; j < 5; ++j, t += 200) b.dump(t, 0, j == 1 ? 0x01000000u : (j == 2 ? 0x04000000u : 0));
+  b.dump(t, 0, 0x08000000u);
+  t += 200;
+  check(b.m.channel(t, 0).n == 5, "gap and blank dumps counted, settle dump not");
+  b.dump(t, 0, 0x10000000u);
+  t += 200;
+  check(b.m.channel(t, 0).n == 0 && b.m.channel(t, 0).deadline_discards == 1, "deadline miss discards the window");
+  b.m.write(t, 0x0A0, 0x00046240);
+  b.dump(t + 10, 0);
+  check(b.m.channel(t + 200, 0).n == 0, "EN clear counts nothing");
+}
+
+// W1C of DISTORT in, before and after the cycle of an outcome that sets it; interrupt delay
+void w1c() {
+  for (int offset = -1; offset <= 1; ++offset) {
+    Bench b;
+    b.m.write(10, 0x0BC, 0x7FFF0000);
+    b.m.write(11, 0x0E8, 1);
+    b.m.write(12, 0x0A0, 0x00016241);
+    b.m.start_spacings(100, 0, 1, 8, 16);
+    for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+    // outcome in 4408 sets DISTORT (N = 1, RATIO above its limit of 0)
+    b.m.write(4408 + offset, 0x0E0, 1);
+    bool set = b.state(4410, 0) & 4;
+    if (offset <= 0) check(set, "DISTORT set by an outcome in or after the W1C cycle");
+    else check(!set, "W1C after the set clears DISTORT");
+    if (offset == 0) {
+      check(!b.m.irq(4409) && b.m.irq(4410), "mon_irq two cycles after the set");
+    }
+  }
+}
+
+void helpers() {
+  check(kgm::MonModel::div(-5, 1, 14) == -32767, "div saturates with its sign");
+  check(kgm::MonModel::div(3, 7, 14) == 7021, "div truncates");
+  check(kgm::MonModel::tap_power(0x7FFFFFFF, -0x7FFFFFFF - 1, 0) == 2ull * 32767 * 32767, "tap clamp");
+  check(kgm::MonModel::tap_power(-1, 5, 1) == 1 + 4, "tap shift floors");
+}
+
+// start and stop in the same cycle leave the channel started
+void start_stop() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  b.m.stop(100, 0);
+  check(b.m.channel(101, 0).tracking, "start wins over a stop");
+  b.m.stop(200, 0);
+  check(!b.m.channel(201, 0).tracking, "stop alone stops");
+}
+
+// a weak window: metrics 0, MON_VALID, no baseline
+void weak() {
+  Bench b;
+  b.m.write(10, 0x0A8, 2000000);
+  b.m.write(12, 0x0A0, 0x00046241);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+  uint32_t w[3];
+  b.m.stat(4409, 0, w);
+  check(w[0] == 0 && w[1] == 0 && w[2] == ((1u << 16) | 1u), "weak window: zero metrics, valid, no baseline");
+}
+
+// baseline of 2^B windows and its read-back
+void baseline() {
+  Bench b;
+  b.m.write(12, 0x0A0, 0x00046141);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  uint64_t t = 1000;
+  for (int j = 0; j <= 32; ++j, t += 200) b.dump(t, 0);
+  b.m.write(t + 1000, 0x0C8, 0);
+  check(b.state(t + 1001, 0) & 2, "BASE_VALID after two windows with B = 1");
+  check(b.read(t + 1001, 0x0D8) == b.read(t + 1001, 0x0D0), "baseline equals the metrics of equal windows");
+}
+
+}  // namespace
+
+int main() {
+  helpers();
+  timing_and_metrics();
+  queue_spacing();
+  stale_restart();
+  reconfigure();
+  flags();
+  w1c();
+  start_stop();
+  weak();
+  baseline();
+  std::printf("mon_model_test: %d passed, %d failed\n", g_passed, g_failed);
+  return g_failed ? 1 : 0;
+}
