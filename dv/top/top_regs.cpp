@@ -28,46 +28,43 @@ void replay_against_model(kg::Bench& bench, kgm::HostModel& model, size_t first_
 void check_header_offsets(kg::Bench& bench) {
   struct Name {
     const char* name;
-    long header;
+    uint32_t header;
     uint32_t spec;
   };
   const Name names[] = {
-#define KG_MON_NAME(macro, spec) {#macro, macro, spec}
-#define KG_MON_ABSENT(macro, spec) {#macro, -1, spec}
-#ifdef KG_IRQ_LEVEL
-      KG_MON_NAME(KG_IRQ_LEVEL, kgm::mon::kIrqLevel),
-#else
-      KG_MON_ABSENT(KG_IRQ_LEVEL, kgm::mon::kIrqLevel),
-#endif
-#ifdef KG_IRQ_LEVEL_EN
-      KG_MON_NAME(KG_IRQ_LEVEL_EN, kgm::mon::kIrqLevelEn),
-#else
-      KG_MON_ABSENT(KG_IRQ_LEVEL_EN, kgm::mon::kIrqLevelEn),
-#endif
-#ifdef KG_TRK_MON_CTRL
-      KG_MON_NAME(KG_TRK_MON_CTRL, kgm::mon::kCtrl),
-#else
-      KG_MON_ABSENT(KG_TRK_MON_CTRL, kgm::mon::kCtrl),
-#endif
-#ifdef KG_TRK_MON_DISTORT_LO
-      KG_MON_NAME(KG_TRK_MON_DISTORT_LO, kgm::mon::kDistortLo),
-#else
-      KG_MON_ABSENT(KG_TRK_MON_DISTORT_LO, kgm::mon::kDistortLo),
-#endif
-#ifdef KG_TRK_MON_WINDOWS
-      KG_MON_NAME(KG_TRK_MON_WINDOWS, kgm::mon::kWindows),
-#else
-      KG_MON_ABSENT(KG_TRK_MON_WINDOWS, kgm::mon::kWindows),
-#endif
-#undef KG_MON_NAME
-#undef KG_MON_ABSENT
+      {"KG_IRQ_LEVEL", KG_IRQ_LEVEL, kgm::mon::kIrqLevel},
+      {"KG_IRQ_LEVEL_EN", KG_IRQ_LEVEL_EN, kgm::mon::kIrqLevelEn},
+      {"KG_TRK_MON_CTRL", KG_TRK_MON_CTRL, kgm::mon::kCtrl},
+      {"KG_TRK_MON_SHIFT", KG_TRK_MON_SHIFT, kgm::mon::kShift},
+      {"KG_TRK_MON_NOISE(0)", KG_TRK_MON_NOISE(0), kgm::mon::kNoise0},
+      {"KG_TRK_MON_NOISE(1)", KG_TRK_MON_NOISE(1), kgm::mon::kNoise1},
+      {"KG_TRK_MON_TOL0", KG_TRK_MON_TOL0, kgm::mon::kTol0},
+      {"KG_TRK_MON_TOL1", KG_TRK_MON_TOL1, kgm::mon::kTol1},
+      {"KG_TRK_MON_LIM0(0)", KG_TRK_MON_LIM0(0), kgm::mon::kLim0Band0},
+      {"KG_TRK_MON_LIM1(0)", KG_TRK_MON_LIM1(0), kgm::mon::kLim1Band0},
+      {"KG_TRK_MON_LIM0(1)", KG_TRK_MON_LIM0(1), kgm::mon::kLim0Band1},
+      {"KG_TRK_MON_LIM1(1)", KG_TRK_MON_LIM1(1), kgm::mon::kLim1Band1},
+      {"KG_TRK_MON_SEL", KG_TRK_MON_SEL, kgm::mon::kSel},
+      {"KG_TRK_MON_METRIC0", KG_TRK_MON_METRIC0, kgm::mon::kMetric0},
+      {"KG_TRK_MON_METRIC1", KG_TRK_MON_METRIC1, kgm::mon::kMetric1},
+      {"KG_TRK_MON_BASE0", KG_TRK_MON_BASE0, kgm::mon::kBase0},
+      {"KG_TRK_MON_BASE1", KG_TRK_MON_BASE1, kgm::mon::kBase1},
+      {"KG_TRK_MON_STATE", KG_TRK_MON_STATE, kgm::mon::kState},
+      {"KG_TRK_MON_DISTORT_LO", KG_TRK_MON_DISTORT_LO, kgm::mon::kDistortLo},
+      {"KG_TRK_MON_DISTORT_HI", KG_TRK_MON_DISTORT_HI, kgm::mon::kDistortHi},
+      {"KG_TRK_MON_DISTORT_EN_LO", KG_TRK_MON_DISTORT_EN_LO, kgm::mon::kDistortEnLo},
+      {"KG_TRK_MON_DISTORT_EN_HI", KG_TRK_MON_DISTORT_EN_HI, kgm::mon::kDistortEnHi},
+      {"KG_TRK_MON_STALE", KG_TRK_MON_STALE, kgm::mon::kStale},
+      {"KG_TRK_MON_OVERRUN", KG_TRK_MON_OVERRUN, kgm::mon::kOverrun},
+      {"KG_TRK_MON_WINDOWS", KG_TRK_MON_WINDOWS, kgm::mon::kWindows},
+      {"KG_TRK_MON_CTRL_RESET", KG_TRK_MON_CTRL_RESET, kgm::mon::kCtrlReset},
+      {"KG_TRK_MON_SHIFT_RESET", KG_TRK_MON_SHIFT_RESET, kgm::mon::kShiftReset},
+      {"KG_TRK_MON_TOL_RESET", KG_TRK_MON_TOL_RESET, kgm::mon::kTolReset},
+      {"KG_TRK_MON_LIM_RESET", KG_TRK_MON_LIM_RESET, kgm::mon::kLimReset},
   };
-  for (const Name& name : names) {
-    if (name.header < 0) bench.checks.fail("the register header has no %s (specified at 0x%03x)", name.name, name.spec);
-    else
-      bench.checks.expect(static_cast<uint32_t>(name.header) == name.spec, "register header %s is 0x%03lx, specified 0x%03x",
-                          name.name, name.header, name.spec);
-  }
+  for (const Name& name : names)
+    bench.checks.expect(name.header == name.spec, "register header %s is 0x%03x, specified 0x%03x", name.name,
+                        name.header, name.spec);
 }
 
 // writable bits and refused values of every writable monitor register, then its reset value again

@@ -353,8 +353,11 @@ KG_TEST(track_mon) {
                       "16 cycles after the W1C: irq %d, IRQ_LEVEL %u, MON_DISTORT 0x%016llx", irq_after, level,
                       static_cast<unsigned long long>(after));
 
-  // the samples stop, and the records in flight are written
-  for (unsigned band = 0; band < 2; band++) bench.fe[band].end = bench.fe[band].position;
+  // the samples stop, L1 first so that the last epoch's L5 latches are served, and the
+  // records in flight are written
+  bench.fe[0].end = bench.fe[0].position;
+  bench.run(3 * 2048 * kCyclesPerSample);
+  bench.fe[1].end = bench.fe[1].position;
   bench.run(60000);
   bench.core_monitors.pop_back();
   uint64_t end_cycle = bench.cycle();
