@@ -21,9 +21,10 @@ $(DV_TRACK_MON_L5): dv/gen/kg_gen.py dv/top/mon.mk
 	  --replica of=0,cn0=53,lag=0.2,doppler=-230,phase=0,start=$(DV_TRACK_MON_ON)
 
 DV_TRACK_MON_SIM ?= verilator
+DV_TRACK_MON_DEVIATIONS ?= 2
 DV_TRACK_MON_BUILD := large
 
 .PHONY: track-mon-top
 track-mon-top: $(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) $(DV_TRACK_MON_L1) $(DV_TRACK_MON_L5)
 	$(call DV_CHECK_RUN,$(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) --test track_mon --seed $(DV_SEED) \
-	  --band $(DV_TRACK_MON_L1) --band5 $(DV_TRACK_MON_L5) $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-mon-top.log,track_mon)
+	  --band $(DV_TRACK_MON_L1) --band5 $(DV_TRACK_MON_L5) --deviations $(DV_TRACK_MON_DEVIATIONS) $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-mon-top.log,track_mon)

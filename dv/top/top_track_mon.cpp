@@ -20,7 +20,8 @@ constexpr unsigned kEarly = 8;
 constexpr unsigned kVeryEarly = 16;
 constexpr unsigned kSamplesPerDump = 40920;
 
-// monitor settings: windows of 16 dumps, a baseline of one window, two deviations in a row
+// monitor settings: windows of 16 dumps, a baseline of one window, and by default two
+// deviations in a row (--deviations N)
 constexpr unsigned kWindowLog2 = 4;
 constexpr unsigned kBaseLog2 = 0;
 constexpr unsigned kSmooth = 6;
@@ -278,7 +279,9 @@ KG_TEST(track_mon) {
   for (const Plan& plan : kPlan) enable |= 1ull << plan.channel;
   host.write(kgm::mon::kDistortEnLo, static_cast<uint32_t>(enable), "MON_DISTORT_EN_LO");
   host.write(kgm::mon::kDistortEnHi, static_cast<uint32_t>(enable >> 32), "MON_DISTORT_EN_HI");
-  host.write(kgm::mon::kCtrl, kgm::mon::ctrl(true, kWindowLog2, kBaseLog2, kSmooth, kDeviations), "MON_CTRL");
+  std::string deviations_option = kgt::option("--deviations");
+  unsigned deviations = deviations_option.empty() ? kDeviations : static_cast<unsigned>(std::stoul(deviations_option));
+  host.write(kgm::mon::kCtrl, kgm::mon::ctrl(true, kWindowLog2, kBaseLog2, kSmooth, deviations), "MON_CTRL");
   kgt::write_ok(bench, KG_HOST_BASE + kgm::mon::kIrqLevelEn, 1, "IRQ_LEVEL_EN");
   kgt::expect_read(bench, KG_HOST_BASE + kgm::mon::kIrqLevel, 0, "IRQ_LEVEL before any window");
   kgt::setup_ring(bench, KG_RING_DUMP, kDumpRing, kDumpRingLog2, true);
