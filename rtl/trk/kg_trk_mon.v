@@ -260,7 +260,7 @@ module kg_trk_mon (
   integer c;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_clear <= {NCH{1'b0}};
+      win_clear <= {NCH{1'b1}};
       hit       <= {NCH{1'b0}};
       skip      <= {NCH * TRK_MON_SKIP_W{1'b0}};
       spacing   <= {NCH * KG_SPACING_W{1'b0}};
