@@ -109,6 +109,8 @@ module tb_trk;
   wire [15:0] stat_cn0;
   wire [7:0] stat_lock;
   wire [1:0] evt;
+  wire [95:0] stat_mon;
+  wire mon_irq;
 
   kg_trk_top #(
       .NCH(NCH)
@@ -148,8 +150,8 @@ module tb_trk;
       .recfg_valid(1'b0),
       .recfg_chan(6'd0),
       .recfg_spacing(10'd0),
-      .stat_mon(),
-      .mon_irq(),
+      .stat_mon(stat_mon),
+      .mon_irq(mon_irq),
       .evt(evt)
   );
 
@@ -251,6 +253,143 @@ module tb_trk;
     if (rst_n && evt[0]) loss_events = loss_events + 1;
     if (rst_n && evt[1]) reacq_events = reacq_events + 1;
   end
+
+  // shape monitor bring-up: the sums of the counted dumps of one channel, by the steps of the
+  // specification, and the metrics of its first two windows
+  localparam integer MON_CH = 50;
+  localparam integer MON_SHIFT = 8;
+  localparam integer MON_DUMPS = 16;
+  bit mon_collect = 1'b0;
+  integer mon_counted = 0;
+  longint mon_sum[2][5];
+
+  function automatic longint mon_scaled(input int v);
+    longint x;
+    x = longint'(v) >>> MON_SHIFT;
+    if (x > 32767) x = 32767;
+    if (x < -32767) x = -32767;
+    return x;
+  endfunction
+
+  function automatic int mon_div(input longint x, input longint d, input integer frac);
+    longint a;
+    longint q;
+    a = (x < 0) ? -x : x;
+    q = (a <<< frac) / d;
+    if (q > 32767) q = 32767;
+    return int'((x < 0) ? -q : q);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && mon_collect && dump_valid && dump_ready && dump_rec[13:8] == 6'(MON_CH) &&
+        dump_rec[63:32] != 32'd1 && !dump_rec[27] && !dump_rec[28] &&
+        mon_counted < 2 * MON_DUMPS) begin
+      for (int t = 0; t < 5; t++) begin
+        mon_sum[mon_counted/MON_DUMPS][t] += mon_scaled(int'(dump_rec[(4+2*t)*32+:32])) ** 2 +
+            mon_scaled(int'(dump_rec[(5+2*t)*32+:32])) ** 2;
+      end
+      mon_counted = mon_counted + 1;
+    end
+  end
+
+  // the four metrics of a window with no noise removed: common scale, then the fractions
+  task automatic mon_metrics(input integer window, output int m[4]);
+    longint spread;
+    longint c[5];
+    integer e;
+    spread = 0;
+    for (int t = 0; t < 5; t++) spread = spread | mon_sum[window][t];
+    e = 0;
+    for (int b = 0; b < 43; b++) if (spread[b]) e = (b > 22) ? b - 22 : 0;
+    for (int t = 0; t < 5; t++) c[t] = mon_sum[window][t] >>> e;
+    m[0] = mon_div(c[0] - c[4], c[2], 14);
+    m[1] = mon_div(c[1] - c[3], c[2], 14);
+    m[2] = mon_div(c[1] + c[3], c[2], 13);
+    m[3] = mon_div(c[0] + c[4], c[2], 13);
+    $display("shape monitor smoke: window %0d WA %0d, ELA %0d, RATIO %0d, WRATIO %0d", window,
+             m[0], m[1], m[2], m[3]);
+  endtask
+
+  task automatic mon_smoke();
+    reg [31:0] value;
+    reg [31:0] windows_before;
+    bit err;
+    integer chans[$];
+    real sum_sq[$];
+    integer counted[$];
+    int m[4];
+    rb_access(1'b0, 12'h0F8, 32'd0, windows_before, err);
+    rb_access(1'b1, 12'h0A4, MON_SHIFT, value, err);
+    check(!err, "MON_SHIFT written");
+    // EN, W = 4, B = 0, SMOOTH = 6, N = 1
+    rb_access(1'b1, 12'h0A0, 32'h0001_6041, value, err);
+    check(!err, "MON_CTRL written");
+    for (int t = 0; t < 5; t++) begin
+      mon_sum[0][t] = 0;
+      mon_sum[1][t] = 0;
+    end
+    mon_counted = 0;
+    start_channel(MON_CH, 91, 45.0, 1000.0, 0.0, 0);
+    chans.push_back(MON_CH);
+    sum_sq.push_back(0.0);
+    counted.push_back(0);
+    mon_collect = 1'b1;
+    reset_counts();
+    run_loop(chans, MON_DUMPS + 4, 0, sum_sq, counted);
+    repeat (400) @(posedge clk);
+    mon_metrics(0, m);
+
+    rb_access(1'b1, 12'h0C8, MON_CH, value, err);
+    rb_access(1'b0, 12'h0CC, 32'd0, value, err);
+    check(!err && value == {m[1][15:0], m[0][15:0]}, $sformatf(
+          "shape monitor WA and ELA of the first window (0x%08x)", value));
+    rb_access(1'b0, 12'h0D0, 32'd0, value, err);
+    check(!err && value == {m[3][15:0], m[2][15:0]}, $sformatf(
+          "shape monitor RATIO and WRATIO of the first window (0x%08x)", value));
+    rb_access(1'b0, 12'h0DC, 32'd0, value, err);
+    check(!err && value[1:0] == 2'b11 && value[2] == 1'b0 && value[15:8] == 8'd0 &&
+          value[31:16] == 16'd1, $sformatf(
+          "shape monitor state after one window: valid, baseline, window count 1 (0x%08x)", value));
+    rb_access(1'b0, 12'h0F8, 32'd0, value, err);
+    check(!err && value == windows_before + 32'd1, $sformatf(
+          "MON_WINDOWS counts the window (%0d)", value - windows_before));
+    stat_rd_chan <= 6'(MON_CH);
+    @(posedge clk);
+    @(posedge clk);
+    check(stat_mon[31:0] == {m[1][15:0], m[0][15:0]} && stat_mon[63:32] == {m[3][15:0], m[2][15:0]}
+          && stat_mon[65:64] == 2'b11, "stat_mon words 12 to 14 of the channel");
+
+    // a band 0 RATIO limit of 0 makes the second window a deviation, and N = 1 sets DISTORT
+    rb_access(1'b1, 12'h0BC, 32'h7FFF_0000, value, err);
+    rb_access(1'b1, 12'h0EC, 32'd1 << (MON_CH - 32), value, err);
+    reset_counts();
+    run_loop(chans, MON_DUMPS, 0, sum_sq, counted);
+    mon_collect = 1'b0;
+    repeat (400) @(posedge clk);
+    mon_metrics(1, m);
+    rb_access(1'b0, 12'h0D0, 32'd0, value, err);
+    check(value == {m[3][15:0], m[2][15:0]} && m[2] != 0, $sformatf(
+          "shape monitor RATIO and WRATIO of the second window (0x%08x)", value));
+    rb_access(1'b0, 12'h0DC, 32'd0, value, err);
+    check(value[2:0] == 3'b111 && value[15:8] == 8'd1 && value[31:16] == 16'd2, $sformatf(
+          "shape monitor state after a deviation: DISTORT, one deviation, two windows (0x%08x)",
+          value));
+    rb_access(1'b0, 12'h0E0, 32'd0, value, err);
+    check(value == 32'd0, "MON_DISTORT_LO clear");
+    rb_access(1'b0, 12'h0E4, 32'd0, value, err);
+    check(value == 32'd1 << (MON_CH - 32), $sformatf("MON_DISTORT_HI latched (0x%08x)", value));
+    check(mon_irq, "mon_irq with DISTORT and its enable set");
+    rb_access(1'b1, 12'h0E4, 32'd1 << (MON_CH - 32), value, err);
+    repeat (4) @(posedge clk);
+    check(!mon_irq, "mon_irq clear after the write of one to DISTORT");
+    rb_access(1'b0, 12'h0DC, 32'd0, value, err);
+    check(value[2] == 1'b0 && value[1:0] == 2'b11, $sformatf(
+          "DISTORT cleared by the host, the rest kept (0x%08x)", value));
+
+    rb_access(1'b1, 12'h0EC, 32'd0, value, err);
+    rb_access(1'b1, 12'h0BC, 32'h7FFF_7FFF, value, err);
+    rb_access(1'b1, 12'h0A0, 32'h0004_6280, value, err);
+  endtask
 
   // runs the listed channels in a closed loop for a number of dumps each
   task automatic run_loop(input integer channels[$], input integer dumps, input integer skip,
@@ -643,6 +782,7 @@ module tb_trk;
           "C/N0 of small dumps at -5, 0 and +5 kHz within 1 dB of the moments (%0d windows off)",
           cn0_fails));
     setup_loops(400, FLL_BN);
+    mon_smoke();
 
     check(exact_checks > 0 && exact_fails == 0, $sformatf(
           "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails));
