@@ -2,7 +2,8 @@
 # second replica of the same code 0.25 chip behind the satellite, in phase and at its carrier
 # frequency, and on L5 one 0.2 chip behind that drifts away at 2 chip/s (230 Hz), both 3 dB
 # stronger and appearing at 18 ms, after the channels' baseline window; a clean satellite
-# beside each. The files hold 70 ms, and the run stops once both distorted channels are flagged.
+# beside each. The files hold 70 ms, and the run stops once both distorted channels are flagged;
+# one deviation sets DISTORT, to keep the run near 35 ms of band.
 DV_TRACK_MON_L1 := $(DV_OUT)/cases/track_mon_l1.bin
 DV_TRACK_MON_L5 := $(DV_OUT)/cases/track_mon_l5.bin
 DV_TRACK_MON_SAMPLES := 2864400
@@ -21,7 +22,7 @@ $(DV_TRACK_MON_L5): dv/gen/kg_gen.py dv/top/mon.mk
 	  --replica of=0,cn0=53,lag=0.2,doppler=-230,phase=0,start=$(DV_TRACK_MON_ON)
 
 DV_TRACK_MON_SIM ?= verilator
-DV_TRACK_MON_DEVIATIONS ?= 2
+DV_TRACK_MON_DEVIATIONS ?= 1
 DV_TRACK_MON_BUILD := large
 
 .PHONY: track-mon-top

@@ -20,12 +20,12 @@ constexpr unsigned kEarly = 8;
 constexpr unsigned kVeryEarly = 16;
 constexpr unsigned kSamplesPerDump = 40920;
 
-// monitor settings: windows of 16 dumps, a baseline of one window, and by default two
-// deviations in a row (--deviations N)
+// monitor settings: windows of 16 dumps, a baseline of one window, and by default one
+// deviation (--deviations N)
 constexpr unsigned kWindowLog2 = 4;
 constexpr unsigned kBaseLog2 = 0;
 constexpr unsigned kSmooth = 6;
-constexpr unsigned kDeviations = 2;
+constexpr unsigned kDeviations = 1;
 constexpr unsigned kShift = 5;
 // tolerances in 2^-14: WA 0.06, ELA 0.16, RATIO 0.08, WRATIO 0.04
 constexpr uint32_t kTol0 = 983u | (2621u << 16);
@@ -339,6 +339,20 @@ KG_TEST(track_mon) {
       std::printf("track_mon: channel %u DISTORT first read at %.2f ms of band (cycle %llu)\n", plan.channel,
                   band_ms(first_seen[plan.channel]), static_cast<unsigned long long>(first_seen[plan.channel]));
   }
+
+  // a measurement record of each flagged channel with DISTORT, written before the W1C
+  auto records_flagged = [&] {
+    uint64_t seen = 0;
+    for (const RingEntry& entry : ring_entries(bench, kMeasRing, kMeasRingLog2))
+      if (entry.record[14] & 4) seen |= 1ull << record_channel(entry.record);
+    return seen;
+  };
+  for (unsigned polls = 0; (records_flagged() & distort & wanted) != (distort & wanted) && polls < 200; polls++)
+    bench.run(kPollCycles);
+  bench.checks.expect((records_flagged() & distort & wanted) == (distort & wanted),
+                      "a measurement record with DISTORT of every flagged channel, 0x%016llx of 0x%016llx",
+                      static_cast<unsigned long long>(records_flagged()), static_cast<unsigned long long>(distort & wanted));
+  distort = host.distort();
 
   // irq through IRQ_LEVEL, then low after a W1C of MON_DISTORT
   bool irq_flagged = bench.top->irq;
