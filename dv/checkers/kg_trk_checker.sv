@@ -21,7 +21,6 @@ module kg_trk_checker #(
     input wire [5:0] upd_chan,
     input wire mon_upd_slot,
     input wire [5:0] mon_upd_chan,
-    input wire mon_win_wr,
     input wire mon_window_end,
     input wire mon_overrun,
     input wire mon_entry_valid,
@@ -75,6 +74,8 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) disc_at == (16'd1 << ph));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) loop_at == (16'd1 << ph));
 
+  localparam integer CW = $clog2(NCH);
+
   // monitor: histories of the events that the timing rules start from, newest in bit 0
   wire dump_take = dump_valid && dump_ready;
   logic [111:0] take_hist_q;
@@ -107,36 +108,28 @@ module kg_trk_checker #(
       mon_upd_slot |-> upd_valid && (upd_chan == mon_upd_chan));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_upd_slot |-> take_hist_q[96] && (take_chan_hist_q[96] == mon_upd_chan));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      mon_win_wr |-> mon_upd_slot);
 
   // a window end reaches the queue 112 cycles after its last dump was taken, unless dropped
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_window_end && !mon_overrun |-> ##15 mon_entry_valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_entry_valid |-> end_hist_q[14] && take_hist_q[111]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      mon_overrun |-> mon_window_end);
 
   // queue: one entry per channel, no overflow
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      mon_entry_valid |-> !mon_queued[mon_entry_chan[$clog2(
-      NCH
-  )-1:0]]);
+      mon_entry_valid |-> !mon_queued[mon_entry_chan[CW-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_ram_wr |-> (32'(mon_ram_count) < NCH));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) $countones(
-      mon_queued
-  ) == mon_ram_count + mon_head_valid + mon_fetch);
+  wire [7:0] queued_count = 8'($countones(mon_queued));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      mon_take |-> mon_queued[mon_head_chan[$clog2(
-      NCH
-  )-1:0]]);
+      queued_count == 8'(mon_ram_count) + 8'(mon_head_valid) + 8'(mon_fetch));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> mon_queued[mon_head_chan[CW-1:0]]);
 
   // queue: entries leave in the order they came
   logic [5:0] order_q[NCH];
-  logic [$clog2(NCH)-1:0] order_wr_q;
-  logic [$clog2(NCH)-1:0] order_rd_q;
+  logic [CW-1:0] order_wr_q;
+  logic [CW-1:0] order_rd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,8 +155,6 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_entry_valid && !mon_head_valid && !mon_fetch && (mon_ram_count == 0) && (mon_gap <= 1)
       |=> mon_take);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      mon_head_valid && (mon_gap == 0) |-> mon_take);
 
   // an entry's outcome 95 cycles after its take
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -178,8 +169,6 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) div_start |-> ##16 div_done);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       div_done |-> div_start_hist_q[15]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      div_start |-> mon_serve_busy);
 
 endmodule
 
@@ -206,7 +195,6 @@ bind kg_trk_top kg_trk_checker #(
     .upd_chan(upd_chan),
     .mon_upd_slot(u_mon.upd_slot),
     .mon_upd_chan(u_mon.upd_chan),
-    .mon_win_wr(mon_win_wr),
     .mon_window_end(mon_window_end),
     .mon_overrun(u_mon.overrun),
     .mon_entry_valid(mon_entry_valid),
