@@ -390,7 +390,8 @@ struct StudyArgs {
   int trials = 20;
   int seed0 = 1;
   double seconds = 8;
-  uint32_t ctrl = 0x00046281, shift = 0x0606, tol0 = 0x03330333, tol1 = 0x03330333;
+  // the settings of the testbench's trials
+  uint32_t ctrl = 0x00056281, shift = 0x0606, tol0 = 0x07AE07AE, tol1 = 0x02E102E1;
   uint32_t lim0 = 0x7FFF7FFF, lim1 = 0x7FFF7FFF;
   unsigned early = 8, very_early = 16;
   bool verbose = false;
@@ -442,7 +443,7 @@ int main(int argc, char** argv) {
   g_model->write(cycle++, 0x0A0, a.ctrl);
   bool spoof = a.mode == "detect";
   for (int c = 0; c < n; ++c) {
-    gen_start(c, 1, a.seed0 + c, a.cn0, 1500.0 - 50.0 * c, 3.0, 0.0, spoof, a.mode == "fade", a.early, a.very_early, 0);
+    gen_start(c, 1, a.seed0 + c, a.cn0, 1500.0 - 47.0 * c, 3.0, 0.0, spoof, a.mode == "fade", a.early, a.very_early, 0);
     g_model->start_spacings(cycle++, c, 1, a.early, a.very_early);
   }
   int rounds = static_cast<int>(a.seconds * 1000);
@@ -500,8 +501,12 @@ int main(int argc, char** argv) {
                 a.seed0 + c, d.seen ? "DISTORT" : "clean", d.delta, d.time, mcount[c], m[0], m[1], m[2], m[3], sd[0],
                 sd[1], sd[2], sd[3], plock_clear[c]);
   }
-  std::printf("study %s %.0f dB-Hz: %d of %d trials flagged, %d before 0.5 chip, largest separation %.3f\n",
-              a.mode.c_str(), a.cn0, detected, n, before, worst);
+  if (spoof)
+    std::printf("study detect %.0f dB-Hz: %d of %d trials flagged, %d before 0.5 chip, largest separation %.3f\n",
+                a.cn0, detected, n, before, worst);
+  else
+    std::printf("study %s %.0f dB-Hz: %d of %d trials flagged in %.0f s\n", a.mode.c_str(), a.cn0, detected, n,
+                a.seconds);
   return 0;
 }
 #endif
