@@ -527,10 +527,10 @@ module tb_trk_mon;
     reg_read(A_MON_TOL1, v);
     check(v == 32'h0333_0333, "MON_TOL1 reset value");
     for (i = 0; i < 4; i = i + 1) begin
-      reg_read(A_MON_LIM0_0 + 4 * i, v);
+      reg_read(12'(A_MON_LIM0_0 + 4 * i), v);
       check(v == 32'h7FFF_7FFF, $sformatf("MON_LIM register %0d reset value", i));
     end
-    for (i = 12'h0C8; i <= 12'h0F8; i = i + 4) begin
+    for (i = 32'h0C8; i <= 32'h0F8; i = i + 4) begin
       reg_read(i[11:0], v);
       check(v == 0, $sformatf("monitor register 0x%03x resets to 0 (%08x)", i, v));
     end
@@ -669,13 +669,13 @@ module tb_trk_mon;
       if (ever_distort[c]) begin
         flags[c/trials] = flags[c/trials] + 1;
         $display("false flag: trial %0d at %0.0f dB-Hz%s", seed0 + (c % trials), level[c/trials],
-                 fade[c/trials] ? " with fades" : "");
+                 fade[c/trials] != 0 ? " with fades" : "");
       end
     end
     for (c = 0; c < 2; c = c + 1) begin
-      $display("false flags at %0.0f dB-Hz%s: %0d of %0d trials of %0d s", level[c], fade[c] ? " with fades" : "",
+      $display("false flags at %0.0f dB-Hz%s: %0d of %0d trials of %0d s", level[c], fade[c] != 0 ? " with fades" : "",
                flags[c], trials, seconds);
-      check(flags[c] == 0, $sformatf("no false flag at %0.0f dB-Hz%s", level[c], fade[c] ? " with fades" : ""));
+      check(flags[c] == 0, $sformatf("no false flag at %0.0f dB-Hz%s", level[c], fade[c] != 0 ? " with fades" : ""));
     end
     check(lo == 0 && hi == 0, "MON_DISTORT reads zero after the clean trials");
     check(losses == 0, $sformatf("no loss of lock in the clean trials (%0d)", losses));
@@ -794,12 +794,12 @@ module tb_trk_mon;
     expect_windows[6] = (dumps - k_recfg - 2) / 16;
     reg_write(A_MON_SEL, 32'd39);
     reg_read(A_MON_STATE, v);
-    check(v[31:16] == (restart_dumps - 1) / 16, $sformatf(
+    check(int'(v[31:16]) == (restart_dumps - 1) / 16, $sformatf(
           "channel 39 after its restart: %0d windows, expected %0d", v[31:16], (restart_dumps - 1) / 16));
     for (c = 1; c <= 6; c = c + 1) begin
       reg_write(A_MON_SEL, c);
       reg_read(A_MON_STATE, v);
-      check(v[31:16] == expect_windows[c], $sformatf("channel %0d: %0d windows, expected %0d", c, v[31:16],
+      check(int'(v[31:16]) == expect_windows[c], $sformatf("channel %0d: %0d windows, expected %0d", c, v[31:16],
                                                      expect_windows[c]));
     end
     reg_read(A_MON_OVERRUN, v);
