@@ -196,7 +196,12 @@ bool MonModel::write(uint64_t cycle, uint32_t offset, uint32_t data, unsigned st
   n.kind = Notice::kWrite;
   n.offset = offset;
   n.data = data;
+  // a write takes effect at the end of the cycle after its request
   queue_notice(cycle, n);
+  auto it = notices_.find(cycle);
+  it->second.pop_back();
+  if (it->second.empty()) notices_.erase(it);
+  notices_[cycle + 1].push_back(n);
   return true;
 }
 

@@ -61,8 +61,9 @@ class MonModel {
   // a loss of lock of the write-back in cycle (upd_stop): the channel no longer tracks
   void lost(uint64_t cycle, int chan);
 
-  // register requests of the tracking window in cycle; offsets outside the monitor's are
-  // not answered (claims returns false); the result is false for an error answer
+  // register requests of the tracking window, cycle being the rb_req cycle; a write takes
+  // effect at the end of the next cycle; offsets outside the monitor's are not answered
+  // (claims returns false); the result is false for an error answer
   static bool claims(uint32_t offset);
   bool write(uint64_t cycle, uint32_t offset, uint32_t data, unsigned strobe = 0xF);
   bool read(uint64_t cycle, uint32_t offset, uint32_t* data);

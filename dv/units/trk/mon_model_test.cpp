@@ -144,8 +144,9 @@ void w1c() {
     b.m.write(12, 0x0A0, 0x00016241);
     b.m.start_spacings(100, 0, 1, 8, 16);
     for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
-    // outcome in 4408 sets DISTORT (N = 1, RATIO above its limit of 0)
-    b.m.write(4408 + offset, 0x0E0, 1);
+    // outcome in 4408 sets DISTORT (N = 1, RATIO above its limit of 0); the clear takes
+    // effect in the cycle after its request
+    b.m.write(4407 + offset, 0x0E0, 1);
     bool set = b.state(4410, 0) & 4;
     if (offset <= 0) check(set, "DISTORT set by an outcome in or after the W1C cycle");
     else check(!set, "W1C after the set clears DISTORT");

@@ -776,7 +776,8 @@ module tb_trk_mon;
     repeat (20) @(posedge clk);
     t = mm_pending_outcome(cyc, 40);
     check(t > cyc, "an outcome of channel 40 is pending");
-    rb_access_at(t, 1'b1, A_MON_DISTORT_HI, 32'h0000_0100, v, err);
+    // the clear takes effect in the cycle after its request, the outcome's cycle
+    rb_access_at(t - 1, 1'b1, A_MON_DISTORT_HI, 32'h0000_0100, v, err);
     check(!err, "W1C in the cycle of the outcome is taken");
     reg_read(A_MON_DISTORT_LO, lo);
     reg_read(A_MON_DISTORT_HI, hi);
