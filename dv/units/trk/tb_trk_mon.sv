@@ -586,6 +586,10 @@ module tb_trk_mon;
   endtask
 
   task automatic report_compare();
+    $display("compared: stat_mon in %0d cycles (%0d differ), mon_irq in %0d (%0d), %0d register answers (%0d), %0d updates (%0d)",
+             stat_checks, stat_fails, irq_checks, irq_fails, reg_checks, reg_fails, update_checks, update_fails);
+    $display("model: %0d windows formed, %0d stale, %0d overruns", mm_counter(cyc, 2), mm_counter(cyc, 0),
+             mm_counter(cyc, 1));
     check(stat_checks > 0 && stat_fails == 0, $sformatf(
           "stat_mon equal to the model in %0d cycles, %0d differ", stat_checks, stat_fails));
     check(irq_checks > 0 && irq_fails == 0, $sformatf(
