@@ -15,7 +15,7 @@ COV_LOGS = $(COV_OUT)/logs
 # targets at 100 seeds in Verilator (targets 1 and 2 at unit level, target 3 at 35, 40 and
 # 45 dB-Hz, target 4, target 1 through the sample path)
 COV_UNIT_TARGETS = $(UNIT_TEST_RUNS)
-COV_FULL_UNIT_TARGETS := test-acq-target1-100 test-trk-jitter-all
+COV_FULL_UNIT_TARGETS := test-acq-target1-100 test-trk-jitter-all test-trk-mon-100
 COV_FULL_TOP_TARGETS := target4-full target1-path-full
 COV_TOP_TARGETS = $(filter top-%,$(foreach t,$(TOP_TESTS),$(if $(findstring -verilator-,$(t)),$(t))))
 COV_TOP_BUILDS = $(sort $(foreach t,$(COV_TOP_TARGETS),$(word 4,$(subst -, ,$(t)))) $(DV_T4_BUILD))
