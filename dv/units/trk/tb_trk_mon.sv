@@ -585,6 +585,25 @@ module tb_trk_mon;
     check(!err, "W1C of MON_DISTORT_LO with nothing set is taken");
   endtask
 
+  // every channel's read-back registers and the counters, compared by the observer
+  task automatic register_sweep(input integer channels);
+    reg [31:0] v;
+    integer c;
+    for (c = 0; c < channels; c = c + 1) begin
+      reg_write(A_MON_SEL, c);
+      reg_read(A_MON_METRIC0, v);
+      reg_read(12'h0D0, v);
+      reg_read(A_MON_BASE0, v);
+      reg_read(A_MON_BASE1, v);
+      reg_read(A_MON_STATE, v);
+    end
+    reg_read(A_MON_DISTORT_LO, v);
+    reg_read(A_MON_DISTORT_HI, v);
+    reg_read(A_MON_STALE, v);
+    reg_read(A_MON_OVERRUN, v);
+    reg_read(A_MON_WINDOWS, v);
+  endtask
+
   task automatic report_compare();
     $display("compared: stat_mon in %0d cycles (%0d differ), mon_irq in %0d (%0d), %0d register answers (%0d), %0d updates (%0d)",
              stat_checks, stat_fails, irq_checks, irq_fails, reg_checks, reg_fails, update_checks, update_fails);
@@ -618,6 +637,7 @@ module tb_trk_mon;
     done = 0;
     for (n = 0; n < 5100 && done < trials; n = n + 1) begin
       round();
+      if (n % 500 == 499) register_sweep(trials);
       for (c = 0; c < trials; c = c + 1) begin
         if (!lock_seen[c][1]) counted_unlocked = counted_unlocked + int'(mm_chan(cyc, c, 0) - counted_before[c]);
         counted_before[c] = mm_chan(cyc, c, 0);
@@ -629,6 +649,7 @@ module tb_trk_mon;
         end
       end
     end
+    register_sweep(trials);
     flagged = 0;
     lo = 10.0;
     hi = 0.0;
@@ -664,7 +685,10 @@ module tb_trk_mon;
     sweep_n = 2 * trials;
     for (c = 0; c < 2 * trials; c = c + 1)
       start_channel(c, seed0 + (c % trials), level[c/trials], 0, fade[c/trials], 8, 16, 0);
-    for (n = 0; n < 1000 * seconds; n = n + 1) round();
+    for (n = 0; n < 1000 * seconds; n = n + 1) begin
+      round();
+      if (n % 1000 == 999) register_sweep(2 * trials);
+    end
     reg_read(A_MON_DISTORT_LO, lo);
     reg_read(A_MON_DISTORT_HI, hi);
     flags[0] = 0;
@@ -790,6 +814,7 @@ module tb_trk_mon;
     // drain the queue, then the window counts of the S3 and reconfigure channels
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
+    register_sweep(41);
     dumps = 113;
     expect_windows[2] = (dumps - 1) / 16;
     expect_windows[1] = (dumps - 1) / 16;
