@@ -16,6 +16,8 @@ def read_log(path, problems):
         problems.append(f"{path}: {err}")
         return []
     ok = [m for m in (PASSED.match(l) for l in lines) if m]
+    for m in ok:
+        print(m.group(0))
     if not ok:
         problems.append(f"{path}: no closing line")
     elif ok[-1].group(2) != "0":
