@@ -622,7 +622,7 @@ module tb_trk_mon;
 
   // detection trials: DISTORT before the replicas are 0.5 chip apart
   task automatic detection(input integer trials, input integer seed0, input integer need);
-    integer c, n, flagged, counted_unlocked, done;
+    integer c, n, flagged, counted_unlocked, counted_pull_in, done;
     longint counted_before[0:NCH-1];
     real delta_at[0:NCH-1];
     bit seen[0:NCH-1];
@@ -634,12 +634,15 @@ module tb_trk_mon;
       counted_before[c] = 0;
     end
     counted_unlocked = 0;
+    counted_pull_in = 0;
     done = 0;
     for (n = 0; n < 5100 && done < trials; n = n + 1) begin
       round();
       if (n % 500 == 499) register_sweep(trials);
       for (c = 0; c < trials; c = c + 1) begin
         if (!lock_seen[c][1]) counted_unlocked = counted_unlocked + int'(mm_chan(cyc, c, 0) - counted_before[c]);
+        if (!lock_seen[c][1] && !lock_seen[c][2])
+          counted_pull_in = counted_pull_in + int'(mm_chan(cyc, c, 0) - counted_before[c]);
         counted_before[c] = mm_chan(cyc, c, 0);
         if (!seen[c] && ever_distort[c]) begin
           seen[c] = 1'b1;
@@ -665,7 +668,8 @@ module tb_trk_mon;
     end
     $display("detection at 45 dB-Hz: %0d of %0d trials flagged before 0.5 chip, separations %0.3f to %0.3f chip",
              flagged, trials, lo, hi);
-    $display("S1: %0d dumps counted while PHASE_LOCK read clear", counted_unlocked);
+    $display("S1: %0d dumps counted while PHASE_LOCK read clear, %0d of them in PLL mode", counted_unlocked,
+             counted_pull_in);
     check(counted_unlocked > 0, "S1: dumps count while PHASE_LOCK is clear");
     // the count over several runs is checked by mon_summary.py
     if (need > 0)
