@@ -837,7 +837,22 @@ module tb_trk_mon;
                                                      expect_windows[c]));
     end
     reg_read(A_MON_OVERRUN, v);
-    check(v == 0, "no overrun in the directed cases");
+    check(v == 0, "no overrun before the overrun case");
+
+    // overrun: every channel ends a window in one round, then channel 40 alone ends its next
+    // window while its entry still waits at the back of the queue
+    for (c = 0; c < 40; c = c + 1) start_channel(c, 700 + c, 45.0, 0, 0, 8, 16, 0);
+    start_channel(40, 740, 45.0, 0, 0, 8, 16, 1);
+    for (n = 1; n <= 17; n = n + 1) round();
+    for (c = 0; c < 40; c = c + 1) active[c] = 1'b0;
+    for (n = 18; n <= 33; n = n + 1) round();
+    repeat (6000) @(posedge clk);
+    reg_read(A_MON_OVERRUN, v);
+    check(v == 1, $sformatf("MON_OVERRUN counts the dropped window (%0d)", v));
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(v[31:16] == 1, $sformatf("channel 40 has the first window alone (%0d)", v[31:16]));
+    register_sweep(41);
   endtask
 
   initial begin : main
