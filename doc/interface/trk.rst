@@ -346,6 +346,16 @@ clear of MON_DISTORT included, takes effect at the end of the cycle after its ``
 MON_STALE and MON_WINDOWS count an entry in the cycle of its outcome, and MON_OVERRUN
 counts a window in the cycle of its end.
 
+The rules above are also read as follows.
+
+* MON_SHIFT and MON_NOISE_b of a dump are those of its write-back cycle, as EN and W are.
+* A dump with its deadline-miss bit set discards the window whenever its update takes
+  effect, also when the skip count or a clear EN keeps it from counting.
+* ``mon_irq`` follows a change of MON_DISTORT or MON_DISTORT_EN that takes effect at the
+  end of cycle c from cycle c + 2 on.
+* Bits of channels at or above the channel count read zero and ignore writes in
+  MON_DISTORT_EN_LO and MON_DISTORT_EN_HI as in MON_DISTORT_LO and MON_DISTORT_HI.
+
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
 

@@ -527,10 +527,10 @@ module tb_trk_mon;
     reg_read(A_MON_TOL1, v);
     check(v == 32'h0333_0333, "MON_TOL1 reset value");
     for (i = 0; i < 4; i = i + 1) begin
-      reg_read(A_MON_LIM0_0 + 4 * i, v);
+      reg_read(12'(A_MON_LIM0_0 + 4 * i), v);
       check(v == 32'h7FFF_7FFF, $sformatf("MON_LIM register %0d reset value", i));
     end
-    for (i = 12'h0C8; i <= 12'h0F8; i = i + 4) begin
+    for (i = 32'h0C8; i <= 32'h0F8; i = i + 4) begin
       reg_read(i[11:0], v);
       check(v == 0, $sformatf("monitor register 0x%03x resets to 0 (%08x)", i, v));
     end
@@ -585,7 +585,30 @@ module tb_trk_mon;
     check(!err, "W1C of MON_DISTORT_LO with nothing set is taken");
   endtask
 
+  // every channel's read-back registers and the counters, compared by the observer
+  task automatic register_sweep(input integer channels);
+    reg [31:0] v;
+    integer c;
+    for (c = 0; c < channels; c = c + 1) begin
+      reg_write(A_MON_SEL, c);
+      reg_read(A_MON_METRIC0, v);
+      reg_read(12'h0D0, v);
+      reg_read(A_MON_BASE0, v);
+      reg_read(A_MON_BASE1, v);
+      reg_read(A_MON_STATE, v);
+    end
+    reg_read(A_MON_DISTORT_LO, v);
+    reg_read(A_MON_DISTORT_HI, v);
+    reg_read(A_MON_STALE, v);
+    reg_read(A_MON_OVERRUN, v);
+    reg_read(A_MON_WINDOWS, v);
+  endtask
+
   task automatic report_compare();
+    $display("compared: stat_mon in %0d cycles (%0d differ), mon_irq in %0d (%0d), %0d register answers (%0d), %0d updates (%0d)",
+             stat_checks, stat_fails, irq_checks, irq_fails, reg_checks, reg_fails, update_checks, update_fails);
+    $display("model: %0d windows formed, %0d stale, %0d overruns", mm_counter(cyc, 2), mm_counter(cyc, 0),
+             mm_counter(cyc, 1));
     check(stat_checks > 0 && stat_fails == 0, $sformatf(
           "stat_mon equal to the model in %0d cycles, %0d differ", stat_checks, stat_fails));
     check(irq_checks > 0 && irq_fails == 0, $sformatf(
@@ -599,7 +622,7 @@ module tb_trk_mon;
 
   // detection trials: DISTORT before the replicas are 0.5 chip apart
   task automatic detection(input integer trials, input integer seed0, input integer need);
-    integer c, n, flagged, counted_unlocked, done;
+    integer c, n, flagged, counted_unlocked, counted_pull_in, done;
     longint counted_before[0:NCH-1];
     real delta_at[0:NCH-1];
     bit seen[0:NCH-1];
@@ -611,11 +634,15 @@ module tb_trk_mon;
       counted_before[c] = 0;
     end
     counted_unlocked = 0;
+    counted_pull_in = 0;
     done = 0;
     for (n = 0; n < 5100 && done < trials; n = n + 1) begin
       round();
+      if (n % 500 == 499) register_sweep(trials);
       for (c = 0; c < trials; c = c + 1) begin
         if (!lock_seen[c][1]) counted_unlocked = counted_unlocked + int'(mm_chan(cyc, c, 0) - counted_before[c]);
+        if (!lock_seen[c][1] && !lock_seen[c][2])
+          counted_pull_in = counted_pull_in + int'(mm_chan(cyc, c, 0) - counted_before[c]);
         counted_before[c] = mm_chan(cyc, c, 0);
         if (!seen[c] && ever_distort[c]) begin
           seen[c] = 1'b1;
@@ -625,6 +652,7 @@ module tb_trk_mon;
         end
       end
     end
+    register_sweep(trials);
     flagged = 0;
     lo = 10.0;
     hi = 0.0;
@@ -640,7 +668,8 @@ module tb_trk_mon;
     end
     $display("detection at 45 dB-Hz: %0d of %0d trials flagged before 0.5 chip, separations %0.3f to %0.3f chip",
              flagged, trials, lo, hi);
-    $display("S1: %0d dumps counted while PHASE_LOCK read clear", counted_unlocked);
+    $display("S1: %0d dumps counted while PHASE_LOCK read clear, %0d of them in PLL mode", counted_unlocked,
+             counted_pull_in);
     check(counted_unlocked > 0, "S1: dumps count while PHASE_LOCK is clear");
     // the count over several runs is checked by mon_summary.py
     if (need > 0)
@@ -660,7 +689,10 @@ module tb_trk_mon;
     sweep_n = 2 * trials;
     for (c = 0; c < 2 * trials; c = c + 1)
       start_channel(c, seed0 + (c % trials), level[c/trials], 0, fade[c/trials], 8, 16, 0);
-    for (n = 0; n < 1000 * seconds; n = n + 1) round();
+    for (n = 0; n < 1000 * seconds; n = n + 1) begin
+      round();
+      if (n % 1000 == 999) register_sweep(2 * trials);
+    end
     reg_read(A_MON_DISTORT_LO, lo);
     reg_read(A_MON_DISTORT_HI, hi);
     flags[0] = 0;
@@ -669,13 +701,13 @@ module tb_trk_mon;
       if (ever_distort[c]) begin
         flags[c/trials] = flags[c/trials] + 1;
         $display("false flag: trial %0d at %0.0f dB-Hz%s", seed0 + (c % trials), level[c/trials],
-                 fade[c/trials] ? " with fades" : "");
+                 fade[c/trials] != 0 ? " with fades" : "");
       end
     end
     for (c = 0; c < 2; c = c + 1) begin
-      $display("false flags at %0.0f dB-Hz%s: %0d of %0d trials of %0d s", level[c], fade[c] ? " with fades" : "",
+      $display("false flags at %0.0f dB-Hz%s: %0d of %0d trials of %0d s", level[c], fade[c] != 0 ? " with fades" : "",
                flags[c], trials, seconds);
-      check(flags[c] == 0, $sformatf("no false flag at %0.0f dB-Hz%s", level[c], fade[c] ? " with fades" : ""));
+      check(flags[c] == 0, $sformatf("no false flag at %0.0f dB-Hz%s", level[c], fade[c] != 0 ? " with fades" : ""));
     end
     check(lo == 0 && hi == 0, "MON_DISTORT reads zero after the clean trials");
     check(losses == 0, $sformatf("no loss of lock in the clean trials (%0d)", losses));
@@ -776,7 +808,8 @@ module tb_trk_mon;
     repeat (20) @(posedge clk);
     t = mm_pending_outcome(cyc, 40);
     check(t > cyc, "an outcome of channel 40 is pending");
-    rb_access_at(t, 1'b1, A_MON_DISTORT_HI, 32'h0000_0100, v, err);
+    // the clear takes effect in the cycle after its request, the outcome's cycle
+    rb_access_at(t - 1, 1'b1, A_MON_DISTORT_HI, 32'h0000_0100, v, err);
     check(!err, "W1C in the cycle of the outcome is taken");
     reg_read(A_MON_DISTORT_LO, lo);
     reg_read(A_MON_DISTORT_HI, hi);
@@ -785,6 +818,7 @@ module tb_trk_mon;
     // drain the queue, then the window counts of the S3 and reconfigure channels
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
+    register_sweep(41);
     dumps = 113;
     expect_windows[2] = (dumps - 1) / 16;
     expect_windows[1] = (dumps - 1) / 16;
@@ -794,16 +828,31 @@ module tb_trk_mon;
     expect_windows[6] = (dumps - k_recfg - 2) / 16;
     reg_write(A_MON_SEL, 32'd39);
     reg_read(A_MON_STATE, v);
-    check(v[31:16] == (restart_dumps - 1) / 16, $sformatf(
+    check(int'(v[31:16]) == (restart_dumps - 1) / 16, $sformatf(
           "channel 39 after its restart: %0d windows, expected %0d", v[31:16], (restart_dumps - 1) / 16));
     for (c = 1; c <= 6; c = c + 1) begin
       reg_write(A_MON_SEL, c);
       reg_read(A_MON_STATE, v);
-      check(v[31:16] == expect_windows[c], $sformatf("channel %0d: %0d windows, expected %0d", c, v[31:16],
+      check(int'(v[31:16]) == expect_windows[c], $sformatf("channel %0d: %0d windows, expected %0d", c, v[31:16],
                                                      expect_windows[c]));
     end
     reg_read(A_MON_OVERRUN, v);
-    check(v == 0, "no overrun in the directed cases");
+    check(v == 0, "no overrun before the overrun case");
+
+    // overrun: every channel ends a window in one round, then channel 40 alone ends its next
+    // window while its entry still waits at the back of the queue
+    for (c = 0; c < 40; c = c + 1) start_channel(c, 700 + c, 45.0, 0, 0, 8, 16, 0);
+    start_channel(40, 740, 45.0, 0, 0, 8, 16, 1);
+    for (n = 1; n <= 17; n = n + 1) round();
+    for (c = 0; c < 40; c = c + 1) active[c] = 1'b0;
+    for (n = 18; n <= 33; n = n + 1) round();
+    repeat (6000) @(posedge clk);
+    reg_read(A_MON_OVERRUN, v);
+    check(v == 1, $sformatf("MON_OVERRUN counts the dropped window (%0d)", v));
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(v[31:16] == 1, $sformatf("channel 40 has the first window alone (%0d)", v[31:16]));
+    register_sweep(41);
   endtask
 
   initial begin : main
