@@ -321,8 +321,10 @@ is suppressed leave the skip count as it is.
 
 Clearing and setting take effect at the end of the cycle that causes them. A read in
 cycle c (the host's read-back registers, ``stat_rd_chan``) sees every change that took
-effect before cycle c. The cycle of a host access is the cycle of its request (``rb_req``),
-so a register write takes effect at the end of its request cycle.
+effect before cycle c. For the host, c is the cycle of its request (``rb_req``). A register
+write, a clear of MON_DISTORT included, takes effect at the end of the cycle after its
+``rb_req``. MON_WINDOWS counts an entry in the cycle of its outcome, and MON_OVERRUN counts
+a window in the cycle of its end.
 
 The rules above are read as follows where they leave a choice.
 
@@ -338,23 +340,6 @@ The rules above are read as follows where they leave a choice.
   that cycle included.
 * ``mon_irq`` follows a change of MON_DISTORT or MON_DISTORT_EN that takes effect at the
   end of cycle c from cycle c + 2 on.
-* Bits of channels at or above the channel count read zero and ignore writes in
-  MON_DISTORT_EN_LO and MON_DISTORT_EN_HI as in MON_DISTORT_LO and MON_DISTORT_HI.
-
-For the host, c is the cycle of ``rb_req``. A register write, a
-clear of MON_DISTORT included, takes effect at the end of the cycle after its ``rb_req``.
-MON_STALE and MON_WINDOWS count an entry in the cycle of its outcome, and MON_OVERRUN
-counts a window in the cycle of its end.
-
-The rules above are also read as follows.
-
-* MON_SHIFT and MON_NOISE_b of a dump are those of its write-back cycle, as EN and W are.
-* A dump with its deadline-miss bit set discards the window whenever its update takes
-  effect, also when the skip count or a clear EN keeps it from counting.
-* ``mon_irq`` follows a change of MON_DISTORT or MON_DISTORT_EN that takes effect at the
-  end of cycle c from cycle c + 2 on.
-* Bits of channels at or above the channel count read zero and ignore writes in
-  MON_DISTORT_EN_LO and MON_DISTORT_EN_HI as in MON_DISTORT_LO and MON_DISTORT_HI.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
@@ -382,7 +367,8 @@ monitor's state is kept in RAMs behind the wrapper: the window (five sums and n)
 the queue entries in a second, and the baseline and counts in a third. Because each RAM has
 a single read port, two more hold the latest metrics and counts, one for ``stat_rd_chan``
 and one, with sra(base, 8) of each metric, for the host's read-back. The skip count, the stored spacings and the
-configuration count are registers per channel.
+configuration count are registers per channel. A channel number selects its state by
+its low bits, so the channel count must be a power of two.
 
 Setting the noise figure
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -501,8 +487,10 @@ high word for the next read of MON_DISTORT_HI. A write of ones clears the named 
 Bits of channels at or above the channel count, in MON_DISTORT_LO, MON_DISTORT_HI,
 MON_DISTORT_EN_LO and MON_DISTORT_EN_HI alike, read zero and ignore writes. In the one-band
 build MON_NOISE1, MON_LIM0_1 and MON_LIM1_1 answer an error, and SH_1 reads zero. A write
-of SH_1 above 16 is still refused there, as in the two-band build. The monitor's registers, like the loop coefficients, should be changed only while
-no channel tracks, with two exceptions: EN can be changed at any time, and the read-back,
+of SH_1 above 16 is still refused there, as in the two-band build.
+
+The monitor's registers, like the loop coefficients, should be changed only while no
+channel tracks, with two exceptions: EN can be changed at any time, and the read-back,
 status and enable registers are meant for use while channels track.
 
 MON_DISTORT_HI returns the high word latched by the last read of MON_DISTORT_LO, zero before
