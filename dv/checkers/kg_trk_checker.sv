@@ -19,6 +19,12 @@ module kg_trk_checker #(
     input wire [15:0] loop_at,
     input wire [511:0] dump_rec,
     input wire [5:0] upd_chan,
+    input wire start_valid,
+    input wire [5:0] start_chan,
+    input wire chan_stop_valid,
+    input wire [5:0] chan_stop_chan,
+    input wire recfg_valid,
+    input wire [5:0] recfg_chan,
     input wire mon_upd_slot,
     input wire [5:0] mon_upd_chan,
     input wire mon_window_end,
@@ -75,6 +81,21 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) loop_at == (16'd1 << ph));
 
   localparam integer CW = $clog2(NCH);
+
+  // channel numbers select per-channel state by their low bits
+  initial begin
+    assert (NCH == (1 << CW))
+    else $error("kg_trk_checker: NCH %0d is not a power of two", NCH);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      dump_valid |-> (32'(dump_rec[13:8]) < NCH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      start_valid |-> (32'(start_chan) < NCH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      chan_stop_valid |-> (32'(chan_stop_chan) < NCH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      recfg_valid |-> (32'(recfg_chan) < NCH));
 
   // monitor: histories of the events that the timing rules start from, newest in bit 0
   wire dump_take = dump_valid && dump_ready;
@@ -193,6 +214,12 @@ bind kg_trk_top kg_trk_checker #(
     .loop_at(u_loop.at),
     .dump_rec(dump_rec),
     .upd_chan(upd_chan),
+    .start_valid(start_valid),
+    .start_chan(start_chan),
+    .chan_stop_valid(chan_stop_valid),
+    .chan_stop_chan(chan_stop_chan),
+    .recfg_valid(recfg_valid),
+    .recfg_chan(recfg_chan),
     .mon_upd_slot(u_mon.upd_slot),
     .mon_upd_chan(u_mon.upd_chan),
     .mon_window_end(mon_window_end),

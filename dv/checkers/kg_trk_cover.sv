@@ -4,6 +4,7 @@ module kg_trk_cover (
     input logic        window_end,
     input logic        overrun,
     input logic        head_valid,
+    input logic        queue_ram_wr,
     input logic        serve_busy,
     input logic        outcome,
     input logic        outcome_ok,
@@ -22,6 +23,10 @@ module kg_trk_cover (
   // an entry waits at the head while another is in service
   trk_mon_entry_waits :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && serve_busy);
+
+  // an entry written behind another that waits
+  trk_mon_entry_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_ram_wr);
 
   trk_mon_stale_drop :
   cover property (@(posedge clk) disable iff (!rst_n) outcome && !outcome_ok);
@@ -54,6 +59,7 @@ bind kg_trk_top kg_trk_cover u_trk_cover (
     .window_end(mon_window_end),
     .overrun(u_mon.overrun),
     .head_valid(u_mon_queue.head_valid),
+    .queue_ram_wr(u_mon_queue.ram_wr),
     .serve_busy(u_mon_base.serve_busy),
     .outcome(mon_outcome),
     .outcome_ok(mon_outcome_ok),

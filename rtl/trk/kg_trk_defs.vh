@@ -65,6 +65,14 @@ localparam [1:0] TRK_OP_VEC_L = 2'd2;
 localparam [1:0] TRK_OP_ROT = 2'd3;
 localparam integer TRK_CORDIC_DW = 24;
 
+// dump record fields read by the shape monitor
+localparam integer TRK_DR_CHAN = 8;
+localparam integer TRK_DR_BAND = 14;
+localparam integer TRK_DR_FLAGS = 24;
+localparam integer TRK_DR_DEADLINE = 28;
+localparam integer TRK_DR_COUNT = 32;
+localparam integer TRK_DR_TAPS = 128;
+
 // shape monitor: tap powers, window sums and queue entries
 localparam integer TRK_MON_POW_W = 31;
 localparam integer TRK_MON_MAG_W = 15;
@@ -74,6 +82,7 @@ localparam integer TRK_MON_WIN_W = KG_TAPS * TRK_MON_SUM_W + TRK_MON_N_W;
 localparam integer TRK_MON_CORR_W = 43;
 localparam integer TRK_MON_C_W = 24;
 localparam integer TRK_MON_SKIP_W = 2;
+localparam integer TRK_MON_RECFG_SKIPS = 2;
 localparam integer TRK_MON_CFGCNT_W = 2;
 localparam integer TRK_MON_EN_C = 0;
 localparam integer TRK_MON_EN_CHAN = KG_TAPS * TRK_MON_C_W;
@@ -86,6 +95,7 @@ localparam integer TRK_MON_ENTRY_W = TRK_MON_EN_BAND + 1;
 localparam integer TRK_MON_METRICS = 4;
 localparam integer TRK_MON_M_W = 16;
 localparam integer TRK_MON_BASE_W = 24;
+localparam integer TRK_MON_BASE_FRAC = TRK_MON_BASE_W - TRK_MON_M_W;
 localparam integer TRK_MON_NB_W = 9;
 localparam integer TRK_MON_DEV_W = 8;
 localparam integer TRK_MON_WCNT_W = 16;

@@ -43,7 +43,8 @@ module kg_trk_mon (
   localparam integer TAP_WORDS = 2 * KG_TAPS;
   localparam integer POW_ALL_W = KG_TAPS * TRK_MON_POW_W;
   localparam integer SUM_ALL_W = KG_TAPS * TRK_MON_SUM_W;
-  localparam integer NOISE_SH_W = 32 + 10;
+  localparam integer NOISE_SH_W = 32 + TRK_MON_N_W;
+  localparam integer C_TOP = TRK_MON_C_W - 2;
   localparam signed [31:0] TAP_MAX = 32'sd32767;
   localparam signed [31:0] TAP_MIN = -32'sd32767;
 
@@ -91,12 +92,12 @@ module kg_trk_mon (
   always @(posedge clk) begin
     if (dump_take) begin
       for (t = 0; t < TAP_WORDS; t = t + 1) begin
-        tap_q[t] <= dump_rec[(4+t)*32+:32];
+        tap_q[t] <= dump_rec[TRK_DR_TAPS+t*32+:32];
       end
-      count_ok_a <= (dump_rec[63:32] != 32'd1);
-      settle_a   <= dump_rec[24+KG_FLAG_SETTLE];
-      deadline_a <= dump_rec[28];
-      band_a     <= (NB > 1) && dump_rec[14];
+      count_ok_a <= (dump_rec[TRK_DR_COUNT+:32] != 32'd1);
+      settle_a   <= dump_rec[TRK_DR_FLAGS+KG_FLAG_SETTLE];
+      deadline_a <= dump_rec[TRK_DR_DEADLINE];
+      band_a     <= (NB > 1) && dump_rec[TRK_DR_BAND];
     end else if (ph <= 4'd9) begin
       for (t = 0; t < TAP_WORDS - 1; t = t + 1) begin
         tap_q[t] <= tap_q[t+1];
@@ -219,7 +220,7 @@ module kg_trk_mon (
   reg [NCH-1:0] hit;
   reg [NCH*TRK_MON_SKIP_W-1:0] skip;
   reg [NCH*KG_SPACING_W-1:0] spacing;
-  wire [KG_CH_W-1:0] dump_chan = dump_rec[13:8];
+  wire [KG_CH_W-1:0] dump_chan = dump_rec[TRK_DR_CHAN+:KG_CH_W];
   wire [KG_SPACING_W-1:0] start_spacing = {
     start_cfg[KG_CFG_SP_V+:KG_SP_W], start_cfg[KG_CFG_SP_E+:KG_SP_W]
   };
@@ -287,7 +288,7 @@ module kg_trk_mon (
           skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= {TRK_MON_SKIP_W{1'b0}};
           spacing[c*KG_SPACING_W+:KG_SPACING_W]  <= start_spacing;
         end else if (recfg_valid && (recfg_chan == c[KG_CH_W-1:0])) begin
-          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= 2'd2;
+          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= TRK_MON_RECFG_SKIPS[TRK_MON_SKIP_W-1:0];
           if (recfg_spacing != spacing[c*KG_SPACING_W+:KG_SPACING_W]) begin
             spacing[c*KG_SPACING_W+:KG_SPACING_W] <= recfg_spacing;
             cfg_count[c*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] <=
@@ -296,7 +297,7 @@ module kg_trk_mon (
         end else if (chan_stop_valid && (chan_stop_chan == c[KG_CH_W-1:0])) begin
           skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= {TRK_MON_SKIP_W{1'b0}};
         end else if (upd_ok && skipping && (upd_chan == c[KG_CH_W-1:0])) begin
-          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= upd_skip - 2'd1;
+          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= upd_skip - {{(TRK_MON_SKIP_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
@@ -394,7 +395,7 @@ module kg_trk_mon (
       end
     end
     if (ph == 4'd4) begin
-      scale_shift <= (spread_msb > 6'd22) ? spread_msb[4:0] - 5'd22 : 5'd0;
+      scale_shift <= (spread_msb > C_TOP[5:0]) ? spread_msb[4:0] - C_TOP[4:0] : 5'd0;
     end
     if (ph == 4'd5) begin
       scaled_sums <= shifted;

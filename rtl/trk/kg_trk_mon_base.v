@@ -305,10 +305,10 @@ module kg_trk_mon_base (
       over_lim_next[k] = (abs_m_k > lim[k*MW+:MW]);
       over_tol_next[k] = (abs_diff_k > {1'b0, mon_tol[k*MW+:MW]});
       learn_next[k*BW+:BW] = base_k + {{(BW - MW) {metric_k[MW-1]}}, metric_k};
-      step_k = {metric_k[MW-1], metric_k, 8'd0} - {base_k[BW-1], base_k};
+      step_k = {metric_k[MW-1], metric_k, {TRK_MON_BASE_FRAC{1'b0}}} - {base_k[BW-1], base_k};
       move_k = step_k >>> mon_smooth;
       move_next[k*BW+:BW] = move_k[BW-1:0];
-      scaled_next[k*BW+:BW] = learn_q[k*BW+:BW] << (4'd8 - mon_b);
+      scaled_next[k*BW+:BW] = learn_q[k*BW+:BW] << (TRK_MON_BASE_FRAC[3:0] - mon_b);
       moved_next[k*BW+:BW] = rec_q[k*BW+:BW] + move_q[k*BW+:BW];
     end
   end
