@@ -1,6 +1,8 @@
 # one-line RTL mutants; a unit joins MUTANT_UNITS in the landing where its own tests pass
 MUTANT_UNITS ?= host fft rs cg trk fe ic acq meas corr
 MUTANT_TIMEOUT ?= 900
+# ids of a subset of the units' rows, for example MUTANT_ROWS="40 41"; empty runs them all
+MUTANT_ROWS ?=
 YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
 SBY ?= sby
@@ -9,7 +11,7 @@ SBY ?= sby
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
 	$(PYTHON) dv/mutants/mutate.py run $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv
+	  $(if $(strip $(MUTANT_ROWS)),--rows "$(strip $(MUTANT_ROWS))") --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --waivers dv/mutants/waivers.tsv --equivalent dv/mutants/equivalent.tsv
 
 # proofs of the survivors listed in equivalent.tsv that no unit test target runs: a changed
 # reset value is overwritten within a bound of cycles after the reset, or is never seen

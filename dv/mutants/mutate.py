@@ -233,6 +233,12 @@ def test_one(row, root, build, timeout, proof):
 
 def run(args):
     rows = [row for row in read_table(args.table) if row["unit"] in args.units]
+    if args.rows:
+        wanted = set(args.rows.split())
+        missing = wanted - {row["id"] for row in rows}
+        if missing:
+            sys.exit("rows %s are not rows of units %s" % (" ".join(sorted(missing, key=int)), " ".join(args.units)))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutants for units %s" % " ".join(args.units))
     os.makedirs(args.build, exist_ok=True)
@@ -296,6 +302,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--rows", default="", help="ids of the rows to run, separated by spaces")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=600)
     run_parser.add_argument("--waivers", default="")
