@@ -713,9 +713,9 @@ module tb_trk_mon;
     check(losses == 0, $sformatf("no loss of lock in the clean trials (%0d)", losses));
   endtask
 
-  // design review cases S3 and S5, the reconfigures and a W1C meeting a set
+  // design review cases S3 to S5, the reconfigures and a W1C meeting a set
   task automatic directed();
-    integer c, n, dumps, k_deadline, k_recfg, restart_dumps;
+    integer c, n, dumps, k_deadline, k_recfg, k_recfg40, restart_dumps;
     reg [31:0] v, lo, hi, stale_before;
     bit err;
     longint t;
@@ -761,26 +761,26 @@ module tb_trk_mon;
     check(v[1] && v[31:16] == 3, $sformatf("a reconfigure with the same spacings keeps the metric state (%08x)", v));
     check(mm_chan(cyc, 5, 4) == 2 && mm_chan(cyc, 6, 4) == 2, "both reconfigures set the skip count to 2");
 
-    // S5: channel 39 is restarted while its window's entry waits behind those of the others
+    // S4: channel 39 is restarted while its window's entry waits behind those of the others
     for (n = 61; n <= 64; n = n + 1) round();
     check(mm_chan(cyc, 39, 3) == 15, $sformatf("channel 39 is one dump before its window end (%0d)",
                                                 mm_chan(cyc, 39, 3)));
     reg_read(A_MON_STALE, stale_before);
     round();
     repeat (20) @(posedge clk);
-    check(mm_entry_waiting(cyc, 39) != 0, "S5: the entry of channel 39 waits in the queue");
+    check(mm_entry_waiting(cyc, 39) != 0, "S4: the entry of channel 39 waits in the queue");
     t = mm_pending_outcome(cyc, 39);
     start_channel(39, 939, 45.0, 0, 0, 8, 16, 0);
     while (cyc <= t + 4) @(posedge clk);
     reg_read(A_MON_STALE, v);
-    check(v == stale_before + 1, $sformatf("S5: the waiting entry is dropped as stale (%0d, before %0d)", v,
+    check(v == stale_before + 1, $sformatf("S4: the waiting entry is dropped as stale (%0d, before %0d)", v,
                                            stale_before));
     reg_write(A_MON_SEL, 32'd39);
     reg_read(A_MON_STATE, v);
     reg_read(A_MON_BASE0, lo);
     reg_read(A_MON_BASE1, hi);
     check(v == 0 && lo == 0 && hi == 0, $sformatf(
-          "S5: the new generation's state and baseline are untouched (%08x %08x %08x)", v, lo, hi));
+          "S4: the new generation's state and baseline are untouched (%08x %08x %08x)", v, lo, hi));
     restart_dumps = 0;
 
     // W1C of DISTORT: channel 40 deviates at every window by its band's limit
@@ -815,11 +815,39 @@ module tb_trk_mon;
     reg_read(A_MON_DISTORT_HI, hi);
     check(hi == 32'h0000_0100, $sformatf("a W1C meeting a set leaves DISTORT set (%08x)", hi));
 
+    // S5: new tap offsets on channel 40 while its DISTORT, baseline and interrupt are set
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(v[2:0] == 3'b111 && v[31:16] != 0, $sformatf("S5: channel 40 is flagged before the reconfigure (%08x)",
+                                                       v));
+    repeat (4) @(posedge clk);
+    check(mon_irq, "S5: mon_irq before the reconfigure");
+    k_recfg40 = 113;
+    reconfigure(40, 6, 12);
+    repeat (4) @(posedge clk);
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 0, $sformatf("S5: the reconfigure clears DISTORT of channel 40 (%08x)", hi));
+    reg_read(A_MON_STATE, v);
+    reg_read(A_MON_BASE0, lo);
+    reg_read(A_MON_BASE1, hi);
+    check(v == 0 && lo == 0 && hi == 0, $sformatf(
+          "S5: the reconfigure clears the state and baseline of channel 40 (%08x %08x %08x)", v, lo, hi));
+    check(!mon_irq, "S5: mon_irq falls with the reconfigure");
+    check(mm_chan(cyc, 40, 3) == 0 && mm_chan(cyc, 40, 4) == 2,
+          "S5: the model's window of channel 40 is empty and two dumps are skipped");
+    for (n = 114; n <= 131; n = n + 1) begin
+      round();
+      restart_dumps = restart_dumps + 1;
+    end
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 0, $sformatf("S5: one window after the reconfigure leaves DISTORT of channel 40 clear (%08x)", hi));
+
     // drain the queue, then the window counts of the S3 and reconfigure channels
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
     register_sweep(41);
-    dumps = 113;
+    dumps = 131;
     expect_windows[2] = (dumps - 1) / 16;
     expect_windows[1] = (dumps - 1) / 16;
     expect_windows[3] = (dumps - 2) / 16;
@@ -830,6 +858,11 @@ module tb_trk_mon;
     reg_read(A_MON_STATE, v);
     check(int'(v[31:16]) == (restart_dumps - 1) / 16, $sformatf(
           "channel 39 after its restart: %0d windows, expected %0d", v[31:16], (restart_dumps - 1) / 16));
+    expect_windows[40] = (dumps - k_recfg40 - 2) / 16;
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(int'(v[31:16]) == expect_windows[40], $sformatf(
+          "S5: channel 40 after its reconfigure: %0d windows, expected %0d", v[31:16], expect_windows[40]));
     for (c = 1; c <= 6; c = c + 1) begin
       reg_write(A_MON_SEL, c);
       reg_read(A_MON_STATE, v);
