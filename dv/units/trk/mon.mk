@@ -30,8 +30,8 @@ $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES)): trk-mon-detect-batch%:
 trk-mon-false-set0 trk-mon-false-set1: trk-mon-false-set%:
 	$(call trk_mon_run,false$*,+mode=false +set=$* +trials=20 +seed0=1 +seconds=20)
 
-.PHONY: test-trk-mon test-trk-mon-100 trk-mon-false trk-mon-study trk-mon-model
-UNIT_TESTS += test-trk-mon
+.PHONY: test-trk-mon test-trk-mon-100 test-trk-mon-timing trk-mon-false trk-mon-study trk-mon-model
+UNIT_TESTS += test-trk-mon test-trk-mon-timing
 
 # the model's own directed checks, with expected values worked out by hand
 trk-mon-model:
@@ -64,3 +64,9 @@ trk-mon-study:
 	  for c in 35 40 45; do ./mon_study --mode clean --cn0 $$c --trials 50 --seed $$s --seconds 20; done; \
 	  ./mon_study --mode fade --cn0 40 --trials 50 --seed $$s --seconds 20; \
 	done | grep '^study' | tee study.log
+
+# MON_SHIFT and MON_NOISE0 changed around the write-back of a window's last dump; the same
+# cases of EN and W are part of the directed run
+test-trk-mon-timing:
+	$(call trk_mon_run,timing,+mode=timing)
+	$(PYTHON) dv/units/trk/mon_summary.py $(TRK_MON_OUT)/timing/tb_trk_mon.log

@@ -258,6 +258,7 @@ module tb_trk_mon;
   reg [95:0] mon_seen[0:NCH-1];
   bit ever_distort[0:NCH-1];
   longint cyc = 0;
+  longint last_take = 0;
   reg [5:0] prev_rd_chan = 6'd0;
   bit prev_rd_valid = 1'b0;
   integer sweep_n = 1;
@@ -348,6 +349,7 @@ module tb_trk_mon;
       if (dump_valid && dump_ready) begin
         for (i = 0; i < 16; i = i + 1) w[i] = dump_rec[32*i+:32];
         mm_dump(cyc, w);
+        last_take = cyc;
       end
       if (start_valid) mm_start(cyc, int'(start_chan), int'(start_gen), start_cfg[127:96]);
       if (chan_stop_valid) mm_stop(cyc, int'(chan_stop_chan));
@@ -888,6 +890,102 @@ module tb_trk_mon;
     register_sweep(41);
   endtask
 
+  // one dump of one channel and its update, with a register write placed at a cycle offset
+  // from the dump's take when write is set
+  task automatic single_dump(input integer ch, input bit write, input integer offset, input [11:0] addr,
+                             input [31:0] data);
+    int w[16];
+    integer updates_before, wait_cycles;
+    reg [31:0] v;
+    bit err;
+    updates_before = updates_seen[ch];
+    mon_gen_dump(ch, w);
+    send_dump(w);
+    if (write) begin
+      rb_access_at(last_take + offset, 1'b1, addr, data, v, err);
+      check(!err, $sformatf("register timing: write of 0x%03x taken", addr));
+    end
+    wait_cycles = 0;
+    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+  endtask
+
+  // a field changed at the end of cycle t + 97 + offset around the write-back (t + 97) of the
+  // dump taken in cycle t that ends a window, and changed back in the same way around the next
+  // dump's; each case starts the channel anew, so a difference stays in its own case
+  task automatic register_timing(input integer first_field, input integer last_field, input integer offset_lo,
+                                 input integer offset_hi);
+    integer c, field, offset, guard, stat_before, reg_before, case_index;
+    reg [11:0] addr;
+    reg [31:0] base_value, changed;
+    string name;
+    bit filled;
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    sweep_n = 42;
+    case_index = 0;
+    for (field = first_field; field <= last_field; field = field + 1) begin
+      case (field)
+        0: begin
+          name = "EN";
+          addr = A_MON_CTRL;
+          base_value = MON_CTRL_DIRECTED;
+          changed = MON_CTRL_DIRECTED & ~32'd1;
+        end
+        1: begin
+          name = "W";
+          addr = A_MON_CTRL;
+          base_value = MON_CTRL_DIRECTED;
+          changed = (MON_CTRL_DIRECTED & ~32'h0000_00F0) | 32'h0000_0050;
+        end
+        2: begin
+          name = "MON_SHIFT";
+          addr = A_MON_SHIFT;
+          base_value = MON_SHIFT_TRIAL;
+          changed = MON_SHIFT_TRIAL - 32'd1;
+        end
+        default: begin
+          name = "MON_NOISE0";
+          addr = A_MON_NOISE0;
+          base_value = mon_gen_noise(0, MON_SH);
+          changed = 32'(mon_gen_noise(0, MON_SH)) * 32'd3;
+        end
+      endcase
+      for (offset = offset_lo; offset <= offset_hi; offset = offset + 1) begin
+        start_channel(41, 941 + case_index, 45.0, 0, 0, 8, 16, 0);
+        case_index = case_index + 1;
+        repeat (2 * sweep_n) @(posedge clk);
+        stat_before = stat_fails;
+        reg_before = reg_fails;
+        guard = 0;
+        while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          guard = guard + 1;
+        end
+        check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
+        single_dump(41, 1'b1, 96 + offset, addr, changed);
+        single_dump(41, 1'b1, 96 + offset, addr, base_value);
+        filled = mm_chan(cyc, 41, 3) != 0;
+        guard = 0;
+        while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
+          guard = guard + 1;
+        end
+        repeat (400) @(posedge clk);
+        register_sweep(42);
+        check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+        check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+              "register timing: %s changed at the end of write-back cycle %0s%0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
+              name, offset < 0 ? "- " : "+ ", offset < 0 ? -offset : offset, stat_fails - stat_before,
+              reg_fails - reg_before));
+      end
+    end
+  endtask
+
   initial begin : main
     integer c;
     string mode;
@@ -915,6 +1013,10 @@ module tb_trk_mon;
       register_checks();
       setup_monitor(MON_CTRL_DIRECTED);
       directed();
+      register_timing(0, 1, -2, 2);
+    end else if (mode == "timing") begin
+      setup_monitor(MON_CTRL_DIRECTED);
+      register_timing(2, 3, -8, 2);
     end else if (mode == "detect") begin
       setup_monitor(MON_CTRL_TRIAL);
       detection(trials, seed0, need);

@@ -353,9 +353,20 @@ dv/known_failures.tsv, which CI reads.
   coverage-report` finished before it was cut, and `make coverage` with the 100-seed trials
   was not run whole. The last figures are 98.8% of lines and 98.9% of branches with 38 of 46
   cover points hit, on the last release's tree before its last test changes, so `make
-  coverage-report` stays listed. The unit testbenches compile no cover file, and their
-  random-start runs stay in the simulator and count no coverage.
+  coverage-report` stays listed. The unit testbenches compile no cover file, except that of the tracking
+  unit in the shape monitor's bench, and their random-start runs stay in the simulator and
+  count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
+- The shape monitor does not take MON_SHIFT and MON_NOISE0 in the write-back cycle of a
+  dump, as the tracking section specifies (`make test-trk-mon-timing`, which fails). A
+  window whose last dump meets a MON_SHIFT change that takes effect one to eight cycles
+  before its write-back, or a MON_NOISE0 change at the end of its write-back cycle, differs
+  from the model in its metrics and baseline. Changes of MON_SHIFT at or after the
+  write-back and of MON_NOISE0 from one cycle after it agree, which fits a shift taken at
+  least eight cycles before the write-back and a noise figure taken one cycle after it. EN
+  and W follow the rule at every offset tested (`make trk-mon-directed`). Both registers are
+  meant to be changed only while no channel tracks, which keeps normal operation clear of
+  the difference.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
