@@ -986,6 +986,159 @@ module tb_trk_mon;
     end
   endtask
 
+  // a notice of one channel in exactly the given cycle: 0 stop, 1 start, 2 new spacings,
+  // 3 the same spacings
+  task automatic notice_at(input longint at, input integer kind, input integer ch, input integer seed);
+    if (kind == 1) begin
+      gen_of[ch] = gen_of[ch] + 8'd1;
+      mon_gen_start(ch, int'(gen_of[ch]), seed, 45.0, 1500.0 - 47.0 * ch, 3.0, 0.0, 0, 0, 8, 16, 0);
+    end
+    if (kind == 2) mon_gen_spacings(ch, 6, 12);
+    while (cyc < at) @(negedge clk);
+    check(cyc == at, $sformatf("notice placed in cycle %0d (%0d)", at, cyc));
+    case (kind)
+      0: begin
+        chan_stop_valid = 1'b1;
+        chan_stop_chan = ch[5:0];
+      end
+      1: begin
+        start_valid = 1'b1;
+        start_chan = ch[5:0];
+        start_gen = gen_of[ch];
+        start_cfg = {
+          mon_gen_cfg_word(ch, 3), mon_gen_cfg_word(ch, 2), mon_gen_cfg_word(ch, 1), mon_gen_cfg_word(ch, 0)
+        };
+      end
+      2: begin
+        recfg_valid = 1'b1;
+        recfg_chan = ch[5:0];
+        recfg_spacing = {5'd12, 5'd6};
+      end
+      default: begin
+        recfg_valid = 1'b1;
+        recfg_chan = ch[5:0];
+        recfg_spacing = {5'd16, 5'd8};
+      end
+    endcase
+    @(posedge clk);
+    chan_stop_valid <= 1'b0;
+    start_valid <= 1'b0;
+    recfg_valid <= 1'b0;
+    if (kind == 1) updates_seen[ch] = 0;
+  endtask
+
+  // notices of channel 41 around the take (T) and the outcome (O) of the entry of a lone
+  // window, and reconfigures with the same spacings around a counted dump's take and write-back
+  task automatic notice_timing();
+    integer c, kind, place, guard, stat_before, reg_before, case_index, expect_stale, updates_before;
+    integer offset, windows_before;
+    longint taken, at;
+    reg [31:0] v, stale_before;
+    int w[16];
+    string kinds[4];
+    kinds = '{"a stop", "a start", "new spacings", "the same spacings"};
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    sweep_n = 42;
+    case_index = 0;
+    for (kind = 0; kind < 4; kind = kind + 1) begin
+      for (place = 0; place < 4; place = place + 1) begin
+        start_channel(41, 961 + case_index, 45.0, 0, 0, 8, 16, 0);
+        case_index = case_index + 1;
+        repeat (2 * sweep_n) @(posedge clk);
+        stat_before = stat_fails;
+        reg_before = reg_fails;
+        reg_read(A_MON_STALE, stale_before);
+        guard = 0;
+        while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          guard = guard + 1;
+        end
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        taken = last_take;
+        check(mm_entry_waiting(cyc, 41) != 0 || mm_pending_outcome(cyc, 41) != 0,
+              "notice timing: the window's entry is on its way");
+        // the entry is written 112 cycles after the take and taken in the next cycle
+        case (place)
+          0: at = taken + 112;
+          1: at = taken + 113;
+          2: at = taken + 113 + 95;
+          default: at = taken + 113 + 96;
+        endcase
+        notice_at(at, kind, 41, 981 + case_index);
+        repeat (300) @(posedge clk);
+        reg_read(A_MON_STALE, v);
+        expect_stale = (kind != 3 && place < 3) ? 1 : 0;
+        check(v - stale_before == expect_stale, $sformatf(
+              "notice timing: %s at %s: MON_STALE counts %0d, expected %0d", kinds[kind],
+              place == 0 ? "T - 1" : place == 1 ? "T" : place == 2 ? "O" : "O + 1", v - stale_before, expect_stale));
+        register_sweep(42);
+        check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+              "notice timing: %s at %s: stat_mon and read-back equal to the model (%0d and %0d differ)", kinds[kind],
+              place == 0 ? "T - 1" : place == 1 ? "T" : place == 2 ? "O" : "O + 1", stat_fails - stat_before,
+              reg_fails - reg_before));
+      end
+    end
+
+    // the same spacings in the take cycle of a window's last dump, the cycle after, and around
+    // its write-back; the update is suppressed from the cycle after the take to the write-back
+    for (place = 0; place < 5; place = place + 1) begin
+      offset = place == 0 ? 0 : place == 1 ? 1 : place == 2 ? 96 : place == 3 ? 97 : 98;
+      start_channel(41, 991 + place, 45.0, 0, 0, 8, 16, 0);
+      repeat (2 * sweep_n) @(posedge clk);
+      stat_before = stat_fails;
+      reg_before = reg_fails;
+      guard = 0;
+      while (mm_chan(cyc, 41, 5) == 0 && guard < 60) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        guard = guard + 1;
+      end
+      guard = 0;
+      while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        guard = guard + 1;
+      end
+      repeat (400) @(posedge clk);
+      reg_write(A_MON_SEL, 32'd41);
+      reg_read(A_MON_STATE, v);
+      windows_before = int'(v[31:16]);
+      updates_before = updates_seen[41];
+      mon_gen_dump(41, w);
+      for (c = 0; c < 16; c = c + 1) dump_rec[32*c+:32] = w[c];
+      @(negedge clk);
+      dump_valid = 1'b1;
+      while (!dump_ready) @(negedge clk);
+      at = cyc;
+      if (place == 0) begin
+        recfg_valid = 1'b1;
+        recfg_chan = 6'd41;
+        recfg_spacing = {5'd16, 5'd8};
+      end
+      @(posedge clk);
+      recfg_valid <= 1'b0;
+      dump_valid <= 1'b0;
+      @(posedge clk);
+      check(last_take == at, $sformatf("notice timing: the dump is taken in cycle %0d (%0d)", at, last_take));
+      if (place > 0) notice_at(last_take + offset, 3, 41, 0);
+      guard = 0;
+      while (updates_seen[41] == updates_before && guard < 400) begin
+        @(posedge clk);
+        guard = guard + 1;
+      end
+      repeat (400) @(posedge clk);
+      reg_read(A_MON_STATE, v);
+      check(int'(v[31:16]) == windows_before + (place == 4 ? 1 : 0), $sformatf(
+            "notice timing: the same spacings at take + %0d: %0d windows, expected %0d", offset, v[31:16],
+            windows_before + (place == 4 ? 1 : 0)));
+      for (c = 0; c < 36; c = c + 1) single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      repeat (400) @(posedge clk);
+      register_sweep(42);
+      check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+            "notice timing: the same spacings at take + %0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
+            offset, stat_fails - stat_before, reg_fails - reg_before));
+    end
+  endtask
+
   initial begin : main
     integer c;
     string mode;
@@ -1014,6 +1167,7 @@ module tb_trk_mon;
       setup_monitor(MON_CTRL_DIRECTED);
       directed();
       register_timing(0, 1, -2, 2);
+      notice_timing();
     end else if (mode == "timing") begin
       setup_monitor(MON_CTRL_DIRECTED);
       register_timing(2, 3, -8, 2);
