@@ -87,6 +87,7 @@ module kg_trk_mon (
   reg settle_a;
   reg deadline_a;
   reg band_a;
+  reg [4:0] shift_a;
   integer t;
 
   always @(posedge clk) begin
@@ -98,6 +99,7 @@ module kg_trk_mon (
       settle_a   <= dump_rec[TRK_DR_FLAGS+KG_FLAG_SETTLE];
       deadline_a <= dump_rec[TRK_DR_DEADLINE];
       band_a     <= (NB > 1) && dump_rec[TRK_DR_BAND];
+      shift_a    <= ((NB > 1) && dump_rec[TRK_DR_BAND]) ? mon_shift1 : mon_shift0;
     end else if (ph <= 4'd9) begin
       for (t = 0; t < TAP_WORDS - 1; t = t + 1) begin
         tap_q[t] <= tap_q[t+1];
@@ -106,7 +108,6 @@ module kg_trk_mon (
   end
 
   // tap powers in frame a: scale in cycles 0 to 9, square in 1 to 10, pair sums in 2 to 11
-  wire [4:0] shift_a = band_a ? mon_shift1 : mon_shift0;
   wire signed [31:0] scaled_a = $signed(tap_q[0]) >>> shift_a;
   wire [TRK_MON_MAG_W-1:0] negated_a = -scaled_a[TRK_MON_MAG_W-1:0];
   reg [TRK_MON_MAG_W-1:0] mag_a;
@@ -322,6 +323,7 @@ module kg_trk_mon (
   reg end_busy;
   reg [3:0] end_w;
   reg end_band;
+  reg [31:0] end_noise;
   reg [KG_CH_W-1:0] end_chan;
   reg [KG_CHGEN_W-1:0] end_gen;
   reg [TRK_MON_CFGCNT_W-1:0] end_cfg;
@@ -374,12 +376,13 @@ module kg_trk_mon (
     if (end_start) begin
       end_w    <= mon_w;
       end_band <= upd_band;
+      end_noise <= upd_band ? mon_noise1 : mon_noise0;
       end_chan <= upd_chan;
       end_gen  <= upd_gen;
       end_cfg  <= cfg_count[upd_index*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W];
     end
     if (ph == 4'd1) begin
-      noise_shifted <= {10'd0, end_band ? mon_noise1 : mon_noise0} << end_w;
+      noise_shifted <= {{TRK_MON_N_W{1'b0}}, end_noise} << end_w;
     end
     if (ph == 4'd2) begin
       for (e = 0; e < KG_TAPS; e = e + 1) begin
