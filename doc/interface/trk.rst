@@ -328,7 +328,9 @@ a window in the cycle of its end.
 
 The rules above are read as follows where they leave a choice.
 
-* MON_CTRL.EN, W, MON_SHIFT and MON_NOISE_b of a dump are those of its write-back cycle.
+* MON_CTRL.EN, W and MON_NOISE_b of a dump are those of its write-back cycle. MON_SHIFT is
+  that of the cycle in which the dump is taken, because the tap powers are formed in the
+  frame after the take, long before the write-back.
 * A dump that the tracking unit discards as stale has no monitor update, so it neither
   counts nor decrements the skip count. "Every taken dump" in the skip rule means every
   dump whose monitor update takes effect.
