@@ -357,16 +357,15 @@ dv/known_failures.tsv, which CI reads.
   unit in the shape monitor's bench, and their random-start runs stay in the simulator and
   count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
-- The shape monitor does not take MON_SHIFT and MON_NOISE0 in the write-back cycle of a
-  dump, as the tracking section specifies (`make test-trk-mon-timing`, which fails). A
-  window whose last dump meets a MON_SHIFT change that takes effect one to eight cycles
-  before its write-back, or a MON_NOISE0 change at the end of its write-back cycle, differs
-  from the model in its metrics and baseline. Changes of MON_SHIFT at or after the
-  write-back and of MON_NOISE0 from one cycle after it agree, which fits a shift taken at
-  least eight cycles before the write-back and a noise figure taken one cycle after it. EN
-  and W follow the rule at every offset tested (`make trk-mon-directed`). Both registers are
-  meant to be changed only while no channel tracks, which keeps normal operation clear of
-  the difference.
+- `make test-trk-mon-timing` fails on its MON_SHIFT cases. The tracking section takes
+  MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
+  write-back cycle, and the design does so. The shape monitor's model still takes MON_SHIFT
+  in the write-back cycle, so a MON_SHIFT change that takes effect one to eight cycles
+  before a window's last write-back gives metrics and a baseline that differ from the
+  model's. With a copy of the model changed to take MON_SHIFT at the take, which is not
+  committed, the same cases and changes at the end of the second and third cycle after the
+  take agreed with the design. The bench cannot place a change at the end of the take cycle
+  itself. Its MON_NOISE0 cases pass.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
