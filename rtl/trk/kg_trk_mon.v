@@ -319,7 +319,8 @@ module kg_trk_mon (
   );
 
   // window end: noise removal in cycles 2 and 3 of the next frame, common scale in 4 and 5,
-  // queue entry in 15
+  // queue entry in 15. Each half of sums_next is read in the cycle that overwrites it with the
+  // next frame's sums, so the noise removal still sees the ended window.
   reg end_busy;
   reg [3:0] end_w;
   reg end_band;
