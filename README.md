@@ -357,6 +357,7 @@ dv/known_failures.tsv, which CI reads.
   unit in the shape monitor's bench, and their random-start runs stay in the simulator and
   count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
+- kg_trk_top.v holds 797 lines, mostly instance wiring.
 - `make test-trk-mon-timing` fails on its MON_SHIFT cases. The tracking section takes
   MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
   write-back cycle, and the design does so. The shape monitor's model still takes MON_SHIFT
