@@ -1139,6 +1139,56 @@ module tb_trk_mon;
     end
   endtask
 
+  // one dump at a time until the model has formed the given number of windows of a channel
+  task automatic dumps_until_windows(input integer ch, input integer count);
+    integer guard;
+    longint formed;
+    repeat (2) @(posedge clk);
+    guard = 0;
+    formed = mm_chan(cyc, ch, 5);
+    while (formed < count && guard < 200) begin
+      single_dump(ch, 1'b0, 0, 12'd0, 32'd0);
+      guard = guard + 1;
+      if (mm_chan(cyc, ch, 3) == 0) repeat (400) @(posedge clk);
+      formed = mm_chan(cyc, ch, 5);
+    end
+    repeat (400) @(posedge clk);
+    check(mm_chan(cyc, ch, 5) >= count, $sformatf("channel %0d formed %0d windows (%0d)", ch, count,
+                                                  mm_chan(cyc, ch, 5)));
+  endtask
+
+  // a deviation by WA's limit, then a weak window from a noise figure far above the taps:
+  // the weak window's metrics read 0, it clears the deviation count and leaves the baseline
+  task automatic weak_window();
+    reg [31:0] v, base0, base1, metric0, metric1;
+    integer windows;
+    for (windows = 0; windows < NCH; windows = windows + 1) active[windows] = 1'b0;
+    start_channel(41, 999, 45.0, 0, 0, 8, 16, 0);
+    dumps_until_windows(41, 3);
+    reg_write(A_MON_LIM0_0, 32'h7FFF_0000);
+    windows = int'(mm_chan(cyc, 41, 5));
+    dumps_until_windows(41, windows + 1);
+    reg_write(A_MON_LIM0_0, MON_LIM_TRIAL);
+    reg_write(A_MON_SEL, 32'd41);
+    reg_read(A_MON_STATE, v);
+    check(v[15:8] == 8'd1, $sformatf("weak window: one deviation before it (%08x)", v));
+    reg_read(A_MON_BASE0, base0);
+    reg_read(A_MON_BASE1, base1);
+    reg_write(A_MON_NOISE0, 32'hFFFF_FFFF);
+    dumps_until_windows(41, windows + 2);
+    reg_write(A_MON_NOISE0, mon_gen_noise(0, MON_SH));
+    reg_read(A_MON_STATE, v);
+    reg_read(A_MON_METRIC0, metric0);
+    reg_read(12'h0D0, metric1);
+    check(v[0] && v[15:8] == 8'd0 && int'(v[31:16]) == windows + 2, $sformatf(
+          "weak window: counted, with the deviation count cleared (%08x)", v));
+    check(metric0 == 0 && metric1 == 0, $sformatf("weak window: metrics read 0 (%08x %08x)", metric0, metric1));
+    reg_read(A_MON_BASE0, v);
+    check(v == base0, $sformatf("weak window: WA and ELA baselines kept (%08x, before %08x)", v, base0));
+    reg_read(A_MON_BASE1, v);
+    check(v == base1, $sformatf("weak window: RATIO and WRATIO baselines kept (%08x, before %08x)", v, base1));
+  endtask
+
   initial begin : main
     integer c;
     string mode;
@@ -1168,6 +1218,7 @@ module tb_trk_mon;
       directed();
       register_timing(0, 1, -2, 2);
       notice_timing();
+      weak_window();
     end else if (mode == "timing") begin
       setup_monitor(MON_CTRL_DIRECTED);
       register_timing(2, 3, -8, 2);
