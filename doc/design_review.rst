@@ -6,7 +6,9 @@ The architecture was reviewed against the requirements before design work began,
 concrete cases through it: operations meeting on the same state, full queues, errors and
 resets in mid-operation, and the budgets. A second review of the plan added the cases from
 R16 on. Each row gives the failing case, its severity, the fix now in the design and the test
-that covers it. A row whose test does not exist yet says so.
+that covers it. A row whose test does not exist yet says so. Rows S1 to S5 are the cases of
+the correlation-shape monitor, and their fixes are rules of the interface's section
+"Correlation-shape monitor", cited by subsection.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +267,68 @@ that covers it. A row whose test does not exist yet says so.
      - make test-ram-bound, make ram-map-check, test-cg, test-trk, test-corr (first and last
        channel); make equiv-unit-cg, equiv-unit-fft, equiv-unit-trk, equiv-unit-corr and
        equiv-unit-acq with the strict x rule
+   * - S1
+     - In PLL mode the monitor counts dumps before phase lock, so the windows that form a
+       detection trial's baseline can be taken while the carrier loop still pulls in. A
+       trial that does not log the phase-lock indicator cannot show how much of the
+       baseline came from before the lock.
+     - medium
+     - Phase lock and the loop mode do not decide whether a dump counts (Counted dumps).
+       Each tap enters as its power, which the carrier phase does not change, and a
+       frequency error scales the five taps alike. The detection trials log the dumps
+       counted while PHASE_LOCK read clear, and how many of them in PLL mode.
+     - make test-trk-mon and test-trk-mon-100 (the S1 line of each batch of 20 trials: 26,662
+       dumps counted while PHASE_LOCK read clear in the first batch, 12,702 of them in PLL
+       mode, and every trial flagged before 0.5 chip)
+   * - S2
+     - The noise adds the same power to every tap, so a fade raises the noise share of each
+       window and moves the metrics (RATIO and WRATIO toward 1). Fades of 3 dB lasting a
+       few seconds would then be taken as deviations and flag clean channels.
+     - high
+     - Each ended window is corrected by MON_NOISE_b 2^W before its metrics are formed
+       (Window ends and the queue). MON_NOISE_b is the band's noise power per tap and dump,
+       never a channel's C/N0 estimate, so a clean channel's metrics depend on the spacings
+       and the filtering alone and a fade does not move them (Setting the noise figure).
+     - make trk-mon-false (20 trials of 20 s at 40 dB-Hz with two 3 dB fades of 2 to 4 s
+       each, with the register settings of the detection trials); make trk-mon-study on
+       the model alone
+   * - S3
+     - Blanking and gaps leave flags on the dumps of every channel of a band. If flagged
+       dumps did not count, a channel under pulsed interference would seldom or never
+       complete a window and its monitor would fall silent.
+     - medium
+     - Gap, saturation and blank flags do not stop a dump from counting, because they remove
+       the same samples from every tap (Counted dumps). Only the settle flag, the
+       deadline-miss bit, a code period count of 1 and the two dumps skipped after a
+       reconfigure keep a dump out, and a deadline miss discards the window in progress.
+     - make trk-mon-directed (S3: blank, gap and saturation flags in the windows of one
+       channel, which ends the same windows as a plain channel, a settle dump and a
+       deadline-miss dump on two others, every channel's window count at the end, and
+       stat_mon against the model in every cycle)
+   * - S4
+     - A channel is restarted while the entry of its last window waits in the queue. The
+       old generation's metrics would then replace the new channel's latest metrics, enter
+       its baseline and count as its window.
+     - high
+     - Every entry carries the channel's generation and configuration count at its window
+       end. An entry whose channel does not track when it is taken, whose generation or
+       configuration count differs, or whose channel gets a start, a stop or a spacing
+       change before its outcome takes effect is stale, and is dropped and counted in
+       MON_STALE with no other effect (Window ends and the queue).
+     - make trk-mon-directed (S4: one channel restarted while its entry waits in the queue
+       behind those of other channels, MON_STALE counts it, and the new generation's state
+       and baseline read zero; a stop, a start and new spacings in the cycle before the take
+       of an entry, in the take cycle, in the outcome cycle and in the cycle after); cover
+       point trk_mon_stale_drop
+   * - S5
+     - A reconfigure of the tap offsets changes every metric of the channel. A window
+       summed across it mixes both spacings, and the baseline, deviation count and DISTORT
+       of the old spacings would be compared with windows of the new ones.
+     - high
+     - A reconfigure notice clears the window and skips the next two dumps. When its
+       spacings differ from the stored ones, it also clears the metric state, baseline and
+       DISTORT as a start does, increments the configuration count, so that a waiting entry
+       is stale, and stores the new spacings (Clearing).
+     - make trk-mon-directed (S5: new spacings on a channel with DISTORT, its baseline and
+       its interrupt set clear all three and the state, and the next window is counted
+       from zero; new spacings and the same spacings on two further channels)
