@@ -175,11 +175,11 @@ module kg_corr_sched_svc (
   // configuration record of a start
   always @(*) begin
     r1_cfg = {KG_CFG_W{1'b0}};
-    r1_cfg[0] = r1_band;
-    r1_cfg[2+:KG_CODE_ID_W] = cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W];
-    r1_cfg[8+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
-    r1_cfg[40+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
-    r1_cfg[72+:KG_NCO_W] = cmd_rd_data[CMD_AIDING+:KG_NCO_W];
+    r1_cfg[KG_CFG_BAND] = r1_band;
+    r1_cfg[KG_CFG_CODE_ID+:KG_CODE_ID_W] = cmd_rd_data[CMD_CODE_ID+:KG_CODE_ID_W];
+    r1_cfg[KG_CFG_CODE_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CODE_RATE+:KG_NCO_W];
+    r1_cfg[KG_CFG_CARR_RATE+:KG_NCO_W] = cmd_rd_data[CMD_CARR_RATE+:KG_NCO_W];
+    r1_cfg[KG_CFG_AIDING+:KG_NCO_W] = cmd_rd_data[CMD_AIDING+:KG_NCO_W];
     r1_cfg[KG_CFG_SP_E+:KG_SP_W] = cmd_rd_data[CMD_SPC_E+:KG_SP_W];
     r1_cfg[KG_CFG_SP_V+:KG_SP_W] = cmd_rd_data[CMD_SPC_V+:KG_SP_W];
   end
