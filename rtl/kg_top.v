@@ -66,8 +66,8 @@ module kg_top (
     m_axi_rready
 );
 
-`include "kg_defs.vh"
-`include "kg_build.vh"
+  `include "kg_defs.vh"
+  `include "kg_build.vh"
 
   localparam integer NB = KG_NB;
   localparam integer NCH = KG_NCH;

@@ -20,8 +20,8 @@ module kg_top_rb_merge #(
     end
   end
 
-  assign ack = |ack_in;
-  assign err = |(err_in & ack_in);
+  assign ack   = |ack_in;
+  assign err   = |(err_in & ack_in);
   assign rdata = rdata_or;
 
 endmodule
