@@ -164,8 +164,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size on this release's RTL (`make synth-unit-<unit>`, `make synth-units`): front end
 +512.9 ps, canceller +161.3 ps, resampler +153.8 ps, code generator +105.4 ps, FFT engine
-+185.6 ps, acquisition +1.8 ps, correlator +45.7 ps, tracking +103.4 ps, measurement +167.8
-ps and host +179.2 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
++185.6 ps, acquisition +1.8 ps, correlator +23.4 ps, tracking +103.4 ps, measurement +136.1
+ps and host +65.0 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
 between registers, and each run's figures.txt names its seed, these settings and a hash of
 the sources it read (tools/README.rst). The same sources, settings and seed give the same
 netlist, so a figure belongs to the RTL it names; a change anywhere in a flat design draws
