@@ -43,7 +43,8 @@ module kg_trk_mon (
   localparam integer TAP_WORDS = 2 * KG_TAPS;
   localparam integer POW_ALL_W = KG_TAPS * TRK_MON_POW_W;
   localparam integer SUM_ALL_W = KG_TAPS * TRK_MON_SUM_W;
-  localparam integer NOISE_SH_W = 32 + 10;
+  localparam integer NOISE_SH_W = 32 + TRK_MON_N_W;
+  localparam integer C_TOP = TRK_MON_C_W - 2;
   localparam signed [31:0] TAP_MAX = 32'sd32767;
   localparam signed [31:0] TAP_MIN = -32'sd32767;
 
@@ -86,17 +87,19 @@ module kg_trk_mon (
   reg settle_a;
   reg deadline_a;
   reg band_a;
+  reg [4:0] shift_a;
   integer t;
 
   always @(posedge clk) begin
     if (dump_take) begin
       for (t = 0; t < TAP_WORDS; t = t + 1) begin
-        tap_q[t] <= dump_rec[(4+t)*32+:32];
+        tap_q[t] <= dump_rec[TRK_DR_TAPS+t*32+:32];
       end
-      count_ok_a <= (dump_rec[63:32] != 32'd1);
-      settle_a   <= dump_rec[24+KG_FLAG_SETTLE];
-      deadline_a <= dump_rec[28];
-      band_a     <= (NB > 1) && dump_rec[14];
+      count_ok_a <= (dump_rec[TRK_DR_COUNT+:32] != 32'd1);
+      settle_a   <= dump_rec[TRK_DR_FLAGS+KG_FLAG_SETTLE];
+      deadline_a <= dump_rec[TRK_DR_DEADLINE];
+      band_a     <= (NB > 1) && dump_rec[TRK_DR_BAND];
+      shift_a    <= ((NB > 1) && dump_rec[TRK_DR_BAND]) ? mon_shift1 : mon_shift0;
     end else if (ph <= 4'd9) begin
       for (t = 0; t < TAP_WORDS - 1; t = t + 1) begin
         tap_q[t] <= tap_q[t+1];
@@ -105,7 +108,6 @@ module kg_trk_mon (
   end
 
   // tap powers in frame a: scale in cycles 0 to 9, square in 1 to 10, pair sums in 2 to 11
-  wire [4:0] shift_a = band_a ? mon_shift1 : mon_shift0;
   wire signed [31:0] scaled_a = $signed(tap_q[0]) >>> shift_a;
   wire [TRK_MON_MAG_W-1:0] negated_a = -scaled_a[TRK_MON_MAG_W-1:0];
   reg [TRK_MON_MAG_W-1:0] mag_a;
@@ -219,7 +221,7 @@ module kg_trk_mon (
   reg [NCH-1:0] hit;
   reg [NCH*TRK_MON_SKIP_W-1:0] skip;
   reg [NCH*KG_SPACING_W-1:0] spacing;
-  wire [KG_CH_W-1:0] dump_chan = dump_rec[13:8];
+  wire [KG_CH_W-1:0] dump_chan = dump_rec[TRK_DR_CHAN+:KG_CH_W];
   wire [KG_SPACING_W-1:0] start_spacing = {
     start_cfg[KG_CFG_SP_V+:KG_SP_W], start_cfg[KG_CFG_SP_E+:KG_SP_W]
   };
@@ -287,7 +289,7 @@ module kg_trk_mon (
           skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= {TRK_MON_SKIP_W{1'b0}};
           spacing[c*KG_SPACING_W+:KG_SPACING_W]  <= start_spacing;
         end else if (recfg_valid && (recfg_chan == c[KG_CH_W-1:0])) begin
-          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= 2'd2;
+          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= TRK_MON_RECFG_SKIPS[TRK_MON_SKIP_W-1:0];
           if (recfg_spacing != spacing[c*KG_SPACING_W+:KG_SPACING_W]) begin
             spacing[c*KG_SPACING_W+:KG_SPACING_W] <= recfg_spacing;
             cfg_count[c*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] <=
@@ -296,7 +298,7 @@ module kg_trk_mon (
         end else if (chan_stop_valid && (chan_stop_chan == c[KG_CH_W-1:0])) begin
           skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= {TRK_MON_SKIP_W{1'b0}};
         end else if (upd_ok && skipping && (upd_chan == c[KG_CH_W-1:0])) begin
-          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= upd_skip - 2'd1;
+          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= upd_skip - {{(TRK_MON_SKIP_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
@@ -317,10 +319,12 @@ module kg_trk_mon (
   );
 
   // window end: noise removal in cycles 2 and 3 of the next frame, common scale in 4 and 5,
-  // queue entry in 15
+  // queue entry in 15. Each half of sums_next is read in the cycle that overwrites it with the
+  // next frame's sums, so the noise removal still sees the ended window.
   reg end_busy;
   reg [3:0] end_w;
   reg end_band;
+  reg [31:0] end_noise;
   reg [KG_CH_W-1:0] end_chan;
   reg [KG_CHGEN_W-1:0] end_gen;
   reg [TRK_MON_CFGCNT_W-1:0] end_cfg;
@@ -373,12 +377,13 @@ module kg_trk_mon (
     if (end_start) begin
       end_w    <= mon_w;
       end_band <= upd_band;
+      end_noise <= upd_band ? mon_noise1 : mon_noise0;
       end_chan <= upd_chan;
       end_gen  <= upd_gen;
       end_cfg  <= cfg_count[upd_index*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W];
     end
     if (ph == 4'd1) begin
-      noise_shifted <= {10'd0, end_band ? mon_noise1 : mon_noise0} << end_w;
+      noise_shifted <= {{TRK_MON_N_W{1'b0}}, end_noise} << end_w;
     end
     if (ph == 4'd2) begin
       for (e = 0; e < KG_TAPS; e = e + 1) begin
@@ -394,7 +399,7 @@ module kg_trk_mon (
       end
     end
     if (ph == 4'd4) begin
-      scale_shift <= (spread_msb > 6'd22) ? spread_msb[4:0] - 5'd22 : 5'd0;
+      scale_shift <= (spread_msb > C_TOP[5:0]) ? spread_msb[4:0] - C_TOP[4:0] : 5'd0;
     end
     if (ph == 4'd5) begin
       scaled_sums <= shifted;

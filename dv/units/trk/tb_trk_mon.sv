@@ -258,6 +258,7 @@ module tb_trk_mon;
   reg [95:0] mon_seen[0:NCH-1];
   bit ever_distort[0:NCH-1];
   longint cyc = 0;
+  longint last_take = 0;
   reg [5:0] prev_rd_chan = 6'd0;
   bit prev_rd_valid = 1'b0;
   integer sweep_n = 1;
@@ -348,6 +349,7 @@ module tb_trk_mon;
       if (dump_valid && dump_ready) begin
         for (i = 0; i < 16; i = i + 1) w[i] = dump_rec[32*i+:32];
         mm_dump(cyc, w);
+        last_take = cyc;
       end
       if (start_valid) mm_start(cyc, int'(start_chan), int'(start_gen), start_cfg[127:96]);
       if (chan_stop_valid) mm_stop(cyc, int'(chan_stop_chan));
@@ -713,9 +715,9 @@ module tb_trk_mon;
     check(losses == 0, $sformatf("no loss of lock in the clean trials (%0d)", losses));
   endtask
 
-  // design review cases S3 and S5, the reconfigures and a W1C meeting a set
+  // design review cases S3 to S5, the reconfigures and a W1C meeting a set
   task automatic directed();
-    integer c, n, dumps, k_deadline, k_recfg, restart_dumps;
+    integer c, n, dumps, k_deadline, k_recfg, k_recfg40, restart_dumps;
     reg [31:0] v, lo, hi, stale_before;
     bit err;
     longint t;
@@ -761,26 +763,26 @@ module tb_trk_mon;
     check(v[1] && v[31:16] == 3, $sformatf("a reconfigure with the same spacings keeps the metric state (%08x)", v));
     check(mm_chan(cyc, 5, 4) == 2 && mm_chan(cyc, 6, 4) == 2, "both reconfigures set the skip count to 2");
 
-    // S5: channel 39 is restarted while its window's entry waits behind those of the others
+    // S4: channel 39 is restarted while its window's entry waits behind those of the others
     for (n = 61; n <= 64; n = n + 1) round();
     check(mm_chan(cyc, 39, 3) == 15, $sformatf("channel 39 is one dump before its window end (%0d)",
                                                 mm_chan(cyc, 39, 3)));
     reg_read(A_MON_STALE, stale_before);
     round();
     repeat (20) @(posedge clk);
-    check(mm_entry_waiting(cyc, 39) != 0, "S5: the entry of channel 39 waits in the queue");
+    check(mm_entry_waiting(cyc, 39) != 0, "S4: the entry of channel 39 waits in the queue");
     t = mm_pending_outcome(cyc, 39);
     start_channel(39, 939, 45.0, 0, 0, 8, 16, 0);
     while (cyc <= t + 4) @(posedge clk);
     reg_read(A_MON_STALE, v);
-    check(v == stale_before + 1, $sformatf("S5: the waiting entry is dropped as stale (%0d, before %0d)", v,
+    check(v == stale_before + 1, $sformatf("S4: the waiting entry is dropped as stale (%0d, before %0d)", v,
                                            stale_before));
     reg_write(A_MON_SEL, 32'd39);
     reg_read(A_MON_STATE, v);
     reg_read(A_MON_BASE0, lo);
     reg_read(A_MON_BASE1, hi);
     check(v == 0 && lo == 0 && hi == 0, $sformatf(
-          "S5: the new generation's state and baseline are untouched (%08x %08x %08x)", v, lo, hi));
+          "S4: the new generation's state and baseline are untouched (%08x %08x %08x)", v, lo, hi));
     restart_dumps = 0;
 
     // W1C of DISTORT: channel 40 deviates at every window by its band's limit
@@ -815,11 +817,39 @@ module tb_trk_mon;
     reg_read(A_MON_DISTORT_HI, hi);
     check(hi == 32'h0000_0100, $sformatf("a W1C meeting a set leaves DISTORT set (%08x)", hi));
 
+    // S5: new tap offsets on channel 40 while its DISTORT, baseline and interrupt are set
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(v[2:0] == 3'b111 && v[31:16] != 0, $sformatf("S5: channel 40 is flagged before the reconfigure (%08x)",
+                                                       v));
+    repeat (4) @(posedge clk);
+    check(mon_irq, "S5: mon_irq before the reconfigure");
+    k_recfg40 = 113;
+    reconfigure(40, 6, 12);
+    repeat (4) @(posedge clk);
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 0, $sformatf("S5: the reconfigure clears DISTORT of channel 40 (%08x)", hi));
+    reg_read(A_MON_STATE, v);
+    reg_read(A_MON_BASE0, lo);
+    reg_read(A_MON_BASE1, hi);
+    check(v == 0 && lo == 0 && hi == 0, $sformatf(
+          "S5: the reconfigure clears the state and baseline of channel 40 (%08x %08x %08x)", v, lo, hi));
+    check(!mon_irq, "S5: mon_irq falls with the reconfigure");
+    check(mm_chan(cyc, 40, 3) == 0 && mm_chan(cyc, 40, 4) == 2,
+          "S5: the model's window of channel 40 is empty and two dumps are skipped");
+    for (n = 114; n <= 131; n = n + 1) begin
+      round();
+      restart_dumps = restart_dumps + 1;
+    end
+    reg_read(A_MON_DISTORT_HI, hi);
+    check(hi == 0, $sformatf("S5: one window after the reconfigure leaves DISTORT of channel 40 clear (%08x)", hi));
+
     // drain the queue, then the window counts of the S3 and reconfigure channels
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
     register_sweep(41);
-    dumps = 113;
+    dumps = 131;
     expect_windows[2] = (dumps - 1) / 16;
     expect_windows[1] = (dumps - 1) / 16;
     expect_windows[3] = (dumps - 2) / 16;
@@ -830,6 +860,11 @@ module tb_trk_mon;
     reg_read(A_MON_STATE, v);
     check(int'(v[31:16]) == (restart_dumps - 1) / 16, $sformatf(
           "channel 39 after its restart: %0d windows, expected %0d", v[31:16], (restart_dumps - 1) / 16));
+    expect_windows[40] = (dumps - k_recfg40 - 2) / 16;
+    reg_write(A_MON_SEL, 32'd40);
+    reg_read(A_MON_STATE, v);
+    check(int'(v[31:16]) == expect_windows[40], $sformatf(
+          "S5: channel 40 after its reconfigure: %0d windows, expected %0d", v[31:16], expect_windows[40]));
     for (c = 1; c <= 6; c = c + 1) begin
       reg_write(A_MON_SEL, c);
       reg_read(A_MON_STATE, v);
@@ -853,6 +888,305 @@ module tb_trk_mon;
     reg_read(A_MON_STATE, v);
     check(v[31:16] == 1, $sformatf("channel 40 has the first window alone (%0d)", v[31:16]));
     register_sweep(41);
+  endtask
+
+  // one dump of one channel and its update, with a register write placed at a cycle offset
+  // from the dump's take when write is set
+  task automatic single_dump(input integer ch, input bit write, input integer offset, input [11:0] addr,
+                             input [31:0] data);
+    int w[16];
+    integer updates_before, wait_cycles;
+    reg [31:0] v;
+    bit err;
+    updates_before = updates_seen[ch];
+    mon_gen_dump(ch, w);
+    send_dump(w);
+    if (write) begin
+      rb_access_at(last_take + offset, 1'b1, addr, data, v, err);
+      check(!err, $sformatf("register timing: write of 0x%03x taken", addr));
+    end
+    wait_cycles = 0;
+    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+  endtask
+
+  // a field changed at the end of cycle t + 97 + offset around the write-back (t + 97) of the
+  // dump taken in cycle t that ends a window, and changed back in the same way around the next
+  // dump's; each case starts the channel anew, so a difference stays in its own case
+  task automatic register_timing(input integer first_field, input integer last_field, input integer offset_lo,
+                                 input integer offset_hi);
+    integer c, field, offset, guard, stat_before, reg_before, case_index;
+    reg [11:0] addr;
+    reg [31:0] base_value, changed;
+    string name;
+    bit filled;
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    sweep_n = 42;
+    case_index = 0;
+    for (field = first_field; field <= last_field; field = field + 1) begin
+      case (field)
+        0: begin
+          name = "EN";
+          addr = A_MON_CTRL;
+          base_value = MON_CTRL_DIRECTED;
+          changed = MON_CTRL_DIRECTED & ~32'd1;
+        end
+        1: begin
+          name = "W";
+          addr = A_MON_CTRL;
+          base_value = MON_CTRL_DIRECTED;
+          changed = (MON_CTRL_DIRECTED & ~32'h0000_00F0) | 32'h0000_0050;
+        end
+        2: begin
+          name = "MON_SHIFT";
+          addr = A_MON_SHIFT;
+          base_value = MON_SHIFT_TRIAL;
+          changed = MON_SHIFT_TRIAL - 32'd1;
+        end
+        default: begin
+          name = "MON_NOISE0";
+          addr = A_MON_NOISE0;
+          base_value = mon_gen_noise(0, MON_SH);
+          changed = 32'(mon_gen_noise(0, MON_SH)) * 32'd3;
+        end
+      endcase
+      for (offset = offset_lo; offset <= offset_hi; offset = offset + 1) begin
+        start_channel(41, 941 + case_index, 45.0, 0, 0, 8, 16, 0);
+        case_index = case_index + 1;
+        repeat (2 * sweep_n) @(posedge clk);
+        stat_before = stat_fails;
+        reg_before = reg_fails;
+        guard = 0;
+        while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          guard = guard + 1;
+        end
+        check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
+        single_dump(41, 1'b1, 96 + offset, addr, changed);
+        single_dump(41, 1'b1, 96 + offset, addr, base_value);
+        filled = mm_chan(cyc, 41, 3) != 0;
+        guard = 0;
+        while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
+          guard = guard + 1;
+        end
+        repeat (400) @(posedge clk);
+        register_sweep(42);
+        check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+        check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+              "register timing: %s changed at the end of write-back cycle %0s%0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
+              name, offset < 0 ? "- " : "+ ", offset < 0 ? -offset : offset, stat_fails - stat_before,
+              reg_fails - reg_before));
+      end
+    end
+  endtask
+
+  // a notice of one channel in exactly the given cycle: 0 stop, 1 start, 2 new spacings,
+  // 3 the same spacings
+  task automatic notice_at(input longint at, input integer kind, input integer ch, input integer seed);
+    if (kind == 1) begin
+      gen_of[ch] = gen_of[ch] + 8'd1;
+      mon_gen_start(ch, int'(gen_of[ch]), seed, 45.0, 1500.0 - 47.0 * ch, 3.0, 0.0, 0, 0, 8, 16, 0);
+    end
+    if (kind == 2) mon_gen_spacings(ch, 6, 12);
+    while (cyc < at) @(negedge clk);
+    check(cyc == at, $sformatf("notice placed in cycle %0d (%0d)", at, cyc));
+    case (kind)
+      0: begin
+        chan_stop_valid = 1'b1;
+        chan_stop_chan = ch[5:0];
+      end
+      1: begin
+        start_valid = 1'b1;
+        start_chan = ch[5:0];
+        start_gen = gen_of[ch];
+        start_cfg = {
+          mon_gen_cfg_word(ch, 3), mon_gen_cfg_word(ch, 2), mon_gen_cfg_word(ch, 1), mon_gen_cfg_word(ch, 0)
+        };
+      end
+      2: begin
+        recfg_valid = 1'b1;
+        recfg_chan = ch[5:0];
+        recfg_spacing = {5'd12, 5'd6};
+      end
+      default: begin
+        recfg_valid = 1'b1;
+        recfg_chan = ch[5:0];
+        recfg_spacing = {5'd16, 5'd8};
+      end
+    endcase
+    @(posedge clk);
+    chan_stop_valid <= 1'b0;
+    start_valid <= 1'b0;
+    recfg_valid <= 1'b0;
+    if (kind == 1) updates_seen[ch] = 0;
+  endtask
+
+  // notices of channel 41 around the take (T) and the outcome (O) of the entry of a lone
+  // window, and reconfigures with the same spacings around a counted dump's take and write-back
+  task automatic notice_timing();
+    integer c, kind, place, guard, stat_before, reg_before, case_index, expect_stale, updates_before;
+    integer offset, windows_before;
+    longint taken, at;
+    reg [31:0] v, stale_before;
+    int w[16];
+    string kinds[4];
+    kinds = '{"a stop", "a start", "new spacings", "the same spacings"};
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    sweep_n = 42;
+    case_index = 0;
+    for (kind = 0; kind < 4; kind = kind + 1) begin
+      for (place = 0; place < 4; place = place + 1) begin
+        start_channel(41, 961 + case_index, 45.0, 0, 0, 8, 16, 0);
+        case_index = case_index + 1;
+        repeat (2 * sweep_n) @(posedge clk);
+        stat_before = stat_fails;
+        reg_before = reg_fails;
+        reg_read(A_MON_STALE, stale_before);
+        guard = 0;
+        while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+          guard = guard + 1;
+        end
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        taken = last_take;
+        check(mm_entry_waiting(cyc, 41) != 0 || mm_pending_outcome(cyc, 41) != 0,
+              "notice timing: the window's entry is on its way");
+        // the entry is written 112 cycles after the take and taken in the next cycle
+        case (place)
+          0: at = taken + 112;
+          1: at = taken + 113;
+          2: at = taken + 113 + 95;
+          default: at = taken + 113 + 96;
+        endcase
+        notice_at(at, kind, 41, 981 + case_index);
+        repeat (300) @(posedge clk);
+        reg_read(A_MON_STALE, v);
+        expect_stale = (kind != 3 && place < 3) ? 1 : 0;
+        check(v - stale_before == expect_stale, $sformatf(
+              "notice timing: %s at %s: MON_STALE counts %0d, expected %0d", kinds[kind],
+              place == 0 ? "T - 1" : place == 1 ? "T" : place == 2 ? "O" : "O + 1", v - stale_before, expect_stale));
+        register_sweep(42);
+        check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+              "notice timing: %s at %s: stat_mon and read-back equal to the model (%0d and %0d differ)", kinds[kind],
+              place == 0 ? "T - 1" : place == 1 ? "T" : place == 2 ? "O" : "O + 1", stat_fails - stat_before,
+              reg_fails - reg_before));
+      end
+    end
+
+    // the same spacings in the take cycle of a window's last dump, the cycle after, and around
+    // its write-back; the update is suppressed from the cycle after the take to the write-back
+    for (place = 0; place < 5; place = place + 1) begin
+      offset = place == 0 ? 0 : place == 1 ? 1 : place == 2 ? 96 : place == 3 ? 97 : 98;
+      start_channel(41, 991 + place, 45.0, 0, 0, 8, 16, 0);
+      repeat (2 * sweep_n) @(posedge clk);
+      stat_before = stat_fails;
+      reg_before = reg_fails;
+      guard = 0;
+      while (mm_chan(cyc, 41, 5) == 0 && guard < 60) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        guard = guard + 1;
+      end
+      guard = 0;
+      while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        guard = guard + 1;
+      end
+      repeat (400) @(posedge clk);
+      reg_write(A_MON_SEL, 32'd41);
+      reg_read(A_MON_STATE, v);
+      windows_before = int'(v[31:16]);
+      updates_before = updates_seen[41];
+      mon_gen_dump(41, w);
+      for (c = 0; c < 16; c = c + 1) dump_rec[32*c+:32] = w[c];
+      @(negedge clk);
+      dump_valid = 1'b1;
+      while (!dump_ready) @(negedge clk);
+      at = cyc;
+      if (place == 0) begin
+        recfg_valid = 1'b1;
+        recfg_chan = 6'd41;
+        recfg_spacing = {5'd16, 5'd8};
+      end
+      @(posedge clk);
+      recfg_valid <= 1'b0;
+      dump_valid <= 1'b0;
+      @(posedge clk);
+      check(last_take == at, $sformatf("notice timing: the dump is taken in cycle %0d (%0d)", at, last_take));
+      if (place > 0) notice_at(last_take + offset, 3, 41, 0);
+      guard = 0;
+      while (updates_seen[41] == updates_before && guard < 400) begin
+        @(posedge clk);
+        guard = guard + 1;
+      end
+      repeat (400) @(posedge clk);
+      reg_read(A_MON_STATE, v);
+      check(int'(v[31:16]) == windows_before + (place == 4 ? 1 : 0), $sformatf(
+            "notice timing: the same spacings at take + %0d: %0d windows, expected %0d", offset, v[31:16],
+            windows_before + (place == 4 ? 1 : 0)));
+      for (c = 0; c < 36; c = c + 1) single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      repeat (400) @(posedge clk);
+      register_sweep(42);
+      check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+            "notice timing: the same spacings at take + %0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
+            offset, stat_fails - stat_before, reg_fails - reg_before));
+    end
+  endtask
+
+  // one dump at a time until the model has formed the given number of windows of a channel
+  task automatic dumps_until_windows(input integer ch, input integer count);
+    integer guard;
+    longint formed;
+    repeat (2) @(posedge clk);
+    guard = 0;
+    formed = mm_chan(cyc, ch, 5);
+    while (formed < count && guard < 200) begin
+      single_dump(ch, 1'b0, 0, 12'd0, 32'd0);
+      guard = guard + 1;
+      if (mm_chan(cyc, ch, 3) == 0) repeat (400) @(posedge clk);
+      formed = mm_chan(cyc, ch, 5);
+    end
+    repeat (400) @(posedge clk);
+    check(mm_chan(cyc, ch, 5) >= count, $sformatf("channel %0d formed %0d windows (%0d)", ch, count,
+                                                  mm_chan(cyc, ch, 5)));
+  endtask
+
+  // a deviation by WA's limit, then a weak window from a noise figure far above the taps:
+  // the weak window's metrics read 0, it clears the deviation count and leaves the baseline
+  task automatic weak_window();
+    reg [31:0] v, base0, base1, metric0, metric1;
+    integer windows;
+    for (windows = 0; windows < NCH; windows = windows + 1) active[windows] = 1'b0;
+    start_channel(41, 999, 45.0, 0, 0, 8, 16, 0);
+    dumps_until_windows(41, 3);
+    reg_write(A_MON_LIM0_0, 32'h7FFF_0000);
+    windows = int'(mm_chan(cyc, 41, 5));
+    dumps_until_windows(41, windows + 1);
+    reg_write(A_MON_LIM0_0, MON_LIM_TRIAL);
+    reg_write(A_MON_SEL, 32'd41);
+    reg_read(A_MON_STATE, v);
+    check(v[15:8] == 8'd1, $sformatf("weak window: one deviation before it (%08x)", v));
+    reg_read(A_MON_BASE0, base0);
+    reg_read(A_MON_BASE1, base1);
+    reg_write(A_MON_NOISE0, 32'hFFFF_FFFF);
+    dumps_until_windows(41, windows + 2);
+    reg_write(A_MON_NOISE0, mon_gen_noise(0, MON_SH));
+    reg_read(A_MON_STATE, v);
+    reg_read(A_MON_METRIC0, metric0);
+    reg_read(12'h0D0, metric1);
+    check(v[0] && v[15:8] == 8'd0 && int'(v[31:16]) == windows + 2, $sformatf(
+          "weak window: counted, with the deviation count cleared (%08x)", v));
+    check(metric0 == 0 && metric1 == 0, $sformatf("weak window: metrics read 0 (%08x %08x)", metric0, metric1));
+    reg_read(A_MON_BASE0, v);
+    check(v == base0, $sformatf("weak window: WA and ELA baselines kept (%08x, before %08x)", v, base0));
+    reg_read(A_MON_BASE1, v);
+    check(v == base1, $sformatf("weak window: RATIO and WRATIO baselines kept (%08x, before %08x)", v, base1));
   endtask
 
   initial begin : main
@@ -882,6 +1216,12 @@ module tb_trk_mon;
       register_checks();
       setup_monitor(MON_CTRL_DIRECTED);
       directed();
+      register_timing(0, 1, -2, 2);
+      notice_timing();
+      weak_window();
+    end else if (mode == "timing") begin
+      setup_monitor(MON_CTRL_DIRECTED);
+      register_timing(2, 3, -8, 2);
     end else if (mode == "detect") begin
       setup_monitor(MON_CTRL_TRIAL);
       detection(trials, seed0, need);

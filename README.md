@@ -164,8 +164,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size on this release's RTL (`make synth-unit-<unit>`, `make synth-units`): front end
 +512.9 ps, canceller +161.3 ps, resampler +153.8 ps, code generator +105.4 ps, FFT engine
-+185.6 ps, acquisition +1.8 ps, correlator +45.7 ps, tracking +103.4 ps, measurement +167.8
-ps and host +179.2 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
++185.6 ps, acquisition +1.8 ps, correlator +23.4 ps, tracking +99.3 ps, measurement +136.1
+ps and host +65.0 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
 between registers, and each run's figures.txt names its seed, these settings and a hash of
 the sources it read (tools/README.rst). The same sources, settings and seed give the same
 netlist, so a figure belongs to the RTL it names; a change anywhere in a flat design draws
@@ -347,9 +347,20 @@ dv/known_failures.tsv, which CI reads.
   coverage-report` finished before it was cut, and `make coverage` with the 100-seed trials
   was not run whole. The last figures are 98.8% of lines and 98.9% of branches with 38 of 46
   cover points hit, on the last release's tree before its last test changes, so `make
-  coverage-report` stays listed. The unit testbenches compile no cover file, and their
-  random-start runs stay in the simulator and count no coverage.
+  coverage-report` stays listed. The unit testbenches compile no cover file, except that of the tracking
+  unit in the shape monitor's bench, and their random-start runs stay in the simulator and
+  count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
+- kg_trk_top.v holds 797 lines, mostly instance wiring.
+- `make test-trk-mon-timing` fails on its MON_SHIFT cases. The tracking section takes
+  MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
+  write-back cycle, and the design does so. The shape monitor's model still takes MON_SHIFT
+  in the write-back cycle, so a MON_SHIFT change that takes effect one to eight cycles
+  before a window's last write-back gives metrics and a baseline that differ from the
+  model's. With a copy of the model changed to take MON_SHIFT at the take, which is not
+  committed, the same cases and changes at the end of the second and third cycle after the
+  take agreed with the design. The bench cannot place a change at the end of the take cycle
+  itself. Its MON_NOISE0 cases pass.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
