@@ -26,7 +26,7 @@ MUTANT_NOTCH = --top kg_ic_notch --flist rtl/ic/ic.f --file rtl/ic/kg_ic_notch.v
 MUTANT_LANE = --top kg_corr_lane --flist $(abspath $(MUTANT_PROOF_BUILD))/lane.f \
   --file $(abspath rtl/corr/kg_corr_lane.v)
 
-MUTANT_PROOF_NAMES := 33 33_seen 39 39_seen
+MUTANT_PROOF_NAMES := 33 33_seen 39 39_seen 41 41_seen 44 44_seen
 
 .PHONY: mutant-proofs $(addprefix mutant-proof-,$(MUTANT_PROOF_NAMES))
 
@@ -67,3 +67,42 @@ mutant-proof-39_seen: $(MUTANT_PROOF_BUILD)/lane.f
 	  $(MUTANT_PROOF_BUILD)/39_seen > $(MUTANT_PROOF_BUILD)/39_seen.txt 2>&1 \
 	  || { cat $(MUTANT_PROOF_BUILD)/39_seen.txt; exit 1; }
 	@cat $(MUTANT_PROOF_BUILD)/39_seen.txt
+
+# rows 41 and 44: the two versions of the line in a miter of sequential equivalence, with the
+# RAM wrappers read as flops
+MUTANT_EQUIV = $(PYTHON) dv/units/fe/reset_equiv.py --yosys $(YOSYS) --abc $(YOSYS_ABC) --one-clock \
+  --flop-rams --incdir rtl/include --incdir rtl/include/large --incdir rtl/trk --reset rst_n
+MUTANT_FRAME_FILES := rtl/lib/kg_lib_ram_1r1w.v rtl/trk/kg_trk_mon.v
+
+# row 41: upd_chan is read only in the cycle after ph 15 and chan_f holds through a frame, so
+# loading it in the other cycles of the frame leaves the same value there. The monitor runs at
+# four channels inside kg_trk_mon_frame.v, which drives ph and chan_f as the tracking top
+# does. The control lets chan_f change in any cycle (HELD = 0), and must see the change.
+mutant-proof-41 mutant-proof-41_seen: mutant-proof-%:
+	@mkdir -p $(MUTANT_PROOF_BUILD)/$*
+	sed -e 's/parameter integer HELD = 1;/parameter integer HELD = $(if $(findstring seen,$*),0,1);/' \
+	  dv/mutants/kg_trk_mon_frame.v > $(MUTANT_PROOF_BUILD)/$*/kg_trk_mon_frame.v
+	@printf '%s\n' $(abspath $(MUTANT_FRAME_FILES)) $(abspath $(MUTANT_PROOF_BUILD))/$*/kg_trk_mon_frame.v \
+	  > $(MUTANT_PROOF_BUILD)/$*/files.f
+	$(MUTANT_EQUIV) --name mutant_$* --top kg_trk_mon_frame --flist $(MUTANT_PROOF_BUILD)/$*/files.f \
+	  --file $(abspath rtl/trk/kg_trk_mon.v) --after "upd_slot <= (ph == TRK_PH_LAST) && wb_ok;" \
+	  --a "if (ph == TRK_PH_LAST) begin" --b "if (ph != TRK_PH_LAST) begin" $(if $(findstring seen,$*),--expect-seen) \
+	  $(MUTANT_PROOF_BUILD)/$*/proof > $(MUTANT_PROOF_BUILD)/$*.txt 2>&1 \
+	  || { cat $(MUTANT_PROOF_BUILD)/$*.txt; exit 1; }
+	@cat $(MUTANT_PROOF_BUILD)/$*.txt
+
+# row 44: serve_chan is written at every take, which also starts the service that reads it.
+# The proof runs at four channels, through a wrapper that only sets NCH. The control changes
+# the value written at the take, which must be seen.
+mutant-proof-44 mutant-proof-44_seen: mutant-proof-%:
+	@mkdir -p $(MUTANT_PROOF_BUILD)/$*
+	$(PYTHON) dv/units/corr/corr_equiv_wrap.py --file rtl/trk/kg_trk_mon_base.v --module kg_trk_mon_base \
+	  --port stale_event --valid "1'b1" --param NCH=4 --source rtl/lib/kg_lib_ram_1r1w.v \
+	  --source rtl/trk/kg_trk_mon_div.v $(MUTANT_PROOF_BUILD)/$*
+	$(MUTANT_EQUIV) --name mutant_$* --top kg_trk_mon_base_seen --flist $(MUTANT_PROOF_BUILD)/$*/files.f \
+	  --file $(abspath rtl/trk/kg_trk_mon_base.v) \
+	  $(if $(findstring seen,$*),--a "serve_chan  <= entry_chan;" --expect-seen, \
+	  --a "serve_chan    <= {KG_CH_W{1'b0}};") --b "serve_chan    <= {KG_CH_W{1'b1}};" \
+	  $(MUTANT_PROOF_BUILD)/$*/proof > $(MUTANT_PROOF_BUILD)/$*.txt 2>&1 \
+	  || { cat $(MUTANT_PROOF_BUILD)/$*.txt; exit 1; }
+	@cat $(MUTANT_PROOF_BUILD)/$*.txt

@@ -95,6 +95,8 @@ def arguments(doc):
     parser.add_argument("--b", required=True)
     parser.add_argument("--after", default="")
     parser.add_argument("--reset", action="append", required=True)
+    parser.add_argument("--flop-rams", action="store_true",
+                        help="read the RAM wrappers as flops, with SYNTHESIS undefined as in the formal checks")
     parser.add_argument("--expect-seen", action="store_true")
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--abc", default="yosys-abc")
@@ -117,6 +119,8 @@ class LineProof:
         self.gold_files = sources(args.flist, os.path.normpath(args.file), args.file)
         self.mut_files = sources(args.flist, os.path.normpath(args.file), changed)
         self.includes = " ".join("-I %s" % folder for folder in args.incdir)
+        if args.flop_rams:
+            self.includes += " -U SYNTHESIS"
 
     def path(self, name):
         return os.path.join(self.out, name)
