@@ -273,7 +273,9 @@ start          The generation is incremented. The channel takes the command's co
 stop           The generation is incremented, the channel is no longer scheduled and
                ``chan_stop_valid`` is sent. The block is not served.
 reconfigure    The code rate, carrier rate and spacings are replaced from sample 0 of
-               the block. The phases, the open dump and the generation are kept.
+               the block. The phases, the open dump and the generation are kept, and
+               ``recfg_valid`` is sent with the channel and the command's spacings
+               (``recfg_spacing`` [4:0] e, [9:5] v).
 =============  =======================================================================
 
 A handoff start takes its spacings from HO_CONFIG and its code aiding ratio from HO_AIDING
@@ -288,7 +290,10 @@ bits       field
 71:40      carrier rate word
 103:72     code aiding ratio, unsigned, 2^-32 units, code rate change per
            carrier rate change
-127:104    reserved, zero
+108:104    early spacing e, as the command gives it
+111:109    reserved, zero
+116:112    very early spacing v, as the command gives it
+127:117    reserved, zero
 =========  ==================================================================
 
 Update slot
@@ -301,7 +306,9 @@ restores the channel, after applying any command, and drops it if its generation
 longer the channel's.
 
 A stop request (``upd_stop``) is applied at that restore like a stop command, after a
-reconfigure or stop command of the same block. A stop that finds a start pending for a later
+reconfigure or stop command of the same block. A reconfigure so followed by a stop request
+is applied and sends its ``recfg_valid``, although the block is not served. The stop's
+``chan_stop_valid`` follows it. A stop that finds a start pending for a later
 block leaves the channel scheduled for that start, and any other pending command is then
 cleared as missed. An NCO update with tag t is applied at the
 first code epoch with count K for which (K - 1 - t) mod 2^16 is below 2^15. It is on time

@@ -150,6 +150,17 @@ localparam integer KG_CFG_W = 128;
 localparam integer KG_EPOCH_TAG_W = 16;
 localparam integer KG_CN0_W = 16;
 localparam integer KG_LOCK_W = 8;
+localparam integer KG_MON_STAT_W = 96;
+localparam integer KG_SP_W = 5;
+localparam integer KG_SPACING_W = 2 * KG_SP_W;
+// fields of the configuration record
+localparam integer KG_CFG_BAND = 0;
+localparam integer KG_CFG_CODE_ID = 2;
+localparam integer KG_CFG_CODE_RATE = 8;
+localparam integer KG_CFG_CARR_RATE = 40;
+localparam integer KG_CFG_AIDING = 72;
+localparam integer KG_CFG_SP_E = 104;
+localparam integer KG_CFG_SP_V = 112;
 localparam integer KG_LATCH_ST_W = 3;
 localparam integer KG_HO_ST_W = 3;
 localparam integer KG_ORIGIN_FRAC_W = 16;
