@@ -363,7 +363,7 @@ void MonModel::process(uint64_t cycle) {
     }
   }
 
-  // dumps taken in this cycle, with the generation and tracking state before it
+  // dumps taken in this cycle, with the generation, tracking state and MON_SHIFT before it
   for (const Notice& n : notices) {
     if (n.kind != Notice::kDump) continue;
     const Channel& ch = chan_[n.chan];
@@ -373,6 +373,8 @@ void MonModel::process(uint64_t cycle) {
     wb.chan = n.chan;
     wb.gen = n.gen;
     std::copy(n.record, n.record + 16, wb.record);
+    unsigned band = (n.record[0] >> 14) & 3;
+    wb.shift = band == 0 ? (regs_.shift & 0x1F) : ((regs_.shift >> 8) & 0x1F);
     writebacks_.push_back(wb);
   }
 
@@ -476,9 +478,8 @@ void MonModel::writeback(uint64_t cycle, Writeback& wb) {
     return;
   }
   unsigned band = (r[0] >> 14) & 3;
-  unsigned shift = band == 0 ? (regs_.shift & 0x1F) : ((regs_.shift >> 8) & 0x1F);
   for (int t = 0; t < 5; ++t)
-    ch.sum[t] += tap_power(static_cast<int32_t>(r[4 + 2 * t]), static_cast<int32_t>(r[5 + 2 * t]), shift);
+    ch.sum[t] += tap_power(static_cast<int32_t>(r[4 + 2 * t]), static_cast<int32_t>(r[5 + 2 * t]), wb.shift);
   ch.n += 1;
   ch.counted += 1;
   unsigned w = (regs_.ctrl >> 4) & 0xF;

@@ -103,6 +103,7 @@ class MonModel {
     int chan = 0;
     uint32_t gen = 0;
     uint32_t record[16];
+    unsigned shift = 0;
     bool suppressed = false;
   };
   struct Entry {

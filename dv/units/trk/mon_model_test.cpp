@@ -200,8 +200,34 @@ void baseline() {
 
 }  // namespace
 
+// MON_SHIFT of the take cycle: SH_0 = 16 zeroes the last dump of a window, which leaves
+// C_P = 15 x 10^6 - 16 x 968750 < 0 (weak); without it C_P = 500000 and RATIO and WRATIO
+// saturate at -32767
+void shift_at_take() {
+  for (int early = 0; early < 2; ++early) {
+    Bench b;
+    b.m.write(10, 0x0A4, 0);
+    b.m.write(11, 0x0A8, 968750);
+    b.m.write(12, 0x0A0, 0x00046241);
+    b.m.start_spacings(100, 0, 1, 8, 16);
+    for (int j = 0; j <= 15; ++j) b.dump(1000 + 200 * j, 0);
+    // the write takes effect at the end of 4199 (seen in the take cycle 4200) or of 4200
+    b.m.write(early ? 4198 : 4199, 0x0A4, 16);
+    b.dump(4200, 0);
+    uint32_t w[3];
+    b.m.stat(4409, 0, w);
+    if (early) {
+      check((w[2] & 1) && w[1] == 0 && w[0] == 0, "a shift in force at the take makes the window weak");
+    } else {
+      check((w[2] & 1) && w[1] == 0x80018001u && w[0] == 0,
+            "a shift taking effect after the take leaves the last dump at the old shift");
+    }
+  }
+}
+
 int main() {
   helpers();
+  shift_at_take();
   timing_and_metrics();
   queue_spacing();
   stale_restart();
