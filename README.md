@@ -358,15 +358,19 @@ dv/known_failures.tsv, which CI reads.
   count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
-- `make test-trk-mon-timing` fails on its MON_SHIFT cases. The tracking section takes
+- The design's MON_SHIFT at the take cycle itself is not tested. The tracking section takes
   MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
-  write-back cycle, and the design does so. The shape monitor's model still takes MON_SHIFT
-  in the write-back cycle, so a MON_SHIFT change that takes effect one to eight cycles
-  before a window's last write-back gives metrics and a baseline that differ from the
-  model's. With a copy of the model changed to take MON_SHIFT at the take, which is not
-  committed, the same cases and changes at the end of the second and third cycle after the
-  take agreed with the design. The bench cannot place a change at the end of the take cycle
-  itself. Its MON_NOISE0 cases pass.
+  write-back cycle. `make test-trk-mon-timing` changes MON_SHIFT from eight cycles before a
+  window's last write-back on, long after the take, and passes, and the rule at the take
+  is checked only in the model's own test (`make trk-mon-model`).
+- Mutant rows 41 and 44 of the shape monitor survive `make test-trk-mon` and are neither
+  proved equivalent nor waived, so `make mutants` fails on them. Row 41 changes
+  `ph == TRK_PH_LAST` to `!=` in kg_trk_mon.v, and row 44 the reset value of `serve_chan`
+  in kg_trk_mon_base.v. The register and notice timing cases and the weak window added to
+  the directed run did not kill them. A sequential equivalence proof of row 44 at the ports
+  of kg_trk_mon_base (dv/units/fe/reset_equiv.py, with the RAM models read as flops, a
+  miter of 651,092 cells) was stopped without an answer after 11 minutes on a loaded
+  machine, and no proof of row 41 was started.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
