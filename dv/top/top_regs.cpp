@@ -67,6 +67,78 @@ void check_header_offsets(kg::Bench& bench) {
                         name.header, name.spec);
 }
 
+// the header's field macros of the monitor registers and of record words 12 to 15 against
+// the bit positions of the specification and the model's packing
+void check_header_fields(kg::Bench& bench) {
+  auto field_mask = [](unsigned lsb, unsigned width) { return static_cast<uint32_t>(((1ull << width) - 1) << lsb); };
+
+  // encoders: all ones must land on the field alone, and every value must match the model
+  struct Encoder {
+    const char* name;
+    uint32_t all_ones;
+    unsigned lsb;
+    unsigned width;
+  };
+  const Encoder encoders[] = {
+      {"KG_TRK_MON_CTRL_EN", KG_TRK_MON_CTRL_EN, 0, 1},
+      {"KG_TRK_MON_CTRL_W", KG_TRK_MON_CTRL_W(0xFFFFFFFFu), 4, 4},
+      {"KG_TRK_MON_CTRL_B", KG_TRK_MON_CTRL_B(0xFFFFFFFFu), 8, 4},
+      {"KG_TRK_MON_CTRL_SMOOTH", KG_TRK_MON_CTRL_SMOOTH(0xFFFFFFFFu), 12, 4},
+      {"KG_TRK_MON_CTRL_N", KG_TRK_MON_CTRL_N(0xFFFFFFFFu), 16, 8},
+      {"KG_TRK_MON_SHIFT_SH(0)", KG_TRK_MON_SHIFT_SH(0, 0xFFFFFFFFu), 0, 5},
+      {"KG_TRK_MON_SHIFT_SH(1)", KG_TRK_MON_SHIFT_SH(1, 0xFFFFFFFFu), 8, 5},
+      {"KG_TRK_MON_PAIR low half", KG_TRK_MON_PAIR(0xFFFFFFFFu, 0), 0, 16},
+      {"KG_TRK_MON_PAIR high half", KG_TRK_MON_PAIR(0, 0xFFFFFFFFu), 16, 16},
+      {"KG_IRQ_LEVEL_DISTORT", KG_IRQ_LEVEL_DISTORT, 0, 1},
+      {"KG_MON_VALID", KG_MON_VALID, 0, 1},
+      {"KG_MON_BASE_VALID", KG_MON_BASE_VALID, 1, 1},
+      {"KG_MON_DISTORT", KG_MON_DISTORT, 2, 1},
+  };
+  for (const Encoder& field : encoders)
+    bench.checks.expect(field.all_ones == field_mask(field.lsb, field.width), "register header %s covers 0x%08x, specified 0x%08x",
+                        field.name, field.all_ones, field_mask(field.lsb, field.width));
+  unsigned ctrl_differing = 0;
+  for (unsigned value = 0; value < 256; value++) {
+    using kgm::mon::ctrl;
+    unsigned nibble = value & 0xF;
+    if ((KG_TRK_MON_CTRL_W(nibble) != ctrl(false, nibble, 0, 0, 0)) || (KG_TRK_MON_CTRL_B(nibble) != ctrl(false, 0, nibble, 0, 0)) ||
+        (KG_TRK_MON_CTRL_SMOOTH(nibble) != ctrl(false, 0, 0, nibble, 0)) || (KG_TRK_MON_CTRL_N(value) != ctrl(false, 0, 0, 0, value)))
+      ctrl_differing++;
+  }
+  bench.checks.expect(KG_TRK_MON_CTRL_EN == kgm::mon::ctrl(true, 0, 0, 0, 0) && ctrl_differing == 0,
+                      "register header MON_CTRL fields differ from the model's packing for %u values", ctrl_differing);
+
+  // decoders: a field's lowest bit reads 1, the field reads all ones, the rest reads 0
+  struct Decoder {
+    const char* name;
+    uint32_t (*decode)(uint32_t);
+    unsigned lsb;
+    unsigned width;
+  };
+  const Decoder decoders[] = {
+      {"KG_MON_DEVIATIONS", [](uint32_t s) -> uint32_t { return KG_MON_DEVIATIONS(s); }, 8, 8},
+      {"KG_MON_WINDOW_COUNT", [](uint32_t s) -> uint32_t { return KG_MON_WINDOW_COUNT(s); }, 16, 16},
+      {"KG_MON_LO", [](uint32_t w) -> uint32_t { return KG_MON_LO(w); }, 0, 16},
+      {"KG_MON_HI", [](uint32_t w) -> uint32_t { return KG_MON_HI(w); }, 16, 16},
+  };
+  for (const Decoder& field : decoders) {
+    uint32_t mask = field_mask(field.lsb, field.width);
+    uint32_t lowest = field.decode(1u << field.lsb), whole = field.decode(mask), outside = field.decode(~mask);
+    bench.checks.expect(lowest == 1 && whole == mask >> field.lsb && outside == 0,
+                        "register header %s reads 0x%x, 0x%x and 0x%x, specified bits [%u:%u]", field.name, lowest,
+                        whole, outside, field.lsb + field.width - 1, field.lsb);
+  }
+
+  // record words: the model's measurement record carries the monitor words at these indices
+  const kgm::MonWords words{0x12340001u, 0x56780002u, 0x9ABC0003u};
+  kgm::Record record = kgm::measurement(kgm::LaneStart{}, kgm::Latch{}, 0, false, 0, 0, words);
+  bench.checks.expect(record[KG_MEAS_WORD_MON_ASYM] == words[0] && record[KG_MEAS_WORD_MON_RATIO] == words[1] &&
+                          record[KG_MEAS_WORD_MON_STATE] == words[2] && record[15] == 0,
+                      "register header record words %u, %u and %u: the model's measurement record holds the monitor "
+                      "words at 12 to 14 and word 15 zero",
+                      KG_MEAS_WORD_MON_ASYM, KG_MEAS_WORD_MON_RATIO, KG_MEAS_WORD_MON_STATE);
+}
+
 // writable bits and refused values of every writable monitor register, then its reset value again
 void check_monitor_registers(kg::Bench& bench) {
   const kgm::Build build = kgt::build();
@@ -237,6 +309,7 @@ KG_TEST(regs) {
   kgt::expect_resp(bench, false, KG_FE_BASE(0) + 0x0FC, kg::RESP_SLVERR, "FE undefined");
   kgt::expect_resp(bench, true, KG_FE_BASE(0) + KG_FE_DROPS, kg::RESP_SLVERR, "FE read-only");
   check_header_offsets(bench);
+  check_header_fields(bench);
   check_monitor_registers(bench);
   kgt::expect_read(bench, KG_RB_TIMEOUTS, 0, "no register bus time-out so far");
 }
