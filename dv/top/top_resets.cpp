@@ -95,6 +95,26 @@ void front_end_reset(kg::Bench& bench, int band) {
   bench.fe[band].enabled = true;
 }
 
+// monitor settings away from their reset values, so that a read of the reset value shows a reset
+void set_monitor_registers(kg::Bench& bench) {
+  kgt::write_ok(bench, KG_TRK_BASE + kgm::mon::kCtrl, kgm::mon::ctrl(false, 6, 3, 4, 9), "MON_CTRL");
+  kgt::write_ok(bench, KG_TRK_BASE + kgm::mon::kNoise0, 0x01234567, "MON_NOISE0");
+  kgt::write_ok(bench, KG_TRK_BASE + kgm::mon::kTol1, 0x00110022, "MON_TOL1");
+  kgt::write_ok(bench, KG_TRK_BASE + kgm::mon::kSel, 5, "MON_SEL");
+  kgt::write_ok(bench, KG_TRK_BASE + kgm::mon::kDistortEnLo, 0xFFFFFFFF, "MON_DISTORT_EN_LO");
+  kgt::write_ok(bench, KG_HOST_BASE + kgm::mon::kIrqLevelEn, 1, "IRQ_LEVEL_EN");
+}
+
+// every monitor register and IRQ_LEVEL at its reset value
+void expect_monitor_reset(kg::Bench& bench, const char* when) {
+  const kgm::Build build = kgt::build();
+  for (const kgm::RegisterRule& rule : kgm::monitor_writable(build)) {
+    if (rule.addr == KG_HOST_BASE + kgm::mon::kIrqLevelEn) continue;
+    kgt::expect_read(bench, rule.addr, rule.reset, when);
+  }
+  for (const kgm::RegisterReset& reg : kgm::monitor_read_only(build)) kgt::expect_read(bench, reg.addr, reg.value, when);
+}
+
 }  // namespace
 
 KG_TEST(resets) {
@@ -131,6 +151,23 @@ KG_TEST(resets) {
   bench.run(2000);
   bench.checks.expect(bench.fe[0].gain == 32, "gain word returns to 32 after the core reset, seen %u", bench.fe[0].gain);
   bench.checks.expect(bench.mem.idle(), "memory idle after the core reset");
+
+  // a tracking-window read waiting at the core reset's release reads the reset value of
+  // MON_CTRL, and every monitor register and IRQ_LEVEL_EN are back at reset
+  set_monitor_registers(bench);
+  bench.core_reset(true);
+  bench.run(bench.random.range(5, 60));
+  int monitor_first = bench.lite.push_read(KG_TRK_BASE + kgm::mon::kCtrl);
+  bench.core_reset(false);
+  bench.run(1);
+  bench.checks.expect(bench.top->s_axil_arvalid, "the MON_CTRL read waiting at the release is not valid in the first cycle");
+  if (bench.wait_op(monitor_first, 64))
+    bench.checks.expect(bench.lite.ops[monitor_first].resp == kg::RESP_OKAY &&
+                            bench.lite.ops[monitor_first].rdata == kgm::mon::kCtrlReset,
+                        "MON_CTRL read in the first cycle after the core reset: resp %u data 0x%08x, expected 0x%08x",
+                        bench.lite.ops[monitor_first].resp, bench.lite.ops[monitor_first].rdata, kgm::mon::kCtrlReset);
+  expect_monitor_reset(bench, "monitor register after the core reset");
+  kgt::expect_read(bench, KG_HOST_BASE + kgm::mon::kIrqLevelEn, 0, "IRQ_LEVEL_EN after the core reset");
 
   // soft reset while records are written
   kgt::setup_ring(bench, KG_RING_RESULT, 0x00200000, 4, true);
@@ -179,4 +216,35 @@ KG_TEST(resets) {
                        "result around soft reset");
   }
   bench.checks.expect(bench.mem.writes.size() >= writes_before, "record writes kept");
+
+  // MON_CTRL read back to back through a soft reset: the old value until the tracking unit is
+  // held, SLVERR while it is held, and the reset value from the first answer after it
+  set_monitor_registers(bench);
+  const uint32_t monitor_set = kgm::mon::ctrl(false, 6, 3, 4, 9);
+  kgt::write_ok(bench, KG_CTRL, KG_CTRL_SOFT_RST, "CTRL.SOFT_RST");
+  unsigned held = 0, before = 0, reads = 0;
+  bool released = false;
+  while (!released && reads++ < 4000) {
+    uint8_t resp = 0;
+    uint32_t value = bench.read(KG_TRK_BASE + kgm::mon::kCtrl, &resp);
+    if (resp == kg::RESP_SLVERR) {
+      held++;
+      continue;
+    }
+    if (held == 0 && resp == kg::RESP_OKAY && value == monitor_set) {
+      before++;
+      continue;
+    }
+    released = true;
+    bench.checks.expect(held > 0 && resp == kg::RESP_OKAY && value == kgm::mon::kCtrlReset,
+                        "first MON_CTRL answer after the soft reset (%u old answers, %u SLVERR): resp %u 0x%08x, expected 0x%08x",
+                        before, held, resp, value, kgm::mon::kCtrlReset);
+  }
+  bench.checks.expect(released, "MON_CTRL answered %u times through the soft reset without its reset value", reads);
+  std::printf("soft reset: MON_CTRL read %u times before the hold, %u times with SLVERR\n", before, held);
+  int polls_after = 0;
+  while ((bench.read(KG_STATUS) & KG_STATUS_SOFT_RST_BUSY) && polls_after++ < 2000) {
+  }
+  expect_monitor_reset(bench, "monitor register after the soft reset");
+  kgt::expect_read(bench, KG_HOST_BASE + kgm::mon::kIrqLevelEn, 1, "IRQ_LEVEL_EN kept by the soft reset");
 }
