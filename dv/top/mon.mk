@@ -1,4 +1,5 @@
-# the correlation-shape monitor on live samples of both bands, outside make test: on L1 a
+# the correlation-shape monitor on live samples of both bands (L1 alone on the small build),
+# outside make test: on L1 a
 # second replica of the same code 0.25 chip behind the satellite, in phase and at its carrier
 # frequency, and on L5 one 0.2 chip behind that drifts away at 2 chip/s (230 Hz), both 3 dB
 # stronger and appearing at 18 ms, after the channels' baseline window; a clean satellite
@@ -23,9 +24,17 @@ $(DV_TRACK_MON_L5): dv/gen/kg_gen.py dv/top/mon.mk
 
 DV_TRACK_MON_SIM ?= verilator
 DV_TRACK_MON_DEVIATIONS ?= 1
-DV_TRACK_MON_BUILD := large
+
+# the one-band build runs the L1 half of the same test
+define DV_TRACK_MON_RULE
+.PHONY: track-mon-top-$(1)
+track-mon-top-$(1): $(call DV_BIN,$(DV_TRACK_MON_SIM),$(1)) $(DV_TRACK_MON_L1) $(DV_TRACK_MON_L5)
+	$$(call DV_CHECK_RUN,$(call DV_BIN,$(DV_TRACK_MON_SIM),$(1)) --test track_mon --seed $(DV_SEED) \
+	  --band $(DV_TRACK_MON_L1) --band5 $(DV_TRACK_MON_L5) --deviations $(DV_TRACK_MON_DEVIATIONS) \
+	  $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-mon-top-$(1).log,track_mon)
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call DV_TRACK_MON_RULE,$(b))))
 
 .PHONY: track-mon-top
-track-mon-top: $(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) $(DV_TRACK_MON_L1) $(DV_TRACK_MON_L5)
-	$(call DV_CHECK_RUN,$(call DV_BIN,$(DV_TRACK_MON_SIM),$(DV_TRACK_MON_BUILD)) --test track_mon --seed $(DV_SEED) \
-	  --band $(DV_TRACK_MON_L1) --band5 $(DV_TRACK_MON_L5) --deviations $(DV_TRACK_MON_DEVIATIONS) $(call DV_RANDOM_STATE,$(DV_SEED)),$(DV_OUT)/logs/track-mon-top.log,track_mon)
+track-mon-top: $(addprefix track-mon-top-,$(BUILDS))

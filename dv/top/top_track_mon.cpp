@@ -217,13 +217,16 @@ double metric(uint32_t word, unsigned half) { return static_cast<int16_t>(word >
 // 14 of every record, every MON_DISTORT read and the irq output must agree with the model;
 // near an outcome of the record's channel either side of the outcome is accepted. DISTORT
 // must be set on channels 3 and 33 and never on 4 and 34, raise irq through IRQ_LEVEL, and a
-// W1C of MON_DISTORT must take irq low.
+// W1C of MON_DISTORT must take irq low. The one-band build runs the L1 half alone.
 KG_TEST(track_mon) {
-  if (!bench.checks.expect(kg::kBands == 2, "the L5 port exists in this build")) return;
   const kgm::Build build = kgt::build();
-  std::vector<std::vector<uint8_t>> samples(2);
-  std::vector<BandTruth> truths(2);
-  for (unsigned band = 0; band < 2; band++) {
+  const unsigned bands = static_cast<unsigned>(kg::kBands);
+  std::vector<Plan> plans;
+  for (const Plan& plan : plans)
+    if (plan.band < bands) plans.push_back(plan);
+  std::vector<std::vector<uint8_t>> samples(bands);
+  std::vector<BandTruth> truths(bands);
+  for (unsigned band = 0; band < bands; band++) {
     std::string path = kgt::option(band == 0 ? "--band" : "--band5");
     samples[band] = kgt::read_file(path);
     truths[band] = band_truth(path + ".json");
@@ -240,7 +243,7 @@ KG_TEST(track_mon) {
   // codes, with the generator's first chips against the model's
   std::vector<kgm::ChannelStart> starts;
   std::vector<unsigned> descriptors;
-  for (const Plan& plan : kPlan) {
+  for (const Plan& plan : plans) {
     const BandTruth& truth = truths[plan.band];
     const Satellite& sat = truth.sats[plan.satellite];
     size_t at = truth.positions[plan.satellite];
@@ -272,11 +275,11 @@ KG_TEST(track_mon) {
   std::printf("track_mon: REQ_TARGET %u, ring power %.3f, MON_NOISE %u for SH %u\n", target, power, noise, kShift);
   host.write(kgm::mon::kShift, kShift | (kShift << 8), "MON_SHIFT");
   host.write(kgm::mon::kNoise0, noise, "MON_NOISE0");
-  host.write(kgm::mon::kNoise1, noise, "MON_NOISE1");
+  if (bands > 1) host.write(kgm::mon::kNoise1, noise, "MON_NOISE1");
   host.write(kgm::mon::kTol0, kTol0, "MON_TOL0");
   host.write(kgm::mon::kTol1, kTol1, "MON_TOL1");
   uint64_t enable = 0;
-  for (const Plan& plan : kPlan) enable |= 1ull << plan.channel;
+  for (const Plan& plan : plans) enable |= 1ull << plan.channel;
   host.write(kgm::mon::kDistortEnLo, static_cast<uint32_t>(enable), "MON_DISTORT_EN_LO");
   host.write(kgm::mon::kDistortEnHi, static_cast<uint32_t>(enable >> 32), "MON_DISTORT_EN_HI");
   std::string deviations_option = kgt::option("--deviations");
@@ -309,17 +312,22 @@ KG_TEST(track_mon) {
   });
 
   uint64_t first_cycle = bench.cycle();
-  for (unsigned band = 0; band < 2; band++) bench.fe_start(static_cast<int>(band), samples[band], false);
+  for (unsigned band = 0; band < bands; band++) bench.fe_start(static_cast<int>(band), samples[band], false);
   auto band_ms = [&](uint64_t cycle) { return (cycle - first_cycle) / (kCyclesPerSample * 40920.0); };
 
   // run until MON_DISTORT shows both distorted channels or the files end
   uint64_t wanted = 0;
-  for (const Plan& plan : kPlan)
+  for (const Plan& plan : plans)
     if (plan.distorted) wanted |= 1ull << plan.channel;
   std::map<unsigned, uint64_t> first_seen;
   uint64_t distort = 0;
   uint64_t progress = 0;
-  while ((distort & wanted) != wanted && (bench.fe[0].position < samples[0].size() || bench.fe[1].position < samples[1].size())) {
+  auto samples_left = [&] {
+    for (unsigned band = 0; band < bands; band++)
+      if (bench.fe[band].position < samples[band].size()) return true;
+    return false;
+  };
+  while ((distort & wanted) != wanted && samples_left()) {
     bench.run(kPollCycles);
     if (band_ms(bench.cycle()) >= progress + 10.0) {
       progress += 10;
@@ -328,10 +336,10 @@ KG_TEST(track_mon) {
       std::fflush(stdout);
     }
     distort = host.distort();
-    for (const Plan& plan : kPlan)
+    for (const Plan& plan : plans)
       if (((distort >> plan.channel) & 1) && !first_seen.count(plan.channel)) first_seen[plan.channel] = bench.cycle();
   }
-  for (const Plan& plan : kPlan) {
+  for (const Plan& plan : plans) {
     bool flagged = first_seen.count(plan.channel);
     bench.checks.expect(flagged == plan.distorted, "channel %u (%s): MON_DISTORT %s by %.2f ms", plan.channel,
                         plan.distorted ? "distorted" : "clean", flagged ? "set" : "clear", band_ms(bench.cycle()));
@@ -374,7 +382,7 @@ KG_TEST(track_mon) {
   // records in flight are written
   bench.fe[0].end = bench.fe[0].position;
   bench.run(3 * 2048 * kCyclesPerSample);
-  bench.fe[1].end = bench.fe[1].position;
+  if (bands > 1) bench.fe[1].end = bench.fe[1].position;
   bench.run(60000);
   bench.core_monitors.pop_back();
   uint64_t end_cycle = bench.cycle();
@@ -382,7 +390,7 @@ KG_TEST(track_mon) {
   kgt::expect_read(bench, KG_RING_BASE(KG_RING_MEAS) + KG_RING_DROPS, 0, "measurement ring DROPS");
   kgt::expect_read(bench, KG_CORR_BASE + KG_CORR_CNT_DEADLINE, 0, "CNT_DEADLINE");
   std::vector<uint32_t> final_state(build.channels);
-  for (const Plan& plan : kPlan) {
+  for (const Plan& plan : plans) {
     host.write(kgm::mon::kSel, plan.channel, "MON_SEL");
     for (uint32_t offset : {kgm::mon::kMetric0, kgm::mon::kMetric1, kgm::mon::kBase0, kgm::mon::kBase1, kgm::mon::kState})
       host.read(offset);
@@ -463,7 +471,7 @@ KG_TEST(track_mon) {
   kgm::MonModel model(static_cast<int>(build.channels), static_cast<int>(build.bands));
   auto distort_mask = [&](uint64_t cycle) {
     uint64_t mask = 0;
-    for (const Plan& plan : kPlan)
+    for (const Plan& plan : plans)
       if (model.channel(cycle, static_cast<int>(plan.channel)).distort) mask |= 1ull << plan.channel;
     return mask;
   };
@@ -565,7 +573,7 @@ KG_TEST(track_mon) {
                                      : state_expected[i];
     bool ok = read.value == expected;
     if (!ok && distort_read) {
-      for (const Plan& plan : kPlan)
+      for (const Plan& plan : plans)
         for (size_t o : near_outcomes(plan.channel, read.cycle)) {
           uint64_t around[2] = {distort_around[o].first, distort_around[o].second};
           for (uint64_t mask : around)
@@ -608,7 +616,7 @@ KG_TEST(track_mon) {
                       static_cast<unsigned long long>(clear_issued), static_cast<unsigned long long>(cleared + 16));
 
   // the figures: each channel's outcomes, the first record with DISTORT, the final state
-  for (const Plan& plan : kPlan) {
+  for (const Plan& plan : plans) {
     unsigned windows = 0, deviations = 0;
     double set_ms = -1;
     for (const kgm::MonModel::Outcome& outcome : outcomes) {
@@ -639,6 +647,9 @@ KG_TEST(track_mon) {
                         "channel %u at the end: MON_STATE 0x%08x, MON_VALID and BASE_VALID with two windows or more",
                         plan.channel, state);
   }
+  std::printf("track_mon: %zu records against the model (%u exact, %u beside an outcome), %zu monitor register reads, "
+              "%zu irq edges and %zu irq checkpoints\n",
+              records.size(), record_exact, record_near, host.reads.size(), irq_edges.size(), checkpoints.size());
   std::printf("track_mon: %zu dumps, %zu records, %zu outcomes, irq high for %llu cycles, W1C at %.3f ms, %llu cycles\n",
               dumps.size(), records.size(), outcomes.size(), static_cast<unsigned long long>(bench.irq_cycles),
               band_ms(cleared), static_cast<unsigned long long>(bench.cycle()));
