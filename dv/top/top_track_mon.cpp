@@ -222,8 +222,9 @@ KG_TEST(track_mon) {
   const kgm::Build build = kgt::build();
   const unsigned bands = static_cast<unsigned>(kg::kBands);
   std::vector<Plan> plans;
-  for (const Plan& plan : plans)
+  for (const Plan& plan : kPlan)
     if (plan.band < bands) plans.push_back(plan);
+  if (!bench.checks.expect(plans.size() == 2 * bands, "%zu channels planned for %u bands", plans.size(), bands)) return;
   std::vector<std::vector<uint8_t>> samples(bands);
   std::vector<BandTruth> truths(bands);
   for (unsigned band = 0; band < bands; band++) {
