@@ -3,7 +3,8 @@
 # a capture from band sample 102,316, exactly), a noise-only trial that of seed 100000 + n. The
 # front-end, canceller and resampler models form the snapshot, which is loaded by DMA and
 # searched by the RTL with the target 1 job, about 700,000 core cycles a trial.
-# target1-path (20 + 20) is in make test, target1-path-full (100 + 100) in make coverage.
+# target1-path (20 + 20) runs alone, target1-path-full (100 + 100) in make coverage. The
+# 40 trials take about 2,500 CPU seconds, which CI's test step cannot hold on two cores.
 # target1-path-top plays trial 1 through the whole top and checks the models against it.
 DV_T1P_SIM ?= $(DV_LONG_SIM)
 DV_T1P_BUILD ?= $(DV_LONG_BUILD)
@@ -54,7 +55,7 @@ $(eval $(call DV_TOP_RULE,target1_path_top,$(DV_T1P_SIM),$(DV_T1P_BUILD),1))
 target1-path-top: $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_T1P_KEEP) $(DV_TOP_TARGETS)
 
-TOP_TESTS += target1-path top-target1_path_top-$(DV_T1P_SIM)-$(DV_T1P_BUILD)-1
+TOP_TESTS += top-target1_path_top-$(DV_T1P_SIM)-$(DV_T1P_BUILD)-1
 
 # the post-correlation loss of the same satellite after each stage of the models, outside
 # make test; the peak delays are read again at 60 dB-Hz, where the noise no longer moves them

@@ -58,7 +58,7 @@ hangs the block.
 | `make acq-tone-loss`, `make acq-tone-search` | the satellite's loss under the target 4 tone over a sweep of the tone's level, and the search model on 100 target 4 snapshots, both from the front-end, canceller and resampler models |
 | `make acq-flip-margin`, `make acq-flip-study` | the chirp flip test on the windows of the 100 target 1 trials, and on windows of its own seeds with and without flips |
 | `make track-target3-xcorr` | the jitter ratios that thermal noise and the codes' cross-correlation predict for the target 3 satellite list |
-| `make target1-path`, `make target1-path-full`, `make target1-path-top`, `make acq-path-loss` | target 1's 20 + 20 and 100 + 100 trials from band samples through the front-end, canceller and resampler models into the RTL search (the 20 + 20 and trial 1 through the whole top in `make test`, the 100 + 100 in `make coverage`), and the satellite's loss after each stage of the path |
+| `make target1-path`, `make target1-path-full`, `make target1-path-top`, `make acq-path-loss` | target 1's 20 + 20 and 100 + 100 trials from band samples through the front-end, canceller and resampler models into the RTL search (trial 1 through the whole top in `make test`, the 20 + 20 alone, the 100 + 100 in `make coverage`), and the satellite's loss after each stage of the path |
 | `make track-doppler-short`, `make track-doppler`, `make track-doppler-model`, `make track-target3-model`, `make track-doppler-cn0-study` | six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz through the top level over 40 and 200 ms, the same and the target 3 list through the model alone, and the C/N0 estimate of one satellite over ten seeds against the moments in double precision, outside `make test` |
 | `make mainpath-short`, `make gate-mainpath-short` | a capture job of three bins through its handoff to six measurement records, on the RTL and on the netlist |
 | `make formal-planted`, `make test-ram-bound` | the planted faults of the proofs, each on a copy of its RTL; every word of the RAM wrappers in both views |
