@@ -369,8 +369,8 @@ dv/known_failures.tsv, which CI reads.
   in kg_trk_mon_base.v. The register and notice timing cases and the weak window added to
   the directed run did not kill them. A sequential equivalence proof of row 44 at the ports
   of kg_trk_mon_base (dv/units/fe/reset_equiv.py, with the RAM models read as flops, a
-  miter of 651,092 cells) was stopped without an answer after 11 minutes on a loaded
-  machine, and no proof of row 41 was started.
+  miter of 651,092 cells) was run twice and stopped without an answer, after 11 and 20
+  minutes of the prover on a loaded machine, and no proof of row 41 was started.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
