@@ -234,6 +234,11 @@ last release's netlist.
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
+- `make track-mon-top` has no result on this tree. Its runs on both builds had passed 20 ms
+  of the about 35 ms of band they need when the release was cut, so the flag cycle, the
+  flagged and clean channels and the counts of record, register and irq checks against the
+  monitor model are not recorded.
+
 - Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.076 ms
   of the tone's onset, but no trial detected the satellite within one sample of its code
   phase. The satellite's post-correlation SNR under the tone is 15.0 dB below that of the
