@@ -234,7 +234,7 @@ last release's netlist.
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- `make track-mon-top` has no result on this tree. Its runs on both builds had passed 20 ms
+- `make track-mon-top` has no result on this tree. Its runs on both builds had passed 30 ms
   of the about 35 ms of band they need when the release was cut, so the flag cycle, the
   flagged and clean channels and the counts of record, register and irq checks against the
   monitor model are not recorded.
