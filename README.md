@@ -26,9 +26,9 @@ routed netlist is proved equal to its RTL with no x of the RTL taken as any valu
 below name the make target that measured each figure, and the known issues list every missed
 target or check with its figure and reason: target 4's detection under the tone, target 3's
 jitter at 35 dB-Hz on one seed in 20, the whole build's ideal-clock slack in synthesis, the
-gate-level main path that did not finish, target 3 end to end not run again to its end, and
-the coverage, mutant and CI runs not repeated on this tree. No known fault corrupts data or
-hangs the block.
+gate-level main path that did not finish, target 3 end to end not run again to its end, the
+coverage and CI runs not repeated on this tree, and the mutant rows and scheduler proofs
+that failed under load on the frozen tree. No known fault corrupts data or hangs the block.
 
 ## Builds
 
@@ -156,9 +156,9 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | not run whole on this release; 26 killed, 7 proved equivalent, 2 waived in the last release (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 before the correlator's index changes; three scheduler tasks ran past their time-out on this tree (Known issues) | `make formal` |
-| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10, before the correlator's index changes | `make formal-planted` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 4 proved equivalent, 2 waived, 2 survived (rows 41 and 44), 2 timed out and 1 proof undecided under load, on the frozen tree (Known issues) | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; on the frozen tree one_lane and one_band ran past their time-out under load (Known issues) | `make formal` |
+| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
@@ -329,20 +329,20 @@ dv/known_failures.tsv, which CI reads.
   (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The specification
   gives no cycle at which the abort step ends, and host_softrst assumes two cycles after the
   last result record's response.
-- `make formal` did not pass on this tree: the scheduler tasks one_band, one_lane and cover
-  ran past their 600-second time-out while the release's layouts, proofs and test runs used
-  the machine (load average 16 to 25), one_band at step 16 of its 20. Before the
-  correlator's channel, band and lane index changes, with the round-robin order rule,
-  one_band and one_lane passed in 145 and 187 s and `make formal-planted` caught 10 of 10.
-  On this tree the rules of those three tasks are therefore not shown to their depths, and
-  `formal` is listed in dv/known_failures.tsv. The simulator runs of the same rules and the
-  other proofs passed.
+- `make formal` did not pass on the frozen tree. Run at one job beside the whole mutant run,
+  at a load average of about 30, the scheduler tasks one_lane and one_band ran past their
+  600-second time-out, at steps 22 of 24 and 18 of 20, and the run had not finished when
+  the release was cut. On the tree with the shape monitor merged, before the freeze, `make
+  -j2 formal JOBS=2` passed 14 of 14 checks in 824 seconds at a load average of 21 to 36
+  (one_lane 390 s), and `make formal-planted` caught 10 of 10 planted faults. The freeze
+  changed the scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v,
+  with the same bit positions, and the proofs leave `start_cfg` open. `formal` stays listed
+  in dv/known_failures.tsv.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
   the start preparation are proved unbounded by induction and, from reset, to depth 24 by
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
   channel owed a grant for fewer than three cycles (four after a release). The preparation's
-  47-cycle bound is not checked. `make formal` took 6 minutes 18 seconds at two jobs under a
-  load average of 27 to 33.
+  47-cycle bound is not checked.
 - Coverage was not measured on this release's tree: no whole `make test` followed by `make
   coverage-report` finished before it was cut, and `make coverage` with the 100-seed trials
   was not run whole. The last figures are 98.8% of lines and 98.9% of branches with 38 of 46
@@ -361,19 +361,26 @@ dv/known_failures.tsv, which CI reads.
   committed, the same cases and changes at the end of the second and third cycle after the
   take agreed with the design. The bench cannot place a change at the end of the take cycle
   itself. Its MON_NOISE0 cases pass.
-- Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
+- Mutant rows 9, 18, 19, 29, 30, 33, 39 and 41 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
-  only, row 9's proof has no control, and row 33's proof relies on the x propagation of the
-  synthesis tool being conservative, with the notch's inputs taken as known. Rows 3 and 32
-  are waived as equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv). Row 36
-  left the table with its line, the chirp front's millisecond group test. The unit
-  testbenches finish their checks after a first failure, so a killed row still runs its
-  bench to the end.
-- `.ci/run` was not timed whole on this release, on two cores or on eight, and `make
-  mutants` was not run whole on this release's lines (dv/README.rst). On two cores the run
-  is estimated at about 108 minutes of the 120-minute limit from the last release's run and
-  the CPU seconds this release adds.
+  only, row 41's for the shape monitor at four channels, row 9's proof has no control, and
+  row 33's proof relies on the x propagation of the synthesis tool being conservative, with
+  the notch's inputs taken as known. Rows 3 and 32 are waived as equivalent by reasoning,
+  with no proof run (dv/mutants/waivers.tsv). Row 36 left the table with its line, the
+  chirp front's millisecond group test. The unit testbenches finish their checks after a
+  first failure, so a killed row still runs its bench to the end.
+- `make mutants` failed on five of its 40 rows on the frozen tree, run at three jobs while
+  the machine's load average stood at 22 to 34 (dv/mutants/README.rst). Rows 30 and 39 ran
+  past the 900-second time-out with their proofs running, and row 33's proof stopped at
+  its own 600-second time-out; these proofs passed in every earlier run, and no row was run
+  again at a lower load. Row 44 (the reset value of the shape monitor's `serve_chan`)
+  survives `test-trk-mon`, and its proof `make mutant-proof-44` had not finished. Row 41
+  survived the run too; its proof and control passed afterwards, so it is now listed as
+  proved, but `make mutants` has not run it that way.
+- `.ci/run` was not timed whole on this release, on two cores or on eight (dv/README.rst).
+  On two cores the run is estimated at about 108 minutes of the 120-minute limit from the
+  last release's run and the CPU seconds this release adds.
 - The front end's free-clock equivalence proof of the count reset value gave no answer after
   68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The RAM wrappers' two views differ at an address at or past the array's depth (the flop
