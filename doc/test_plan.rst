@@ -19,8 +19,9 @@ Cover points come in two kinds. A name in capitals is a register counter or stat
 the unit, which exists in the RTL; the test must read it at the end of its run and require a
 non-zero value. A name in lower case is a ``cover property`` or a covergroup bin to be placed
 in a bound cover file ``dv/checkers/kg_<unit>_cover.sv``. The cover points written so far
-are those of the two tables below, on the ports of ``kg_top`` and the boundary ports of the
-host interface, and on the corner cases of the requirements inside the units. Every other
+are those of the three tables below, on the ports of ``kg_top`` and the boundary ports of the
+host interface, on the corner cases of the requirements inside the units, and on the
+correlation-shape monitor. Every other
 lower-case name in the unit tables is still to be written, and no test reads the counters
 for this purpose yet. The design review's rows R1 to R24 are listed
 with the unit that holds their fix.
@@ -195,6 +196,53 @@ access to a band's release. ``top_dump_ring_decerr`` and ``top_meas_ring_slverr`
 top-level test, because ``top-host_live`` answers SLVERR on the dump ring and DECERR on the
 measurement ring only, and ``top-rings`` and ``top-host_results`` give their errors on the
 result ring.
+
+Shape monitor
+-------------
+
+The monitor's cover properties are in ``kg_trk_cover.sv``, which is bound into
+``kg_trk_top``. The directed run of ``test-trk-mon`` drives the cases of the table, but the
+unit testbench compiles no cover file, so its runs count none of them. The only top-level
+test that turns the monitor on with a channel tracking is ``track-mon-top``, which is not
+part of ``make test``. The top-level tests of ``make test`` therefore cannot hit these
+properties, and ``make coverage`` reports them as missed until a run that counts them is
+added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - cover property
+     - case
+     - test that drives it
+   * - trk_mon_window_end
+     - a window ends, and its sums go to the queue or are dropped
+     - ``test-trk-mon``, ``track-mon-top``
+   * - trk_mon_entry_waits
+     - an entry waits at the head of the queue while another is in service
+     - ``test-trk-mon`` (S5)
+   * - trk_mon_stale_drop
+     - an outcome discarded because its channel was restarted or reconfigured while its
+       entry waited
+     - ``test-trk-mon`` (S5)
+   * - trk_mon_overrun
+     - a window dropped because the channel's entry still waits
+     - ``test-trk-mon`` (overrun case)
+   * - trk_mon_weak_window
+     - a window whose prompt sum after the noise correction is zero or below
+     - none in the RTL testbenches (``trk-mon-model`` checks the case in the model alone)
+   * - trk_mon_base_valid_set
+     - BASE_VALID set by an outcome
+     - ``test-trk-mon``, ``track-mon-top``
+   * - trk_mon_distort_set
+     - DISTORT set by an outcome
+     - ``test-trk-mon``, ``track-mon-top``
+   * - trk_mon_w1c_meets_set
+     - a W1C of the channel's DISTORT bit in the cycle an outcome sets it
+     - ``test-trk-mon`` (W1C case)
+   * - trk_mon_recfg_skip
+     - a dump skipped by the count that a reconfigure with unchanged spacings sets
+     - ``test-trk-mon`` (reconfigure case)
 
 Top level
 =========
