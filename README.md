@@ -155,7 +155,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | not measured on this release: on the tree with the shape monitor (7d8bc16) the run was stopped before its top-level Verilator tests and 100-seed trials; its 14 unit targets and 17 target 1 path trials gave 98.0% of lines and 98.4% of branches, with 8 of 56 cover properties hit; 98.8% and 98.9% with 38 of 46 properties in the last release (Known issues) | `make coverage`, `make coverage-report` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | not run whole on this release; 26 killed, 7 proved equivalent, 2 waived in the last release (Known issues) | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 before the correlator's index changes; three scheduler tasks ran past their time-out on this tree (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10, before the correlator's index changes | `make formal-planted` |
@@ -349,12 +349,20 @@ dv/known_failures.tsv, which CI reads.
   channel owed a grant for fewer than three cycles (four after a release). The preparation's
   47-cycle bound is not checked. `make formal` took 6 minutes 18 seconds at two jobs under a
   load average of 27 to 33.
-- Coverage was not measured on this release's tree: no whole `make test` followed by `make
-  coverage-report` finished before it was cut, and `make coverage` with the 100-seed trials
-  was not run whole. The last figures are 98.8% of lines and 98.9% of branches with 38 of 46
-  cover points hit, on the last release's tree before its last test changes, so `make
-  coverage-report` stays listed. The unit testbenches compile no cover file, and their
-  random-start runs stay in the simulator and count no coverage.
+- Coverage was not measured on this release's tree. `make coverage` was run at `-j3` on the
+  tree with the correlation-shape monitor (7d8bc16) while other jobs loaded the machine, and
+  it was stopped after 130 minutes, when its 14 directed unit targets had passed in
+  Verilator, its top-level builds had been made and 17 trials of `target1-path` had run. No
+  other top-level Verilator test and no 100-seed statistical target was run, so `make
+  coverage` and `make coverage-report` stay listed. That data gave 98.0% of lines and 98.4%
+  of branches, with 8 of the 56 cover properties hit (dv/README.rst, Coverage). The last
+  whole figures are 98.8% of lines and 98.9% of branches with 38 of 46 cover points hit, on
+  the last release's tree before its last test changes.
+- The nine cover properties of the shape monitor cannot be hit by `make test`: its unit
+  testbench compiles no cover file, and its only top-level test, `make track-mon-top`, is
+  not part of `make test` (test plan, Shape monitor). The other unit testbenches compile no
+  cover file either, and their random-start runs stay in the simulator and count no
+  coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
 - Mutant rows 9, 18, 19, 29, 30, 33 and 39 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
