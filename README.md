@@ -111,6 +111,15 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 - Tracking: FLL-assisted third-order PLL and carrier-aided DLL with a shared CORDIC, C/N0
   by moments referenced to each window's first dump, lock estimators, bit-edge histogram,
   loss of lock and reacquisition jobs.
+- Correlation-shape monitor in the tracking unit, for spoofing detection: per channel, the
+  powers of the five taps summed over windows of 2^W counted dumps, the band's noise power
+  removed, four metrics (wide asymmetry, early-late asymmetry, ratio and wide ratio) formed
+  by a shared sequential divider, a baseline from the first 2^B windows and then a slow
+  average, deviations against tolerances and per-band limits, and a sticky DISTORT flag
+  after N deviations in a row, with its interrupt. Ended windows wait in a queue tagged with
+  the channel's generation, stale ones are dropped and counted, and a window that ends while
+  its channel's entry waits is counted as an overrun. Measurement record words 12 to 14
+  carry the latest metrics and the baseline and DISTORT flags.
 - Measurement: periodic and time-mark epochs, latch collection with time-out, records.
 - Host: AXI4-Lite registers and interrupts, three DMA record rings with drop counts, error
   stop and restart, snapshot load, soft reset that first ends every accepted job with its
@@ -151,6 +160,11 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | two tones of equal power, together 40 dB over the noise, settling of both notches (small build) | <= 2 ms | 0.070 ms (1 MHz apart), 0.070 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
 | notch settling for a 40 dB tone that appears after 5 ms of noise (small build) | <= 2 ms | 0.27 ms (11,081 samples), residue 3.1 dB over the floor | `make notch` (notch_late) |
 | one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test` (host_softrst_jobs) |
+| shape monitor: DISTORT before the replicas are 0.5 chip apart, 45 dB-Hz, a replica 3 dB stronger drifting at 0.1 chip/s (unit testbench, model dumps, 20 trials) | >= 19 of 20 | 20 of 20, at 0.333 to 0.384 chip | `make test-trk-mon` |
+| the same, 100 trials | >= 95 of 100 | 100 of 100, at 0.333 to 0.384 chip | `make test-trk-mon-100` |
+| shape monitor false flags, 20 trials of 20 s at each of 35, 40 and 45 dB-Hz and 20 at 40 dB-Hz with 3 dB fades | none | none in 80 trials | `make trk-mon-false` |
+| shape monitor metrics, flags, registers and interrupt against the model, directed cases and the cycles where requests meet | every check | 9,917 and 6,560 checks, none failed | `make test-trk-mon`, `make test-trk-mon-timing` |
+| shape monitor line and branch coverage, the four kg_trk_mon files, from the unit testbench's runs alone | >= 90% | 98.6% of lines, 98.8% of branches, its ten cover properties hit | `make cov-unit-test-trk-mon cov-unit-test-trk-mon-timing` (dv/README.rst, Shape monitor) |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
@@ -300,8 +314,12 @@ dv/known_failures.tsv, which CI reads.
   about 70 of 200 ms for the same reason. `make track-doppler` (six channels at -5,000, 0
   and +5,000 Hz over 200 ms on the RTL) was not run; its short variant `make
   track-doppler-short` passes and stays outside `make test` for the CI time on two cores.
-- Timing: the whole large build misses by 64.8 ps with ideal clocks (`make synth`, paths in
-  the timing paragraph). The last release's failing paths were restructured and no longer
+- Timing: the whole large build misses by 71.3 ps with ideal clocks on the RTL with the
+  shape monitor (`make synth`, 893,677 cells, -244.2 ps in all), and by 64.8 ps on release
+  1.0's RTL before it. The worst paths are the tracking loop's square of the mean power
+  (`u_loop.square_d`, -71.3 ps) and the chirp peak's squares (`u_peak.sq_re3`, -37.1 ps),
+  single-stage products that meet in their own units' synthesis, and the layout estimate of
+  the same run meets the clock by 1 ps. The last release's failing paths were restructured and no longer
   fail. Runs of this release gave -87.4, -75.2 and -63.7 ps on intermediate trees, -119.9 ps
   once the acquisition and tracking changes were merged and -64.8 ps on this RTL. The
   failing paths are single-stage products and compares that meet in their own unit's
@@ -363,6 +381,21 @@ dv/known_failures.tsv, which CI reads.
   cover file either, and their random-start runs stay in the simulator and count no
   coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
+- Synthesis warns at about 44 array reads in kg_corr_sched.v, kg_corr_mbox.v and
+  kg_corr_latch.v that their index is wider than the array at the small build's one band
+  and one lane. Each of these indices is forced to zero by a parameter select at that size,
+  so none can pass the end, and the strict equivalence proofs of the correlator hold, but
+  the arrays are not padded to a power of two and the warnings stay.
+- The shape monitor's unit testbench forms each tap from the code's ideal triangle, so the
+  front end's filtering that the dumps of the detection and false-flag trials should pass
+  through is not modelled. The block has no band-limiting filter ahead of the correlator,
+  and the DC removal, the 4-bit ring codes, the carrier table and the code sampled at 40
+  samples per chip are left out of the generator (dv/README.rst, Shape monitor). Only the
+  top-level test `make track-mon-top` plays live samples through the real front end.
+- The 20 + 20 trials of target 1 through the sample path (`make target1-path`) left `make
+  test`, because a two-core run of `.ci/run` could not hold them in its test step; they
+  run alone and, as the first 20 seeds of the 100 + 100, in `make coverage`. Their
+  whole-top trial stays in `make test`.
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
 - The design's MON_SHIFT at the take cycle itself is not tested. The tracking section takes
   MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
