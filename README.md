@@ -186,14 +186,17 @@ the tracking loop's carrier difference clamp (-20.3 ps), a tracking discriminato
 ### Layout
 
 Each unit is synthesized and laid out on its own by `make pnr-<unit>` from syn/config.mk and
-syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the front end,
-and on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period.
-Slack is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past
-40,000 cells is laid out at a reduced size. The figures below are those of `make pnr-table`
-(syn/pnr_table.py), all on this release's RTL. Cells are the placed standard cells and
-macros without fill, and area is in square micrometres. Every routed netlist is proved
-equal to the RTL it was laid out from by `make equiv-pnr-<unit>` with the strict x rule,
-under which no x of the RTL may take any value.
+syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the front end, and
+on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period. Slack
+is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past 40,000
+cells is laid out at a reduced size. The figures below are those of `make pnr-table`
+(syn/pnr_table.py). The rows of corr, trk, meas and host were laid out on commit f80fe5c,
+which holds the correlation-shape monitor, and the other rows on the RTL before it. Since
+then kg_defs.vh, which every unit includes, has gained localparams only, and those six units
+were not laid out again. Cells are the placed standard cells and macros without fill, and
+area is in square micrometres. Every routed netlist is proved equal to the RTL it was laid
+out from by `make equiv-pnr-<unit>` with the strict x rule, under which no x of the RTL may
+take any value.
 
 | unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -203,23 +206,28 @@ under which no x of the RTL may take any value.
 | cg | NLANE=1 | 87,787 | 12,972.9 | 49.9% | +473.0 ps | +39.9 ps | +1,030.9 ps | +14.6 ps | 85,333 of 85,333 | 0 | proved |
 | fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | proved |
 | acq | NB=1, NCH=16, 4,096 points | 173,438 | 65,424.9 | 47.7% | +141.3 ps | +34.9 ps | +560.4 ps | +6.7 ps | 177,533 of 177,533 | 0 | proof not finished (Known issues) |
-| corr | NB=1, NCH=16, NLANE=1 | 115,576 | 20,569.4 | 50.0% | +256.2 ps | +37.7 ps | +937.8 ps | +12.0 ps | 113,009 of 113,009 | 0 | proved |
-| trk | NCH=16 | 59,181 | 9,127.9 | 48.7% | +329.8 ps | +43.8 ps | +610.7 ps | +12.9 ps | 59,600 of 59,600 | 0 | proved |
-| meas | full (NB=2, NCH=64) | 10,337 | 1,426.6 | 49.8% | +440.8 ps | +10.9 ps | +799.4 ps | +21.4 ps | 10,187 of 10,187 | 0 | proved |
-| host | full | 54,124 | 7,107.1 | 53.6% | +669.1 ps | +38.8 ps | +1,233.1 ps | +25.6 ps | 54,671 of 54,671 | 0 | proved |
+| corr | NB=1, NCH=16, NLANE=1 | 117,159 | 20,704.5 | 50.2% | +193.3 ps | +25.0 ps | +897.6 ps | +11.6 ps | 113,736 of 113,736 | 0 (1 marker, Known issues) | proved |
+| trk | NCH=16 | 117,854 | 17,442.2 | 48.3% | +362.9 ps | +49.3 ps | +611.1 ps | +13.3 ps | 117,940 of 117,940 | 0 (3 markers, Known issues) | proved |
+| meas | full (NB=2, NCH=64) | 11,388 | 1,527.1 | 51.7% | +522.6 ps | +24.3 ps | +803.3 ps | +20.9 ps | 11,325 of 11,325 | 0 | proved |
+| host | full | 54,537 | 7,169.6 | 54.1% | +691.2 ps | +48.2 ps | +1,199.2 ps | +22.7 ps | 55,085 of 55,085 | 0 | proved |
 
-The host synthesizes to 39,480 cells (`make synth-unit-host`) and is laid out whole. At
-their full sizes the tracking unit synthesizes to 51,302 cells and the code generator to
-99,028 (`make synth-unit-<unit>`). At the sizes laid out the tracking unit has 49,383
-cells after synthesis, the code generator 71,283, the FFT engine 233,703, the acquisition
-controller 118,709 and the correlator 87,232. The code generator stays past 40,000 cells at
-one lane because its 64 descriptors of 256 bits are held in registers. The layouts of fe,
-ic, rs, cg, fft, trk and host were synthesized before the synthesis settings of this
-release's timing paragraph, those of acq, corr and meas with them; the layout's own
-timing is what signs off. The layout blocks M5 along each register-file macro's signal pins
-(syn/pnr_macro_pins.tcl), because an access via dropped on a pin reaches the macro's own M4
-supply rail. The flow runs with one job, because its stage constraints have no rules of
-their own (tools/synth.mk).
+The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 39,568
+cells. At full size the code generator synthesizes to 99,028 cells (`make synth-unit-cg`).
+At the sizes laid out the tracking unit has 101,862 cells after synthesis, the code
+generator 71,283, the FFT engine 233,703, the acquisition controller 118,709, the correlator
+87,462 and the measurement unit 8,598 (`make pnr-<unit>`). The code generator stays past
+40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. The
+tracking unit had 49,383 cells at NCH=16 before the shape monitor. At NCH=16 the monitor's
+window RAM holds 16 words of 215 bits, under the 4,096 bits from which the RAM wrapper takes
+macros, so synthesis builds it from flip-flops, and by the synthesis log's rough count 39%
+of the unit's gates lie in arrays of that shape. At NCH=64 the same RAM is built from
+macros, so the layout at NCH=16 overstates the monitor's share of the full-size unit's area.
+The layouts of fe, ic, rs, cg and fft were synthesized before the synthesis settings of this
+release's timing paragraph, those of acq, corr, trk, meas and host with them; the layout's
+own timing is what signs off. The layout blocks M5 along each register-file macro's signal
+pins (syn/pnr_macro_pins.tcl), because an access via dropped on a pin reaches the macro's
+own M4 supply rail. The flow runs with one job, because its stage constraints have no rules
+of their own (tools/synth.mk).
 
 The small build's synthesized top (`make gate-synth`, 645,557 cells, +20.4 ps with ideal
 clocks), started from X with no initial values and timing checks off (`make gate-reset`),
@@ -305,6 +313,13 @@ dv/known_failures.tsv, which CI reads.
   synthesis and in every layout, and a change anywhere in the flat build moves them by tens
   of picoseconds. The acquisition unit meets by 1.8 ps on this RTL and missed by 40.7 ps on
   the RTL before the chirp stage's last one-line select change, from the cells drawn alone.
+- The router counts no DRC violation in the layouts of corr and trk, but leaves markers out of
+  its count: OpenROAD's check_drc, run on each final layout outside any make target, lists one
+  marker in corr and three in trk, each an M5 spacing fault. Each lies between a VDD or VSS
+  stripe of the power grid and one of the M5 routing blockages that syn/pnr_macro_pins.tcl
+  places along a register-file macro's pin edge, which reach 30 nm past the macro. A routing
+  blockage is neither a wire nor a cell's metal, but the blockage's outer margin does not keep
+  clear of the grid's stripes. The layouts of meas and host hold no macros and show no marker.
 - The acquisition controller was laid out last on this RTL (Layout), and its routed
   netlist's proof (`make equiv-pnr-acq`) had not finished when this release was cut. Its
   synthesized netlist at full size is proved equal with the strict rule (`make
