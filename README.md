@@ -18,17 +18,18 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
 
 ## Release 1.0
 
-This is release 1.0. Both builds hold every unit and feature of the specification at the top
-level. Every unit is laid out again on this release's RTL with every net routed, no router
+This is release 1.0 with the first feature of the later work, the correlation-shape
+monitor for spoofing detection. Both builds hold every unit and feature of the
+specification at the top level. Every unit is laid out with every net routed, no router
 DRC violation and positive setup and hold slack at the slow and fast corners, and every
-routed netlist is proved equal to its RTL with no x of the RTL taken as any value
-(Layout). The measured results
-below name the make target that measured each figure, and the known issues list every missed
-target or check with its figure and reason: target 4's detection under the tone, target 3's
-jitter at 35 dB-Hz on one seed in 20, the whole build's ideal-clock slack in synthesis, the
-gate-level main path that did not finish, target 3 end to end not run again to its end, the
-coverage and CI runs not repeated on this tree, and the mutant rows and scheduler proofs
-that failed under load on the frozen tree. No known fault corrupts data or hangs the block.
+routed netlist is proved equal to the RTL it was laid out from with no x of the RTL taken
+as any value (Layout, which names that RTL). The measured results below name the make target that measured each
+figure, and the known issues list every missed target or check with its figure and reason:
+target 4's detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the
+whole build's ideal-clock slack in synthesis, the gate-level main path, target 3 end to end
+not run again to its end, the coverage run that did not finish, the monitor's top-level
+test, and the mutant rows and scheduler proofs that failed under load on the frozen tree.
+No known fault corrupts data or hangs the block.
 
 ## Builds
 
