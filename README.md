@@ -157,7 +157,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 4 proved equivalent, 2 waived, 2 survived (rows 41 and 44), 2 timed out and 1 proof undecided under load, on the frozen tree (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; 12 of 14 on the frozen tree, where one_lane and one_band ran past their time-out under load (Known issues) | `make formal` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; 12 of 14 on the frozen tree, where one_lane and one_band ran past their time-out under load and then passed alone (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
@@ -332,7 +332,8 @@ dv/known_failures.tsv, which CI reads.
 - `make formal` did not pass on the frozen tree. Run at one job, mostly beside the whole
   mutant run at a load average of 22 to 34, it passed 12 of 14 checks, and the scheduler
   tasks one_lane and one_band ran past their 600-second time-out, at steps 22 of 24 and 18
-  of 20. On the tree with the shape monitor merged, before the freeze, `make
+  of 20. Run again alone at a load average of 12 to 16, one_band passed in 112 s and
+  one_lane in 128 s, so every check has passed on the frozen tree, though not in one run. On the tree with the shape monitor merged, before the freeze, `make
   -j2 formal JOBS=2` passed 14 of 14 checks in 824 seconds at a load average of 21 to 36
   (one_lane 390 s), and `make formal-planted` caught 10 of 10 planted faults. The freeze
   changed the scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v,
