@@ -333,12 +333,13 @@ dv/known_failures.tsv, which CI reads.
   mutant run at a load average of 22 to 34, it passed 12 of 14 checks, and the scheduler
   tasks one_lane and one_band ran past their 600-second time-out, at steps 22 of 24 and 18
   of 20. Run again alone at a load average of 12 to 16, one_band passed in 112 s and
-  one_lane in 128 s, so every check has passed on the frozen tree, though not in one run. On the tree with the shape monitor merged, before the freeze, `make
-  -j2 formal JOBS=2` passed 14 of 14 checks in 824 seconds at a load average of 21 to 36
-  (one_lane 390 s), and `make formal-planted` caught 10 of 10 planted faults. The freeze
-  changed the scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v,
-  with the same bit positions, and the proofs leave `start_cfg` open. `formal` stays listed
-  in dv/known_failures.tsv.
+  one_lane in 128 s, so every check has passed on the frozen tree, though not in one run.
+  On the tree with the shape monitor merged, before the freeze, `make -j2 formal JOBS=2`
+  passed 14 of 14 checks in 824 seconds at a load average of 21 to 36 (one_lane 390 s),
+  and `make formal-planted` caught 10 of 10 planted faults. The freeze changed the
+  scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v, with the same
+  bit positions, and the proofs leave `start_cfg` open. `formal` stays listed in
+  dv/known_failures.tsv.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
   the start preparation are proved unbounded by induction and, from reset, to depth 24 by
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
