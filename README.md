@@ -156,7 +156,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` | >= 90% each | not measured on this release; 98.8% of lines and 98.9% of branches in the last release (Known issues) | `make coverage-report` after `make test` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 4 proved equivalent, 2 waived, 2 survived (rows 41 and 44), 2 timed out and 1 proof undecided under load, on the frozen tree (Known issues) | `make mutants` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | on the frozen tree 29 killed, 4 proved equivalent and 2 waived in the whole run, rows 30, 33 and 39 proved when run again after timing out under load, rows 41 and 44 survived (41 proved since, 44 not) (Known issues) | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; 12 of 14 on the frozen tree, where one_lane and one_band ran past their time-out under load and then passed alone (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
@@ -375,8 +375,8 @@ dv/known_failures.tsv, which CI reads.
 - `make mutants` failed on five of its 40 rows on the frozen tree, run at three jobs while
   the machine's load average stood at 22 to 34 (dv/mutants/README.rst). Rows 30 and 39 ran
   past the 900-second time-out with their proofs running, and row 33's proof stopped at
-  its own 600-second time-out; these proofs passed in every earlier run, and no row was run
-  again at a lower load. Row 44 (the reset value of the shape monitor's `serve_chan`)
+  its own 600-second time-out; run again with MUTANT_ROWS at a lower load, all three were
+  proved with their controls. Row 44 (the reset value of the shape monitor's `serve_chan`)
   survives `test-trk-mon`, and its proof `make mutant-proof-44` had not finished. Row 41
   survived the run too; its proof and control passed afterwards, so it is now listed as
   proved, but `make mutants` has not run it that way.
