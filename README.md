@@ -171,8 +171,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | not measured on this release: on the tree with the shape monitor (7d8bc16) the run was stopped before its top-level Verilator tests and 100-seed trials; its 14 unit targets and 17 target 1 path trials gave 98.0% of lines and 98.4% of branches, with 8 of 56 cover properties hit; 98.8% and 98.9% with 38 of 46 properties in the last release (Known issues) | `make coverage`, `make coverage-report` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 4 proved equivalent, 2 waived, 2 survived (rows 41 and 44), 2 timed out and 1 proof undecided under load, on the frozen tree (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; on the frozen tree one_lane and one_band ran past their time-out under load (Known issues) | `make formal` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | on the frozen tree 29 killed, 4 proved equivalent and 2 waived in the whole run, rows 30, 33 and 39 proved when run again after timing out under load, rows 41 and 44 survived (41 proved since, 44 not) (Known issues) | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; 12 of 14 on the frozen tree, where one_lane and one_band ran past their time-out under load and then passed alone (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
@@ -368,15 +368,17 @@ dv/known_failures.tsv, which CI reads.
   (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The specification
   gives no cycle at which the abort step ends, and host_softrst assumes two cycles after the
   last result record's response.
-- `make formal` did not pass on the frozen tree. Run at one job beside the whole mutant run,
-  at a load average of about 30, the scheduler tasks one_lane and one_band ran past their
-  600-second time-out, at steps 22 of 24 and 18 of 20, and the run had not finished when
-  the release was cut. On the tree with the shape monitor merged, before the freeze, `make
-  -j2 formal JOBS=2` passed 14 of 14 checks in 824 seconds at a load average of 21 to 36
-  (one_lane 390 s), and `make formal-planted` caught 10 of 10 planted faults. The freeze
-  changed the scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v,
-  with the same bit positions, and the proofs leave `start_cfg` open. `formal` stays listed
-  in dv/known_failures.tsv.
+- `make formal` did not pass on the frozen tree. Run at one job, mostly beside the whole
+  mutant run at a load average of 22 to 34, it passed 12 of 14 checks, and the scheduler
+  tasks one_lane and one_band ran past their 600-second time-out, at steps 22 of 24 and 18
+  of 20. Run again alone at a load average of 12 to 16, one_band passed in 112 s and
+  one_lane in 128 s, so every check has passed on the frozen tree, though not in one run.
+  On the tree with the shape monitor merged, before the freeze, `make -j2 formal JOBS=2`
+  passed 14 of 14 checks in 824 seconds at a load average of 21 to 36 (one_lane 390 s),
+  and `make formal-planted` caught 10 of 10 planted faults. The freeze changed the
+  scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v, with the same
+  bit positions, and the proofs leave `start_cfg` open. `formal` stays listed in
+  dv/known_failures.tsv.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
   the start preparation are proved unbounded by induction and, from reset, to depth 24 by
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
@@ -430,8 +432,8 @@ dv/known_failures.tsv, which CI reads.
 - `make mutants` failed on five of its 40 rows on the frozen tree, run at three jobs while
   the machine's load average stood at 22 to 34 (dv/mutants/README.rst). Rows 30 and 39 ran
   past the 900-second time-out with their proofs running, and row 33's proof stopped at
-  its own 600-second time-out; these proofs passed in every earlier run, and no row was run
-  again at a lower load. Row 44 (the reset value of the shape monitor's `serve_chan`)
+  its own 600-second time-out; run again with MUTANT_ROWS at a lower load, all three were
+  proved with their controls. Row 44 (the reset value of the shape monitor's `serve_chan`)
   survives `test-trk-mon`, and its proof `make mutant-proof-44` had not finished. Row 41
   survived the run too; its proof and control passed afterwards, so it is now listed as
   proved, but `make mutants` has not run it that way.
