@@ -395,11 +395,12 @@ dv/known_failures.tsv, which CI reads.
   of branches, with 8 of the 56 cover properties hit (dv/README.rst, Coverage). The last
   whole figures are 98.8% of lines and 98.9% of branches with 38 of 46 cover points hit, on
   the last release's tree before its last test changes.
-- On the tree of that run, the nine cover properties of the shape monitor could not be hit by
-  `make test`: its unit testbench compiled no cover file, and its only top-level test, `make track-mon-top`, is
-  not part of `make test` (test plan, Shape monitor). The other unit testbenches compile no
-  cover file either, and their random-start runs stay in the simulator and count no
-  coverage.
+- On the tree of that run, the nine cover properties of the shape monitor could not be hit
+  by `make test`, because its unit testbench compiled no cover file. It binds the tracking
+  unit's cover file now, and its Verilator runs hit every monitor property (dv/README.rst,
+  Shape monitor), but no whole `make coverage-report` has counted them. The other unit
+  testbenches compile no cover file, and their random-start runs stay in the simulator and
+  count no coverage.
 - kg_corr_top.v holds 763 lines, mostly instance wiring.
 - Synthesis warns at about 44 array reads in kg_corr_sched.v, kg_corr_mbox.v and
   kg_corr_latch.v that their index is wider than the array at the small build's one band
