@@ -185,19 +185,19 @@ ps and host +65.0 ps. Synthesis aims at ideal clocks at the ports and 7% inside 
 between registers, and each run's figures.txt names its seed, these settings and a hash of
 the sources it read (tools/README.rst). The same sources, settings and seed give the same
 netlist, so a figure belongs to the RTL it names; a change anywhere in a flat design draws
-its cells anew, and the same correlator RTL gave +14.3 and +50.1 ps with seeds 0 and 1. The
+its cells anew, and the same correlator RTL gave +14.3 and +50.1 ps with seeds 0 and 1 (`make synth-unit-corr`). The
 paths that missed in the last release were restructured: the lane code generator's
 code-memory address is its own counter with the word hit and the chip advance registered a
 cycle ahead, the lane NCO's first-sample code carry is a register, the epoch latch takes the
 epoch's block a cycle early, the measurement unit's armed index is added in two halves, and
 the tracking unit's phase-lock indicator sum is split with a registered carry. None of them
 is among the failing paths of the whole build. The whole large build (`make synth`) has
-867,212 cells and misses by 64.8 ps with ideal clocks, and the synthesis tool's layout
-estimate misses by 8 ps. Its 19 failing endpoints are products and compares that meet in
-their own unit's synthesis: the tracking loop's aiding partial product (-64.8 ps), the
-acquisition peak's cross-multiplied compare (-62.9 ps), the chirp peak's squares (-40.7 ps),
-the tracking loop's carrier difference clamp (-20.3 ps), a tracking discriminator term
-(-15.1 ps) and the FFT engine's twiddle lookup product (-14.7 ps).
+893,677 cells on this RTL and misses by 71.3 ps with ideal clocks (-244.2 ps in all), and
+the layout estimate of the same run meets the clock by 1 ps. Its worst paths are the
+tracking loop's square of the mean power (`u_loop.square_d`, -71.3 ps) and the chirp peak's
+squares (`u_peak.sq_re3`, -37.1 ps), single-stage products that meet in their own unit's
+synthesis (Known issues). On release 1.0's RTL before the shape monitor the same target gave
+867,212 cells and -64.8 ps.
 
 ### Layout
 
@@ -332,7 +332,8 @@ dv/known_failures.tsv, which CI reads.
   single-stage products that meet in their own units' synthesis, and the layout estimate of
   the same run meets the clock by 1 ps. The last release's failing paths were restructured and no longer
   fail. Runs of this release gave -87.4, -75.2 and -63.7 ps on intermediate trees, -119.9 ps
-  once the acquisition and tracking changes were merged and -64.8 ps on this RTL. The
+  once the acquisition and tracking changes were merged, -64.8 ps on release 1.0's RTL
+  and -71.3 ps on this RTL. The
   failing paths are single-stage products and compares that meet in their own unit's
   synthesis and in every layout, and a change anywhere in the flat build moves them by tens
   of picoseconds. The acquisition unit meets by 1.8 ps on this RTL and missed by 40.7 ps on
