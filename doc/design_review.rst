@@ -2,11 +2,9 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before design work began, by working
-concrete cases through it: operations meeting on the same state, full queues, errors and
-resets in mid-operation, and the budgets. A second review of the plan added the cases from
-R16 on. Each row gives the failing case, its severity, the fix now in the design and the test
-that covers it. A row whose test does not exist yet says so. Rows S1 to S5 are the cases of
+Each row gives a case that the architecture must survive (operations meeting on the same
+state, full queues, errors and resets in mid-operation, and the budgets), its severity, the
+fix in the design and the test that covers it. A row whose test does not exist yet says so. Rows S1 to S5 are the cases of
 the correlation-shape monitor, and their fixes are rules of the interface's section
 "Correlation-shape monitor", cited by subsection.
 

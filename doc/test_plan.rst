@@ -23,8 +23,9 @@ are those of the three tables below, on the ports of ``kg_top`` and the boundary
 host interface, on the corner cases of the requirements inside the units, and on the
 correlation-shape monitor. Every other
 lower-case name in the unit tables is still to be written, and no test reads the counters
-for this purpose yet. The design review's rows R1 to R24 are listed
-with the unit that holds their fix.
+for this purpose yet. Rows R1 to R24 of the design review are listed
+below with the unit that holds their fix. Rows R25 to R30 and S1 to S5 give their tests in
+doc/design_review.rst.
 
 Cover properties
 ================
