@@ -352,6 +352,8 @@ requests in the same cycle, same channel      outcome
 start and stop                                the start, as for the loops
 start or stop and a dump's monitor update     the notice, the update is suppressed
 reconfigure and a dump's monitor update       the notice, the update is suppressed
+stop and reconfigure                          the reconfigure, with its skip count of 2 and
+                                              its clears
 start, stop or spacing change and an entry    the notice, the entry is stale
 outcome
 host W1C of DISTORT and an outcome that sets  DISTORT stays set
