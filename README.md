@@ -349,7 +349,10 @@ dv/known_failures.tsv, which CI reads.
   cycles) takes about 2.8 hours at the netlist's 1,081 core cycles per second (`make
   gate-simrate`), and its one run was stopped unfinished in the last release. Its short
   variant (`make gate-mainpath-short`, 9,958,164 core cycles, most of them the 16 ms capture
-  that every small-build snapshot fills) would take about 2.6 hours and was not run. The
+  that every small-build snapshot fills) would take about 2.6 hours at that rate. One run of
+  it, on the small build's netlist of release 1.0's RTL, had not finished after three hours
+  on a machine loaded by other jobs, where it ran at about half a core, and it was stopped
+  with no result. The
   gate-level runs that passed on this release's netlist are the register test (`make
   gate-top`) and the reset from X (`make gate-reset`).
 - The flip test finds flips at the window's first and last code period boundary less often:
