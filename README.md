@@ -422,6 +422,19 @@ dv/known_failures.tsv, which CI reads.
   run alone and, as the first 20 seeds of the 100 + 100, in `make coverage`. Their
   whole-top trial stays in `make test`.
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
+- No test of `make test` reads the shape monitor's record words 12 to 14 while the monitor
+  runs. Every top-level test of `make test` keeps MON_CTRL.EN clear, so the words are
+  compared with the model only as zero, and only `make track-mon-top`, outside `make test`,
+  checks live monitor words in the records.
+- The monitor's baseline ends when its window count equals 2^B. A B lowered while a channel
+  learns its baseline, which the specification rules out (MON_CTRL is changed only while no
+  channel tracks), leaves BASE_VALID clear until the 9-bit count wraps, and no test drives
+  it. A stop and a reconfigure of one channel in one cycle, whose outcome the tracking
+  section gives, are not driven by any test.
+- The shape monitor compares a reconfigure's spacings with every channel's stored spacings
+  in two places (64 comparators of 10 bits each at full size), where one read of the
+  channel's spacings and one compare would do. The layout at NCH=16 meets its clock with
+  them.
 - The design's MON_SHIFT at the take cycle itself is not tested. The tracking section takes
   MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
   write-back cycle. `make test-trk-mon-timing` changes MON_SHIFT from eight cycles before a
