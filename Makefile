@@ -32,7 +32,7 @@ TIMES_TABLE ?= $(abspath $(BUILD))/times.tsv
 SIM = $(call DV_TIMED,$@) $(DV_SIM_TOOL)
 SIM_RANDOM = $(call DV_TIMED,$@-random) $(SIM_TOOL)
 
-.PHONY: all lint test unit-test top-test mutants simrate clean
+.PHONY: all lint test unit-test top-test test-long mutants simrate clean
 
 all: lint elab test
 
@@ -43,6 +43,16 @@ all: lint elab test
 -include syn/syn.mk
 -include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+
+# make test leaves out the long single-build top-level runs on the small build in Verilator,
+# target 4's trials, the three strong levels of target 1 at unit level, the large build's
+# runs of the longer paired tests (their small build runs stay) and the small build's run of
+# the 64 starts; make test-long runs them
+TEST_LONG_PAIRED := host_live track_overlay track_word11 acq_window_edge track_epochs acq_wrap \
+  records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs model_capture
+TEST_LONG := cov-unit-test-acq-levels target4 $(filter %-verilator-small-1,$(TOP_TESTS)) \
+  $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) top-target1-verilator-large-signal \
+  top-target1-verilator-large-noise top-track_starts-sim-small-1
 
 # lint: Verilator with every warning, and slang, on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -56,9 +66,13 @@ lint-slang-%:
 
 test: unit-test top-test
 
-unit-test: $(addprefix cov-unit-,$(UNIT_TEST_RUNS)) $(UNIT_DIRECT_TESTS)
+unit-test: $(filter-out $(TEST_LONG),$(addprefix cov-unit-,$(UNIT_TEST_RUNS)) $(UNIT_DIRECT_TESTS))
 
-top-test: $(TOP_TESTS)
+top-test: $(filter-out $(TEST_LONG),$(TOP_TESTS))
+
+# the runs of the unit and top-level lists that make test leaves out, so that CI keeps to its
+# time on two cores; make coverage runs them with make test
+test-long: $(TEST_LONG)
 
 clean:
 	rm -rf $(BUILD)

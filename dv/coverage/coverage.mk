@@ -18,7 +18,8 @@ COV_UNIT_TARGETS = $(UNIT_TEST_RUNS)
 COV_FULL_UNIT_TARGETS := test-acq-target1-100 test-trk-jitter-all test-trk-mon-100
 COV_FULL_TOP_TARGETS := target4-full target1-path-full
 COV_TOP_TARGETS = $(filter top-%,$(foreach t,$(TOP_TESTS),$(if $(findstring -verilator-,$(t)),$(t))))
-COV_TOP_BUILDS = $(sort $(foreach t,$(COV_TOP_TARGETS),$(word 4,$(subst -, ,$(t)))) $(DV_T4_BUILD))
+COV_TOP_BUILDS = $(sort $(foreach t,$(filter top-%,$(COV_REPORT_TOPS_$(COV_SCOPE))),$(word 4,$(subst -, ,$(t)))) \
+  $(if $(filter target4-%,$(COV_REPORT_TOPS_$(COV_SCOPE))),$(DV_T4_BUILD)))
 COV_T4_TRIALS_test := 20
 COV_T4_TRIALS_full := 100
 
@@ -50,19 +51,23 @@ coverage-full-runs: $(addprefix cov-unit-,$(COV_FULL_UNIT_TARGETS)) $(COV_FULL_T
 # make coverage runs make test and the full trials, then judges; CI runs make test and then
 # coverage-report, which judges make test's runs alone
 coverage:
-	-$(MAKE) --no-print-directory -k test coverage-full-runs
+	-$(MAKE) --no-print-directory -k test test-long coverage-full-runs
 	$(MAKE) --no-print-directory coverage-report COV_SCOPE=full
 
 COV_SCOPE ?= test
-COV_REPORT_UNITS_test = $(COV_UNIT_TARGETS)
+COV_REPORT_UNITS_test = $(filter-out $(patsubst cov-unit-%,%,$(TEST_LONG)),$(COV_UNIT_TARGETS))
 COV_REPORT_UNITS_full = $(COV_UNIT_TARGETS) $(COV_FULL_UNIT_TARGETS)
+COV_REPORT_TOPS_test = $(filter-out $(TEST_LONG),$(COV_TOP_TARGETS)) \
+  $(if $(filter target4,$(TEST_LONG)),,$(COV_T4_LABELS))
+COV_REPORT_TOPS_full = $(COV_TOP_TARGETS) $(COV_T4_LABELS)
+COV_T4_LABELS = $(foreach n,$(shell seq 1 $(COV_T4_TRIALS_$(COV_SCOPE))),target4-$(DV_T4_SIM)-$(DV_T4_BUILD)-$(n))
 
 # merge, annotate and judge; every Verilator run of make test must have left data
 coverage-report:
 	$(PYTHON) $(COV_DIR)/cov_report.py --data $(COV_DATA) --logs $(COV_LOGS) \
 	  --runs $(COV_OUT)/units-obj --out $(COV_OUT)/report \
 	  --top-data $(DV_COV_DATA) --top-records "$(foreach b,$(COV_TOP_BUILDS),$(DV_OUT)/verilator-$(b)/rtl.sha1)" \
-	  --top-labels "$(COV_TOP_TARGETS) $(foreach n,$(shell seq 1 $(COV_T4_TRIALS_$(COV_SCOPE))),target4-$(DV_T4_SIM)-$(DV_T4_BUILD)-$(n))" \
+	  --top-labels "$(COV_REPORT_TOPS_$(COV_SCOPE))" \
 	  --exclusions $(COV_DIR)/exclusions.tsv --min $(COV_MIN) \
 	  --verilator-coverage $(VERILATOR_COVERAGE) \
 	  --units "$(COV_REPORT_UNITS_$(COV_SCOPE))" --tops ""
