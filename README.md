@@ -42,12 +42,13 @@ No known fault corrupts data or hangs the block.
 
 | command | what it does |
 |---|---|
-| `make test` | the unit testbenches in Verilator with coverage, and each top-level test once per build (the test command CI runs); `make test-<unit>` runs one unit testbench in the simulator |
+| `make test` | the directed unit testbenches in Verilator with coverage, the 20 seeds of the statistical unit targets and the unit proofs in the simulator, and the top-level tests (the test command CI runs); `make test-<unit>` runs one unit testbench in the simulator |
+| `make test-long` | the runs that `make test` leaves out for CI's time on two cores (Makefile, TEST_LONG): the long top-level tests on the small build in Verilator (main path, sample path, AGC, notches, model comparisons, target 1 through the sample path, target 4 through the top), target 4's 20 trials, the strong levels of target 1 at unit level, the large build's runs of twelve longer paired tests, whose small-build runs stay in `make test`, and the small build's run of the 64 starts |
 | `make lint` | Verilator -Wall and slang (its default warnings, as errors) on both builds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line RTL mutants of dv/mutants/mutants.tsv, each against its test |
 | `make formal` | SymbiYosys proofs of the job queue and the scheduler |
-| `make coverage`, `make coverage-report` | `make test` and the 100-seed trials of targets 1 to 4, then line, branch and cover-property coverage; the report alone judges the data `make test` left (CI's coverage step) |
+| `make coverage`, `make coverage-report` | `make test`, `make test-long` and the 100-seed trials of targets 1 to 4, then line, branch and cover-property coverage; the report alone judges the data `make test` left (CI's coverage step) |
 | `make synth`, `make synth-unit-<unit>` | synthesis at the ASAP7 slow corner, figures in build/syn |
 | `make pnr`, `make pnr-<unit>`, `make pnr-table` | synthesis and layout of every unit, or of one, under the OpenROAD flow at the slow and fast corners, and the table of their reports |
 | `make equiv-unit-<unit>`, `make equiv-pnr-<unit>` | equivalence of a unit's synthesized or routed netlist with its RTL |
@@ -59,7 +60,7 @@ No known fault corrupts data or hangs the block.
 | `make acq-tone-loss`, `make acq-tone-search` | the satellite's loss under the target 4 tone over a sweep of the tone's level, and the search model on 100 target 4 snapshots, both from the front-end, canceller and resampler models |
 | `make acq-flip-margin`, `make acq-flip-study` | the chirp flip test on the windows of the 100 target 1 trials, and on windows of its own seeds with and without flips |
 | `make track-target3-xcorr` | the jitter ratios that thermal noise and the codes' cross-correlation predict for the target 3 satellite list |
-| `make target1-path`, `make target1-path-full`, `make target1-path-top`, `make acq-path-loss` | target 1's 20 + 20 and 100 + 100 trials from band samples through the front-end, canceller and resampler models into the RTL search (trial 1 through the whole top in `make test`, the 20 + 20 alone, the 100 + 100 in `make coverage`), and the satellite's loss after each stage of the path |
+| `make target1-path`, `make target1-path-full`, `make target1-path-top`, `make acq-path-loss` | target 1's 20 + 20 and 100 + 100 trials from band samples through the front-end, canceller and resampler models into the RTL search (trial 1 through the whole top in `make test-long`, the 20 + 20 alone, the 100 + 100 in `make coverage`), and the satellite's loss after each stage of the path |
 | `make track-doppler-short`, `make track-doppler`, `make track-doppler-model`, `make track-target3-model`, `make track-doppler-cn0-study` | six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz through the top level over 40 and 200 ms, the same and the target 3 list through the model alone, and the C/N0 estimate of one satellite over ten seeds against the moments in double precision, outside `make test` |
 | `make mainpath-short`, `make gate-mainpath-short` | a capture job of three bins through its handoff to six measurement records, on the RTL and on the netlist |
 | `make formal-planted`, `make test-ram-bound` | the planted faults of the proofs, each on a copy of its RTL; every word of the RAM wrappers in both views |
@@ -139,7 +140,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 1 through the sample path and the whole top, trial 1 (small build) | agreement | result, CLIP_COUNT, AGC_GAIN and NOTCH_STATUS word for word with the models | `make target1-path-top` |
 | sample path implementation loss, 20 trials at 40 dB-Hz | | 0.61 dB (converter 0.15, prefilter 0.26, interpolator 0.08, requantizer 0.11), snapshot within 0.03 samples of the truth | `make acq-path-loss` |
 | target 1's case at 50, 55 and 60 dB-Hz (unit) | detected within one sample | 3 of 3 at code phase 1,000, peak 89.8, 231.1 and 433.8 times its bin's mean | `make test-acq-levels` |
-| target 1's case at 55 dB-Hz through the top level (small build) | detected within one sample | at 1,000, 668,754 cycles, word by word against the model | `make test` (target1_strong) |
+| target 1's case at 55 dB-Hz through the top level (small build) | detected within one sample | at 1,000, 668,754 cycles, word by word against the model | `make test-long` (large build), `make test` (small build) (target1_strong) |
 | target 1 through the top level, 16 ms snapshots loaded by DMA (20 + 20, large build, earlier release) | >= 98, <= 1 of 100 | 20 of 20 detected, 0 of 20 false alarms, worst 680,153 cycles | `make target1` |
 | target 2, fine Doppler RMS error (unit, 20 and 100 trials) | <= 25 Hz | 3.27 Hz, largest 6.37 Hz (20), 4.29 Hz (99 detections, as above) | `make test-acq-target1`, `make test-acq-target1-100` |
 | target 2 through the sample path (20 trials) | <= 25 Hz | 4.85 Hz, worst 12.93 Hz | `make target1-path` |
@@ -160,7 +161,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | a settled notch on a tone at 1.05 and 1.2 times full scale, 74.6% and 96.0% of the samples saturated | | output on saturated samples 21.7 and 16.3 dB below the input, within the converter's own error | `make test-ic` (saturated) |
 | two tones of equal power, together 40 dB over the noise, settling of both notches (small build) | <= 2 ms | 0.070 ms (1 MHz apart), 0.070 ms (200 kHz apart) | `make notch` (notch_tones_1m, notch_tones_200k) |
 | notch settling for a 40 dB tone that appears after 5 ms of noise (small build) | <= 2 ms | 0.27 ms (11,081 samples), residue 3.1 dB over the floor | `make notch` (notch_late) |
-| one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test` (host_softrst_jobs) |
+| one result per job across soft resets (26 soft resets over random jobs, each build) | every tag once | each of 141 and 152 tags in exactly one record, 120 and 122 of them with status 7, and every job of a full queue (33) | `make test-long` (large build), `make test` (small build) (host_softrst_jobs) |
 | shape monitor: DISTORT before the replicas are 0.5 chip apart, 45 dB-Hz, a replica 3 dB stronger drifting at 0.1 chip/s (unit testbench, model dumps, 20 trials) | >= 19 of 20 | 20 of 20, at 0.333 to 0.384 chip | `make test-trk-mon` |
 | the same, 100 trials | >= 95 of 100 | 100 of 100, at 0.333 to 0.384 chip | `make test-trk-mon-100` |
 | shape monitor false flags, 20 trials of 20 s at each of 35, 40 and 45 dB-Hz and 20 at 40 dB-Hz with 3 dB fades | none | none in 80 trials | `make trk-mon-false` |
@@ -417,10 +418,13 @@ dv/known_failures.tsv, which CI reads.
   and the DC removal, the 4-bit ring codes, the carrier table and the code sampled at 40
   samples per chip are left out of the generator (dv/README.rst, Shape monitor). Only the
   top-level test `make track-mon-top` plays live samples through the real front end.
-- The 20 + 20 trials of target 1 through the sample path (`make target1-path`) left `make
-  test`, because a two-core run of `.ci/run` could not hold them in its test step; they
-  run alone and, as the first 20 seeds of the 100 + 100, in `make coverage`. Their
-  whole-top trial stays in `make test`.
+- CI does not run every test. Two-core runs of `.ci/run` could not hold the whole test list
+  in their test step, so the 20 + 20 trials of target 1 through the sample path (`make
+  target1-path`) and the runs of `make test-long` (Use) left `make test`. `make coverage`
+  runs them, and the 20 + 20 as the first 20 seeds of the 100 + 100. CI therefore runs no
+  top-level test on the small build in Verilator, none of the long top-level tests of the
+  sample path, the AGC, the notches and the main path, and twelve longer paired top-level
+  tests on the small build only.
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
 - No test of `make test` reads the shape monitor's record words 12 to 14 while the monitor
   runs. Every top-level test of `make test` keeps MON_CTRL.EN clear, so the words are
