@@ -27,6 +27,7 @@ def read_log(path, problems):
     for line in lines:
         if line.startswith("FAIL") or line.startswith("ERROR"):
             print(f"{path}: {line}")
+            problems.append(f"{path}: {line}")
     return lines
 
 
