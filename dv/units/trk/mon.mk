@@ -9,6 +9,13 @@ TRK_MON_SOURCES := +incdir+$(CURDIR)/rtl/include +incdir+$(CURDIR)/rtl/include/l
 TRK_MON_OUT = $(BUILD)/trk/mon
 TRK_MON_BATCHES := 1 2 3 4 5
 
+# fewest passed checks of a directed and of a timing run. A run below them ended early or
+# lost a group of cases, such as the EN and W cases or the notice cases of the directed run
+# (some 3,000 and 6,000 checks) or the MON_SHIFT or MON_NOISE0 cases of the timing run (some
+# 3,000 each). Good runs pass about 9,900 and 6,600.
+TRK_MON_MIN_DIRECTED := 8000
+TRK_MON_MIN_TIMING := 5000
+
 # every run leaves its log and exit status; the summaries decide
 define trk_mon_run
 	rm -rf $(TRK_MON_OUT)/$(1) && mkdir -p $(TRK_MON_OUT)/$(1)
@@ -43,6 +50,7 @@ trk-mon-model:
 
 test-trk-mon: trk-mon-model trk-mon-directed trk-mon-detect-batch1
 	$(PYTHON) dv/units/trk/mon_summary.py --detect 19 --trials 20 --directed $(TRK_MON_OUT)/directed/tb_trk_mon.log \
+	  --directed-min $(TRK_MON_MIN_DIRECTED) \
 	  $(TRK_MON_OUT)/detect1/tb_trk_mon.log
 
 # the hundred trials of make coverage
@@ -69,4 +77,4 @@ trk-mon-study:
 # cases of EN and W are part of the directed run
 test-trk-mon-timing:
 	$(call trk_mon_run,timing,+mode=timing)
-	$(PYTHON) dv/units/trk/mon_summary.py $(TRK_MON_OUT)/timing/tb_trk_mon.log
+	$(PYTHON) dv/units/trk/mon_summary.py --min $(TRK_MON_MIN_TIMING) $(TRK_MON_OUT)/timing/tb_trk_mon.log

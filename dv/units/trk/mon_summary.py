@@ -9,7 +9,7 @@ DETECT = re.compile(r"^detection trial (\d+): (DISTORT at|no DISTORT up to) a se
 FALSE_LINE = re.compile(r"^false flags at ([0-9]+) dB-Hz( with fades)?: (\d+) of (\d+) trials of (\d+) s$")
 
 
-def read_log(path, problems):
+def read_log(path, min_passed, problems):
     try:
         lines = open(path).read().splitlines()
     except OSError as err:
@@ -20,8 +20,14 @@ def read_log(path, problems):
         print(m.group(0))
     if not ok:
         problems.append(f"{path}: no closing line")
-    elif ok[-1].group(2) != "0":
-        problems.append(f"{path}: {ok[-1].group(2)} checks failed")
+    else:
+        passed, failed = int(ok[-1].group(1)), int(ok[-1].group(2))
+        if failed:
+            problems.append(f"{path}: {failed} checks failed")
+        if passed == 0:
+            problems.append(f"{path}: no check passed")
+        elif passed < min_passed:
+            problems.append(f"{path}: {passed} checks passed, at least {min_passed} required")
     if "exit 0" not in lines:
         problems.append(f"{path}: the simulator did not exit with 0")
     for line in lines:
@@ -37,16 +43,18 @@ def main():
     parser.add_argument("--trials", type=int, help="detection trials expected in the logs")
     parser.add_argument("--false", type=int, dest="false_trials", help="clean trials expected in the logs")
     parser.add_argument("--directed", help="log of the directed cases")
+    parser.add_argument("--directed-min", type=int, default=1, help="checks the directed log must pass")
+    parser.add_argument("--min", type=int, default=1, dest="min_passed", help="checks each other log must pass")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
     problems = []
     if args.directed:
-        read_log(args.directed, problems)
+        read_log(args.directed, max(args.directed_min, 1), problems)
     seps = {}
     false_total = 0
     false_flags = 0
     for path in args.logs:
-        for line in read_log(path, problems):
+        for line in read_log(path, max(args.min_passed, 1), problems):
             m = DETECT.match(line)
             if m:
                 seps[int(m.group(1))] = float(m.group(3)) if m.group(2) == "DISTORT at" else None
