@@ -33,9 +33,14 @@ trk-mon-directed:
 $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES)): trk-mon-detect-batch%:
 	$(call trk_mon_run,detect$*,+mode=detect +trials=20 +seed0=$$((20 * ($* - 1) + 1)) +need=-1)
 
-# twenty clean trials at 35 and 40 dB-Hz (set 0), at 45 dB-Hz and with fades at 40 dB-Hz (set 1)
+# clean trials at 35 and 40 dB-Hz (set 0), at 45 dB-Hz and with fades at 40 dB-Hz (set 1)
+TRK_MON_FALSE_TRIALS := 20
+TRK_MON_FALSE_SECONDS := 20
+TRK_MON_FALSE_LEVELS := 35 40 45 40f
+
 trk-mon-false-set0 trk-mon-false-set1: trk-mon-false-set%:
-	$(call trk_mon_run,false$*,+mode=false +set=$* +trials=20 +seed0=1 +seconds=20)
+	$(call trk_mon_run,false$*,+mode=false +set=$* +trials=$(TRK_MON_FALSE_TRIALS) +seed0=1 \
+	  +seconds=$(TRK_MON_FALSE_SECONDS))
 
 .PHONY: test-trk-mon test-trk-mon-100 test-trk-mon-timing trk-mon-false trk-mon-study trk-mon-model
 UNIT_TESTS += test-trk-mon test-trk-mon-timing
@@ -59,8 +64,9 @@ test-trk-mon-100: $(addprefix trk-mon-detect-batch,$(TRK_MON_BATCHES))
 	  $(foreach b,$(TRK_MON_BATCHES),$(TRK_MON_OUT)/detect$(b)/tb_trk_mon.log)
 
 trk-mon-false: trk-mon-false-set0 trk-mon-false-set1
-	$(PYTHON) dv/units/trk/mon_summary.py --false 80 $(TRK_MON_OUT)/false0/tb_trk_mon.log \
-	  $(TRK_MON_OUT)/false1/tb_trk_mon.log
+	$(PYTHON) dv/units/trk/mon_summary.py $(addprefix --false-level ,$(TRK_MON_FALSE_LEVELS)) \
+	  --false-trials $(TRK_MON_FALSE_TRIALS) --false-seconds $(TRK_MON_FALSE_SECONDS) \
+	  $(TRK_MON_OUT)/false0/tb_trk_mon.log $(TRK_MON_OUT)/false1/tb_trk_mon.log
 
 # the register settings on the fixed-point loops and the model alone (figures only)
 trk-mon-study:

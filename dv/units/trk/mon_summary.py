@@ -37,22 +37,31 @@ def read_log(path, min_passed, problems):
     return lines
 
 
+def level_name(level):
+    """35 or 40f (40 dB-Hz with fades), as on the command line."""
+    return level[:-1] + " dB-Hz with fades" if level.endswith("f") else level + " dB-Hz"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--detect", type=int, help="trials that must be flagged before 0.5 chip")
     parser.add_argument("--trials", type=int, help="detection trials expected in the logs")
-    parser.add_argument("--false", type=int, dest="false_trials", help="clean trials expected in the logs")
+    parser.add_argument("--false-level", action="append", dest="false_levels",
+                        help="a clean trial line expected in the logs, 35 for 35 dB-Hz or 40f for 40 dB-Hz with fades")
+    parser.add_argument("--false-trials", type=int, help="trials of every clean trial line")
+    parser.add_argument("--false-seconds", type=int, help="length in seconds of every clean trial")
     parser.add_argument("--directed", help="log of the directed cases")
     parser.add_argument("--directed-min", type=int, default=1, help="checks the directed log must pass")
     parser.add_argument("--min", type=int, default=1, dest="min_passed", help="checks each other log must pass")
     parser.add_argument("logs", nargs="+")
     args = parser.parse_args()
+    if args.false_levels and (args.false_trials is None or args.false_seconds is None):
+        parser.error("--false-level needs --false-trials and --false-seconds")
     problems = []
     if args.directed:
         read_log(args.directed, max(args.directed_min, 1), problems)
     seps = {}
-    false_total = 0
-    false_flags = 0
+    false_lines = []
     for path in args.logs:
         for line in read_log(path, max(args.min_passed, 1), problems):
             m = DETECT.match(line)
@@ -61,8 +70,8 @@ def main():
             m = FALSE_LINE.match(line)
             if m:
                 print(line)
-                false_flags += int(m.group(3))
-                false_total += int(m.group(4))
+                level = m.group(1) + ("f" if m.group(2) else "")
+                false_lines.append((level, int(m.group(3)), int(m.group(4)), int(m.group(5))))
     if args.detect is not None:
         if len(seps) != args.trials:
             problems.append(f"{len(seps)} detection trials in the logs, {args.trials} expected")
@@ -72,12 +81,21 @@ def main():
         print(f"detection at 45 dB-Hz: {len(flagged)} of {len(seps)} trials flagged before 0.5 chip{span}")
         if len(flagged) < args.detect:
             problems.append(f"detection in {len(flagged)} trials, at least {args.detect} required")
-    if args.false_trials is not None:
-        print(f"false flags: {false_flags} in {false_total} trials of 20 s")
-        if false_total != args.false_trials:
-            problems.append(f"{false_total} clean trials in the logs, {args.false_trials} expected")
-        if false_flags:
-            problems.append(f"{false_flags} false flags")
+    if args.false_levels:
+        read_levels = [level for level, _, _, _ in false_lines]
+        if sorted(read_levels) != sorted(args.false_levels):
+            problems.append(f"clean trial lines for {', '.join(map(level_name, read_levels)) or 'no level'}, "
+                            f"expected exactly one for each of {', '.join(map(level_name, args.false_levels))}")
+        for level, flags, trials, seconds in false_lines:
+            if trials != args.false_trials or seconds != args.false_seconds:
+                problems.append(f"{level_name(level)}: {trials} trials of {seconds} s, "
+                                f"{args.false_trials} of {args.false_seconds} s expected")
+        flags = sum(f for _, f, _, _ in false_lines)
+        total = sum(t for _, _, t, _ in false_lines)
+        lengths = " or ".join(str(s) for s in sorted({s for _, _, _, s in false_lines})) or "no"
+        print(f"false flags: {flags} in {total} trials of {lengths} s")
+        if flags:
+            problems.append(f"{flags} false flags")
     for p in problems:
         print(f"FAIL: {p}")
     return 1 if problems else 0
