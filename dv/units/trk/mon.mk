@@ -50,8 +50,10 @@ trk-mon-model:
 	mkdir -p $(TRK_MON_OUT)/model
 	$(CXX) -O2 -std=c++17 -o $(TRK_MON_OUT)/model/mon_model_test dv/units/trk/mon_model_test.cpp \
 	  dv/model/kg_model_mon.cpp
-	$(TRK_MON_OUT)/model/mon_model_test | tee $(TRK_MON_OUT)/model/mon_model_test.log
-	grep -q '^mon_model_test: [0-9]* passed, 0 failed$$' $(TRK_MON_OUT)/model/mon_model_test.log
+	status=0; $(TRK_MON_OUT)/model/mon_model_test > $(TRK_MON_OUT)/model/mon_model_test.log 2>&1 || status=$$?; \
+	  cat $(TRK_MON_OUT)/model/mon_model_test.log; \
+	  test $$status -eq 0 || { echo "mon_model_test: exit $$status"; exit 1; }
+	grep -q '^mon_model_test: [1-9][0-9]* passed, 0 failed$$' $(TRK_MON_OUT)/model/mon_model_test.log
 
 test-trk-mon: trk-mon-model trk-mon-directed trk-mon-detect-batch1
 	$(PYTHON) dv/units/trk/mon_summary.py --detect 19 --trials 20 --directed $(TRK_MON_OUT)/directed/tb_trk_mon.log \
