@@ -2,7 +2,7 @@
 # monitor state against the reference model, detection and false-flag trials, directed cases
 TRK_MON_SOURCES := +incdir+$(CURDIR)/rtl/include +incdir+$(CURDIR)/rtl/include/large \
   -F $(CURDIR)/rtl/trk/trk.f $(CURDIR)/rtl/lib/kg_lib_cordic.v $(CURDIR)/rtl/lib/kg_lib_ram_1r1w.v \
-  $(wildcard $(CURDIR)/dv/checkers/kg_trk_checker.sv) $(CURDIR)/dv/checkers/kg_trk_cover.sv \
+  $(CURDIR)/dv/checkers/kg_trk_checker.sv $(CURDIR)/dv/checkers/kg_trk_cover.sv \
   $(CURDIR)/dv/units/trk/tb_trk_mon.sv $(CURDIR)/dv/units/trk/mon_bench.cpp \
   $(CURDIR)/dv/model/kg_model_mon.cpp
 

@@ -1,7 +1,7 @@
 # tracking unit testbench: closed loop on model dumps, bit-exact updates, target 3 jitter
 TRK_SOURCES := +incdir+$(CURDIR)/rtl/include +incdir+$(CURDIR)/rtl/include/large \
   -F $(CURDIR)/rtl/trk/trk.f $(CURDIR)/rtl/lib/kg_lib_cordic.v $(CURDIR)/rtl/lib/kg_lib_ram_1r1w.v \
-  $(wildcard $(CURDIR)/dv/checkers/kg_trk_checker.sv) \
+  $(CURDIR)/dv/checkers/kg_trk_checker.sv \
   $(CURDIR)/dv/units/trk/tb_trk.sv $(CURDIR)/dv/units/trk/trk_model.cpp
 
 # a run passes only with its closing line and no failure
@@ -86,4 +86,4 @@ trk-jitter-study:
 	mkdir -p $(BUILD)/trk/study
 	$(CXX) -O2 -std=c++17 -o $(BUILD)/trk/study/jitter_study dv/units/trk/jitter_study.cpp
 	$(BUILD)/trk/study/jitter_study 100 19 | tee $(BUILD)/trk/study/study.log
--include dv/units/trk/mon.mk
+include dv/units/trk/mon.mk
