@@ -174,16 +174,23 @@ void start_stop() {
   check(!b.m.channel(201, 0).tracking, "stop alone stops");
 }
 
-// a weak window: metrics 0, MON_VALID, no baseline
+// a weak window: metrics 0, MON_VALID, no baseline. With B = 0 the first window that is not
+// weak sets BASE_VALID, which the same case without the noise figure shows.
 void weak() {
-  Bench b;
-  b.m.write(10, 0x0A8, 2000000);
-  b.m.write(12, 0x0A0, 0x00046241);
-  b.m.start_spacings(100, 0, 1, 8, 16);
-  for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
-  uint32_t w[3];
-  b.m.stat(4409, 0, w);
-  check(w[0] == 0 && w[1] == 0 && w[2] == ((1u << 16) | 1u), "weak window: zero metrics, valid, no baseline");
+  for (int noise = 0; noise < 2; ++noise) {
+    Bench b;
+    if (noise) b.m.write(10, 0x0A8, 2000000);
+    b.m.write(12, 0x0A0, 0x00046041);
+    b.m.start_spacings(100, 0, 1, 8, 16);
+    for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+    uint32_t w[3];
+    b.m.stat(4409, 0, w);
+    if (noise) {
+      check(w[0] == 0 && w[1] == 0 && w[2] == 0x00010001u, "weak window: zero metrics, valid, no baseline");
+    } else {
+      check(w[2] == 0x00010003u, "with B = 0 a window that is not weak sets BASE_VALID");
+    }
+  }
 }
 
 // baseline of 2^B windows and its read-back
