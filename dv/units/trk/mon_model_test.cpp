@@ -202,7 +202,10 @@ void baseline() {
   for (int j = 0; j <= 32; ++j, t += 200) b.dump(t, 0);
   b.m.write(t + 1000, 0x0C8, 0);
   check(b.state(t + 1001, 0) & 2, "BASE_VALID after two windows with B = 1");
-  check(b.read(t + 1001, 0x0D8) == b.read(t + 1001, 0x0D0), "baseline equals the metrics of equal windows");
+  // SH_0 = 4: p = 36, 324 and 3844, C = 16 p, e = 0, RATIO 1380 and WRATIO 153
+  check(b.read(t + 1001, 0x0D0) == 0x00990564u, "RATIO 1380 and WRATIO 153 at the reset shift");
+  check(b.read(t + 1001, 0x0D8) == 0x00990564u && b.read(t + 1001, 0x0D4) == 0,
+        "baseline of two equal windows equals their metrics");
 }
 
 }  // namespace
