@@ -208,6 +208,34 @@ void baseline() {
         "baseline of two equal windows equals their metrics");
 }
 
+// B = 0, SMOOTH = 2, N = 1, SH_0 = 0, no noise. Prompts of 1000, 800 and 900 give RATIO 1474,
+// 2304 and 1820 and WRATIO 163, 256 and 202 (e = 1 in all three). The second window is 830
+// from the baseline, above RATIO's tolerance of 819, and the third is 346 from it.
+void tolerance_and_smooth() {
+  Bench b;
+  b.m.write(10, 0x0A4, 0);
+  b.m.write(12, 0x0A0, 0x00012041);
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  b.dump(1000, 0);
+
+  // outcomes in 4408, 7608 and 10808, each read after the next dump's take
+  for (int j = 1; j <= 17; ++j) b.dump(1000 + 200 * j, 0, 0, 1, j <= 16 ? 1000 : 800);
+  check(b.state(4409, 0) == 0x00010003u && b.read(4409, 0x0D8) == 0x00A305C2u,
+        "the first window sets the baseline to RATIO 1474 and WRATIO 163");
+
+  for (int j = 18; j <= 33; ++j) b.dump(1000 + 200 * j, 0, 0, 1, j <= 32 ? 800 : 900);
+  check(b.read(7609, 0x0D0) == 0x01000900u, "second window: RATIO 2304 and WRATIO 256");
+  check(b.state(7609, 0) == 0x00020107u, "a deviation from the baseline by more than TOL sets DISTORT with N = 1");
+  check(b.read(7609, 0x0D8) == 0x00A305C2u, "a deviation leaves the baseline");
+
+  for (int j = 34; j <= 48; ++j) b.dump(1000 + 200 * j, 0, 0, 1, 900);
+  check(b.read(10809, 0x0D0) == 0x00CA071Cu, "third window: RATIO 1820 and WRATIO 202");
+  check(b.state(10809, 0) == 0x00030007u, "a window within TOL clears the deviation count, DISTORT stays");
+  // 1474 x 256 + sra(1820 x 256 - 1474 x 256, 2) = 399488, 163 x 256 + sra(9984, 2) = 44224
+  check(b.read(10809, 0x0D8) == 0x00AC0618u && b.read(10809, 0x0D4) == 0,
+        "SMOOTH = 2 moves the baseline to RATIO 1560 and WRATIO 172");
+}
+
 }  // namespace
 
 // MON_SHIFT of the take cycle: SH_0 = 16 zeroes the last dump of a window, which leaves
@@ -247,6 +275,7 @@ int main() {
   start_stop();
   weak();
   baseline();
+  tolerance_and_smooth();
   std::printf("mon_model_test: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }
