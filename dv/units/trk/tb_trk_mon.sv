@@ -252,7 +252,12 @@ module tb_trk_mon;
   integer update_checks = 0;
   integer update_fails = 0;
   integer losses = 0;
+  integer answer_checks = 0;
+  integer answer_fails = 0;
+  integer round_updates = 0;
+  integer round_missing = 0;
   integer updates_seen[0:NCH-1];
+  bit lost[0:NCH-1];
   reg [7:0] gen_of[0:NCH-1];
   reg [7:0] lock_seen[0:NCH-1];
   reg [95:0] mon_seen[0:NCH-1];
@@ -269,6 +274,7 @@ module tb_trk_mon;
   int exp_ok[$];
   int exp_data[$];
   int exp_addr[$];
+  longint exp_cycle[$];
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -309,6 +315,7 @@ module tb_trk_mon;
       end
       if (rb_req) begin
         exp_addr.push_back(int'(rb_addr));
+        exp_cycle.push_back(cyc);
         if (mm_claims(int'(rb_addr)) != 0 && rb_write) begin
           exp_kind.push_back(1);
           exp_ok.push_back(mm_write(cyc, int'(rb_addr), rb_wdata, int'(rb_wstrb)));
@@ -329,6 +336,14 @@ module tb_trk_mon;
           reg_fails = reg_fails + 1;
           $display("ERROR: cycle %0d: register answer with no request", cyc);
         end else begin
+          // every register of the window answers two cycles after its request
+          answer_checks = answer_checks + 1;
+          if (cyc - exp_cycle[0] != 2) begin
+            answer_fails = answer_fails + 1;
+            if (answer_fails <= 10)
+              $display("ERROR: cycle %0d: answer to the request of 0x%03x in cycle %0d, expected in cycle %0d", cyc,
+                       exp_addr[0], exp_cycle[0], exp_cycle[0] + 2);
+          end
           if (exp_kind[0] != 0) begin
             reg_checks = reg_checks + 1;
             if (rb_err !== (exp_ok[0] == 0) || (exp_kind[0] == 2 && exp_ok[0] != 0 && rb_rdata !== exp_data[0]))
@@ -344,6 +359,7 @@ module tb_trk_mon;
           void'(exp_ok.pop_front());
           void'(exp_data.pop_front());
           void'(exp_addr.pop_front());
+          void'(exp_cycle.pop_front());
         end
       end
       if (dump_valid && dump_ready) begin
@@ -359,6 +375,7 @@ module tb_trk_mon;
         update_checks = update_checks + 1;
         if (upd_stop) begin
           mm_lost(cyc, int'(upd_chan));
+          lost[upd_chan] = 1'b1;
           losses = losses + 1;
         end
         if (mon_gen_update(int'(upd_chan), int'(upd_tag), upd_code_rate, upd_carr_rate, int'(upd_stop)) != 0 ||
@@ -437,6 +454,7 @@ module tb_trk_mon;
     @(posedge clk);
     start_valid <= 1'b0;
     active[ch] = 1'b1;
+    lost[ch] = 1'b0;
     updates_seen[ch] = 0;
   endtask
 
@@ -461,24 +479,34 @@ module tb_trk_mon;
     @(posedge clk);
   endtask
 
-  // one dump of every active channel, then every update back
+  // one dump of every active channel, then every update back; a channel stopped by a loss of
+  // lock has its dumps discarded as stale, so none of its updates is expected
   task automatic round();
     int w[16];
     integer ch, wait_cycles;
     integer expect_updates[0:NCH-1];
+    bit expected[0:NCH-1];
     for (ch = 0; ch < NCH; ch = ch + 1) begin
       expect_updates[ch] = updates_seen[ch];
+      expected[ch] = active[ch] && !lost[ch];
       if (active[ch]) begin
         mon_gen_dump(ch, w);
         send_dump(w);
-        expect_updates[ch] = expect_updates[ch] + 1;
+        if (expected[ch]) expect_updates[ch] = expect_updates[ch] + 1;
       end
     end
     for (ch = 0; ch < NCH; ch = ch + 1) begin
       wait_cycles = 0;
-      while (active[ch] && updates_seen[ch] < expect_updates[ch] && wait_cycles < 400) begin
+      while (expected[ch] && updates_seen[ch] < expect_updates[ch] && wait_cycles < 400) begin
         @(posedge clk);
         wait_cycles = wait_cycles + 1;
+      end
+      if (expected[ch]) begin
+        round_updates = round_updates + 1;
+        if (updates_seen[ch] < expect_updates[ch]) begin
+          round_missing = round_missing + 1;
+          check(1'b0, $sformatf("cycle %0d: the update of channel %0d's dump of the round did not return", cyc, ch));
+        end
       end
     end
   endtask
@@ -606,7 +634,7 @@ module tb_trk_mon;
     reg_read(A_MON_WINDOWS, v);
   endtask
 
-  task automatic report_compare();
+  task automatic report_compare(input bit rounds);
     $display("compared: stat_mon in %0d cycles (%0d differ), mon_irq in %0d (%0d), %0d register answers (%0d), %0d updates (%0d)",
              stat_checks, stat_fails, irq_checks, irq_fails, reg_checks, reg_fails, update_checks, update_fails);
     $display("model: %0d windows formed, %0d stale, %0d overruns", mm_counter(cyc, 2), mm_counter(cyc, 0),
@@ -620,6 +648,12 @@ module tb_trk_mon;
     check(update_checks > 0 && update_fails == 0, $sformatf(
           "loop updates equal to the fixed-point reference: %0d, %0d differ", update_checks, update_fails));
     check(exp_kind.size() == 0, "every register request answered");
+    $display("answers: %0d two cycles after their requests (%0d not), round updates: %0d expected (%0d missing)",
+             answer_checks, answer_fails, round_updates, round_missing);
+    check(answer_checks > 0 && answer_fails == 0, $sformatf(
+          "register answers two cycles after the request: %0d, %0d not", answer_checks, answer_fails));
+    check((round_updates > 0 || !rounds) && round_missing == 0, $sformatf(
+          "every update of a round returned: %0d expected, %0d missing", round_updates, round_missing));
   endtask
 
   // detection trials: DISTORT before the replicas are 0.5 chip apart
@@ -1203,6 +1237,7 @@ module tb_trk_mon;
       gen_of[c] = 8'd0;
       active[c] = 1'b0;
       updates_seen[c] = 0;
+      lost[c] = 1'b0;
       lock_seen[c] = 8'd0;
       mon_seen[c] = 96'd0;
       ever_distort[c] = 1'b0;
@@ -1230,7 +1265,7 @@ module tb_trk_mon;
       false_flags(set, trials, seed0, seconds);
     end
     repeat (200) @(posedge clk);
-    report_compare();
+    report_compare(mode != "timing");
     $display("tb_trk_mon: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_trk_mon failed");
     $finish;
