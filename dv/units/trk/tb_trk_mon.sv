@@ -1020,6 +1020,86 @@ module tb_trk_mon;
     end
   endtask
 
+  // one dump of one channel taken in a planned frame end at least 20 cycles ahead, and a
+  // register write requested at a cycle offset from that take; dumps are taken only in the
+  // last cycle of a frame, 16 cycles apart
+  task automatic single_dump_at_take(input integer ch, input integer offset, input [11:0] addr,
+                                     input [31:0] data);
+    int w[16];
+    integer updates_before, wait_cycles, i;
+    longint take;
+    reg [31:0] v;
+    bit err;
+    updates_before = updates_seen[ch];
+    mon_gen_dump(ch, w);
+    take = last_take + 16 * ((cyc + 20 - last_take + 15) / 16);
+    fork
+      begin
+        rb_access_at(take + offset, 1'b1, addr, data, v, err);
+        check(!err, $sformatf("register timing: write of 0x%03x taken", addr));
+      end
+      begin
+        while (cyc < take) @(negedge clk);
+        for (i = 0; i < 16; i = i + 1) dump_rec[32*i+:32] = w[i];
+        dump_valid = 1'b1;
+        @(posedge clk);
+        dump_valid <= 1'b0;
+      end
+    join
+
+    // the observer records the take at the same edge, so read it at the next negedge
+    @(negedge clk);
+    check(last_take == take, $sformatf("register timing: the dump is taken in cycle %0d (%0d)", take, last_take));
+    wait_cycles = 0;
+    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+  endtask
+
+  // MON_SHIFT requested in cycle t + offset around the take (t) of a window's last dump, and
+  // changed back in the same way around the next dump's take. A write takes effect at the end
+  // of the cycle after its request, so offset -2 is the last one that the dump taken in t sees.
+  task automatic shift_at_take(input integer offset_lo, input integer offset_hi);
+    integer c, offset, guard, stat_before, reg_before, case_index;
+    reg [31:0] changed;
+    bit filled;
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    repeat (6000) @(posedge clk);
+    sweep_n = 42;
+    case_index = 0;
+    changed = MON_SHIFT_TRIAL - 32'd1;
+    for (offset = offset_lo; offset <= offset_hi; offset = offset + 1) begin
+      start_channel(41, 1001 + case_index, 45.0, 0, 0, 8, 16, 0);
+      case_index = case_index + 1;
+      repeat (2 * sweep_n) @(posedge clk);
+      stat_before = stat_fails;
+      reg_before = reg_fails;
+      guard = 0;
+      while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        guard = guard + 1;
+      end
+      check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
+      single_dump_at_take(41, offset, A_MON_SHIFT, changed);
+      single_dump_at_take(41, offset, A_MON_SHIFT, MON_SHIFT_TRIAL);
+      filled = mm_chan(cyc, 41, 3) != 0;
+      guard = 0;
+      while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
+        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+        if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
+        guard = guard + 1;
+      end
+      repeat (400) @(posedge clk);
+      register_sweep(42);
+      check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+      check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
+            "register timing: MON_SHIFT requested in take cycle %0s%0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
+            offset < 0 ? "- " : "+ ", offset < 0 ? -offset : offset, stat_fails - stat_before, reg_fails - reg_before));
+    end
+  endtask
+
   // a notice of one channel in exactly the given cycle: 0 stop, 1 start, 2 new spacings,
   // 3 the same spacings
   task automatic notice_at(input longint at, input integer kind, input integer ch, input integer seed);
@@ -1257,6 +1337,7 @@ module tb_trk_mon;
     end else if (mode == "timing") begin
       setup_monitor(MON_CTRL_DIRECTED);
       register_timing(2, 3, -8, 2);
+      shift_at_take(-2, 2);
     end else if (mode == "detect") begin
       setup_monitor(MON_CTRL_TRIAL);
       detection(trials, seed0, need);
