@@ -11,10 +11,11 @@ TRK_MON_BATCHES := 1 2 3 4 5
 
 # fewest passed checks of a directed and of a timing run. A run below them ended early or
 # lost a group of cases, such as the EN and W cases or the notice cases of the directed run
-# (some 3,000 and 6,000 checks) or the MON_SHIFT or MON_NOISE0 cases of the timing run (some
-# 3,000 each). Good runs pass about 9,900 and 6,600.
+# (some 3,000 and 6,000 checks), or the write-back cases of MON_SHIFT or MON_NOISE0 (some
+# 3,300 each) or the take cases of MON_SHIFT (some 1,500) of the timing run. Good runs pass
+# about 9,900 and 8,100.
 TRK_MON_MIN_DIRECTED := 8000
-TRK_MON_MIN_TIMING := 5000
+TRK_MON_MIN_TIMING := 7000
 
 # every run leaves its log and exit status; the summaries decide
 define trk_mon_run
@@ -81,8 +82,8 @@ trk-mon-study:
 	  ./mon_study --mode fade --cn0 40 --trials 50 --seed $$s --seconds 20; \
 	done | grep '^study' | tee study.log
 
-# MON_SHIFT and MON_NOISE0 changed around the write-back of a window's last dump; the same
-# cases of EN and W are part of the directed run
+# MON_SHIFT and MON_NOISE0 changed around the write-back of a window's last dump, and MON_SHIFT
+# around its take; the write-back cases of EN and W are part of the directed run
 test-trk-mon-timing:
 	$(call trk_mon_run,timing,+mode=timing)
 	$(PYTHON) dv/units/trk/mon_summary.py --min $(TRK_MON_MIN_TIMING) $(TRK_MON_OUT)/timing/tb_trk_mon.log
