@@ -221,6 +221,9 @@ added.
    * - trk_mon_entry_waits
      - an entry waits at the head of the queue while another is in service
      - ``test-trk-mon`` (S5)
+   * - trk_mon_entry_queued
+     - an entry is written to the queue RAM behind another that waits
+     - ``test-trk-mon`` (S4, and every round in which several channels end a window)
    * - trk_mon_stale_drop
      - an outcome discarded because its channel was restarted or reconfigured while its
        entry waited
@@ -241,8 +244,11 @@ added.
      - a W1C of the channel's DISTORT bit in the cycle an outcome sets it
      - ``test-trk-mon`` (W1C case)
    * - trk_mon_recfg_skip
-     - a dump skipped by the count that a reconfigure with unchanged spacings sets
-     - ``test-trk-mon`` (reconfigure case)
+     - a dump whose monitor update lowers the skip count that a reconfigure set. The
+       property is hit after any reconfigure, with or without new spacings, because the
+       cover file sees neither the notice's spacings nor the channel of the dump.
+     - ``test-trk-mon`` (the reconfigures of channels 5 and 6, S5, and the notice-timing
+       cases with the same spacings)
 
 Top level
 =========
