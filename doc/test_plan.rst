@@ -201,12 +201,14 @@ Shape monitor
 -------------
 
 The monitor's cover properties are in ``kg_trk_cover.sv``, which is bound into
-``kg_trk_top``. The directed run of ``test-trk-mon`` drives the cases of the table, but the
-unit testbench compiles no cover file, so its runs count none of them. The only top-level
-test that turns the monitor on with a channel tracking is ``track-mon-top``, which is not
-part of ``make test``. The top-level tests of ``make test`` therefore cannot hit these
-properties, and ``make coverage`` reports them as missed until a run that counts them is
-added.
+``kg_trk_top``. The unit testbench ``tb_trk_mon`` compiles the file (``dv/units/trk/mon.mk``),
+so the Verilator runs of ``test-trk-mon`` and ``test-trk-mon-timing`` under ``make test``
+count the properties, and ``make coverage`` reports them. ``test-trk-mon`` holds the
+directed run and the first batch of detection trials. ``test-trk-mon-timing`` changes
+MON_SHIFT and MON_NOISE0 around a window's last dump. The only top-level test that turns
+the monitor on with a channel tracking is ``track-mon-top``, which is not part of ``make
+test``. The rows S1 to S5 are those of the design review, listed with the directed cases in
+``dv/README.rst`` (Shape monitor).
 
 .. list-table::
    :header-rows: 1
@@ -217,29 +219,29 @@ added.
      - test that drives it
    * - trk_mon_window_end
      - a window ends, and its sums go to the queue or are dropped
-     - ``test-trk-mon``, ``track-mon-top``
+     - ``test-trk-mon``, ``test-trk-mon-timing``, ``track-mon-top``
    * - trk_mon_entry_waits
      - an entry waits at the head of the queue while another is in service
-     - ``test-trk-mon`` (S5)
+     - ``test-trk-mon`` (S4, and every round in which several channels end a window)
    * - trk_mon_entry_queued
      - an entry is written to the queue RAM behind another that waits
      - ``test-trk-mon`` (S4, and every round in which several channels end a window)
    * - trk_mon_stale_drop
-     - an outcome discarded because its channel was restarted or reconfigured while its
-       entry waited
-     - ``test-trk-mon`` (S5)
+     - an outcome discarded because its channel was stopped, restarted or given new
+       spacings while its entry waited or was served
+     - ``test-trk-mon`` (S4 and the notice-timing cases)
    * - trk_mon_overrun
      - a window dropped because the channel's entry still waits
      - ``test-trk-mon`` (overrun case)
    * - trk_mon_weak_window
      - a window whose prompt sum after the noise correction is zero or below
-     - none in the RTL testbenches (``trk-mon-model`` checks the case in the model alone)
+     - ``test-trk-mon`` (the weak-window case of the directed run)
    * - trk_mon_base_valid_set
      - BASE_VALID set by an outcome
-     - ``test-trk-mon``, ``track-mon-top``
+     - ``test-trk-mon``, ``test-trk-mon-timing``, ``track-mon-top``
    * - trk_mon_distort_set
      - DISTORT set by an outcome
-     - ``test-trk-mon``, ``track-mon-top``
+     - ``test-trk-mon`` (directed run and detection trials), ``track-mon-top``
    * - trk_mon_w1c_meets_set
      - a W1C of the channel's DISTORT bit in the cycle an outcome sets it
      - ``test-trk-mon`` (W1C case)
