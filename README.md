@@ -165,7 +165,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | shape monitor: DISTORT before the replicas are 0.5 chip apart, 45 dB-Hz, a replica 3 dB stronger drifting at 0.1 chip/s (unit testbench, model dumps, 20 trials) | >= 19 of 20 | 20 of 20, at 0.333 to 0.384 chip | `make test-trk-mon` |
 | the same, 100 trials | >= 95 of 100 | 100 of 100, at 0.333 to 0.384 chip | `make test-trk-mon-100` |
 | shape monitor false flags, 20 trials of 20 s at each of 35, 40 and 45 dB-Hz and 20 at 40 dB-Hz with 3 dB fades | none | none in 80 trials | `make trk-mon-false` |
-| shape monitor metrics, flags, registers and interrupt against the model, directed cases and the cycles where requests meet | every check | 9,917 and 6,560 checks, none failed | `make test-trk-mon`, `make test-trk-mon-timing` |
+| shape monitor metrics, flags, registers and interrupt against the model, directed cases and the cycles where requests meet | every check | 9,919 and 8,057 checks, none failed, every register answer two cycles after its request | `make cov-unit-test-trk-mon`, `make cov-unit-test-trk-mon-timing` |
 | shape monitor line and branch coverage, the four kg_trk_mon files, from the unit testbench's runs alone | >= 90% | 98.6% of lines, 98.8% of branches, its ten cover properties hit | `make cov-unit-test-trk-mon cov-unit-test-trk-mon-timing` (dv/README.rst, Shape monitor) |
 | shape monitor on live samples at the top level: L1 channel 3 with a replica 3 dB stronger at a fixed 0.25 chip, L5 channel 33 with one drifting at 2 chip/s, clean channels 4 and 34, W = 4, N = 1, records through the DMA engine and the interrupt against the monitor model | DISTORT on the distorted channels only, with its interrupt | small build (L1): channel 3 flagged at 33.135 ms of band, channel 4 clean, 68 of 68 records, 1,511 register reads and 773 interrupt checkpoints against the model, 152 checks passed; large build, on the RTL before the monitor's last change: channels 3 and 33 flagged at 33.135 and 33.185 ms, 4 and 34 clean, 272 checks passed | `make track-mon-top-small`, `make track-mon-top-large` |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
@@ -439,11 +439,9 @@ dv/known_failures.tsv, which CI reads.
   in two places (64 comparators of 10 bits each at full size), where one read of the
   channel's spacings and one compare would do. The layout at NCH=16 meets its clock with
   them.
-- The design's MON_SHIFT at the take cycle itself is not tested. The tracking section takes
-  MON_SHIFT in the cycle in which a dump is taken, and EN, W and MON_NOISE_b in its
-  write-back cycle. `make test-trk-mon-timing` changes MON_SHIFT from eight cycles before a
-  window's last write-back on, long after the take, and passes, and the rule at the take
-  is checked only in the model's own test (`make trk-mon-model`).
+- `make trk-mon-false` and `make test-trk-mon-100` were not run on the monitor's testbench
+  after its answer-time, round and take-cycle MON_SHIFT checks were added; their figures
+  above are those of the testbench before them, on the same RTL.
 - Mutant rows 9, 18, 19, 29, 30, 33, 39 and 41 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
