@@ -439,9 +439,6 @@ dv/known_failures.tsv, which CI reads.
   in two places (64 comparators of 10 bits each at full size), where one read of the
   channel's spacings and one compare would do. The layout at NCH=16 meets its clock with
   them.
-- `make trk-mon-false` and `make test-trk-mon-100` were not run on the monitor's testbench
-  after its answer-time, round and take-cycle MON_SHIFT checks were added; their figures
-  above are those of commit 1561956 (dv/README.rst, Shape monitor).
 - Mutant rows 9, 18, 19, 29, 30, 33, 39 and 41 survive their tests and are proved equivalent;
   `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
