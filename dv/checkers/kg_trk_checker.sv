@@ -6,6 +6,7 @@ module kg_trk_checker #(
     input wire [3:0] ph,
     input wire dump_valid,
     input wire dump_ready,
+    input wire stale_event,
     input wire reacq_valid,
     input wire reacq_ready,
     input wire [255:0] reacq_job,
@@ -31,9 +32,15 @@ module kg_trk_checker #(
     input wire mon_overrun,
     input wire mon_entry_valid,
     input wire [5:0] mon_entry_chan,
+    input wire [7:0] mon_entry_gen,
+    input wire [1:0] mon_entry_cfg,
+    input wire mon_entry_band,
     input wire [NCH-1:0] mon_queued,
     input wire mon_take,
     input wire [5:0] mon_head_chan,
+    input wire [7:0] mon_head_gen,
+    input wire [1:0] mon_head_cfg,
+    input wire mon_head_band,
     input wire mon_head_valid,
     input wire mon_fetch,
     input wire [6:0] mon_ram_count,
@@ -136,6 +143,52 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_entry_valid |-> end_hist_q[14] && take_hist_q[111]);
 
+  // the window is read at a dump's take and written at its update, so no dump of the channel
+  // may be taken in between. A stale dump is dropped at its take and never reaches the update,
+  // so it is left out of the history. Its stale flag comes a cycle after the take.
+  logic [95:0] pipe_hist_q;
+  logic take_chan_in_flight;
+  wire pipe_take_last = take_hist_q[0] && !stale_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_hist_q <= '0;
+    else pipe_hist_q <= {pipe_hist_q[94:0], pipe_take_last};
+  end
+
+  always_comb begin
+    take_chan_in_flight = pipe_take_last && (take_chan_hist_q[0][CW-1:0] == dump_rec[8+:CW]);
+    for (int i = 0; i < 96; i++) begin
+      if (pipe_hist_q[i] && (take_chan_hist_q[i+1][CW-1:0] == dump_rec[8+:CW])) begin
+        take_chan_in_flight = 1'b1;
+      end
+    end
+  end
+
+  mon_take_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      dump_take |-> !take_chan_in_flight)
+  else
+    $error(
+        "kg_trk_checker: dump of channel %0d taken before its previous dump's monitor update",
+        dump_rec[13:8]
+    );
+
+  // window ends come with a dump's monitor update, at the frame boundary, and the end stage
+  // holds one end until its entry is written
+  mon_end_phase :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_window_end |-> mon_upd_slot && (ph == 4'd0))
+  else
+    $error("kg_trk_checker: window end in frame cycle %0d, monitor update %0b", ph, mon_upd_slot);
+
+  mon_end_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_window_end |-> (end_hist_q[13:0] == '0))
+  else
+    $error(
+        "kg_trk_checker: window end while the end stage holds one (history %b)", end_hist_q[13:0]
+    );
+
   // queue: one entry per channel, no overflow
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_entry_valid |-> !mon_queued[mon_entry_chan[CW-1:0]]);
@@ -147,8 +200,9 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_take |-> mon_queued[mon_head_chan[CW-1:0]]);
 
-  // queue: entries leave in the order they came
+  // queue: entries leave in the order they came, with the fields they were written with
   logic [5:0] order_q[NCH];
+  logic [10:0] order_tag_q[NCH];
   logic [CW-1:0] order_wr_q;
   logic [CW-1:0] order_rd_q;
 
@@ -159,6 +213,7 @@ module kg_trk_checker #(
     end else begin
       if (mon_entry_valid) begin
         order_q[order_wr_q] <= mon_entry_chan;
+        order_tag_q[order_wr_q] <= {mon_entry_band, mon_entry_cfg, mon_entry_gen};
         order_wr_q <= order_wr_q + 1'b1;
       end
       if (mon_take) begin
@@ -170,12 +225,59 @@ module kg_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_take |-> (mon_head_chan == order_q[order_rd_q]));
 
+  mon_take_payload :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> ({mon_head_band, mon_head_cfg, mon_head_gen} == order_tag_q[order_rd_q]))
+  else
+    $error(
+        "kg_trk_checker: channel %0d taken as band %0b, count %0d, generation %0d, written as %h",
+        mon_head_chan,
+        mon_head_band,
+        mon_head_cfg,
+        mon_head_gen,
+        order_tag_q[order_rd_q]
+    );
+
   // queue: a take at most every 96 cycles, and at once when the queue is idle
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_take |=> !mon_take [* 95]);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       mon_entry_valid && !mon_head_valid && !mon_fetch && (mon_ram_count == 0) && (mon_gap <= 1)
       |=> mon_take);
+
+  // queue: the oldest entry is taken in the cycle after its write or 96 cycles after the
+  // previous take, whichever is later. The waiting count is kept here rather than taken from
+  // the queue's RAM count and head, so that an entry on its way to the head still counts.
+  logic [7:0] wait_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_count_q <= '0;
+    else wait_count_q <= wait_count_q + 8'(mon_entry_valid) - 8'(mon_take);
+  end
+
+  mon_take_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      (wait_count_q != 0) && (mon_take_hist_q == '0) |-> mon_take)
+  else
+    $error(
+        "kg_trk_checker: %0d entries wait and the last take is 96 or more cycles old, no take",
+        wait_count_q
+    );
+
+  mon_take_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      mon_take |-> (wait_count_q != 0))
+  else
+    $error(
+        "kg_trk_checker: take of channel %0d with no entry written in an earlier cycle",
+        mon_head_chan
+    );
+
+  mon_fetch_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      !mon_head_valid && !mon_fetch && (mon_ram_count != 0) |=> mon_fetch)
+  else
+    $error("kg_trk_checker: no fetch in the cycle after the head emptied with entries in the RAM");
 
   // an entry's outcome 95 cycles after its take
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
@@ -201,6 +303,7 @@ bind kg_trk_top kg_trk_checker #(
     .ph(ph),
     .dump_valid(dump_valid),
     .dump_ready(dump_ready),
+    .stale_event(stale_event),
     .reacq_valid(reacq_valid),
     .reacq_ready(reacq_ready),
     .reacq_job(reacq_job),
@@ -226,9 +329,15 @@ bind kg_trk_top kg_trk_checker #(
     .mon_overrun(u_mon.overrun),
     .mon_entry_valid(mon_entry_valid),
     .mon_entry_chan(mon_entry[TRK_MON_EN_CHAN+:6]),
+    .mon_entry_gen(mon_entry[TRK_MON_EN_GEN+:8]),
+    .mon_entry_cfg(mon_entry[TRK_MON_EN_CFG+:2]),
+    .mon_entry_band(mon_entry[TRK_MON_EN_BAND]),
     .mon_queued(mon_queued),
     .mon_take(mon_take),
     .mon_head_chan(mon_head[TRK_MON_EN_CHAN+:6]),
+    .mon_head_gen(mon_head[TRK_MON_EN_GEN+:8]),
+    .mon_head_cfg(mon_head[TRK_MON_EN_CFG+:2]),
+    .mon_head_band(mon_head[TRK_MON_EN_BAND]),
     .mon_head_valid(u_mon_queue.head_valid),
     .mon_fetch(u_mon_queue.fetch_q),
     .mon_ram_count(7'(u_mon_queue.ram_count)),
