@@ -3,11 +3,13 @@
 
 Each log holds the result line of one trial run by the top-level test target1 and the exit
 status of the run. A log without its result line, closing line or exit status counts as a
-failed trial. The pass rules of target 1 scale the requirement to the trial count, rounded
-down: at most 2 misses and 1 false alarm per 100 trials. Target 2 takes the fine Doppler of
-every signal trial against the truth: a detected trial without a fine Doppler, a fine Doppler
-without a detection or a missing fine Doppler field fails it, and the RMS error over the
-detected signal trials must be at most 25 Hz.
+failed trial. So does a trial that exits with anything but 0, or 1 with exactly the
+statistic's own checks failed, because a time-out, a crash or an assertion is never a miss.
+The pass rules of target 1 scale the requirement to the trial count, rounded down: at most 2
+misses and 1 false alarm per 100 trials. Target 2 takes the fine Doppler of every signal
+trial against the truth: a detected trial without a fine Doppler, a fine Doppler without a
+detection or a missing fine Doppler field fails it, and the RMS error over the detected
+signal trials must be at most 25 Hz.
 """
 
 import argparse
@@ -39,7 +41,8 @@ def read_trial(path):
     kind, detected, phase, _truth, error, _doppler, _cfar, _dwell, cycles, other = result[0][:10]
     fine_valid, flip, fine, truth_doppler = result[0][10:]
     trial = {"kind": kind, "detected": detected == "1", "phase": int(phase), "error": float(error),
-             "cycles": int(cycles), "other": int(other), "exit": int(status[-1]), "fine": None}
+             "cycles": int(cycles), "other": int(other), "exit": int(status[-1]),
+             "failed": int(closing[-1][1]), "fine": None}
     if fine_valid:
         trial["fine"] = {"valid": fine_valid == "1", "flip": flip == "1", "hz": float(fine),
                          "truth": float(truth_doppler)}
@@ -91,7 +94,7 @@ def main():
           "(%d allowed), under 800,000 cycles: %s"
           % (args.name, len(noise), alarms, worst_noise, alarms_allowed, "pass" if noise_ok else "FAIL"))
 
-    other = [t for t in signal + noise if t["other"] or (t["exit"] and not _statistic_only(t))]
+    other = [t for t in signal + noise if t["other"] or not _exit_explained(t)]
     other_ok = not other
     print("%s other checks: %d of %d trials failed a check other than the statistic (model, assertions, bench): %s"
           % (args.name, len(other), len(signal) + len(noise), "pass" if other_ok else "FAIL"))
@@ -122,11 +125,16 @@ def fine_doppler(name, signal, noise):
     return ok
 
 
-def _statistic_only(trial):
-    """A trial whose only failures are the statistic's own checks exits 1 as well."""
+def _exit_explained(trial):
+    """A clean trial exits 0 and one that failed only the statistic's own checks exits 1."""
+    own = trial["cycles"] >= CYCLE_LIMIT
     if trial["kind"] == "signal":
-        return not trial["detected"] or trial["error"] > 1.0 or trial["cycles"] >= CYCLE_LIMIT
-    return trial["detected"] or trial["cycles"] >= CYCLE_LIMIT
+        own += (not trial["detected"]) + (trial["error"] > 1.0)
+    else:
+        own += trial["detected"]
+    if trial["exit"] == 0:
+        return trial["failed"] == 0
+    return trial["exit"] == 1 and trial["failed"] == own > 0
 
 
 if __name__ == "__main__":
