@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Judges the log of .ci/run.
 
-Every failed make target must be listed in the known failures, and every step that failed
-must name at least one failed target. It prints the wall and CPU time of every step and of
-every timed run, and closes with the number of steps passed and failed.
+A step passes when make exited 0, or 2 with every failed target listed in the known failures.
+Every closing line 'NAME: N passed, M failed' with M above 0 in a step's part of the log must
+be one that a listed failed target of the step names as its own, because the lines of
+parallel targets are interleaved and carry no target. The judge prints the wall and CPU time
+of every step and of every timed run, and closes with the number of steps passed and failed.
 """
 
 import argparse
@@ -14,14 +16,19 @@ import sys
 CLOSING = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed$", re.MULTILINE)
 FAILED_TARGET = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^\]]*?:\d+: ([^\]]+)\] Error \d+", re.MULTILINE)
 STEP = re.compile(r"^== (\S+)$", re.MULTILINE)
+STEPS = ("lint", "elab", "test", "coverage", "formal", "mutants")
 
 
 def read_known(path):
+    """Rows of target, the closing-line names it prints with failures, and reason."""
     known = {}
-    for line in open(path):
-        if line.strip() and not line.startswith("#"):
-            target, _, reason = line.rstrip("\n").partition("\t")
-            known[target.strip()] = reason.strip()
+    for number, line in enumerate(open(path), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        cells = [cell.strip() for cell in line.rstrip("\n").split("\t")]
+        if len(cells) != 3 or not cells[1] or not cells[2]:
+            sys.exit("%s:%d: needs a target, closing-line names or -, and a reason" % (path, number))
+        known[cells[0]] = {"closing": set() if cells[1] == "-" else set(cells[1].split(","))}
     return known
 
 
@@ -60,23 +67,30 @@ def main():
     all_failed = set()
     print("%-10s %10s %10s  %s" % ("step", "wall s", "CPU s", "verdict"))
     for name, wall, cpu, status in steps:
+        problems = [] if name in sections else ["no part of the log"]
         section = sections.get(name, "")
         targets = sorted(set(FAILED_TARGET.findall(section)))
         all_failed.update(targets)
-        unexpected = [target for target in targets if target not in known]
-        if status == 0:
-            verdict = "pass"
-        elif not targets:
-            verdict = "FAIL, exit %d with no failed target named" % status
-        elif unexpected:
-            verdict = "FAIL, " + " ".join(unexpected)
+        listed = [target for target in targets if target in known]
+        owned = set().union(*[known[target]["closing"] for target in listed])
+        if status not in (0, 2):
+            problems.append("exit %d, a time-out or a crash" % status)
+        elif status and not targets:
+            problems.append("exit %d with no failed target named" % status)
+        problems += ["unlisted failed target " + target for target in targets if target not in listed]
+        problems += ["closing line no listed failed target owns: " + match.group(0)
+                     for match in CLOSING.finditer(section)
+                     if int(match.group(3)) and match.group(1) not in owned]
+        if problems:
+            verdict = "FAIL, " + "; ".join(problems)
+        elif listed:
+            verdict = "pass with known failures: " + " ".join(listed)
         else:
-            verdict = "pass with known failures: " + " ".join(targets)
-        good = verdict.startswith("pass")
-        passed += good
-        failed += not good
+            verdict = "pass"
+        passed += not problems
+        failed += bool(problems)
         print("%-10s %10.1f %10.1f  %s" % (name, wall, cpu, verdict))
-    for name in ("lint", "elab", "test", "coverage", "formal", "mutants"):
+    for name in STEPS:
         if name not in [row[0] for row in steps]:
             print("%-10s not run" % name)
             failed += 1
