@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Judges the log of .ci/run.
 
-A step passes when make exited 0, or 2 with every failed target listed in the known failures.
-Every closing line 'NAME: N passed, M failed' with M above 0 in a step's part of the log must
-be one that a listed failed target of the step names as its own, because the lines of
-parallel targets are interleaved and carry no target. The judge prints the wall and CPU time
-of every step and of every timed run, and closes with the number of steps passed and failed.
+A step passes when make exited 0, or 2 with every failed target listed in the known failures
+for that step. Every closing line 'NAME: N passed, M failed' with M above 0 in a step's part
+of the log must be one that a listed failed target of the step names as its own, because the
+lines of parallel targets are interleaved and carry no target. A listed target that did not
+fail in a step that ran fails the judge, except for rows marked outside-ci. The judge prints
+the wall and CPU time of every step and of every timed run, and closes with the number of
+steps passed and failed.
 """
 
 import argparse
@@ -17,18 +19,21 @@ CLOSING = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed$", re.MULTILINE)
 FAILED_TARGET = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^\]]*?:\d+: ([^\]]+)\] Error \d+", re.MULTILINE)
 STEP = re.compile(r"^== (\S+)$", re.MULTILINE)
 STEPS = ("lint", "elab", "test", "coverage", "formal", "mutants")
+OUTSIDE = "outside-ci"
 
 
 def read_known(path):
-    """Rows of target, the closing-line names it prints with failures, and reason."""
+    """Rows of target, step, the closing-line names it prints with failures, and reason."""
     known = {}
     for number, line in enumerate(open(path), 1):
         if not line.strip() or line.startswith("#"):
             continue
         cells = [cell.strip() for cell in line.rstrip("\n").split("\t")]
-        if len(cells) != 3 or not cells[1] or not cells[2]:
-            sys.exit("%s:%d: needs a target, closing-line names or -, and a reason" % (path, number))
-        known[cells[0]] = {"closing": set() if cells[1] == "-" else set(cells[1].split(","))}
+        if len(cells) != 4 or cells[1] not in STEPS + (OUTSIDE,) or not cells[2] or not cells[3]:
+            sys.exit("%s:%d: needs a target, a step or %s, closing-line names or -, and a reason"
+                     % (path, number, OUTSIDE))
+        names = set() if cells[2] == "-" else set(cells[2].split(","))
+        known[cells[0]] = {"step": cells[1], "closing": names}
     return known
 
 
@@ -64,14 +69,12 @@ def main():
 
     steps = read_times(args.steps)
     passed = failed = 0
-    all_failed = set()
     print("%-10s %10s %10s  %s" % ("step", "wall s", "CPU s", "verdict"))
     for name, wall, cpu, status in steps:
         problems = [] if name in sections else ["no part of the log"]
         section = sections.get(name, "")
         targets = sorted(set(FAILED_TARGET.findall(section)))
-        all_failed.update(targets)
-        listed = [target for target in targets if target in known]
+        listed = [target for target in targets if known.get(target, {}).get("step") == name]
         owned = set().union(*[known[target]["closing"] for target in listed])
         if status not in (0, 2):
             problems.append("exit %d, a time-out or a crash" % status)
@@ -81,6 +84,8 @@ def main():
         problems += ["closing line no listed failed target owns: " + match.group(0)
                      for match in CLOSING.finditer(section)
                      if int(match.group(3)) and match.group(1) not in owned]
+        problems += ["known failure now passing: remove it from the list: " + target
+                     for target, row in known.items() if row["step"] == name and target not in targets]
         if problems:
             verdict = "FAIL, " + "; ".join(problems)
         elif listed:
@@ -98,9 +103,9 @@ def main():
     cpu_total = sum(row[2] for row in steps)
     print("%-10s %10.1f %10.1f  (CPU total over two cores: %.0f min at best)"
           % ("total", wall_total, cpu_total, cpu_total / 120.0))
-
-    for target in sorted(set(known) - all_failed):
-        print("known failure now passing or not run: %s" % target)
+    for target in sorted(known):
+        if known[target]["step"] == OUTSIDE:
+            print("known failure outside CI, not judged here: %s" % target)
 
     checks_passed = checks_failed = 0
     for _, good, bad in CLOSING.findall(text):
