@@ -5,7 +5,9 @@ A step passes when make exited 0, or 2 with every failed target listed in the kn
 for that step. Every closing line 'NAME: N passed, M failed' with M above 0 in a step's part
 of the log must be one that a listed failed target of the step names as its own, because the
 lines of parallel targets are interleaved and carry no target. A listed target that did not
-fail in a step that ran fails the judge, except for rows marked outside-ci. The judge prints
+fail in a step that ran fails the judge, except for rows marked outside-ci and rows whose
+step ends in '?', whose failure depends on the machine's load (a time-out) and which may
+pass. The judge prints
 the wall and CPU time of every step and of every timed run, and closes with the number of
 steps passed and failed.
 """
@@ -29,11 +31,12 @@ def read_known(path):
         if not line.strip() or line.startswith("#"):
             continue
         cells = [cell.strip() for cell in line.rstrip("\n").split("\t")]
-        if len(cells) != 4 or cells[1] not in STEPS + (OUTSIDE,) or not cells[2] or not cells[3]:
-            sys.exit("%s:%d: needs a target, a step or %s, closing-line names or -, and a reason"
-                     % (path, number, OUTSIDE))
+        step = cells[1].rstrip("?") if len(cells) == 4 else ""
+        if len(cells) != 4 or step not in STEPS + (OUTSIDE,) or not cells[2] or not cells[3]:
+            sys.exit("%s:%d: needs a target, a step, a step and ?, or %s, closing-line names or -,"
+                     " and a reason" % (path, number, OUTSIDE))
         names = set() if cells[2] == "-" else set(cells[2].split(","))
-        known[cells[0]] = {"step": cells[1], "closing": names}
+        known[cells[0]] = {"step": step, "may_pass": cells[1].endswith("?"), "closing": names}
     return known
 
 
@@ -85,7 +88,8 @@ def main():
                      for match in CLOSING.finditer(section)
                      if int(match.group(3)) and match.group(1) not in owned]
         problems += ["known failure now passing: remove it from the list: " + target
-                     for target, row in known.items() if row["step"] == name and target not in targets]
+                     for target, row in known.items()
+                     if row["step"] == name and not row["may_pass"] and target not in targets]
         if problems:
             verdict = "FAIL, " + "; ".join(problems)
         elif listed:
@@ -104,6 +108,9 @@ def main():
     print("%-10s %10.1f %10.1f  (CPU total over two cores: %.0f min at best)"
           % ("total", wall_total, cpu_total, cpu_total / 120.0))
     for target in sorted(known):
+        if known[target]["may_pass"] and known[target]["step"] in sections and target not in \
+                FAILED_TARGET.findall(sections[known[target]["step"]]):
+            print("known failure that may pass passed: %s" % target)
         if known[target]["step"] == OUTSIDE:
             print("known failure outside CI, not judged here: %s" % target)
 

@@ -67,7 +67,9 @@ No known fault corrupts data or hangs the block.
 
 `.ci/run` installs the system and Python packages the tests use and runs lint, elab,
 `make test`, coverage, formal and mutants, each under `make -k` with a time-out. A failed
-target passes only when dv/known_failures.tsv lists it. The log ends with the wall and CPU
+target passes only when dv/known_failures.tsv lists it for its step, a result line with
+failed checks only when a listed failed target prints it, and a listed target that passes
+fails the run unless its row says a time-out under load makes it fail. The log ends with the wall and CPU
 time of every step and every test run, and with one line `N passed, N failed` counting the
 steps. Which tool runs
 each step is given in tools/README.rst. The interface is specified in doc/interface.rst,
