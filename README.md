@@ -363,7 +363,7 @@ dv/known_failures.tsv, which CI reads.
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
   flip a few hundred samples from the window's edge cannot be told from noise at that level.
   With the code wiped one sample off the found delay, it flags 4 (early) and 12 (late) of
-  400 windows without a flip, and 8 of 400 windows of noise alone. In the 4 ms window of the
+  400 windows without a flip, and 8 of 400 windows of noise alone (`make acq-flip-study`). In the 4 ms window of the
   16,384 rate it misses 2 of the 45 dB-Hz flip cases of its unit bench (reported as known by
   `make test-acq-chirp`), and no flip study was run at that rate.
 - The chirp stage keeps its own rotation-only CORDIC. With the library CORDIC in its place
@@ -408,7 +408,7 @@ dv/known_failures.tsv, which CI reads.
   Shape monitor), but no whole `make coverage-report` has counted them. The other unit
   testbenches compile no cover file, and their random-start runs stay in the simulator and
   count no coverage.
-- kg_corr_top.v holds 763 lines, mostly instance wiring.
+- kg_corr_top.v holds 772 lines, mostly instance wiring.
 - Synthesis warns at about 44 array reads in kg_corr_sched.v, kg_corr_mbox.v and
   kg_corr_latch.v that their index is wider than the array at the small build's one band
   and one lane. Each of these indices is forced to zero by a parameter select at that size,
