@@ -175,8 +175,8 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | not measured on this release: on the tree with the shape monitor (7d8bc16) the run was stopped before its top-level Verilator tests and 100-seed trials; its 14 unit targets and 17 target 1 path trials gave 98.0% of lines and 98.4% of branches, with 8 of 56 cover properties hit; 98.8% and 98.9% with 38 of 46 properties in the last release (Known issues) | `make coverage`, `make coverage-report` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | on the frozen tree 29 killed, 4 proved equivalent and 2 waived in the whole run, rows 30, 33 and 39 proved when run again after timing out under load, rows 41 and 44 survived (41 proved since, 44 not) (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 on the tree with the shape monitor merged, before the RTL freeze; 12 of 14 on the frozen tree, where one_lane and one_band ran past their time-out under load and then passed alone (Known issues) | `make formal` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 8 proved equivalent and 2 waived of 40 rows, row 44 (the reset value of the shape monitor's `serve_chan`) survives with no finished proof, in the eight-core CI run on this RTL (Known issues) | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 in the eight-core CI run on this RTL (104 s at eight jobs); one_lane and one_band ran past their time-out under a load average of 22 to 34 (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
 
