@@ -48,8 +48,8 @@ $(addprefix cov-unit-,$(COV_UNIT_TARGETS) $(COV_FULL_UNIT_TARGETS)): cov-unit-%:
 
 coverage-full-runs: $(addprefix cov-unit-,$(COV_FULL_UNIT_TARGETS)) $(COV_FULL_TOP_TARGETS)
 
-# make coverage runs make test, make test-long and the full trials, then judges; CI runs make test and then
-# coverage-report, which judges make test's runs alone
+# make coverage runs make test, make test-long and the full trials, then judges; CI runs make
+# test and then coverage-report, which judges make test's runs alone
 coverage:
 	-$(MAKE) --no-print-directory -k test test-long coverage-full-runs
 	$(MAKE) --no-print-directory coverage-report COV_SCOPE=full
