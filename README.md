@@ -235,11 +235,12 @@ cells. At full size the code generator synthesizes to 99,028 cells (`make synth-
 At the sizes laid out the tracking unit has 101,862 cells after synthesis, the code
 generator 71,283, the FFT engine 233,703, the acquisition controller 118,709, the correlator
 87,462 and the measurement unit 8,598 (`make pnr-<unit>`). The code generator stays past
-40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. The
-tracking unit had 49,383 cells at NCH=16 before the shape monitor. At NCH=16 the monitor's
-window RAM holds 16 words of 215 bits, under the 4,096 bits from which the RAM wrapper takes
-macros, so synthesis builds it from flip-flops, and by the synthesis log's rough count 39%
-of the unit's gates lie in arrays of that shape. At NCH=64 the same RAM is built from
+40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers.
+Before the shape monitor, `make pnr-trk` synthesized the tracking unit to 49,383 cells at
+NCH=16. At NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits
+from which the RAM wrapper takes macros, so synthesis builds it from flip-flops. A rough
+count read from the synthesis log of `make pnr-trk` puts 39% of the unit's gates in arrays
+of that shape, and no make target reports that share. At NCH=64 the same RAM is built from
 macros, so the layout at NCH=16 overstates the monitor's share of the full-size unit's area.
 The layouts of fe, ic, rs, cg and fft were synthesized before the synthesis settings of this
 release's timing paragraph, those of acq, corr, trk, meas and host with them; the layout's
@@ -268,41 +269,47 @@ dv/known_failures.tsv, which CI reads.
 - Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.076 ms
   of the tone's onset, but no trial detected the satellite within one sample of its code
   phase. The satellite's post-correlation SNR under the tone is 15.0 dB below that of the
-  same trials without it (`make acq-tone-loss`), with the AGC holding the tone at 0.62 to
-  0.74 of full scale, where few samples saturate. The loss falls to 9.8 dB only where the
-  tone's peak lands on one of the converter's decision levels, each about 2% wide against a
-  6% gain step, so no AGC level holds the tone there. The architecture expects this at 4-bit
-  samples, because a tone 40 dB above the noise no longer lets the noise dither the
-  quantizer (review row R11). The figure comes from snapshots formed by the front-end,
-  canceller and resampler models and searched by the RTL; `make target4-top` shows on trial
-  1 that the RTL path gives the models' result word for word. The 100 trials of `make
-  target4-full` and the whole-top runs `make target4-top20` and `make target4-top-full` were
-  not run in this release.
+  same trials without it (`make acq-tone-loss`). In the same run the AGC holds the tone's
+  peak at 0.62 to 0.74 of full scale, where few samples saturate. The loss falls to 9.8 dB
+  in that target's sweep at fixed gains only where the tone's peak lands on one of the
+  converter's decision levels, each about 2% wide against a 6% gain step, so no AGC level
+  holds the tone there. The architecture expects this at 4-bit samples, because a tone 40 dB
+  above the noise no longer lets the noise dither the quantizer (review row R11). The figure
+  comes from snapshots formed by the front-end, canceller and resampler models and searched
+  by the RTL; `make target4-top` shows on trial 1 that the RTL path gives the models' result
+  word for word. The 100 trials of `make target4-full` and the whole-top runs `make
+  target4-top20` and `make target4-top-full` were not run in this release.
 - A tone whose peak reaches about 1.24 times full scale saturates every sample, so no notch
   can adapt to it. At 1.2 times full scale no notch engaged in 20 trials and the satellite
   lost more than 33.9 dB (`make acq-tone-loss`). From 0.975 to 1.1 times full scale the loss
   is 21.2 to 24.3 dB with the notch's estimate subtracted from saturated samples. Erasing
-  them instead measured lower at four of those six levels, by up to 3.7 dB and within the
-  noise of the measurement, but lost more at 0.9 to 0.95, where the loss is least, so the
-  subtraction was kept.
+  them instead, a rule that only the snapshot tool of `make acq-tone-loss` applies and the
+  canceller does not have, measured lower at four of those six levels in that target, by up
+  to 3.7 dB and within the noise of the measurement. It lost more at 0.9 to 0.95, where the
+  loss is least, so the subtraction was kept.
 - Under the target 4 tone, no detection away from the satellite rests on the dwell: 14 of
   100 peaks in bins that were not left out passed the CFAR test at the full factor, the
   largest at 7.04 times its bin's mean, and the dwell confirmed none (`make
   acq-tone-search`). A satellite whose own bin a tone raises by more than 2^7 times its peak
   above the quietest bin is refused; the top-level acq_raised_bin case stands at 107 of 128
-  and the unit tone_raised case at 136. The margin of 2^7 was chosen from model runs. The
-  second peak (word 6) is taken over every bin and can exceed the peak of word 5, which is
-  weighed against its own bin.
+  and the unit tone_raised case at 136. Without the tone, the bin of a peak on the
+  satellite stood at most 51.4 times the peak above the quietest bin (`make
+  acq-tone-search`). The model runs from which the margin of 2^7 was chosen are not
+  recorded, and no make target repeats them. The second peak (word 6) is taken over every
+  bin and can exceed the peak of word 5, which is weighed against its own bin.
 - The bin choice and refusal are implemented bit for bit only in the C++ model and checked
   against the RTL word by word (acq_raised_bin, target1_strong, job, target 4). The NumPy
   model of the unit bench implements them in floating point.
 - The sample path loses 0.61 dB against the 0.5 dB that the budget assumed (`make
-  acq-path-loss`), mostly in the specified moving-sum prefilter (0.26 dB). The requantizer's
-  reset scale puts the snapshot at 3.8 levels for the AGC's reset level, against about 5 in
-  the resampler section's rule of thumb; a scale of 0x2B8 would lose 0.04 dB less. The
-  trials of `make acq-tone-search` without the tone play noise 32.7 dB below the level the
-  AGC regulates, which loses 3.1 dB more, so their 60 of 100 detections do not measure
-  target 1.
+  acq-path-loss`), mostly in the specified moving-sum prefilter (0.26 dB). In the same
+  target the requantizer's reset scale puts the snapshot at 3.8 levels for the AGC's reset
+  level, against about 5 in the resampler section's rule of thumb. With a scale of 0x2B8
+  (`make acq-path-loss DV_PATH_LOSS_ARGS='--scale 0x2b8'`) the requantizer loses 0.04 dB
+  less. The trials of `make acq-tone-search` without the tone play noise of 0.0707 level
+  units, 32.7 dB below the 3.07 level units that `make acq-path-loss` plays near the level
+  the AGC regulates. That costs the satellite more than the path loss above, so their 60 of
+  100 detections do not measure target 1. No make target measures the extra loss, and the
+  3.1 dB once given for it names no run, so it is left out.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise formula
   in `make test-trk-jitter` (seed 19 at 1.349, its C/N0 estimate 32.53 dB-Hz), 97 of 100 in
   `make test-trk-jitter-all` before the C/N0 change below, which was not run again. `make
@@ -312,10 +319,13 @@ dv/known_failures.tsv, which CI reads.
 - The C/N0 moments now take their reference from the window's first dump, so that small
   dumps keep their resolution (review row R28). A window whose first dump is much weaker
   than the rest saturates the later dumps and reads high, which can happen just after a
-  start, and 45 dB-Hz windows read up to about 0.9 dB low in the model. The short main path
-  (`make mainpath-short`, outside `make test`) reads 36.6 dB-Hz against 45 over its first
-  window of four dumps after the handoff and fails that check; its other 64 checks pass, and
-  longer runs read 44.4 and 46.5 dB-Hz in the next two windows.
+  start. A model run whose target is not recorded read 45 dB-Hz windows up to about 0.9 dB
+  low, and no make target is known to repeat it. The short main path (`make mainpath-short`,
+  outside `make test`) reads 36.6 dB-Hz against 45 over its first window of four dumps after
+  the handoff and fails that check, and its other 64 checks pass. The test binary called
+  directly with `--records 13` on a band file of 1.2 million samples of the same satellite
+  (generator seed 9) read 44.4 and 46.5 dB-Hz in the next two windows. That run was made
+  once, and no make target repeats it (dv/README.rst, Main path).
 - Target 3 end to end was not run again to its end on this release. Before the C/N0 change,
   `make track-target3 DV_TRACK_T3_BUILD=small` (12 satellites over 200 ms) met its jitter
   criterion at every level, but the two channels at 35 dB-Hz with the largest Dopplers read
@@ -324,10 +334,11 @@ dv/known_failures.tsv, which CI reads.
   dB-Hz with CODE_LOCK set on all 12 channels (`make track-target3-model`). A run of `make
   track-target3 DV_TRACK_T3_BUILD=small` on this RTL had reached 120 of 200 ms after 80
   minutes on a loaded machine when it was stopped for this release, so no figure of it is
-  given. A run on the large build, started on the RTL before the C/N0 change, was stopped at
-  about 70 of 200 ms for the same reason. `make track-doppler` (six channels at -5,000, 0
-  and +5,000 Hz over 200 ms on the RTL) was not run; its short variant `make
-  track-doppler-short` passes and stays outside `make test` for the CI time on two cores.
+  given. A run of `make track-target3` on the large build, its default, started on the RTL
+  before the C/N0 change, was stopped at about 70 of 200 ms for the same reason. `make
+  track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
+  run; its short variant `make track-doppler-short` passes and stays outside `make test` for
+  the CI time on two cores.
 - Timing: the whole large build misses by 71.3 ps with ideal clocks on the RTL with the
   shape monitor (`make synth`, 893,677 cells, -244.2 ps in all), and by 64.8 ps on release
   1.0's RTL before it. The worst paths are the tracking loop's square of the mean power
@@ -342,10 +353,11 @@ dv/known_failures.tsv, which CI reads.
   of picoseconds. The acquisition unit meets by 1.8 ps on this RTL and missed by 40.7 ps on
   the RTL before the chirp stage's last one-line select change, from the cells drawn alone.
 - The router counts no DRC violation in the layouts of corr and trk, but leaves markers out of
-  its count: OpenROAD's check_drc, run on each final layout outside any make target, lists one
-  marker in corr and three in trk, each an M5 spacing fault. Each lies between a VDD or VSS
-  stripe of the power grid and one of the M5 routing blockages that syn/pnr_macro_pins.tcl
-  places along a register-file macro's pin edge, which reach 30 nm past the macro. A routing
+  its count. OpenROAD's check_drc lists one marker in corr and three in trk, each an M5
+  spacing fault. No make target runs check_drc, and it was run on each final layout apart
+  from the flow. Each marker lies between a VDD or VSS stripe of the power grid and one of
+  the M5 routing blockages that syn/pnr_macro_pins.tcl places along a register-file macro's
+  pin edge, which reach 30 nm past the macro. A routing
   blockage is neither a wire nor a cell's metal, but the blockage's outer margin does not keep
   clear of the grid's stripes. The layouts of meas and host hold no macros and show no marker.
 - The gate-level main path has never finished. `make gate-mainpath` (about 11 million core
@@ -409,11 +421,14 @@ dv/known_failures.tsv, which CI reads.
   testbenches compile no cover file, and their random-start runs stay in the simulator and
   count no coverage.
 - kg_corr_top.v holds 772 lines, mostly instance wiring.
-- Synthesis warns at about 44 array reads in kg_corr_sched.v, kg_corr_mbox.v and
-  kg_corr_latch.v that their index is wider than the array at the small build's one band
-  and one lane. Each of these indices is forced to zero by a parameter select at that size,
-  so none can pass the end, and the strict equivalence proofs of the correlator hold, but
-  the arrays are not padded to a power of two and the warnings stay.
+- Synthesis at the small build's sizes warns at about 44 array reads in kg_corr_sched.v,
+  kg_corr_mbox.v and kg_corr_latch.v that their index is wider than the array at one band
+  and one lane. The small build's top (`make gate-synth`) and the correlator's layout
+  (`make pnr-corr`, NB=1, NCH=16, NLANE=1) are synthesized at those sizes, and the record
+  does not say from which of their logs the count was read. Each of these indices is forced
+  to zero by a parameter select at that size, so none can pass the end, and the strict
+  equivalence proofs of the correlator hold, but the arrays are not padded to a power of two
+  and the warnings stay.
 - The shape monitor's unit testbench forms each tap from the code's ideal triangle, so the
   front end's filtering that the dumps of the detection and false-flag trials should pass
   through is not modelled. The block has no band-limiting filter ahead of the correlator,
@@ -468,5 +483,6 @@ dv/known_failures.tsv, which CI reads.
   out-of-range number aliases onto a low channel, and only the mailbox's and the registers'
   refusals keep such a number out. `make test-ram-bound` is not in `make test`.
 - The acquisition handoff takes the carrier phase at the snapshot origin as zero, and the
-  FFT engine's latency (4,155 cycles) exceeds one transform, so four spectrum slots are used
+  FFT engine's latency in the large build (4,155 cycles, given in the FFT section and
+  checked by `make test-fft-large`) exceeds one transform, so four spectrum slots are used
   per 4,096-point job. A handoff start takes overlay phase 0.
