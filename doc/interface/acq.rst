@@ -620,7 +620,9 @@ noise-only dwells. Without it the model detects 98.8 % of the signals. Of the mi
 the false-alarm rate is estimated at 0.1 %. It is the product of the CFAR pass rate of noise
 (2.0 % at 6.0 and 97 % at 4.5) and the dwell pass rate of noise (4.2 % at 3.0 and none of
 6,844 at 6.0). Lower CFAR and dwell factors alone gained no more than 0.4 % of detection at a
-false-alarm rate of 0.2 %.
+false-alarm rate of 0.2 %. The study was made before the chirp stage and the per-bin floor,
+while the CFAR test took the mean of the whole surface. Its script is not in the tree, and
+no make target repeats it.
 
 The 100-trial run (``make test-acq-target1-100``) with the per-bin floor detected 99 of 100
 signals, all within one sample of the true code phase, and raised 1 false alarm in 100
@@ -630,18 +632,21 @@ data-bit flip flagged. The run was made before the peak's products were split fo
 which adds 46 cycles to every job and changes no result. The false alarm (noise trial 45)
 passed the CFAR test at 6.36 times its bin's mean and the dwell at its full factor (16 Q / W
 of 52.4). The miss (signal trial 23) has its peak on a noise cell (code phase 2,958, 5.49
-times its bin's mean), which no dwell at the peak can recover. The earlier release, whose CFAR
-test took the mean of the whole surface, also detected 99 of 100 with one false alarm of the
-same dwell ratio, and a run without the second-chance dwell, made before the chirp stage was
-built, detected 98 of 100. The margin
-on the detection target is therefore one trial, and the false-alarm count is at its limit
-of 1 in 100.
+times its bin's mean), which no dwell at the peak can recover. On the earlier release, whose
+CFAR test took the mean of the whole surface, ``make test-acq-target1-100`` also detected 99
+of 100 with one false alarm of the same dwell ratio. The same target on the RTL without the
+second-chance dwell, before the chirp stage was built, detected 98 of 100. The margin on
+the detection target is therefore one trial, and the false-alarm count is at its limit of 1
+in 100.
 
 The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
 detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
 trials. The fine Doppler RMS error was 3.27 Hz over the 20 detections (largest 6.37 Hz),
 against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,642 to 675,028
-cycles, the longer ones with the chirp stage.
+cycles, the longer ones with the chirp stage, on the tree after the peak's products were
+split for timing. The same target, run again in the coverage run on the tree with the
+correlation-shape monitor (commit 7d8bc16), gave the same detections and fine Doppler error
+and 645,642 to 675,074 cycles, the figure that README.md and the verification guide give.
 
 ``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
 60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in
