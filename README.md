@@ -169,7 +169,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | shape monitor false flags, 20 trials of 20 s at each of 35, 40 and 45 dB-Hz and 20 at 40 dB-Hz with 3 dB fades | none | none in 80 trials | `make trk-mon-false` |
 | shape monitor metrics, flags, registers and interrupt against the model, directed cases and the cycles where requests meet | every check | 9,919 and 8,057 checks, none failed, every register answer two cycles after its request | `make cov-unit-test-trk-mon`, `make cov-unit-test-trk-mon-timing` |
 | shape monitor line and branch coverage, the four kg_trk_mon files, from the unit testbench's runs alone | >= 90% | 98.6% of lines, 98.8% of branches, its ten cover properties hit | `make cov-unit-test-trk-mon cov-unit-test-trk-mon-timing` (dv/README.rst, Shape monitor) |
-| shape monitor on live samples at the top level: L1 channel 3 with a replica 3 dB stronger at a fixed 0.25 chip, L5 channel 33 with one drifting at 2 chip/s, clean channels 4 and 34, W = 4, N = 1, records through the DMA engine and the interrupt against the monitor model | DISTORT on the distorted channels only, with its interrupt | small build (L1): channel 3 flagged at 33.135 ms of band, channel 4 clean, 68 of 68 records, 1,511 register reads and 773 interrupt checkpoints against the model, 152 checks passed; large build, on the RTL before the monitor's last change: channels 3 and 33 flagged at 33.135 and 33.185 ms, 4 and 34 clean, 272 checks passed | `make track-mon-top-small`, `make track-mon-top-large` |
+| shape monitor on live samples at the top level: L1 channel 3 with a replica 3 dB stronger at a fixed 0.25 chip, L5 channel 33 with one drifting at 2 chip/s, clean channels 4 and 34, W = 4, N = 1, records through the DMA engine and the interrupt against the monitor model | DISTORT on the distorted channels only, with its interrupt | small build (L1): channel 3 flagged at 33.135 ms of band, channel 4 clean, 68 of 68 records, 1,511 register reads and 773 interrupt checkpoints against the model, 152 checks passed; large build: channels 3 and 33 flagged at 33.135 and 33.185 ms, 4 and 34 clean, 136 of 136 records, 1,523 register reads and 773 interrupt checkpoints against the model, 272 checks passed | `make track-mon-top-small`, `make track-mon-top-large` |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
@@ -259,12 +259,6 @@ word reads 32. The register test passes its 875 checks on this netlist (`make ga
 
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
-
-- `make track-mon-top-large` was run to its end only on the RTL before the shape monitor's
-  last change, which takes MON_SHIFT at a dump's take and MON_NOISE at the window end and
-  which the test, writing both before any start, does not exercise. Its run on this tree's
-  RTL had not finished when the release was cut. `make track-mon-top-small` passed on this
-  tree's RTL.
 
 - Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.076 ms
   of the tone's onset, but no trial detected the satellite within one sample of its code
