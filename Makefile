@@ -46,13 +46,15 @@ include dv/mutants/mutants.mk
 
 # make test leaves out the long single-build top-level runs on the small build in Verilator,
 # target 4's trials, the three strong levels of target 1 at unit level, the large build's
-# runs of the longer paired tests (their small build runs stay) and the small build's run of
-# the 64 starts; make test-long runs them
+# runs of the longer paired tests (their small build runs stay), both runs of five of them
+# and the small build's run of the 64 starts; make test-long runs them
 TEST_LONG_PAIRED := host_live track_overlay track_word11 acq_window_edge track_epochs acq_wrap \
   records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs model_capture
+TEST_LONG_BOTH := track_overlay track_word11 acq_window_edge track_epochs acq_wrap
 TEST_LONG := cov-unit-test-acq-levels target4 $(filter %-verilator-small-1,$(TOP_TESTS)) \
   $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) top-target1-verilator-large-signal \
-  top-target1-verilator-large-noise top-track_starts-sim-small-1
+  top-target1-verilator-large-noise top-track_starts-sim-small-1 \
+  $(patsubst %,top-%-sim-small-1,$(TEST_LONG_BOTH))
 
 # lint: Verilator with every warning, and slang, on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

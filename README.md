@@ -43,7 +43,7 @@ No known fault corrupts data or hangs the block.
 | command | what it does |
 |---|---|
 | `make test` | the directed unit testbenches in Verilator with coverage, the 20 seeds of the statistical unit targets and the unit proofs in the simulator, and the top-level tests (the test command CI runs); `make test-<unit>` runs one unit testbench in the simulator |
-| `make test-long` | the runs that `make test` leaves out for CI's time on two cores (Makefile, TEST_LONG): the long top-level tests on the small build in Verilator (main path, sample path, AGC, notches, model comparisons, target 1 through the sample path, target 4 through the top), target 4's 20 trials, the strong levels of target 1 at unit level, the large build's runs of twelve longer paired tests, whose small-build runs stay in `make test`, and the small build's run of the 64 starts |
+| `make test-long` | the runs that `make test` leaves out for CI's time on two cores (Makefile, TEST_LONG): the long top-level tests on the small build in Verilator (main path, sample path, AGC, notches, model comparisons, target 1 through the sample path, target 4 through the top), target 4's 20 trials, the strong levels of target 1 at unit level, the large build's runs of twelve longer paired tests, whose small-build runs stay in `make test` except for five (overlay phase, word 11, chirp window edges, epochs, code-phase wrap), and the small build's run of the 64 starts |
 | `make lint` | Verilator -Wall and slang (its default warnings, as errors) on both builds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line RTL mutants of dv/mutants/mutants.tsv, each against its test |
@@ -434,8 +434,9 @@ dv/known_failures.tsv, which CI reads.
   target1-path`) and the runs of `make test-long` (Use) left `make test`. `make coverage`
   runs them, and the 20 + 20 as the first 20 seeds of the 100 + 100. CI therefore runs no
   top-level test on the small build in Verilator, none of the long top-level tests of the
-  sample path, the AGC, the notches and the main path, and twelve longer paired top-level
-  tests on the small build only.
+  sample path, the AGC, the notches and the main path, seven longer paired top-level tests
+  on the small build only, and the paired tests `track_overlay`, `track_word11`,
+  `acq_window_edge`, `track_epochs` and `acq_wrap` on neither build.
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
 - No test of `make test` reads the shape monitor's record words 12 to 14 while the monitor
   runs. Every top-level test of `make test` keeps MON_CTRL.EN clear, so the words are
