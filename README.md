@@ -151,6 +151,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | chirp flip test on the windows of the 99 detected target 1 trials, wiped at the job's delay and one sample either side | | 0 of 99 flagged at the delay and one sample early, 1 of 99 one sample late | `make acq-flip-margin` |
 | chirp path SQNR against SciPy's czt, three passes | >= 60 dB | 74.6 dB worst (10 ms), 83.5 dB (4 ms) | `make test-acq-chirp` |
 | target 3, jitter ratio to the formula (2 s, 20 seeds, pooled) | within 25% | 1.092 (35 dB-Hz, seed 19 at 1.349), 0.992 (40), 0.999 (45) | `make test-trk-jitter` |
+| target 3, the same over 100 seeds (unit) | within 25% | 97 of 100 at 35 dB-Hz (pooled 1.072), 100 of 100 at 40 and 45 (0.997, 1.008) (Known issues) | `make test-trk-jitter-all` |
 | C/N0 with small dumps at -5,000, 0 and +5,000 Hz, 35 dB-Hz (unit) | | every 32-dump window within 0.15 dB of the moments in double precision | `make test-trk` |
 | six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz, 40 ms through the top level (small build) | dumps and records equal to the model | all equal; mean code error within 0.005 chips | `make track-doppler-short` |
 | the same six channels over 200 ms, and the target 3 list of 12 satellites, through the model | C/N0 within 3 dB, CODE_LOCK set | 33.73 to 45.27 dB-Hz with CODE_LOCK and PHASE_LOCK on all six; 34.71 to 44.97 dB-Hz with CODE_LOCK on all 12 | `make track-doppler-model`, `make track-target3-model` |
@@ -306,7 +307,9 @@ dv/known_failures.tsv, which CI reads.
   3.1 dB once given for it names no run, so it is left out.
 - Target 3 is missed at 35 dB-Hz: 19 of 20 seeds are within 25% of the thermal-noise formula
   in `make test-trk-jitter` (seed 19 at 1.349, its C/N0 estimate 32.53 dB-Hz), 97 of 100 in
-  `make test-trk-jitter-all` before the C/N0 change below, which was not run again. `make
+  `make test-trk-jitter-all` on this RTL (seeds 19, 33 and 85 at 1.349, 1.273 and 1.467,
+  pooled 1.072; 100 of 100 at 40 and 45 dB-Hz, pooled 0.997 and 1.008), where seeds 19 and
+  74 also miss the C/N0 check of 2 dB at 35 dB-Hz. `make
   trk-jitter-study` gives the same figures with an exact arctangent and a pooled 0.999 with
   a linear discriminator, so the excess comes from the arctangent discriminator at a 5 dB
   dump SNR, not from the fixed-point arithmetic.
