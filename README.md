@@ -179,7 +179,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 8 proved equivalent and 2 waived of 40 rows, row 44 (the reset value of the shape monitor's `serve_chan`) survives with no finished proof, in the eight-core CI run on this RTL (Known issues) | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 in the eight-core CI run on this RTL (104 s at eight jobs); one_lane and one_band ran past their time-out under a load average of 22 to 34 (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
-| `.ci/run` | <= 120 min on two and on eight cores | not timed on this release; 90 min on two cores in the last release (dv/README.rst) | `.ci/run` |
+| `.ci/run` | <= 120 min on two and on eight cores | 109 min on two cores on commit 2c6e87a, whose `make test` held five runs that have left it since (1,476 CPU s); 97 min on eight cores on commit 8867615, before `make test-long` took its runs out of `make test`, on six shared cores after its first 57 minutes; this tree not timed whole (dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size on this release's RTL (`make synth-unit-<unit>`, `make synth-units`): front end
@@ -470,9 +470,12 @@ dv/known_failures.tsv, which CI reads.
   load average of 22 to 34, rows 30 and 39 ran past the 900-second time-out with their
   proofs running and row 33's proof stopped at its own 600-second time-out
   (dv/mutants/README.rst).
-- `.ci/run` was not timed whole on this release, on two cores or on eight (dv/README.rst).
-  On two cores the run is estimated at about 108 minutes of the 120-minute limit from the
-  last release's run and the CPU seconds this release adds.
+- `.ci/run` fits its 120 minutes on two cores only because `make test` leaves the runs of
+  `make test-long` out (Use), and with 11 minutes to spare in the one two-core run, of
+  commit 2c6e87a, which held five more runs than this tree. The half hour aimed at on eight
+  cores was not shown: the one eight-core run, with the whole test list before the split,
+  took 97 minutes on cores shared with other jobs, and this tree was not timed whole on
+  eight cores (dv/README.rst, Run time).
 - The front end's free-clock equivalence proof of the count reset value gave no answer after
   68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The RAM wrappers' two views differ at an address at or past the array's depth (the flop
