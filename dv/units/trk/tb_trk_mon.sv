@@ -950,13 +950,45 @@ module tb_trk_mon;
   // a field changed at the end of cycle t + 97 + offset around the write-back (t + 97) of the
   // dump taken in cycle t that ends a window, and changed back in the same way around the next
   // dump's; each case starts the channel anew, so a difference stays in its own case
+  // a fresh start of channel 41 with its window one dump short of its end, and the fail
+  // counts from which the case is judged
+  task automatic timing_case_open(input integer seed, output integer stat_mark,
+                                  output integer reg_mark);
+    integer guard;
+    start_channel(41, seed, 45.0, 0, 0, 8, 16, 0);
+    repeat (2 * sweep_n) @(posedge clk);
+    stat_mark = stat_fails;
+    reg_mark = reg_fails;
+    guard = 0;
+    while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+      single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      guard = guard + 1;
+    end
+    check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
+  endtask
+
+  // dumps until the case's second window has ended, then every channel's registers
+  task automatic timing_case_close();
+    integer guard;
+    bit filled;
+    filled = mm_chan(cyc, 41, 3) != 0;
+    guard = 0;
+    while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
+      single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
+      guard = guard + 1;
+    end
+    repeat (400) @(posedge clk);
+    register_sweep(42);
+    check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+  endtask
+
   task automatic register_timing(input integer first_field, input integer last_field, input integer offset_lo,
                                  input integer offset_hi);
-    integer c, field, offset, guard, stat_before, reg_before, case_index;
+    integer c, field, offset, stat_before, reg_before, case_index;
     reg [11:0] addr;
     reg [31:0] base_value, changed;
     string name;
-    bit filled;
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
     sweep_n = 42;
@@ -989,29 +1021,11 @@ module tb_trk_mon;
         end
       endcase
       for (offset = offset_lo; offset <= offset_hi; offset = offset + 1) begin
-        start_channel(41, 941 + case_index, 45.0, 0, 0, 8, 16, 0);
+        timing_case_open(941 + case_index, stat_before, reg_before);
         case_index = case_index + 1;
-        repeat (2 * sweep_n) @(posedge clk);
-        stat_before = stat_fails;
-        reg_before = reg_fails;
-        guard = 0;
-        while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
-          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
-          guard = guard + 1;
-        end
-        check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
         single_dump(41, 1'b1, 96 + offset, addr, changed);
         single_dump(41, 1'b1, 96 + offset, addr, base_value);
-        filled = mm_chan(cyc, 41, 3) != 0;
-        guard = 0;
-        while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
-          single_dump(41, 1'b0, 0, 12'd0, 32'd0);
-          if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
-          guard = guard + 1;
-        end
-        repeat (400) @(posedge clk);
-        register_sweep(42);
-        check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+        timing_case_close();
         check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
               "register timing: %s changed at the end of write-back cycle %0s%0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
               name, offset < 0 ? "- " : "+ ", offset < 0 ? -offset : offset, stat_fails - stat_before,
@@ -1062,38 +1076,19 @@ module tb_trk_mon;
   // changed back in the same way around the next dump's take. A write takes effect at the end
   // of the cycle after its request, so offset -2 is the last one that the dump taken in t sees.
   task automatic shift_at_take(input integer offset_lo, input integer offset_hi);
-    integer c, offset, guard, stat_before, reg_before, case_index;
+    integer c, offset, stat_before, reg_before, case_index;
     reg [31:0] changed;
-    bit filled;
     for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
     repeat (6000) @(posedge clk);
     sweep_n = 42;
     case_index = 0;
     changed = MON_SHIFT_TRIAL - 32'd1;
     for (offset = offset_lo; offset <= offset_hi; offset = offset + 1) begin
-      start_channel(41, 1001 + case_index, 45.0, 0, 0, 8, 16, 0);
+      timing_case_open(1001 + case_index, stat_before, reg_before);
       case_index = case_index + 1;
-      repeat (2 * sweep_n) @(posedge clk);
-      stat_before = stat_fails;
-      reg_before = reg_fails;
-      guard = 0;
-      while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
-        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
-        guard = guard + 1;
-      end
-      check(mm_chan(cyc, 41, 3) == 15, "register timing: the next dump ends the window");
       single_dump_at_take(41, offset, A_MON_SHIFT, changed);
       single_dump_at_take(41, offset, A_MON_SHIFT, MON_SHIFT_TRIAL);
-      filled = mm_chan(cyc, 41, 3) != 0;
-      guard = 0;
-      while (!(filled && mm_chan(cyc, 41, 3) == 0) && guard < 40) begin
-        single_dump(41, 1'b0, 0, 12'd0, 32'd0);
-        if (mm_chan(cyc, 41, 3) != 0) filled = 1'b1;
-        guard = guard + 1;
-      end
-      repeat (400) @(posedge clk);
-      register_sweep(42);
-      check(mm_chan(cyc, 41, 5) >= 2, "register timing: both windows of the case formed metrics");
+      timing_case_close();
       check(stat_fails == stat_before && reg_fails == reg_before, $sformatf(
             "register timing: MON_SHIFT requested in take cycle %0s%0d: stat_mon and read-back equal to the model (%0d and %0d differ)",
             offset < 0 ? "- " : "+ ", offset < 0 ? -offset : offset, stat_fails - stat_before, reg_fails - reg_before));
