@@ -175,7 +175,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | not measured on this release: on the tree with the shape monitor (7d8bc16) the run was stopped before its top-level Verilator tests and 100-seed trials; its 14 unit targets and 17 target 1 path trials gave 98.0% of lines and 98.4% of branches, with 8 of 56 cover properties hit; 98.8% and 98.9% with 38 of 46 properties in the last release (Known issues) | `make coverage`, `make coverage-report` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | over the whole test list before `make test-long` left `make test` (eight-core CI run of 8867615, `make coverage-report`): 98.9% of lines, 98.9% of branches, 57 of 57 cover properties hit; over `make test` alone after the split (two-core CI run of 2c6e87a): 98.0%, 97.9% and 43 of 57 (Known issues); `make coverage` whole not finished: its 100-seed runs of target 3, the monitor and target 1 through the sample path ended, target 4's 100 trials and the acquisition unit's 100 + 100 had not when the release was cut | `make coverage`, `make coverage-report` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 8 proved equivalent and 2 waived of 40 rows, row 44 (the reset value of the shape monitor's `serve_chan`) survives with no finished proof, in the eight-core CI run on this RTL (Known issues) | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 in the eight-core CI run on this RTL (104 s at eight jobs); one_lane and one_band ran past their time-out under a load average of 22 to 34 (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
@@ -402,21 +402,21 @@ dv/known_failures.tsv, which CI reads.
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
   channel owed a grant for fewer than three cycles (four after a release). The preparation's
   47-cycle bound is not checked.
-- Coverage was not measured on this release's tree. `make coverage` was run at `-j3` on the
-  tree with the correlation-shape monitor (7d8bc16) while other jobs loaded the machine, and
-  it was stopped after 130 minutes, when its 14 directed unit targets had passed in
-  Verilator, its top-level builds had been made and 17 trials of `target1-path` had run. No
-  other top-level Verilator test and no 100-seed statistical target was run, so `make
-  coverage` and `make coverage-report` stay listed. That data gave 98.0% of lines and 98.4%
-  of branches, with 8 of the 56 cover properties hit (dv/README.rst, Coverage). The last
-  whole figures are 98.8% of lines and 98.9% of branches with 38 of 46 cover points hit, on
-  the last release's tree before its last test changes.
-- On the tree of that run, the nine cover properties of the shape monitor could not be hit
-  by `make test`, because its unit testbench compiled no cover file. It binds the tracking
-  unit's cover file now, and its Verilator runs hit every monitor property (dv/README.rst,
-  Shape monitor), but no whole `make coverage-report` has counted them. The other unit
-  testbenches compile no cover file, and their random-start runs stay in the simulator and
-  count no coverage.
+- `make coverage` was not run whole on this RTL. Its parts were: the whole test list before
+  the split, in the eight-core CI run of 8867615, whose `make coverage-report` found 98.9%
+  of lines and 98.9% of branches with all 57 cover properties hit, and afterwards on the
+  same tree the 100-seed runs of `make coverage-full-runs`, of which target 3
+  (`test-trk-jitter-all`, failing as listed above), the shape monitor
+  (`test-trk-mon-100`) and target 1 through the sample path (`target1-path-full`) ended,
+  while target 4's 100 trials and the acquisition unit's `test-acq-target1-100` had not
+  ended when the release was cut. No report over that whole data was made. Over `make
+  test` alone after the split, the two-core CI run of 2c6e87a found 98.0% of lines and
+  97.9% of branches and missed 14 cover properties, each hit only by runs of `make
+  test-long`, so `coverage-report` stays listed in dv/known_failures.tsv. An earlier `make
+  coverage` at `-j3` on the tree 7d8bc16 was stopped after 130 minutes (dv/README.rst,
+  Coverage).
+- The unit testbenches other than the shape monitor's compile no cover file, and their
+  random-start runs stay in the simulator and count no coverage.
 - kg_corr_top.v holds 772 lines, mostly instance wiring.
 - Synthesis at the small build's sizes warns at about 44 array reads in kg_corr_sched.v,
   kg_corr_mbox.v and kg_corr_latch.v that their index is wider than the array at one band
