@@ -23,13 +23,14 @@ monitor for spoofing detection. Both builds hold every unit and feature of the
 specification at the top level. Every unit is laid out with every net routed, no router
 DRC violation and positive setup and hold slack at the slow and fast corners, and every
 routed netlist is proved equal to the RTL it was laid out from with no x of the RTL taken
-as any value (Layout, which names that RTL). The measured results below name the make target that measured each
-figure, and the known issues list every missed target or check with its figure and reason:
-target 4's detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the
-whole build's ideal-clock slack in synthesis, the gate-level main path, target 3 end to end
-not run again to its end, the coverage run that did not finish, the monitor's top-level
-test, and the mutant rows and scheduler proofs that failed under load on the frozen tree.
-No known fault corrupts data or hangs the block.
+as any value (Layout, which names that RTL). The measured results below name the make
+target that measured each figure, and the known issues list every missed target or check
+with its figure and reason: target 4's detection under the tone, target 3's jitter at 35
+dB-Hz on one seed in 20 (3 in 100), the whole build's ideal-clock slack in synthesis, the
+gate-level main path, target 3 end to end not run again to its end, the `make coverage` run
+that did not finish, the cover properties that `make test` alone misses, mutant row 44, the
+scheduler proofs that pass only at a moderate load, and the runs that CI leaves to `make
+test-long` so that it fits two cores. No known fault corrupts data or hangs the block.
 
 ## Builds
 
