@@ -176,7 +176,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | over the whole test list before `make test-long` left `make test` (eight-core CI run of 8867615, `make coverage-report`): 98.9% of lines, 98.9% of branches, 57 of 57 cover properties hit; over `make test` alone after the split (two-core CI run of 2c6e87a): 98.0%, 97.9% and 43 of 57 (Known issues); `make coverage` whole not finished: its 100-seed runs of target 3, the monitor and target 1 through the sample path ended, target 4's 100 trials and the acquisition unit's 100 + 100 had not when the release was cut | `make coverage`, `make coverage-report` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | over the whole test list before `make test-long` left `make test` (eight-core CI run of 8867615, `make coverage-report`): 98.9% of lines, 98.9% of branches, 57 of 57 cover properties hit; over `make test` alone after the split (two-core CI run of 2c6e87a): 98.0%, 97.9% and 43 of 57 (Known issues); `make coverage` whole not finished: its 100-seed runs of target 3, the monitor and target 1 through the sample path ended, target 4's 100 trials and the acquisition unit's 100 + 100 were stopped unfinished | `make coverage`, `make coverage-report` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 8 proved equivalent and 2 waived of 40 rows, row 44 (the reset value of the shape monitor's `serve_chan`) survives with no finished proof, in the eight-core CI run on this RTL (Known issues) | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 in the eight-core CI run on this RTL (104 s at eight jobs); one_lane and one_band ran past their time-out under a load average of 22 to 34 (Known issues) | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
@@ -409,8 +409,8 @@ dv/known_failures.tsv, which CI reads.
   same tree the 100-seed runs of `make coverage-full-runs`, of which target 3
   (`test-trk-jitter-all`, failing as listed above), the shape monitor
   (`test-trk-mon-100`) and target 1 through the sample path (`target1-path-full`) ended,
-  while target 4's 100 trials and the acquisition unit's `test-acq-target1-100` had not
-  ended when the release was cut. No report over that whole data was made. Over `make
+  while target 4's 100 trials (34 run) and the acquisition unit's `test-acq-target1-100`
+  were stopped unfinished when the release was cut. No report over that whole data was made. Over `make
   test` alone after the split, the two-core CI run of 2c6e87a found 98.0% of lines and
   97.9% of branches and missed 14 cover properties, each hit only by runs of `make
   test-long`, so `coverage-report` stays listed in dv/known_failures.tsv. An earlier `make
