@@ -924,12 +924,23 @@ module tb_trk_mon;
     register_sweep(41);
   endtask
 
+  // the update of a channel's dump, within 400 cycles
+  task automatic await_update(input integer ch, input integer updates_before);
+    integer wait_cycles;
+    wait_cycles = 0;
+    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+  endtask
+
   // one dump of one channel and its update, with a register write placed at a cycle offset
   // from the dump's take when write is set
   task automatic single_dump(input integer ch, input bit write, input integer offset, input [11:0] addr,
                              input [31:0] data);
     int w[16];
-    integer updates_before, wait_cycles;
+    integer updates_before;
     reg [31:0] v;
     bit err;
     updates_before = updates_seen[ch];
@@ -939,12 +950,7 @@ module tb_trk_mon;
       rb_access_at(last_take + offset, 1'b1, addr, data, v, err);
       check(!err, $sformatf("register timing: write of 0x%03x taken", addr));
     end
-    wait_cycles = 0;
-    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
-      @(posedge clk);
-      wait_cycles = wait_cycles + 1;
-    end
-    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+    await_update(ch, updates_before);
   endtask
 
   // a field changed at the end of cycle t + 97 + offset around the write-back (t + 97) of the
@@ -1040,7 +1046,7 @@ module tb_trk_mon;
   task automatic single_dump_at_take(input integer ch, input integer offset, input [11:0] addr,
                                      input [31:0] data);
     int w[16];
-    integer updates_before, wait_cycles, i;
+    integer updates_before, i;
     longint take;
     reg [31:0] v;
     bit err;
@@ -1064,12 +1070,7 @@ module tb_trk_mon;
     // the observer records the take at the same edge, so read it at the next negedge
     @(negedge clk);
     check(last_take == take, $sformatf("register timing: the dump is taken in cycle %0d (%0d)", take, last_take));
-    wait_cycles = 0;
-    while (updates_seen[ch] == updates_before && wait_cycles < 400) begin
-      @(posedge clk);
-      wait_cycles = wait_cycles + 1;
-    end
-    check(updates_seen[ch] > updates_before, $sformatf("the update of channel %0d's dump returns", ch));
+    await_update(ch, updates_before);
   endtask
 
   // MON_SHIFT requested in cycle t + offset around the take (t) of a window's last dump, and
