@@ -290,6 +290,14 @@ incremented. The window that brings nb to 2^B (B = MON_CTRL.B) sets
 base_k = base_k 2^(8 - B) and BASE_VALID. The baseline is thus the mean of the first 2^B
 windows that are not weak.
 
+B must stay the same while a channel learns, because a lowered B would leave the count past
+2^B and the sum would grow until nb wraps. A write of MON_CTRL whose B differs from the B
+it would replace is therefore refused while any channel learns, that is, when in the cycle
+of its ``rb_req`` some channel has TRACKING set and BASE_VALID clear. A channel counts as
+learning from its start, before its first window. A write that keeps B (an EN change, for
+example) is taken as usual, so the host writes back the B it reads. A channel that lost
+lock does not learn, and a new B applies to it from its next start or spacing change.
+
 A window that is not weak is a deviation when any metric k has \|m_k\| > LIM_b,k of the
 channel's band, or when BASE_VALID was set before the window and
 \|m_k - sra(base_k, 8)\| > TOL_k. The limits apply while the baseline is learned too, so a
@@ -342,6 +350,9 @@ The rules above are read as follows where they leave a choice.
   that cycle included.
 * ``mon_irq`` follows a change of MON_DISTORT or MON_DISTORT_EN that takes effect at the
   end of cycle c from cycle c + 2 on.
+* B of an entry is that of the cycle 27 cycles before its outcome. A change of B can meet an
+  entry in service only when its channel lost lock after the entry was taken, because the
+  write is refused while the channel tracks and learns.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
@@ -352,8 +363,12 @@ requests in the same cycle, same channel      outcome
 start and stop                                the start, as for the loops
 start or stop and a dump's monitor update     the notice, the update is suppressed
 reconfigure and a dump's monitor update       the notice, the update is suppressed
-stop and reconfigure                          the reconfigure, with its skip count of 2 and
-                                              its clears
+stop and reconfigure                          the channel stops, and the reconfigure is
+                                              applied as without the stop: the window is
+                                              cleared and the skip count set to 2 (the
+                                              next start clears it), and new spacings also
+                                              clear the metric state and DISTORT and
+                                              increment the configuration count
 start, stop or spacing change and an entry    the notice, the entry is stale
 outcome
 host W1C of DISTORT and an outcome that sets  DISTORT stays set
@@ -361,6 +376,14 @@ it
 start and host W1C of DISTORT                 DISTORT is clear
 window end and an earlier entry waiting       the new window is dropped (MON_OVERRUN)
 a host read and any change                    the read sees the state before the change
+MON_CTRL write that changes B, while a        the write is refused (error), and nothing
+channel tracks with BASE_VALID clear          changes
+MON_CTRL write that changes B, and a start    the write is taken, and the channel learns
+or spacing change in the cycle of its         with the new B from its first window
+``rb_req``
+MON_CTRL write that changes B, and the        the write is refused, because the channel
+outcome that sets BASE_VALID in the cycle of  still learned in that cycle
+its ``rb_req``
 ============================================  =============================================
 
 A start and a reconfigure of one channel are never sent in the same cycle, because each
@@ -452,7 +475,8 @@ offset   name             access  reset       fields
 0x090    LOSSES           RO      0           losses of lock
 0x0A0    MON_CTRL         RW      0x00046280  [0] EN, [7:4] W, 4 to 10, [11:8] B, 0 to 8,
                                               [15:12] SMOOTH, [23:16] N, 1 to 255 (other
-                                              values of W, B and N refused)
+                                              values of W, B and N refused, and a change of
+                                              B while a channel learns)
 0x0A4    MON_SHIFT        RW      0x00000404  [4:0] SH_0, [12:8] SH_1, 0 to 16 (others
                                               refused)
 0x0A8    MON_NOISE0       RW      0           [31:0] noise power per tap, band 0, unsigned
