@@ -293,10 +293,12 @@ windows that are not weak.
 B must stay the same while a channel learns, because a lowered B would leave the count past
 2^B and the sum would grow until nb wraps. A write of MON_CTRL whose B differs from the B
 it would replace is therefore refused while any channel learns, that is, when in the cycle
-of its ``rb_req`` some channel has TRACKING set and BASE_VALID clear. A channel counts as
-learning from its start, before its first window. A write that keeps B (an EN change, for
-example) is taken as usual, so the host writes back the B it reads. A channel that lost
-lock does not learn, and a new B applies to it from its next start or spacing change.
+of its ``rb_req`` some channel tracks and has BASE_VALID clear. A channel tracks from the
+end of its start's cycle to the end of the cycle of its stop or of its update with
+``upd_stop``, as for a stale entry, and it learns from its start, before its first window.
+A write that keeps B (an EN change, for example) is taken as usual, so the host writes back
+the B it reads. A channel that lost lock does not learn, and a new B applies to it from its
+next start or spacing change.
 
 A window that is not weak is a deviation when any metric k has \|m_k\| > LIM_b,k of the
 channel's band, or when BASE_VALID was set before the window and
@@ -378,6 +380,10 @@ window end and an earlier entry waiting       the new window is dropped (MON_OVE
 a host read and any change                    the read sees the state before the change
 MON_CTRL write that changes B, while a        the write is refused (error), and nothing
 channel tracks with BASE_VALID clear          changes
+MON_CTRL write that changes B, and the stop   the write is refused, because the channel
+or the ``upd_stop`` update of the last        still tracked in that cycle
+learning channel in the cycle of its
+``rb_req``
 MON_CTRL write that changes B, and a start    the write is taken, and the channel learns
 or spacing change in the cycle of its         with the new B from its first window
 ``rb_req``
