@@ -72,6 +72,7 @@ localparam integer TRK_DR_FLAGS = 24;
 localparam integer TRK_DR_DEADLINE = 28;
 localparam integer TRK_DR_COUNT = 32;
 localparam integer TRK_DR_TAPS = 128;
+localparam integer TRK_DR_WORD_W = 32;
 
 // shape monitor: tap powers, window sums and queue entries
 localparam integer TRK_MON_POW_W = 31;
@@ -99,3 +100,23 @@ localparam integer TRK_MON_BASE_FRAC = TRK_MON_BASE_W - TRK_MON_M_W;
 localparam integer TRK_MON_NB_W = 9;
 localparam integer TRK_MON_DEV_W = 8;
 localparam integer TRK_MON_WCNT_W = 16;
+
+// shape monitor: register fields
+localparam integer TRK_MON_WSEL_W = 4;
+localparam integer TRK_MON_BSEL_W = 4;
+localparam integer TRK_MON_SMOOTH_W = 4;
+localparam integer TRK_MON_SHIFT_W = 5;
+localparam integer TRK_MON_NOISE_W = 32;
+localparam integer TRK_MON_VIEW_W = 64;
+
+// shape monitor: steps within the frame
+localparam integer TRK_PH_W = 4;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_WIN_RD = 4'd0;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_WIN_OLD = 4'd1;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_SUM_LOW = 4'd2;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_SUM_HIGH = 4'd3;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_SCALE = 4'd4;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_SCALED = 4'd5;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_TAP_LAST = 4'd9;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_PAIR_FIRST = 4'd2;
+localparam [TRK_PH_W-1:0] TRK_PH_MON_PAIR_LAST = 4'd11;

@@ -43,14 +43,17 @@ module kg_trk_mon (
   localparam integer TAP_WORDS = 2 * KG_TAPS;
   localparam integer POW_ALL_W = KG_TAPS * TRK_MON_POW_W;
   localparam integer SUM_ALL_W = KG_TAPS * TRK_MON_SUM_W;
-  localparam integer NOISE_SH_W = 32 + TRK_MON_N_W;
+  localparam integer NOISE_SH_W = TRK_MON_NOISE_W + TRK_MON_N_W;
   localparam integer C_TOP = TRK_MON_C_W - 2;
-  localparam signed [31:0] TAP_MAX = 32'sd32767;
-  localparam signed [31:0] TAP_MIN = -32'sd32767;
+  localparam integer MSB_W = 6;
+  localparam integer SCALE_W = 5;
+  localparam signed [TRK_DR_WORD_W-1:0] TAP_MAX = 32767;
+  localparam signed [TRK_DR_WORD_W-1:0] TAP_MIN = -32767;
+  localparam [TRK_DR_WORD_W-1:0] ONE_PERIOD = 1;
 
   input wire clk;
   input wire rst_n;
-  input wire [3:0] ph;
+  input wire [TRK_PH_W-1:0] ph;
   input wire dump_take;
   input wire [KG_REC_W-1:0] dump_rec;
   input wire wb_ok;
@@ -65,11 +68,11 @@ module kg_trk_mon (
   input wire [KG_CH_W-1:0] recfg_chan;
   input wire [KG_SPACING_W-1:0] recfg_spacing;
   input wire mon_en;
-  input wire [3:0] mon_w;
-  input wire [4:0] mon_shift0;
-  input wire [4:0] mon_shift1;
-  input wire [31:0] mon_noise0;
-  input wire [31:0] mon_noise1;
+  input wire [TRK_MON_WSEL_W-1:0] mon_w;
+  input wire [TRK_MON_SHIFT_W-1:0] mon_shift0;
+  input wire [TRK_MON_SHIFT_W-1:0] mon_shift1;
+  input wire [TRK_MON_NOISE_W-1:0] mon_noise0;
+  input wire [TRK_MON_NOISE_W-1:0] mon_noise1;
   input wire [NCH-1:0] queued;
   output reg [NCH*TRK_MON_CFGCNT_W-1:0] cfg_count;
   output reg recfg_change;
@@ -82,25 +85,25 @@ module kg_trk_mon (
   output reg overrun_event;
 
   // dump capture at the take
-  reg [31:0] tap_q[0:TAP_WORDS-1];
+  reg [TRK_DR_WORD_W-1:0] tap_q[0:TAP_WORDS-1];
   reg count_ok_a;
   reg settle_a;
   reg deadline_a;
   reg band_a;
-  reg [4:0] shift_a;
+  reg [TRK_MON_SHIFT_W-1:0] shift_a;
   integer t;
 
   always @(posedge clk) begin
     if (dump_take) begin
       for (t = 0; t < TAP_WORDS; t = t + 1) begin
-        tap_q[t] <= dump_rec[TRK_DR_TAPS+t*32+:32];
+        tap_q[t] <= dump_rec[TRK_DR_TAPS+t*TRK_DR_WORD_W+:TRK_DR_WORD_W];
       end
-      count_ok_a <= (dump_rec[TRK_DR_COUNT+:32] != 32'd1);
+      count_ok_a <= (dump_rec[TRK_DR_COUNT+:TRK_DR_WORD_W] != ONE_PERIOD);
       settle_a   <= dump_rec[TRK_DR_FLAGS+KG_FLAG_SETTLE];
       deadline_a <= dump_rec[TRK_DR_DEADLINE];
       band_a     <= (NB > 1) && dump_rec[TRK_DR_BAND];
       shift_a    <= ((NB > 1) && dump_rec[TRK_DR_BAND]) ? mon_shift1 : mon_shift0;
-    end else if (ph <= 4'd9) begin
+    end else if (ph <= TRK_PH_MON_TAP_LAST) begin
       for (t = 0; t < TAP_WORDS - 1; t = t + 1) begin
         tap_q[t] <= tap_q[t+1];
       end
@@ -108,7 +111,7 @@ module kg_trk_mon (
   end
 
   // tap powers in frame a: scale in cycles 0 to 9, square in 1 to 10, pair sums in 2 to 11
-  wire signed [31:0] scaled_a = $signed(tap_q[0]) >>> shift_a;
+  wire signed [TRK_DR_WORD_W-1:0] scaled_a = $signed(tap_q[0]) >>> shift_a;
   wire [TRK_MON_MAG_W-1:0] negated_a = -scaled_a[TRK_MON_MAG_W-1:0];
   reg [TRK_MON_MAG_W-1:0] mag_a;
   reg [2*TRK_MON_MAG_W-1:0] square_a;
@@ -118,13 +121,13 @@ module kg_trk_mon (
   always @(posedge clk) begin
     if (scaled_a > TAP_MAX || scaled_a < TAP_MIN) begin
       mag_a <= {TRK_MON_MAG_W{1'b1}};
-    end else if (scaled_a[31]) begin
+    end else if (scaled_a[TRK_DR_WORD_W-1]) begin
       mag_a <= negated_a;
     end else begin
       mag_a <= scaled_a[TRK_MON_MAG_W-1:0];
     end
     square_a <= mag_a * mag_a;
-    if (ph >= 4'd2 && ph <= 4'd11) begin
+    if (ph >= TRK_PH_MON_PAIR_FIRST && ph <= TRK_PH_MON_PAIR_LAST) begin
       if (!ph[0]) begin
         half_a <= square_a;
       end else begin
@@ -167,20 +170,21 @@ module kg_trk_mon (
   reg [KG_TAPS-1:0] sum_carry;
 
   always @(posedge clk) begin
-    if (ph == 4'd1) begin
+    if (ph == TRK_PH_MON_WIN_OLD) begin
       win_old <= win_clear[f_index] ? {TRK_MON_WIN_W{1'b0}} : win_rd_data;
     end
-    if (ph == 4'd2) begin
+    if (ph == TRK_PH_MON_SUM_LOW) begin
       for (x = 0; x < KG_TAPS; x = x + 1) begin
         {sum_carry[x], sums_next[x*TRK_MON_SUM_W+:LOW_W]} <=
             {1'b0, win_old[x*TRK_MON_SUM_W+:LOW_W]} + {1'b0, carry_f[x*TRK_MON_POW_W+:LOW_W]};
       end
       count_next <= {1'b0, win_old[SUM_ALL_W+:TRK_MON_N_W]} + {{TRK_MON_N_W{1'b0}}, 1'b1};
     end
-    if (ph == 4'd3) begin
+    if (ph == TRK_PH_MON_SUM_HIGH) begin
       for (x = 0; x < KG_TAPS; x = x + 1) begin
         sums_next[x*TRK_MON_SUM_W+LOW_W+:HIGH_W] <= win_old[x*TRK_MON_SUM_W+LOW_W+:HIGH_W] +
-            {{(HIGH_W - TRK_MON_POW_W + LOW_W) {1'b0}}, carry_f[x*TRK_MON_POW_W+LOW_W+:TRK_MON_POW_W-LOW_W]} +
+            {{(HIGH_W - TRK_MON_POW_W + LOW_W) {1'b0}},
+             carry_f[x*TRK_MON_POW_W+LOW_W+:TRK_MON_POW_W-LOW_W]} +
             {{(HIGH_W - 1) {1'b0}}, sum_carry[x]};
       end
     end
@@ -293,12 +297,14 @@ module kg_trk_mon (
           if (recfg_spacing != spacing[c*KG_SPACING_W+:KG_SPACING_W]) begin
             spacing[c*KG_SPACING_W+:KG_SPACING_W] <= recfg_spacing;
             cfg_count[c*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] <=
-                cfg_count[c*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] + 2'd1;
+                cfg_count[c*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] +
+                {{(TRK_MON_CFGCNT_W - 1) {1'b0}}, 1'b1};
           end
         end else if (chan_stop_valid && (chan_stop_chan == c[KG_CH_W-1:0])) begin
           skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= {TRK_MON_SKIP_W{1'b0}};
         end else if (upd_ok && skipping && (upd_chan == c[KG_CH_W-1:0])) begin
-          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <= upd_skip - {{(TRK_MON_SKIP_W - 1) {1'b0}}, 1'b1};
+          skip[c*TRK_MON_SKIP_W+:TRK_MON_SKIP_W] <=
+              upd_skip - {{(TRK_MON_SKIP_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
@@ -313,7 +319,7 @@ module kg_trk_mon (
       .wr_en(win_wr),
       .wr_addr(upd_index),
       .wr_data(win_wr_data),
-      .rd_en(ph == 4'd0),
+      .rd_en(ph == TRK_PH_MON_WIN_RD),
       .rd_addr(f_index),
       .rd_data(win_rd_data)
   );
@@ -322,16 +328,16 @@ module kg_trk_mon (
   // queue entry in 15. Each half of sums_next is read in the cycle that overwrites it with the
   // next frame's sums, so the noise removal still sees the ended window.
   reg end_busy;
-  reg [3:0] end_w;
+  reg [TRK_MON_WSEL_W-1:0] end_w;
   reg end_band;
-  reg [31:0] end_noise;
+  reg [TRK_MON_NOISE_W-1:0] end_noise;
   reg [KG_CH_W-1:0] end_chan;
   reg [KG_CHGEN_W-1:0] end_gen;
   reg [TRK_MON_CFGCNT_W-1:0] end_cfg;
   reg [NOISE_SH_W-1:0] noise_shifted;
   reg [TRK_MON_CORR_W-1:0] corr[0:KG_TAPS-1];
   reg [KG_TAPS-1:0] corr_borrow;
-  reg [4:0] scale_shift;
+  reg [SCALE_W-1:0] scale_shift;
   reg [KG_TAPS*TRK_MON_C_W-1:0] scaled_sums;
 
   always @(posedge clk or negedge rst_n) begin
@@ -350,19 +356,20 @@ module kg_trk_mon (
 
   // the highest bit that differs from the sign, over the five corrected sums
   reg [TRK_MON_CORR_W-2:0] spread;
-  reg [5:0] spread_msb;
+  reg [MSB_W-1:0] spread_msb;
   reg [KG_TAPS*TRK_MON_C_W-1:0] shifted;
   reg signed [TRK_MON_CORR_W-1:0] shifted_full;
   integer m;
   always @(*) begin
     spread = {(TRK_MON_CORR_W - 1) {1'b0}};
     for (m = 0; m < KG_TAPS; m = m + 1) begin
-      spread = spread | (corr[m][TRK_MON_CORR_W-2:0] ^ {(TRK_MON_CORR_W - 1) {corr[m][TRK_MON_CORR_W-1]}});
+      spread = spread |
+          (corr[m][TRK_MON_CORR_W-2:0] ^ {(TRK_MON_CORR_W - 1) {corr[m][TRK_MON_CORR_W-1]}});
     end
-    spread_msb = 6'd0;
+    spread_msb = {MSB_W{1'b0}};
     for (m = 0; m < TRK_MON_CORR_W - 1; m = m + 1) begin
       if (spread[m]) begin
-        spread_msb = m[5:0];
+        spread_msb = m[MSB_W-1:0];
       end
     end
     shifted = {KG_TAPS * TRK_MON_C_W{1'b0}};
@@ -382,26 +389,27 @@ module kg_trk_mon (
       end_gen  <= upd_gen;
       end_cfg  <= cfg_count[upd_index*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W];
     end
-    if (ph == 4'd1) begin
+    if (ph == TRK_PH_MON_WIN_OLD) begin
       noise_shifted <= {{TRK_MON_N_W{1'b0}}, end_noise} << end_w;
     end
-    if (ph == 4'd2) begin
+    if (ph == TRK_PH_MON_SUM_LOW) begin
       for (e = 0; e < KG_TAPS; e = e + 1) begin
         {corr_borrow[e], corr[e][LOW_W-1:0]} <= {1'b0, sums_next[e*TRK_MON_SUM_W+:LOW_W]} -
             {1'b0, noise_shifted[LOW_W-1:0]};
       end
     end
-    if (ph == 4'd3) begin
+    if (ph == TRK_PH_MON_SUM_HIGH) begin
       for (e = 0; e < KG_TAPS; e = e + 1) begin
         corr[e][TRK_MON_CORR_W-1:LOW_W] <= {2'b00, sums_next[e*TRK_MON_SUM_W+LOW_W+:HIGH_W]} -
             {1'b0, noise_shifted[NOISE_SH_W-1:LOW_W]} -
             {{(TRK_MON_CORR_W - LOW_W - 1) {1'b0}}, corr_borrow[e]};
       end
     end
-    if (ph == 4'd4) begin
-      scale_shift <= (spread_msb > C_TOP[5:0]) ? spread_msb[4:0] - C_TOP[4:0] : 5'd0;
+    if (ph == TRK_PH_MON_SCALE) begin
+      scale_shift <= (spread_msb > C_TOP[MSB_W-1:0]) ?
+          spread_msb[SCALE_W-1:0] - C_TOP[SCALE_W-1:0] : {SCALE_W{1'b0}};
     end
-    if (ph == 4'd5) begin
+    if (ph == TRK_PH_MON_SCALED) begin
       scaled_sums <= shifted;
     end
   end
@@ -410,7 +418,7 @@ module kg_trk_mon (
   assign entry_data  = {end_band, end_cfg, end_gen, end_chan, scaled_sums};
 
   wire unused_inputs = ^{
-    dump_rec, start_cfg, chan_f, count_next[TRK_MON_N_W], spread_msb[5],
+    dump_rec, start_cfg, chan_f, count_next[TRK_MON_N_W], spread_msb[MSB_W-1],
     shifted_full[TRK_MON_CORR_W-1:TRK_MON_C_W]
   };
 

@@ -40,7 +40,8 @@ module kg_trk_mon_base (
     base_set,
     distort_set,
     stale_event,
-    windows_event
+    windows_event,
+    learning
 );
 
   `include "kg_defs.vh"
@@ -53,7 +54,9 @@ module kg_trk_mon_base (
   localparam integer BW = TRK_MON_BASE_W;
   localparam integer ALL_M_W = TRK_MON_METRICS * MW;
   localparam integer ALL_B_W = TRK_MON_METRICS * BW;
-  localparam [63:0] CHAN_MASK = (NCH >= 64) ? {64{1'b1}} : ((64'd1 << NCH) - 64'd1);
+  localparam [TRK_MON_VIEW_W-1:0] ONE_CHAN = 1;
+  localparam [TRK_MON_VIEW_W-1:0] CHAN_MASK = (NCH >= TRK_MON_VIEW_W) ? {TRK_MON_VIEW_W{1'b1}} :
+      ((ONE_CHAN << NCH) - ONE_CHAN);
 
   // metric record: baselines, baseline count, flag and counts
   localparam integer REC_NB = ALL_B_W;
@@ -70,14 +73,15 @@ module kg_trk_mon_base (
   localparam integer HOST_W = STAT_W + ALL_M_W;
 
   // steps after the take
-  localparam [6:0] STEP_OPERANDS = 7'd1;
-  localparam [6:0] STEP_DIV_WA = 7'd2;
-  localparam [6:0] STEP_DIV_ELA = 7'd18;
-  localparam [6:0] STEP_DIV_RATIO = 7'd34;
-  localparam [6:0] STEP_DIV_WRATIO = 7'd50;
-  localparam [6:0] STEP_COMPARE = 7'd67;
-  localparam [6:0] STEP_DECIDE = 7'd68;
-  localparam [6:0] STEP_OUTCOME = 7'd95;
+  localparam integer STEP_W = 7;
+  localparam [STEP_W-1:0] STEP_OPERANDS = 7'd1;
+  localparam [STEP_W-1:0] STEP_DIV_WA = 7'd2;
+  localparam [STEP_W-1:0] STEP_DIV_ELA = 7'd18;
+  localparam [STEP_W-1:0] STEP_DIV_RATIO = 7'd34;
+  localparam [STEP_W-1:0] STEP_DIV_WRATIO = 7'd50;
+  localparam [STEP_W-1:0] STEP_COMPARE = 7'd67;
+  localparam [STEP_W-1:0] STEP_DECIDE = 7'd68;
+  localparam [STEP_W-1:0] STEP_OUTCOME = 7'd95;
 
   input wire clk;
   input wire rst_n;
@@ -96,24 +100,24 @@ module kg_trk_mon_base (
   input wire recfg_valid;
   input wire [KG_CH_W-1:0] recfg_chan;
   input wire recfg_change;
-  input wire [3:0] mon_b;
-  input wire [3:0] mon_smooth;
-  input wire [7:0] mon_n;
+  input wire [TRK_MON_BSEL_W-1:0] mon_b;
+  input wire [TRK_MON_SMOOTH_W-1:0] mon_smooth;
+  input wire [TRK_MON_DEV_W-1:0] mon_n;
   input wire [ALL_M_W-1:0] mon_tol;
   input wire [ALL_M_W-1:0] mon_lim0;
   input wire [ALL_M_W-1:0] mon_lim1;
-  input wire [5:0] mon_sel;
-  input wire [63:0] distort_en;
-  input wire [63:0] distort_clear;
+  input wire [KG_CH_W-1:0] mon_sel;
+  input wire [TRK_MON_VIEW_W-1:0] distort_en;
+  input wire [TRK_MON_VIEW_W-1:0] distort_clear;
   input wire [KG_CH_W-1:0] stat_rd_chan;
   output wire [KG_MON_STAT_W-1:0] stat_mon;
   output reg mon_irq;
-  output wire [31:0] view_metric0;
-  output wire [31:0] view_metric1;
-  output wire [31:0] view_base0;
-  output wire [31:0] view_base1;
-  output wire [31:0] view_state;
-  output reg [63:0] view_distort;
+  output wire [KG_RB_DW-1:0] view_metric0;
+  output wire [KG_RB_DW-1:0] view_metric1;
+  output wire [KG_RB_DW-1:0] view_base0;
+  output wire [KG_RB_DW-1:0] view_base1;
+  output wire [KG_RB_DW-1:0] view_state;
+  output reg [TRK_MON_VIEW_W-1:0] view_distort;
   output wire outcome;
   output wire outcome_ok;
   output wire weak_window;
@@ -121,10 +125,11 @@ module kg_trk_mon_base (
   output wire distort_set;
   output reg stale_event;
   output reg windows_event;
+  output reg learning;
 
   // the entry in service
   reg serve_busy;
-  reg [6:0] step;
+  reg [STEP_W-1:0] step;
   reg serve_stale;
   reg [KG_TAPS*TRK_MON_C_W-1:0] serve_c;
   reg [KG_CH_W-1:0] serve_chan;
@@ -145,7 +150,8 @@ module kg_trk_mon_base (
       (recfg_valid && recfg_change && (recfg_chan == serve_chan));
   // A loss of lock clears the tracking flag a cycle before its update leaves, so the channel
   // still counts as tracking in the cycle of that update.
-  wire entry_tracking = tracking[entry_index] || (upd_valid && upd_stop && (upd_chan == entry_chan));
+  wire entry_tracking = tracking[entry_index] ||
+      (upd_valid && upd_stop && (upd_chan == entry_chan));
   wire entry_stale = !entry_tracking ||
       (chan_gen[entry_index*KG_CHGEN_W+:KG_CHGEN_W] != entry_gen) ||
       (cfg_count[entry_index*TRK_MON_CFGCNT_W+:TRK_MON_CFGCNT_W] != entry_cfg) || entry_notice;
@@ -156,7 +162,7 @@ module kg_trk_mon_base (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       serve_busy    <= 1'b0;
-      step          <= 7'd0;
+      step          <= {STEP_W{1'b0}};
       serve_stale   <= 1'b0;
       serve_chan    <= {KG_CH_W{1'b0}};
       stale_event   <= 1'b0;
@@ -170,7 +176,7 @@ module kg_trk_mon_base (
         serve_stale <= entry_stale;
         serve_chan  <= entry_chan;
       end else if (serve_busy) begin
-        step <= step + 7'd1;
+        step <= step + {{(STEP_W - 1) {1'b0}}, 1'b1};
         if (serve_notice) begin
           serve_stale <= 1'b1;
         end
@@ -308,7 +314,7 @@ module kg_trk_mon_base (
       step_k = {metric_k[MW-1], metric_k, {TRK_MON_BASE_FRAC{1'b0}}} - {base_k[BW-1], base_k};
       move_k = step_k >>> mon_smooth;
       move_next[k*BW+:BW] = move_k[BW-1:0];
-      scaled_next[k*BW+:BW] = learn_q[k*BW+:BW] << (TRK_MON_BASE_FRAC[3:0] - mon_b);
+      scaled_next[k*BW+:BW] = learn_q[k*BW+:BW] << (TRK_MON_BASE_FRAC[TRK_MON_BSEL_W-1:0] - mon_b);
       moved_next[k*BW+:BW] = rec_q[k*BW+:BW] + move_q[k*BW+:BW];
     end
   end
@@ -437,14 +443,26 @@ module kg_trk_mon_base (
   // channel flags: a start or a spacing change clears, a host clear meeting a set leaves it set
   wire [NCH-1:0] enable_mask = distort_en[NCH-1:0];
   wire [NCH-1:0] clear_mask = distort_clear[NCH-1:0];
+  reg [NCH-1:0] base_valid;
+  reg [NCH-1:0] tracks;
+  integer r;
   integer c;
+
+  // a loss of lock counts from the end of its update's cycle, as for a stale entry
+  always @(*) begin
+    for (r = 0; r < NCH; r = r + 1) begin
+      tracks[r] = tracking[r] || (upd_valid && upd_stop && (upd_chan == r[KG_CH_W-1:0]));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_valid      <= {NCH{1'b0}};
+      base_valid     <= {NCH{1'b0}};
       distort        <= {NCH{1'b0}};
+      learning       <= 1'b0;
       mon_irq        <= 1'b0;
-      view_distort   <= 64'd0;
+      view_distort   <= {TRK_MON_VIEW_W{1'b0}};
       stat_valid_q   <= 1'b0;
       stat_distort_q <= 1'b0;
       host_valid_q   <= 1'b0;
@@ -453,11 +471,15 @@ module kg_trk_mon_base (
       for (c = 0; c < NCH; c = c + 1) begin
         if ((start_valid && (start_chan == c[KG_CH_W-1:0])) ||
             (recfg_valid && recfg_change && (recfg_chan == c[KG_CH_W-1:0]))) begin
-          mon_valid[c] <= 1'b0;
-          distort[c]   <= 1'b0;
+          mon_valid[c]  <= 1'b0;
+          base_valid[c] <= 1'b0;
+          distort[c]    <= 1'b0;
         end else begin
           if (outcome_ok && (serve_chan == c[KG_CH_W-1:0])) begin
             mon_valid[c] <= 1'b1;
+          end
+          if (base_set && (serve_chan == c[KG_CH_W-1:0])) begin
+            base_valid[c] <= 1'b1;
           end
           if (distort_set && (serve_chan == c[KG_CH_W-1:0])) begin
             distort[c] <= 1'b1;
@@ -466,6 +488,7 @@ module kg_trk_mon_base (
           end
         end
       end
+      learning              <= |(tracks & ~base_valid);
       mon_irq               <= |(distort & enable_mask);
       view_distort[NCH-1:0] <= distort;
       stat_valid_q          <= mon_valid[stat_index];
@@ -476,15 +499,21 @@ module kg_trk_mon_base (
   end
 
   // word 14 of the measurement record
-  function [31:0] state_word;
+  localparam integer STATE_PAD_W = KG_RB_DW - TRK_MON_WCNT_W - TRK_MON_DEV_W - 3;
+
+  function [KG_RB_DW-1:0] state_word;
     input valid;
     input distort_bit;
     input [STAT_W-1:0] data;
     begin
       state_word = valid ? {
-        data[STAT_WCNT+:TRK_MON_WCNT_W], data[STAT_DEV+:TRK_MON_DEV_W], 5'd0, distort_bit, data[STAT_BV],
+        data[STAT_WCNT+:TRK_MON_WCNT_W],
+        data[STAT_DEV+:TRK_MON_DEV_W],
+        {STATE_PAD_W{1'b0}},
+        distort_bit,
+        data[STAT_BV],
         1'b1
-      } : 32'd0;
+      } : {KG_RB_DW{1'b0}};
     end
   endfunction
 
@@ -493,10 +522,10 @@ module kg_trk_mon_base (
     stat_valid_q ? stat_rd_data[0+:ALL_M_W] : {ALL_M_W{1'b0}}
   };
 
-  assign view_metric0 = host_valid_q ? host_rd_data[0+:32] : 32'd0;
-  assign view_metric1 = host_valid_q ? host_rd_data[32+:32] : 32'd0;
-  assign view_base0 = host_valid_q ? host_rd_data[STAT_W+:32] : 32'd0;
-  assign view_base1 = host_valid_q ? host_rd_data[STAT_W+32+:32] : 32'd0;
+  assign view_metric0 = host_valid_q ? host_rd_data[0+:KG_RB_DW] : {KG_RB_DW{1'b0}};
+  assign view_metric1 = host_valid_q ? host_rd_data[KG_RB_DW+:KG_RB_DW] : {KG_RB_DW{1'b0}};
+  assign view_base0 = host_valid_q ? host_rd_data[STAT_W+:KG_RB_DW] : {KG_RB_DW{1'b0}};
+  assign view_base1 = host_valid_q ? host_rd_data[STAT_W+KG_RB_DW+:KG_RB_DW] : {KG_RB_DW{1'b0}};
   assign view_state = state_word(host_valid_q, host_distort_q, host_rd_data[0+:STAT_W]);
 
   wire unused_inputs = ^{distort_en, distort_clear, div_busy, mon_sel, stat_rd_chan, move_k[BW]};

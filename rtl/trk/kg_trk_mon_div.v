@@ -19,7 +19,8 @@ module kg_trk_mon_div (
   localparam integer Q_W = TRK_MON_M_W - 1;
   localparam integer REM_W = MAG_W + 14;
   localparam integer SHIFT_W = DEN_W + Q_W - 1;
-  localparam [3:0] FIRST_STEP = 4'd15;
+  localparam integer STEP_W = 4;
+  localparam [STEP_W-1:0] FIRST_STEP = 4'd15;
 
   input wire clk;
   input wire rst_n;
@@ -31,7 +32,7 @@ module kg_trk_mon_div (
   output reg done;
   output wire [TRK_MON_M_W-1:0] quotient;
 
-  reg [3:0] step;
+  reg [STEP_W-1:0] step;
   reg negative;
   reg overflow;
   reg [REM_W-1:0] remainder;

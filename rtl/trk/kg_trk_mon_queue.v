@@ -14,7 +14,8 @@ module kg_trk_mon_queue (
   parameter integer NCH = 64;
 
   localparam integer CW = (NCH > 1) ? $clog2(NCH) : 1;
-  localparam [6:0] GAP_RELOAD = 7'd95;
+  localparam integer GAP_W = 7;
+  localparam [GAP_W-1:0] GAP_RELOAD = 7'd95;
 
   input wire clk;
   input wire rst_n;
@@ -29,7 +30,7 @@ module kg_trk_mon_queue (
   reg [CW-1:0] wr_ptr;
   reg [CW-1:0] rd_ptr;
   reg [CW:0] ram_count;
-  reg [6:0] gap;
+  reg [GAP_W-1:0] gap;
   wire [TRK_MON_ENTRY_W-1:0] ram_rd_data;
 
   wire [KG_CH_W-1:0] wr_chan = wr_entry[TRK_MON_EN_CHAN+:KG_CH_W];

@@ -52,6 +52,7 @@ module kg_trk_regs #(
     input  wire        mon_stale_event,
     input  wire        mon_overrun_event,
     input  wire        mon_windows_event,
+    input  wire        mon_learning,
     output reg         mon_en,
     output reg  [ 3:0] mon_w,
     output reg  [ 3:0] mon_b,
@@ -154,8 +155,10 @@ module kg_trk_regs #(
     end
   end
   wire log2_ok = (wdata_q[3:0] >= 4'd2) && (wdata_q[3:0] <= 4'd10);
+  // B is held while a channel learns its baseline
   wire mon_ctrl_ok = (wdata_q[7:4] >= 4'd4) && (wdata_q[7:4] <= 4'd10) &&
-      (wdata_q[11:8] <= 4'd8) && (wdata_q[23:16] != 8'd0);
+      (wdata_q[11:8] <= 4'd8) && (wdata_q[23:16] != 8'd0) &&
+      (!mon_learning || (wdata_q[11:8] == mon_b));
   wire mon_shift_ok = (wdata_q[4:0] <= 5'd16) && (wdata_q[12:8] <= 5'd16);
 
   // monitor registers kept in arrays, and their outputs

@@ -154,6 +154,7 @@ module kg_trk_top (
   wire mon_stale_event;
   wire mon_overrun_event;
   wire mon_windows_event;
+  wire mon_learning;
 
   kg_trk_regs #(
       .NB (NB),
@@ -209,6 +210,7 @@ module kg_trk_top (
       .mon_stale_event(mon_stale_event),
       .mon_overrun_event(mon_overrun_event),
       .mon_windows_event(mon_windows_event),
+      .mon_learning(mon_learning),
       .mon_en(mon_en),
       .mon_w(mon_w),
       .mon_b(mon_b),
@@ -750,7 +752,8 @@ module kg_trk_top (
       .base_set(mon_base_set),
       .distort_set(mon_distort_set),
       .stale_event(mon_stale_event),
-      .windows_event(mon_windows_event)
+      .windows_event(mon_windows_event),
+      .learning(mon_learning)
   );
 
   // nco update and events
