@@ -12,6 +12,7 @@ const uint64_t kWritebackDelay = 97;
 const uint64_t kEntryDelay = 112;
 const uint64_t kServiceSpacing = 96;
 const uint64_t kOutcomeDelay = 95;
+const uint64_t kDecideDelay = 68;
 
 int msb64(uint64_t x) {
   int p = -1;
@@ -187,11 +188,24 @@ void MonModel::apply_write(uint32_t offset, uint32_t data) {
   }
 }
 
+// A change of B is refused while a channel tracks with BASE_VALID clear, as a read in the
+// request's cycle sees them. The B it would replace includes a write of the cycle before.
+bool MonModel::holds_b(uint64_t cycle, uint32_t offset, uint32_t data) const {
+  if (offset != 0x0A0) return false;
+  uint32_t ctrl = regs_.ctrl;
+  auto it = notices_.find(cycle);
+  if (it != notices_.end())
+    for (const Notice& n : it->second)
+      if (n.kind == Notice::kWrite && n.offset == 0x0A0) ctrl = n.data;
+  if (((ctrl >> 8) & 0xF) == ((data >> 8) & 0xF)) return false;
+  for (const Channel& ch : chan_)
+    if (ch.tracking && !ch.base_valid) return true;
+  return false;
+}
+
 bool MonModel::write(uint64_t cycle, uint32_t offset, uint32_t data, unsigned strobe) {
-  if (!write_valid(offset, data, strobe)) {
-    advance(cycle);
-    return false;
-  }
+  advance(cycle);
+  if (!write_valid(offset, data, strobe) || holds_b(cycle, offset, data)) return false;
   Notice n{};
   n.kind = Notice::kWrite;
   n.offset = offset;
@@ -316,6 +330,8 @@ void MonModel::advance(uint64_t cycle) {
     if (!in_flight_.empty()) next = std::min(next, in_flight_.front().written);
     if (!queue_.empty()) next = std::min(next, queue_.front().take);
     if (!outcomes_.empty()) next = std::min(next, outcomes_.front().take + kOutcomeDelay);
+    for (const auto& e : outcomes_)
+      if (!e.decided) next = std::min(next, e.take + kDecideDelay);
     if (next >= cycle) break;
     process(next);
   }
@@ -346,6 +362,14 @@ void MonModel::process(uint64_t cycle) {
   if (it != notices_.end()) {
     notices.swap(it->second);
     notices_.erase(it);
+  }
+
+  // the decide step reads B before this cycle's writes
+  for (auto& e : outcomes_) {
+    if (!e.decided && e.take + kDecideDelay == cycle) {
+      e.decided = true;
+      e.bshift = (regs_.ctrl >> 8) & 0xF;
+    }
   }
 
   // notices of this cycle suppress updates and make taken entries stale
@@ -565,7 +589,7 @@ void MonModel::outcome(uint64_t cycle, Entry& entry) {
         if ((d < 0 ? -d : d) > tol[k]) deviation = true;
       }
     }
-    unsigned bshift = (regs_.ctrl >> 8) & 0xF;
+    unsigned bshift = entry.bshift;
     unsigned smooth = (regs_.ctrl >> 12) & 0xF;
     if (!learned) {
       for (int k = 0; k < kMetrics; ++k) ch.base[k] = wrap24(static_cast<int64_t>(ch.base[k]) + m[k]);

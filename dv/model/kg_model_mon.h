@@ -115,6 +115,8 @@ class MonModel {
     uint64_t written = 0;
     uint64_t take = 0;
     bool stale = false;
+    bool decided = false;
+    unsigned bshift = 0;  // MON_CTRL.B in the cycle of the decide step
   };
   struct Notice {
     enum Kind { kStart, kStop, kRecfg, kLost, kWrite, kDump } kind;
@@ -136,6 +138,7 @@ class MonModel {
   void clear_metrics(Channel& ch);
   void apply_write(uint32_t offset, uint32_t data);
   bool write_valid(uint32_t offset, uint32_t data, unsigned strobe) const;
+  bool holds_b(uint64_t cycle, uint32_t offset, uint32_t data) const;
   uint32_t state_word(const Channel& ch) const;
   uint64_t channel_mask() const;
   void note_irq(uint64_t cycle);
