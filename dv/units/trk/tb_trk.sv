@@ -321,6 +321,8 @@ module tb_trk;
     rb_access(1'b0, 12'h0F8, 32'd0, windows_before, err);
     rb_access(1'b1, 12'h0A4, MON_SHIFT, value, err);
     check(!err, "MON_SHIFT written");
+    rb_access(1'b1, 12'h0A0, 32'h0001_6241, value, err);
+    check(err, "MON_CTRL changing B refused while channels track without a baseline");
     // EN, W = 4, B = 0, SMOOTH = 6, N = 1
     rb_access(1'b1, 12'h0A0, 32'h0001_6041, value, err);
     check(!err, "MON_CTRL written");
@@ -388,7 +390,9 @@ module tb_trk;
 
     rb_access(1'b1, 12'h0EC, 32'd0, value, err);
     rb_access(1'b1, 12'h0BC, 32'h7FFF_7FFF, value, err);
-    rb_access(1'b1, 12'h0A0, 32'h0004_6280, value, err);
+    // the reset settings but B, which the other channels hold
+    rb_access(1'b1, 12'h0A0, 32'h0004_6080, value, err);
+    check(!err, "MON_CTRL back to its reset settings but B");
   endtask
 
   // runs the listed channels in a closed loop for a number of dumps each
@@ -672,6 +676,10 @@ module tb_trk;
     model_reg(32'h024, 32'h0);
     for (c = 0; c < 7; c = c + 1) model_reg(32'h040 + 4 * c, 0);
     setup_loops(100, 10.0);
+    // the shape monitor's B is set while no channel tracks, because a change of B is refused
+    // while a channel learns its baseline
+    rb_access(1'b1, 12'h0A0, 32'h0001_6040, v, err);
+    check(!err, "MON_CTRL with B = 0 written before any channel tracks");
     reset_counts();
     start_channel(7, 99, 40.0, 300.0, 10.0, 1);
     chans.delete();
