@@ -91,18 +91,23 @@ mutant-proof-41 mutant-proof-41_seen: mutant-proof-%:
 	  || { cat $(MUTANT_PROOF_BUILD)/$*.txt; exit 1; }
 	@cat $(MUTANT_PROOF_BUILD)/$*.txt
 
-# row 44: serve_chan is written at every take, which also starts the service that reads it.
-# The proof runs at four channels, through a wrapper that only sets NCH. The control changes
-# the value written at the take, which must be seen.
+# row 44: serve_chan is written at every take, which starts the service, and is read only while
+# the service runs (serve_busy). The two copies run at four channels, through a wrapper that only
+# sets NCH. The control sets the flag of the channel in serve_chan outside an outcome too, in
+# both copies, and must see the change, which takes three cycles after the reset.
+MUTANT_SERVE = --top kg_trk_mon_base_seen --flop-rams --incdir rtl/trk \
+  --file $(abspath rtl/trk/kg_trk_mon_base.v) --a "serve_chan    <= {KG_CH_W{1'b0}};" \
+  --b "serve_chan    <= {KG_CH_W{1'b1}};" --target u_dut.serve_chan --read-while u_dut.serve_busy
+
 mutant-proof-44 mutant-proof-44_seen: mutant-proof-%:
 	@mkdir -p $(MUTANT_PROOF_BUILD)/$*
 	$(PYTHON) dv/units/corr/corr_equiv_wrap.py --file rtl/trk/kg_trk_mon_base.v --module kg_trk_mon_base \
 	  --port stale_event --valid "1'b1" --param NCH=4 --source rtl/lib/kg_lib_ram_1r1w.v \
 	  --source rtl/trk/kg_trk_mon_div.v $(MUTANT_PROOF_BUILD)/$*
-	$(MUTANT_EQUIV) --name mutant_$* --top kg_trk_mon_base_seen --flist $(MUTANT_PROOF_BUILD)/$*/files.f \
-	  --file $(abspath rtl/trk/kg_trk_mon_base.v) \
-	  $(if $(findstring seen,$*),--a "serve_chan  <= entry_chan;" --expect-seen, \
-	  --a "serve_chan    <= {KG_CH_W{1'b0}};") --b "serve_chan    <= {KG_CH_W{1'b1}};" \
+	$(MUTANT_PROOF) --name mutant_$* $(MUTANT_SERVE) --flist $(MUTANT_PROOF_BUILD)/$*/files.f \
+	  $(if $(findstring seen,$*),--depth 4 --expect-seen \
+	  --edit "if (outcome_ok && (serve_chan == c[KG_CH_W-1:0])) begin" "if (serve_chan == c[KG_CH_W-1:0]) begin", \
+	  --depth 2) \
 	  $(MUTANT_PROOF_BUILD)/$*/proof > $(MUTANT_PROOF_BUILD)/$*.txt 2>&1 \
 	  || { cat $(MUTANT_PROOF_BUILD)/$*.txt; exit 1; }
 	@cat $(MUTANT_PROOF_BUILD)/$*.txt

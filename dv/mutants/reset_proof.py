@@ -24,6 +24,14 @@ other register is known in every cycle, and the register itself once it has been
 after the last reset. The value then reaches nothing before it is overwritten, whichever
 reads of it the module has, so no reset value of the register can be seen.
 
+With --read-while, for a register that is read only while another register of the module
+(the guard) is set, and is written whenever the guard is set, the two versions are read as two
+copies with every register brought out as a port. Both copies start from one power-on
+state, with the reset asserted in the first step, and take the same free inputs from then
+on. A k-induction must show that in every later cycle every output and every other register
+is equal in both copies, and the register itself whenever the guard is set. The two copies
+then never differ at their ports, from any power-on state and across any later reset.
+
 With --expect-seen the check must instead fail (a control for the set-up).
 """
 
@@ -33,7 +41,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "fe"))
-from reset_equiv import LineProof, arguments, ident, yosys  # noqa: E402
+from reset_equiv import LineProof, arguments, ident, swap, yosys  # noqa: E402
 
 # every register must have an asynchronous reset, a memory too once mapped to registers
 ASYNC_ONLY = ("select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff "
@@ -51,9 +59,14 @@ def main():
                         help="a further line change of the read copy, for a control")
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--depth", type=int, default=4)
+    parser.add_argument("--read-while", default="", help="the guard of --target, for the two-copy induction")
     args = parser.parse_args()
     if len(args.reset) != 1:
         sys.exit("%s: one reset is taken" % args.name)
+    if args.read_while:
+        if not args.target or args.unknown or args.settle:
+            sys.exit("%s: --read-while takes --target, and no --unknown or --settle" % args.name)
+        return guarded(args)
     if args.unknown:
         if not (args.target and args.written_by) or args.settle:
             sys.exit("%s: --unknown takes --target and --written-by, and no --settle" % args.name)
@@ -241,6 +254,105 @@ def unknown(args):
         return proof.verdict(True, "%s as '%s' reaches an output or another register of %s, or %s "
                              "is unknown after a write (see %s)"
                              % (proof.where, args.unknown, args.top, args.target, proof.path("induction.log")))
+    return proof.undecided("the induction gave %s for %s (see %s)"
+                           % (status, proof.where, proof.path("induction.log")))
+
+
+def guarded(args):
+    proof = LineProof(args)
+    name = args.name
+    reset = args.reset[0]
+
+    # the edits of a control go into both copies, the line swap into the second only
+    if args.edit:
+        edited = proof.path("edited_" + os.path.basename(args.file))
+        with open(args.file) as handle:
+            lines = handle.read().split("\n")
+        for old, new in args.edit:
+            found = [n for n, text in enumerate(lines) if text.strip() == old]
+            if len(found) != 1:
+                sys.exit("%s: the edited line '%s' is found %d times" % (name, old, len(found)))
+            indent = lines[found[0]][: len(lines[found[0]]) - len(lines[found[0]].lstrip())]
+            lines[found[0]] = indent + new
+        with open(edited, "w") as handle:
+            handle.write("\n".join(lines))
+        changed = proof.path("changed_" + os.path.basename(args.file))
+        swap(edited, args.a, args.b, args.after, changed)
+        target_file = os.path.normpath(args.file)
+        proof.gold_files = [edited if os.path.normpath(f) == target_file else f for f in proof.gold_files]
+
+    # both copies, flattened under their own names, every register output a port; the reader
+    # leaves undefined bits (a don't-care branch, a bit set only by the reset), which both copies
+    # read as 0 alike, where the prover would take each as a free value of its own
+    def commands(label):
+        return ["memory -nomap", "memory_map", "opt_clean", "select -assert-none t:$mem* t:$dlatch",
+                "setundef -zero",
+                "rename %s %s" % (args.top, label), "write_json %s" % proof.path(label + ".top.json"),
+                "expose -dff %s" % label, "opt_clean", "write_json %s" % proof.path(label + ".json")]
+
+    design = proof.path("pair.il")
+    proof.read(("gold", "mut"), commands, design)
+    top_ports = proof.ports("gold.top.json", "gold")
+    inputs = [(p, w) for p, w, d in top_ports if d == "input"]
+    outputs = [(p, w) for p, w, d in top_ports if d == "output"]
+    top_names = {p for p, _, _ in top_ports}
+    gold_regs = [(p, w) for p, w, d in proof.ports("gold.json", "gold") if d == "output" and p not in top_names]
+    mut_regs = {(p, w) for p, w, d in proof.ports("mut.json", "mut") if d == "output" and p not in top_names}
+    if set(gold_regs) != mut_regs:
+        sys.exit("%s: the two copies have different registers" % name)
+    reg_names = [p for p, _ in gold_regs]
+    if reset not in dict(inputs) or not outputs or args.target not in reg_names or args.read_while not in reg_names:
+        sys.exit("%s: reset %s, outputs, register %s or guard %s missing"
+                 % (name, reset, args.target, args.read_while))
+
+    # the miter: one power-on state for both copies, the reset in the first step, then free
+    # inputs; the register is compared only while the guard is set
+    wrapper = proof.path("miter.sv")
+    compared = outputs + gold_regs
+    target = len(outputs) + reg_names.index(args.target)
+    guard = len(outputs) + reg_names.index(args.read_while)
+    with open(wrapper, "w") as handle:
+        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in inputs]
+        handle.write("module miter (\n    %s\n);\n" % ",\n    ".join(decl))
+        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
+        handle.write("  wire reset_in = %s & started;\n" % reset)
+        for label in ("gold", "mut"):
+            for number, (_, width) in enumerate(compared):
+                handle.write("  wire [%d:0] %s_%d;\n" % (width - 1, label, number))
+            conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in inputs]
+            conns += [".%s(%s_%d)" % (ident(p), label, n) for n, (p, _) in enumerate(compared)]
+            handle.write("  %s u_%s (\n      %s\n  );\n" % (label, label, ",\n      ".join(conns)))
+        others = [n for n in range(len(compared)) if n != target]
+        same = " && ".join("(gold_%d == mut_%d)" % (n, n) for n in others)
+        states = " && ".join("(gold_%d == mut_%d)" % (n, n) for n in others if n >= len(outputs))
+        handle.write("  always @* begin\n")
+        handle.write("    if (!started) assume (%s);\n" % states)
+        handle.write("    if (started) begin\n")
+        handle.write("      assert (%s);\n" % same)
+        handle.write("      assert (!gold_%d || (gold_%d == mut_%d));\n" % (guard, target, target))
+        handle.write("    end\n  end\nendmodule\n")
+
+    folder = proof.path("induction")
+    sby_file = proof.path("guarded.sby")
+    with open(sby_file, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
+        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
+        handle.write("read_rtlil pair.il\nread_verilog -formal -sv miter.sv\n")
+        handle.write("prep -top miter\n\n")
+        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
+    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
+    with open(proof.path("induction.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = re.findall(r"DONE \((\w+)", result.stdout)
+    status = status[-1] if status else "no result"
+    if status == "PASS":
+        return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
+                             "equal, and %s equal while %s is set (k-induction, depth %d)"
+                             % (proof.where, proof.other, args.top, args.target, args.read_while, args.depth))
+    if status == "FAIL":
+        return proof.verdict(True, "%s as '%s' makes an output or a register of %s differ, or %s "
+                             "while %s is set (see %s)" % (proof.where, proof.other, args.top, args.target,
+                                                           args.read_while, proof.path("induction.log")))
     return proof.undecided("the induction gave %s for %s (see %s)"
                            % (status, proof.where, proof.path("induction.log")))
 
