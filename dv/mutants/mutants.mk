@@ -92,12 +92,15 @@ mutant-proof-41 mutant-proof-41_seen: mutant-proof-%:
 	@cat $(MUTANT_PROOF_BUILD)/$*.txt
 
 # row 44: serve_chan is written at every take, which starts the service, and is read only while
-# the service runs (serve_busy). The two copies run at four channels, through a wrapper that only
-# sets NCH. The control sets the flag of the channel in serve_chan outside an outcome too, in
-# both copies, and must see the change, which takes three cycles after the reset.
+# the service runs (serve_busy). A copy of the base stage at four channels, through a wrapper that
+# only sets NCH, with the reset value of serve_chan unknown, must keep every output and every
+# other register known, and serve_chan known while serve_busy is set. The control sets the flag
+# of the channel in serve_chan outside an outcome too, and must fail, which a bounded check of
+# four steps shows.
 MUTANT_SERVE = --top kg_trk_mon_base_seen --flop-rams --incdir rtl/trk \
   --file $(abspath rtl/trk/kg_trk_mon_base.v) --a "serve_chan    <= {KG_CH_W{1'b0}};" \
-  --b "serve_chan    <= {KG_CH_W{1'b1}};" --target u_dut.serve_chan --read-while u_dut.serve_busy
+  --b "serve_chan    <= {KG_CH_W{1'b1}};" --unknown "serve_chan    <= {KG_CH_W{1'bx}};" \
+  --target u_dut.serve_chan --read-while u_dut.serve_busy
 
 mutant-proof-44 mutant-proof-44_seen: mutant-proof-%:
 	@mkdir -p $(MUTANT_PROOF_BUILD)/$*

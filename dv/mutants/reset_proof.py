@@ -25,12 +25,13 @@ after the last reset. The value then reaches nothing before it is overwritten, w
 reads of it the module has, so no reset value of the register can be seen.
 
 With --read-while, for a register that is read only while another register of the module
-(the guard) is set, and is written whenever the guard is set, the two versions are read as two
-copies with every register brought out as a port. Both copies start from one power-on
-state, with the reset asserted in the first step, and take the same free inputs from then
-on. A k-induction must show that in every later cycle every output and every other register
-is equal in both copies, and the register itself whenever the guard is set. The two copies
-then never differ at their ports, from any power-on state and across any later reset.
+(the guard) is set, and is written whenever the guard becomes set, the register is read with
+its reset value unknown (--unknown, as above) and every other register may lack a reset. The
+reader's other undefined bits are read as 0 first, so the reset value is the one unknown. From
+any known power-on state, with the reset asserted in the first step and free inputs from then
+on, a k-induction must show that every output and every other register is known in every
+cycle, and the register itself whenever the guard is set. No reset value of the register can
+then be seen, from any power-on state and across any later reset.
 
 With --expect-seen the check must instead fail (a control for the set-up).
 """
@@ -41,7 +42,7 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "units", "fe"))
-from reset_equiv import LineProof, arguments, ident, swap, yosys  # noqa: E402
+from reset_equiv import LineProof, arguments, ident, yosys  # noqa: E402
 
 # every register must have an asynchronous reset, a memory too once mapped to registers
 ASYNC_ONLY = ("select -assert-none t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce t:$ff "
@@ -64,8 +65,9 @@ def main():
     if len(args.reset) != 1:
         sys.exit("%s: one reset is taken" % args.name)
     if args.read_while:
-        if not args.target or args.unknown or args.settle:
-            sys.exit("%s: --read-while takes --target, and no --unknown or --settle" % args.name)
+        if not (args.target and args.unknown) or args.settle or args.written_by:
+            sys.exit("%s: --read-while takes --target and --unknown, and no --settle or --written-by"
+                     % args.name)
         return guarded(args)
     if args.unknown:
         if not (args.target and args.written_by) or args.settle:
@@ -259,77 +261,61 @@ def unknown(args):
 
 
 def guarded(args):
-    proof = LineProof(args)
+    proof = LineProof(args, replacement=args.unknown, edits=args.edit)
     name = args.name
     reset = args.reset[0]
 
-    # the edits of a control go into both copies, the line swap into the second only
-    if args.edit:
-        edited = proof.path("edited_" + os.path.basename(args.file))
-        with open(args.file) as handle:
-            lines = handle.read().split("\n")
-        for old, new in args.edit:
-            found = [n for n, text in enumerate(lines) if text.strip() == old]
-            if len(found) != 1:
-                sys.exit("%s: the edited line '%s' is found %d times" % (name, old, len(found)))
-            indent = lines[found[0]][: len(lines[found[0]]) - len(lines[found[0]].lstrip())]
-            lines[found[0]] = indent + new
-        with open(edited, "w") as handle:
-            handle.write("\n".join(lines))
-        changed = proof.path("changed_" + os.path.basename(args.file))
-        swap(edited, args.a, args.b, args.after, changed)
-        target_file = os.path.normpath(args.file)
-        proof.gold_files = [edited if os.path.normpath(f) == target_file else f for f in proof.gold_files]
-
-    # both copies, flattened under their own names, every register output a port; the reader
-    # leaves undefined bits (a don't-care branch, a bit set only by the reset), which both copies
-    # read as 0 alike, where the prover would take each as a free value of its own
+    # one copy with the reset value of the register unknown, every register output a port, and
+    # x propagation made explicit. The reader leaves other undefined bits (a don't-care branch,
+    # a bit set only by the reset), which are read as 0 first, so that the register's reset
+    # value is the one unknown of the design. The encoding starts a register without a reset
+    # as unknown, and its start value is left free instead, to be assumed known below.
     def commands(label):
         return ["memory -nomap", "memory_map", "opt_clean", "select -assert-none t:$mem* t:$dlatch",
-                "setundef -zero",
-                "rename %s %s" % (args.top, label), "write_json %s" % proof.path(label + ".top.json"),
-                "expose -dff %s" % label, "opt_clean", "write_json %s" % proof.path(label + ".json")]
+                "select -set target w:%s %%ci1 t:$aldff t:$adff %%u %%i" % args.target,
+                "select -assert-count 1 @target", "setundef -zero @target %n",
+                "write_json %s" % proof.path("top.json"), "expose -dff %s" % args.top, "async2sync",
+                "xprop -split-outputs -assume-def-inputs -required", "setattr -unset init w:*", "opt_clean",
+                "write_json %s" % proof.path("unknown.json")]
 
-    design = proof.path("pair.il")
-    proof.read(("gold", "mut"), commands, design)
-    top_ports = proof.ports("gold.top.json", "gold")
-    inputs = [(p, w) for p, w, d in top_ports if d == "input"]
-    outputs = [(p, w) for p, w, d in top_ports if d == "output"]
-    top_names = {p for p, _, _ in top_ports}
-    gold_regs = [(p, w) for p, w, d in proof.ports("gold.json", "gold") if d == "output" and p not in top_names]
-    mut_regs = {(p, w) for p, w, d in proof.ports("mut.json", "mut") if d == "output" and p not in top_names}
-    if set(gold_regs) != mut_regs:
-        sys.exit("%s: the two copies have different registers" % name)
-    reg_names = [p for p, _ in gold_regs]
-    if reset not in dict(inputs) or not outputs or args.target not in reg_names or args.read_while not in reg_names:
-        sys.exit("%s: reset %s, outputs, register %s or guard %s missing"
-                 % (name, reset, args.target, args.read_while))
+    design = proof.path("unknown.il")
+    proof.read(("mut",), commands, design)
+    top_ports = proof.ports("top.json", args.top)
+    top_inputs = [(p, w) for p, w, d in top_ports if d == "input"]
+    top_outputs = {p for p, _, d in top_ports if d == "output"}
+    split = [(p, w) for p, w, d in proof.ports("unknown.json", args.top) if d == "output"]
+    masks = [(p, w) for p, w in split if p.endswith("_x")]
+    mask_names = [p for p, _ in masks]
+    target_mask = args.target + "_x"
+    guard_value = args.read_while + "_d"
+    if (reset not in dict(top_inputs) or target_mask not in mask_names
+            or args.read_while + "_x" not in mask_names or guard_value not in dict(split)):
+        sys.exit("%s: reset %s, register %s or guard %s missing" % (name, reset, args.target, args.read_while))
+    output_masks = [n for n, p in enumerate(mask_names) if p[:-2] in top_outputs]
+    register_masks = [n for n, p in enumerate(mask_names) if p[:-2] not in top_outputs and p != target_mask]
 
-    # the miter: one power-on state for both copies, the reset in the first step, then free
-    # inputs; the register is compared only while the guard is set
-    wrapper = proof.path("miter.sv")
-    compared = outputs + gold_regs
-    target = len(outputs) + reg_names.index(args.target)
-    guard = len(outputs) + reg_names.index(args.read_while)
+    wrapper = proof.path("guarded.sv")
     with open(wrapper, "w") as handle:
-        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in inputs]
-        handle.write("module miter (\n    %s\n);\n" % ",\n    ".join(decl))
+        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
+        handle.write("module guarded_check (\n    %s\n);\n" % ",\n    ".join(decl))
+        # one defined power-on state, the reset in the first step, then free inputs
         handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
         handle.write("  wire reset_in = %s & started;\n" % reset)
-        for label in ("gold", "mut"):
-            for number, (_, width) in enumerate(compared):
-                handle.write("  wire [%d:0] %s_%d;\n" % (width - 1, label, number))
-            conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in inputs]
-            conns += [".%s(%s_%d)" % (ident(p), label, n) for n, (p, _) in enumerate(compared)]
-            handle.write("  %s u_%s (\n      %s\n  );\n" % (label, label, ",\n      ".join(conns)))
-        others = [n for n in range(len(compared)) if n != target]
-        same = " && ".join("(gold_%d == mut_%d)" % (n, n) for n in others)
-        states = " && ".join("(gold_%d == mut_%d)" % (n, n) for n in others if n >= len(outputs))
+        handle.write("  wire guard;\n")
+        for number, (_, width) in enumerate(masks):
+            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
+        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
+        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
+        conns.append(".%s(guard)" % ident(guard_value))
+        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        registers = " | ".join("(|mask_%d)" % n for n in register_masks)
+        outputs = " | ".join("(|mask_%d)" % n for n in output_masks)
         handle.write("  always @* begin\n")
-        handle.write("    if (!started) assume (%s);\n" % states)
+        handle.write("    if (!started) assume (!(%s));\n" % registers)
+        handle.write("    assert (!(%s));\n" % outputs)
         handle.write("    if (started) begin\n")
-        handle.write("      assert (%s);\n" % same)
-        handle.write("      assert (!gold_%d || (gold_%d == mut_%d));\n" % (guard, target, target))
+        handle.write("      assert (!(%s));\n" % registers)
+        handle.write("      assert (!guard || mask_%d == 0);\n" % mask_names.index(target_mask))
         handle.write("    end\n  end\nendmodule\n")
 
     folder = proof.path("induction")
@@ -337,8 +323,8 @@ def guarded(args):
     with open(sby_file, "w") as handle:
         handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
         handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
-        handle.write("read_rtlil pair.il\nread_verilog -formal -sv miter.sv\n")
-        handle.write("prep -top miter\n\n")
+        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv guarded.sv\n")
+        handle.write("prep -top guarded_check\n\n")
         handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
     result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
     with open(proof.path("induction.log"), "w") as handle:
@@ -347,12 +333,13 @@ def guarded(args):
     status = status[-1] if status else "no result"
     if status == "PASS":
         return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
-                             "equal, and %s equal while %s is set (k-induction, depth %d)"
-                             % (proof.where, proof.other, args.top, args.target, args.read_while, args.depth))
+                             "known, and %s known while %s is set (k-induction, depth %d)"
+                             % (proof.where, args.unknown, args.top, args.target, args.read_while, args.depth))
     if status == "FAIL":
-        return proof.verdict(True, "%s as '%s' makes an output or a register of %s differ, or %s "
-                             "while %s is set (see %s)" % (proof.where, proof.other, args.top, args.target,
-                                                           args.read_while, proof.path("induction.log")))
+        return proof.verdict(True, "%s as '%s' reaches an output or another register of %s, or %s is "
+                             "unknown while %s is set (see %s)"
+                             % (proof.where, args.unknown, args.top, args.target, args.read_while,
+                                proof.path("induction.log")))
     return proof.undecided("the induction gave %s for %s (see %s)"
                            % (status, proof.where, proof.path("induction.log")))
 
