@@ -384,9 +384,9 @@ MON_CTRL write that changes B, and the stop   the write is refused, because the 
 or the ``upd_stop`` update of the last        still tracked in that cycle
 learning channel in the cycle of its
 ``rb_req``
-MON_CTRL write that changes B, and a start    the write is taken, and the channel learns
-or spacing change in the cycle of its         with the new B from its first window
-``rb_req``
+MON_CTRL write that changes B, and a start    the write is taken unless another channel
+or spacing change in the cycle of its         learns, and the channel learns with the new B
+``rb_req``                                    from its first window
 MON_CTRL write that changes B, and the        the write is refused, because the channel
 outcome that sets BASE_VALID in the cycle of  still learned in that cycle
 its ``rb_req``
