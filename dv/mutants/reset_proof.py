@@ -24,6 +24,15 @@ other register is known in every cycle, and the register itself once it has been
 after the last reset. The value then reaches nothing before it is overwritten, whichever
 reads of it the module has, so no reset value of the register can be seen.
 
+With --read-while, for a register that is read only while another register of the module
+(the guard) is set, and is written whenever the guard becomes set, the register is read with
+its reset value unknown (--unknown, as above) and every other register may lack a reset. The
+reader's other undefined bits are read as 0 first, so the reset value is the one unknown. From
+any known power-on state, with the reset asserted in the first step and free inputs from then
+on, a k-induction must show that every output and every other register is known in every
+cycle, and the register itself whenever the guard is set. No reset value of the register can
+then be seen, from any power-on state and across any later reset.
+
 With --expect-seen the check must instead fail (a control for the set-up).
 """
 
@@ -51,9 +60,15 @@ def main():
                         help="a further line change of the read copy, for a control")
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--depth", type=int, default=4)
+    parser.add_argument("--read-while", default="", help="the guard of --target, for the two-copy induction")
     args = parser.parse_args()
     if len(args.reset) != 1:
         sys.exit("%s: one reset is taken" % args.name)
+    if args.read_while:
+        if not (args.target and args.unknown) or args.settle or args.written_by:
+            sys.exit("%s: --read-while takes --target and --unknown, and no --settle or --written-by"
+                     % args.name)
+        return guarded(args)
     if args.unknown:
         if not (args.target and args.written_by) or args.settle:
             sys.exit("%s: --unknown takes --target and --written-by, and no --settle" % args.name)
@@ -241,6 +256,90 @@ def unknown(args):
         return proof.verdict(True, "%s as '%s' reaches an output or another register of %s, or %s "
                              "is unknown after a write (see %s)"
                              % (proof.where, args.unknown, args.top, args.target, proof.path("induction.log")))
+    return proof.undecided("the induction gave %s for %s (see %s)"
+                           % (status, proof.where, proof.path("induction.log")))
+
+
+def guarded(args):
+    proof = LineProof(args, replacement=args.unknown, edits=args.edit)
+    name = args.name
+    reset = args.reset[0]
+
+    # one copy with the reset value of the register unknown, every register output a port, and
+    # x propagation made explicit. The reader leaves other undefined bits (a don't-care branch,
+    # a bit set only by the reset), which are read as 0 first, so that the register's reset
+    # value is the one unknown of the design. The encoding starts a register without a reset
+    # as unknown, and its start value is left free instead, to be assumed known below.
+    def commands(label):
+        return ["memory -nomap", "memory_map", "opt_clean", "select -assert-none t:$mem* t:$dlatch",
+                "select -set target w:%s %%ci1 t:$aldff t:$adff %%u %%i" % args.target,
+                "select -assert-count 1 @target", "setundef -zero @target %n",
+                "write_json %s" % proof.path("top.json"), "expose -dff %s" % args.top, "async2sync",
+                "xprop -split-outputs -assume-def-inputs -required", "setattr -unset init w:*", "opt_clean",
+                "write_json %s" % proof.path("unknown.json")]
+
+    design = proof.path("unknown.il")
+    proof.read(("mut",), commands, design)
+    top_ports = proof.ports("top.json", args.top)
+    top_inputs = [(p, w) for p, w, d in top_ports if d == "input"]
+    top_outputs = {p for p, _, d in top_ports if d == "output"}
+    split = [(p, w) for p, w, d in proof.ports("unknown.json", args.top) if d == "output"]
+    masks = [(p, w) for p, w in split if p.endswith("_x")]
+    mask_names = [p for p, _ in masks]
+    target_mask = args.target + "_x"
+    guard_value = args.read_while + "_d"
+    if (reset not in dict(top_inputs) or target_mask not in mask_names
+            or args.read_while + "_x" not in mask_names or guard_value not in dict(split)):
+        sys.exit("%s: reset %s, register %s or guard %s missing" % (name, reset, args.target, args.read_while))
+    output_masks = [n for n, p in enumerate(mask_names) if p[:-2] in top_outputs]
+    register_masks = [n for n, p in enumerate(mask_names) if p[:-2] not in top_outputs and p != target_mask]
+
+    wrapper = proof.path("guarded.sv")
+    with open(wrapper, "w") as handle:
+        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
+        handle.write("module guarded_check (\n    %s\n);\n" % ",\n    ".join(decl))
+        # one defined power-on state, the reset in the first step, then free inputs
+        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
+        handle.write("  wire reset_in = %s & started;\n" % reset)
+        handle.write("  wire guard;\n")
+        for number, (_, width) in enumerate(masks):
+            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
+        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
+        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
+        conns.append(".%s(guard)" % ident(guard_value))
+        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        registers = " | ".join("(|mask_%d)" % n for n in register_masks)
+        outputs = " | ".join("(|mask_%d)" % n for n in output_masks)
+        handle.write("  always @* begin\n")
+        handle.write("    if (!started) assume (!(%s));\n" % registers)
+        handle.write("    assert (!(%s));\n" % outputs)
+        handle.write("    if (started) begin\n")
+        handle.write("      assert (!(%s));\n" % registers)
+        handle.write("      assert (!guard || mask_%d == 0);\n" % mask_names.index(target_mask))
+        handle.write("    end\n  end\nendmodule\n")
+
+    folder = proof.path("induction")
+    sby_file = proof.path("guarded.sby")
+    with open(sby_file, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
+        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
+        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv guarded.sv\n")
+        handle.write("prep -top guarded_check\n\n")
+        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
+    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
+    with open(proof.path("induction.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = re.findall(r"DONE \((\w+)", result.stdout)
+    status = status[-1] if status else "no result"
+    if status == "PASS":
+        return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
+                             "known, and %s known while %s is set (k-induction, depth %d)"
+                             % (proof.where, args.unknown, args.top, args.target, args.read_while, args.depth))
+    if status == "FAIL":
+        return proof.verdict(True, "%s as '%s' reaches an output or another register of %s, or %s is "
+                             "unknown while %s is set (see %s)"
+                             % (proof.where, args.unknown, args.top, args.target, args.read_while,
+                                proof.path("induction.log")))
     return proof.undecided("the induction gave %s for %s (see %s)"
                            % (status, proof.where, proof.path("induction.log")))
 
