@@ -4,12 +4,13 @@
 A step passes when make exited 0, or 2 with every failed target listed in the known failures
 for that step. Every closing line 'NAME: N passed, M failed' with M above 0 in a step's part
 of the log must be one that a listed failed target of the step names as its own, because the
-lines of parallel targets are interleaved and carry no target. A listed target that did not
-fail in a step that ran fails the judge, except for rows marked outside-ci and rows whose
-step ends in '?', whose failure depends on the machine's load (a time-out) and which may
-pass. The judge prints
-the wall and CPU time of every step and of every timed run, and closes with the number of
-steps passed and failed.
+lines of parallel targets are interleaved and carry no target. A listed target names the
+exact items that fail, as its summary prints them on lines 'NAME failed: ITEM': the items
+seen must be exactly those of the row, and M must equal their number, so a second failing
+seed or row, or any other failure the closing line counts, fails the step. A listed target
+that did not fail in a step that ran fails the judge, except for rows marked outside-ci. The
+judge prints the wall and CPU time of every step and of every timed run, and closes with the
+number of steps passed and failed.
 """
 
 import argparse
@@ -18,6 +19,7 @@ import re
 import sys
 
 CLOSING = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed$", re.MULTILINE)
+ITEM = re.compile(r"^(\S+) failed: (.+?)\s*$", re.MULTILINE)
 FAILED_TARGET = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^\]]*?:\d+: ([^\]]+)\] Error \d+", re.MULTILINE)
 STEP = re.compile(r"^== (\S+)$", re.MULTILINE)
 STEPS = ("lint", "elab", "test", "coverage", "formal", "mutants")
@@ -25,18 +27,27 @@ OUTSIDE = "outside-ci"
 
 
 def read_known(path):
-    """Rows of target, step, the closing-line names it prints with failures, and reason."""
+    """Rows of target, step, the closing-line names it prints with failures, the items that
+    fail, and reason."""
     known = {}
     for number, line in enumerate(open(path), 1):
         if not line.strip() or line.startswith("#"):
             continue
         cells = [cell.strip() for cell in line.rstrip("\n").split("\t")]
-        step = cells[1].rstrip("?") if len(cells) == 4 else ""
-        if len(cells) != 4 or step not in STEPS + (OUTSIDE,) or not cells[2] or not cells[3]:
-            sys.exit("%s:%d: needs a target, a step, a step and ?, or %s, closing-line names or -,"
-                     " and a reason" % (path, number, OUTSIDE))
+        if len(cells) != 5 or cells[1] not in STEPS + (OUTSIDE,) or not all(cells):
+            sys.exit("%s:%d: needs a target, a step or %s, closing-line names or -, failing items"
+                     " or -, and a reason" % (path, number, OUTSIDE))
         names = set() if cells[2] == "-" else set(cells[2].split(","))
-        known[cells[0]] = {"step": step, "may_pass": cells[1].endswith("?"), "closing": names}
+        items = set() if cells[3] == "-" else {item.strip() for item in cells[3].split(";")}
+        if any(":" not in item or item.split(":", 1)[0] not in names for item in items):
+            sys.exit("%s:%d: every failing item is 'NAME: ITEM' with a NAME of the closing-line"
+                     " names" % (path, number))
+        if names and not items and cells[1] != OUTSIDE:
+            sys.exit("%s:%d: a row with closing-line names lists the items that fail" % (path, number))
+        if cells[0] in known:
+            sys.exit("%s:%d: target %s listed twice" % (path, number, cells[0]))
+        known[cells[0]] = {"step": cells[1], "closing": names,
+                           "items": {tuple(part.strip() for part in item.split(":", 1)) for item in items}}
     return known
 
 
@@ -89,7 +100,25 @@ def main():
                      if int(match.group(3)) and match.group(1) not in owned]
         problems += ["known failure now passing: remove it from the list: " + target
                      for target, row in known.items()
-                     if row["step"] == name and not row["may_pass"] and target not in targets]
+                     if row["step"] == name and target not in targets]
+        # the exact items of every listed failed target, and the failed counts they explain
+        seen_items = {(match.group(1), match.group(2)) for match in ITEM.finditer(section)}
+        for target in listed:
+            for closing in sorted(known[target]["closing"]):
+                want = {item for item in known[target]["items"] if item[0] == closing}
+                have = {item for item in seen_items if item[0] == closing}
+                counts = [int(match.group(3)) for match in CLOSING.finditer(section)
+                          if match.group(1) == closing]
+                problems += ["%s: failing item not listed: %s" % (target, ": ".join(item))
+                             for item in sorted(have - want)]
+                problems += ["%s: listed item did not fail: %s" % (target, ": ".join(item))
+                             for item in sorted(want - have)]
+                if len(counts) != 1:
+                    problems.append("%s: %d closing lines '%s: N passed, M failed', one expected"
+                                    % (target, len(counts), closing))
+                elif counts[0] != len(have):
+                    problems.append("%s: closing line %s counts %d failures, %d items named"
+                                    % (target, closing, counts[0], len(have)))
         if problems:
             verdict = "FAIL, " + "; ".join(problems)
         elif listed:
@@ -108,9 +137,6 @@ def main():
     print("%-10s %10.1f %10.1f  (CPU total over two cores: %.0f min at best)"
           % ("total", wall_total, cpu_total, cpu_total / 120.0))
     for target in sorted(known):
-        if known[target]["may_pass"] and known[target]["step"] in sections and target not in \
-                FAILED_TARGET.findall(sections[known[target]["step"]]):
-            print("known failure that may pass passed: %s" % target)
         if known[target]["step"] == OUTSIDE:
             print("known failure outside CI, not judged here: %s" % target)
 

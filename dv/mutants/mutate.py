@@ -283,6 +283,10 @@ def run(args):
         moved = "" if where in ("", "%s:%s" % (row["file"], row["line"])) else " (drawn at line %s)" % row["line"]
         print("mutant %s %s %s%s %s%s, %d s" % (row["id"], row["unit"], where or row["file"], moved, verdict,
                                              note, seconds))
+    # every row that fails the step by name, for the CI judge
+    for row, verdict, _, _, _ in outcomes:
+        if verdict not in ("killed", "proved") and not (verdict == "survived" and row["id"] in waived):
+            print("mutants failed: row %s %s" % (row["id"], verdict))
     print("mutants: %s" % ", ".join("%d %s" % (counts[key], key) for key in sorted(counts)))
     print("mutants: wall time %d s, CPU time %d s, at %d jobs" % (wall, usage.ru_utime + usage.ru_stime, args.jobs))
     print("mutants: %d passed, %d failed" % (len(outcomes) - bad, bad))

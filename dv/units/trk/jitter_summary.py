@@ -16,6 +16,12 @@ LEVELS = (35, 40, 45)
 LIMIT = 0.25
 SUMS = re.compile(r"^jitter sums (\d+) (\S+) (\d+) (\S+)$")
 CLOSING = re.compile(r"^tb_trk: (\d+) passed, (\d+) failed$")
+SEED = re.compile(r"seed(\d+)")
+
+
+def seed_of(path):
+    match = SEED.search(path)
+    return "seed %s" % match.group(1) if match else path
 
 
 def main():
@@ -25,24 +31,24 @@ def main():
     seeds = int(sys.argv[2])
     logs = sys.argv[3:]
     passed = 0
-    failed = 0
+    items = []
     pooled = {level: [0.0, 0, 0.0] for level in LEVELS}
     ratios = {level: [] for level in LEVELS}
     if len(logs) != seeds:
         print(f"FAIL {len(logs)} logs for {seeds} seeds")
-        failed += 1
+        items.append(f"{len(logs)} logs for {seeds} seeds")
     for path in logs:
         try:
             with open(path) as handle:
                 lines = [line.strip() for line in handle]
         except OSError as error:
             print(f"FAIL {path}: {error}")
-            failed += 1
+            items.append(f"{seed_of(path)} log")
             continue
         closing = [CLOSING.match(line) for line in lines if CLOSING.match(line)]
         if len(closing) != 1 or int(closing[0].group(2)) != 0 or "exit 0" not in lines:
             print(f"FAIL {path}: no passing closing line, or the simulator failed")
-            failed += 1
+            items.append(f"{seed_of(path)} run")
         found = {}
         for line in lines:
             match = SUMS.match(line)
@@ -52,7 +58,7 @@ def main():
         for level in LEVELS:
             if level not in found or found[level][1] == 0:
                 print(f"FAIL {path}: no jitter figures at {level} dB-Hz")
-                failed += 1
+                items.append(f"{seed_of(path)} figures at {level} dB-Hz")
                 continue
             sum_sq, count, formula = found[level]
             ratio = 360.0 * math.sqrt(sum_sq / count) / formula
@@ -63,7 +69,7 @@ def main():
             if abs(ratio - 1.0) <= LIMIT:
                 passed += 1
             else:
-                failed += 1
+                items.append(f"{seed_of(path)} at {level} dB-Hz")
                 print(f"FAIL {path}: jitter at {level} dB-Hz is {ratio:.3f} of the formula")
     for level in LEVELS:
         sum_sq, count, formula = pooled[level]
@@ -76,8 +82,10 @@ def main():
               f"{min(values):.3f} to {max(values):.3f}, pooled {pooled_ratio:.3f} "
               f"({360.0 * math.sqrt(sum_sq / count):.3f} deg against {formula:.3f} deg), "
               f"{inside} of {len(values)} seeds within 25%")
-    print(f"{name}: {passed} passed, {failed} failed")
-    sys.exit(0 if failed == 0 else 1)
+    for item in items:
+        print(f"{name} failed: {item}")
+    print(f"{name}: {passed} passed, {len(items)} failed")
+    sys.exit(0 if not items else 1)
 
 
 if __name__ == "__main__":
