@@ -866,7 +866,25 @@ def case_edge(c):
                       0x00FF0007)
 
 
-CASES = {"edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+def case_switch(c):
+    """Epochs fired a block ahead at the cycles after a block completes in which the lanes
+    take their first service of the block or go from one service to the next (about 21, 1,050
+    and 2,090 cycles after it in a trace of this case), every other block so that each
+    collection closes before the next epoch."""
+    blocks = 20
+    for b in range(c.nb):
+        c.noise_band(b, blocks)
+    some_codes(c, 8)
+    for ch in range(12):
+        d = 1 + ch % 8
+        c.start(300 + 60 * ch, ch, ch % c.nb, 1, d, c.rates[d], c.rng.getrandbits(20))
+    for k, offset in enumerate((20, 23, 1050, 1055, 1060, 2090, 2095, 2100)):
+        blk = 3 + 2 * k
+        c.epoch(block_done_cycle(blk) + offset,
+                [(blk + 1) * BLOCK + 100 + k, (blk + 1) * BLOCK + 1900 - k])
+
+
+CASES = {"switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,

@@ -4,7 +4,8 @@
 CORR_DIR := dv/units/corr
 CORR_BUILD = $(BUILD)/corr
 CORR_SOURCES = rtl/lib/kg_lib_ram_1r1w.v -F rtl/cg/cg.f -F rtl/corr/corr.f \
-  dv/checkers/kg_cg_checker.sv dv/checkers/kg_corr_checker.sv $(CORR_DIR)/tb_corr.sv
+  dv/checkers/kg_cg_checker.sv dv/checkers/kg_corr_checker.sv dv/checkers/kg_corr_cover.sv \
+  $(CORR_DIR)/tb_corr.sv
 CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet-large \
   missed-large missed-small dead-large reset-large solo-large loaded-large solo-small \
   loaded-small overload-small overload-large race-large race-small stress-large-random \
@@ -12,7 +13,7 @@ CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet
   gap-small stresscg-large basiccg-small period-large period-small periodcg-large \
   startrst-large startrst-small startrst-large-random starts-large starts-small overlay-large \
   overlay-small restart-large restart-small edge-large edge-small recfgstop-large \
-  recfgstop-small
+  recfgstop-small switch-large switch-small
 
 corr_test = $(word 1,$(subst -, ,$(1)))
 corr_build = $(word 2,$(subst -, ,$(1)))

@@ -466,7 +466,10 @@ module tb_host;
   endtask
 
   task automatic send_res();
-    logic [511:0] rec = make_rec(0, offered[0].size());
+    send_res_record(make_rec(0, offered[0].size()));
+  endtask
+
+  task automatic send_res_record(logic [511:0] rec);
     offered[0].push_back(rec);
     res_rec   = rec;
     res_valid = 1'b1;

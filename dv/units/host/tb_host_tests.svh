@@ -381,6 +381,7 @@ endtask
 task automatic test_rings();
   logic [31:0] d;
   longint drops0;
+  logic [15:0] wrap_phase[4] = '{16'd0, 16'd1, 16'd4095, 16'd16383};
 
   // exact outcomes with sparse records: four entries, ten records
   for (int r = 1; r < NRING; r++) begin
@@ -446,6 +447,18 @@ task automatic test_rings();
       poll(ring_reg(0, R_WR), 32'hFFFF_FFFF, m_rd[0] + 3);
     end
   join
+  conservation(0);
+
+  // detections at the code phase wrap of both transform sizes reach the ring word for word
+  foreach (wrap_phase[k]) begin
+    logic [511:0] rec = make_rec(0, offered[0].size());
+    rec[18:16] = 3'd0;
+    rec[19] = 1'b1;
+    rec[79:64] = wrap_phase[k];
+    send_res_record(rec);
+    wait_quiet();
+    consume(0);
+  end
   conservation(0);
 
   // wraps, drops and host updates under random latency and backpressure

@@ -4,6 +4,7 @@ HOST_OUT = $(BUILD)/host
 HOST_TESTS := regs rings errors reset softrst abort irq load
 HOST_SEED ?= 1
 HOST_SOURCES = -F $(RTL_DIR)/lib/lib.f -F $(RTL_DIR)/host/host.f dv/checkers/kg_host_checker.sv \
+  dv/checkers/kg_host_cover.sv \
   +incdir+$(HOST_DIR) $(HOST_DIR)/tb_host_axi_mem.sv $(HOST_DIR)/tb_host.sv
 HOST_SIM = $(SIM) $(SIM_FLAGS) +incdir+$(RTL_DIR)/include --top tb_host --seed $(HOST_SEED)
 

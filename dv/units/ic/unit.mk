@@ -2,7 +2,7 @@
 IC_UNIT_DIR := dv/units/ic
 IC_BUILD = $(BUILD)/ic
 IC_RTL := -F rtl/ic/ic.f +incdir+rtl/include +incdir+rtl/include/large
-IC_CHECKERS := dv/checkers/kg_ic_checker.sv
+IC_CHECKERS := dv/checkers/kg_ic_checker.sv dv/checkers/kg_ic_cover.sv
 IC_TESTS := requant random_init tones two_tones equal_tones sweep weak late_tone held saturated \
   controls
 IC_SEED_random_init := $(call SIM_RANDOM_STATE,11,kg_ic_band)
