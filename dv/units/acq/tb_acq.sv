@@ -613,7 +613,8 @@ module tb_acq;
     end
   end
 
-  // target 1 trials: one load job per snapshot of the list
+  // target 1 and target 4 trials: one load job per snapshot of the list. Target 4's job
+  // (kind tone) leaves the chirp stage off.
   task automatic run_trials(input string list_file);
     int list;
     string path;
@@ -638,7 +639,7 @@ module tb_acq;
       j.ms = 4;
       j.cfar = 8'h60;
       j.dwell = 1;
-      j.chirp = 1;
+      j.chirp = (kind != "tone");
       push(j, 1'b0);
       wait_results(1, 2000000);
       if (results.size() > 0) begin

@@ -164,7 +164,42 @@ $(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(wildcard dv/model/*.cpp dv/mode
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
 
-.PHONY: acq-tone-loss acq-tone-search
+.PHONY: acq-tone-loss acq-tone-search test-acq-target4
+
+# target 4's trials at unit level: the analog file of trial n (generator seed n, the file of
+# the top-level trial), the snapshot that the models form from it as the top-level
+# target4_model does, and the record and notch settling the models expect, searched by the
+# acquisition unit in the simulator. The top-level runs, which also load the snapshot by DMA,
+# stay in make target4.
+ACQ_T4_TRIALS ?= 20
+ACQ_T4_SNAP = $(ACQ_BUILD)/target4/acq_target4_snap
+ACQ_T4_DIR = $(ACQ_BUILD)/target4
+
+$(ACQ_T4_SNAP): $(ACQ_DIR)/acq_target4_snap.cpp $(wildcard dv/model/*.cpp dv/model/*.h) sw/include/kg_regs.h
+	@mkdir -p $(dir $@)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
+
+test-acq-target4: $(ACQ_T4_SNAP)
+	@rm -rf $(ACQ_T4_DIR)/trials && mkdir -p $(ACQ_T4_DIR)/trials
+	@for n in $$(seq 1 $(ACQ_T4_TRIALS)); do \
+	  $(PYTHON) dv/gen/kg_gen.py analog --out $(ACQ_T4_DIR)/trials/analog.bin --samples 770000 --seed $$n \
+	    --noise 0.0707 --sat prn=1,cn0=40,doppler=3200,delay=30459.7 --cw freq=1300000,db=40 \
+	    > /dev/null || exit 1; \
+	  $(ACQ_T4_SNAP) $(ACQ_T4_DIR)/trials/analog.bin $$n $(ACQ_T4_DIR)/trials/tone_$$n.hex \
+	    $(ACQ_T4_DIR)/trials/tone_$$n.json || exit 1; \
+	  echo "$(ACQ_T4_DIR)/trials/tone_$$n.hex tone $$n" >> $(ACQ_T4_DIR)/trials/trials.txt; \
+	done
+	$(call sim_run,tb_acq,17,$(ACQ_LARGE) +trials=$(ACQ_T4_DIR)/trials/trials.txt \
+	  +out=$(ACQ_T4_DIR)/results.txt +limit_ms=$$((3 * $(ACQ_T4_TRIALS) + 10))) \
+	  > $(ACQ_T4_DIR)/sim.log 2>&1 \
+	  || { tail -20 $(ACQ_T4_DIR)/sim.log; echo "acq target 4: simulator error"; exit 1; }
+	@tail -1 $(ACQ_T4_DIR)/sim.log
+	@grep -q "^acq_target1_tb: [0-9]* passed, 0 failed" $(ACQ_T4_DIR)/sim.log \
+	  || { grep FAIL $(ACQ_T4_DIR)/sim.log | head; echo "acq target 4: failed"; exit 1; }
+	$(PYTHON) $(ACQ_DIR)/acq_target4.py --results $(ACQ_T4_DIR)/results.txt --dir $(ACQ_T4_DIR)/trials \
+	  --count $(ACQ_T4_TRIALS)
+
+UNIT_DIRECT_TESTS += test-acq-target4
 
 acq-tone-loss: $(ACQ_TONE_SNAP)
 	$(ACQ_TONE) loss $(ACQ_TONE_ARGS) --dir $(abspath $(ACQ_BUILD)/tone/loss) --count 20 \
