@@ -251,6 +251,8 @@ def main():
     data_files = sorted(glob.glob(os.path.join(options.data, "*.dat"))) + top_files
     if not data_files:
         say("no coverage data")
+        say("coverage failed: no coverage data")
+        say("coverage: 0 passed, 1 failed")
         sys.exit(1)
     copies = normalize(data_files, os.path.join(options.out, "normalized"), root)
     merged_path = os.path.join(options.out, "merged.dat")
@@ -404,19 +406,29 @@ def main():
     for size, source, low, high in gaps[:options.gaps]:
         say(f"  {source}:{low}-{high} ({size} lines)")
 
+    # the checks that passed: every cover point hit and every total at its target
+    passed = sum(1 for count in cover_points.values() if count)
     for name, figures in (("", grand), (" without generated tables", plain)):
         line_total = percent(figures[0], figures[1])
         branch_total = percent(figures[2], figures[3])
         if line_total < options.min:
             failures.append(f"line coverage{name} {line_total:.1f}% is under {options.min:g}%")
+        else:
+            passed += 1
         if branch_total < options.min:
             failures.append(f"branch coverage{name} {branch_total:.1f}% is under {options.min:g}%")
+        else:
+            passed += 1
 
     say()
     say(f"annotated sources: {annotated}")
     for failure in failures:
         say(f"FAIL {failure}")
     say(f"coverage: {'fail' if failures else 'pass'}")
+    # each failure by name and the count, for the CI judge
+    for failure in failures:
+        say(f"coverage failed: {failure}")
+    say(f"coverage: {passed} passed, {len(failures)} failed")
     with open(os.path.join(options.out, "report.txt"), "w") as out:
         out.write("\n".join(report) + "\n")
     sys.exit(1 if failures else 0)
