@@ -30,9 +30,12 @@ doc/design_review.rst.
 Cover properties
 ================
 
-The cover properties are compiled into both builds of the top level, so ``make test``
-counts them in its Verilator runs and ``make coverage`` reports each one as hit or missed.
-A missed cover property fails ``make coverage``. Their counts are summed over both builds.
+The cover properties are compiled into both builds of the top level, and the unit
+testbenches of the acquisition controller, the host interface, the correlator, the canceller
+and the shape monitor compile the cover file of their own unit. The Verilator runs of
+``make test`` therefore count every property wherever it is hit, and ``make coverage`` and
+``make coverage-report`` report each one as hit or missed. A missed cover property fails
+both. Their counts are summed over both builds and every testbench.
 
 .. list-table::
    :header-rows: 1
@@ -91,13 +94,22 @@ A missed cover property fails ``make coverage``. Their counts are summed over bo
      - ``kg_host_cover.sv``
      - a snapshot load that ends with ``ld_done`` and one that ends with ``ld_err``
 
+The host unit testbench hits every property of ``kg_host_cover.sv`` (``test-host``). Its
+result records carry random status, detection and flip fields, and ``test-host-rings`` adds
+detections at the code phase wrap of both transform sizes (phases 0, 1, 4,095 and 16,383).
+These hits show that the host interface takes such records. The searches that make them are
+those of the acquisition tests, and only ``top-acq_wrap`` searches a peak within one sample
+of the wrap (``test-acq`` searches one at phase 4,094). The properties of
+``kg_top_cover.sv`` are on the ports of ``kg_top`` and can be hit only by top-level tests.
+
 Corner cases
 ------------
 
 The corner cases of the requirements are shown by the properties below. Each file is bound
 into its unit, except ``kg_fe_cover.sv``, which is bound into ``kg_top`` because it needs the
-tracking state of the tracking unit. The unit testbenches do not compile the cover files, so
-each point must be hit by a top-level test in Verilator. Some corner cases are shown by
+tracking state of the tracking unit, so its two points can be hit only by a top-level test
+in Verilator. The points of the other files are also hit by the unit tests of the last
+column. Some corner cases are shown by
 properties of the table above: each reset alone in mid-traffic and an access in the first
 cycle after it (``top_core_reset_in_traffic``, ``top_soft_reset_in_traffic``,
 ``top_fe_reset_in_traffic_l1`` and ``_l5``, ``top_read_after_reset``,
@@ -123,28 +135,29 @@ peak can land there in any job.
    * - acq_peak_in_first_bin
      - ``kg_acq_cover.sv``
      - a detected peak in bin 0 of a search of two or more bins
-     - ``top-acq_window_edge``
+     - ``top-acq_window_edge``, ``test-acq`` (tone_satellite)
    * - acq_peak_in_last_bin
      - ``kg_acq_cover.sv``
      - a detected peak in bin M-1
-     - ``top-acq_window_edge``
+     - ``top-acq_window_edge``, ``test-acq`` (search_edge)
    * - acq_flip_in_search_ms
      - ``kg_acq_cover.sv``
      - a detection whose chirp stage flagged a flip at a boundary F with both milliseconds
        beside it searched (window offset + F at most K-1)
-     - ``top-acq_flip_chirp``
+     - ``top-acq_flip_chirp``, ``test-acq`` (chirp_flip_all)
    * - acq_detected_raised_bin
      - ``kg_acq_cover.sv``
      - a detection in a search of two or more bins whose peak's bin sum is not the smallest
-     - ``top-target1_strong``
+     - ``top-target1_strong``, ``test-acq``
    * - acq_push_refused_full
      - ``kg_acq_cover.sv``
      - a host push refused because the queue is full (event QUEUE_FULL)
-     - ``top-rings``
+     - ``top-rings``, ``test-acq``
    * - ic_notch_engaged_then_released
      - ``kg_ic_cover.sv``
      - a RELEASE event of a band after an ENGAGE event of the same band
-     - ``top-notch_sweep``
+     - ``top-notch_sweep``, ``test-ic-tones``, ``test-ic-sweep`` and four other cases of
+       ``test-ic``
    * - fe_gap_while_tracking
      - ``kg_fe_cover.sv``
      - a GAP event (FIFO overflow) while a channel is tracking
@@ -156,24 +169,24 @@ peak can land there in any job.
    * - corr_epoch_at_block_start
      - ``kg_corr_cover.sv``
      - an epoch on sample 0 of a block of a band that delivers samples
-     - ``top-records``
+     - ``top-records``, ``test-corr-epoch-large``
    * - corr_epoch_at_block_end
      - ``kg_corr_cover.sv``
      - an epoch on sample 2,047 of a block of a band that delivers samples
-     - ``top-track_word11``
+     - ``top-track_word11``, ``test-corr-epoch-large``
    * - corr_epoch_in_context_switch
      - ``kg_corr_cover.sv``
      - an epoch that reaches the correlator while a lane is between the samples of two
        services (lane states DESC, PREP, SYNC, DRAIN and SAVE)
-     - ``top-track_word11``
+     - ``top-track_word11``, ``test-corr-switch-large``, ``test-corr-switch-small``
    * - host_result_ring_full
      - ``kg_host_cover.sv``
      - a result held while every entry of the result ring is unread
-     - ``top-rings``
+     - ``top-rings``, ``test-host-rings``
    * - host_dump_ring_full_drop, host_meas_ring_full_drop
      - ``kg_host_cover.sv``
      - a dump or measurement record dropped while every entry of its ring is unread
-     - ``top-host_live``
+     - ``top-host_live``, ``test-host-rings``
 
 Each test of the table was run in Verilator with seed 1 (``make
 top-<test>-verilator-large-1``, and ``top-records`` and ``top-track_word11`` also on the

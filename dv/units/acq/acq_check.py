@@ -70,17 +70,18 @@ CHIRPS = {
     "chirp_handoff": (0, 0, 730.0),
     "chirp_16k": (3, 1, 500.0),
     "chirp_long": (0, 0, 730.0),
+    "chirp_flip_all": (1, 0, -310.0),
 }
 
 # search milliseconds other than MS
-CHIRP_MS = {"chirp_long": 8}
+CHIRP_MS = {"chirp_long": 8, "chirp_flip_all": 16}
 
 # chirp runs for a code the snapshot does not hold
 CHIRP_ABSENT = ("chirp_absent",)
 
 # the flip of the chirp snapshot's second signal falls in millisecond 9, boundary 3 or 4 of
-# the window
-CHIRP_FLIPPED = ("chirp_flip",)
+# the window; chirp_flip_all searches all sixteen milliseconds, both beside the boundary
+CHIRP_FLIPPED = ("chirp_flip", "chirp_flip_all")
 CHIRP_SQNR_DB = 60.0
 CHIRP_ERROR_HZ = 10.0
 
@@ -282,7 +283,7 @@ def main():
     chirped = check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshots,
                            chirp_levels)
     if chirp_levels is not None:
-        tally.check(chirped >= 5 + (1 if args.snap16 and args.large else 0),
+        tally.check(chirped >= 6 + (1 if args.snap16 and args.large else 0),
                     "chirp records found (%d)" % chirped)
     tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
                 "searched records found (%d)" % searched)

@@ -5,7 +5,7 @@
 ACQ_DIR := dv/units/acq
 ACQ_BUILD = $(BUILD)/acq
 ACQ_RTL = -F rtl/lib/lib.f -F rtl/fft/fft.f -F rtl/cg/cg.f -F rtl/acq/acq.f \
-  dv/checkers/kg_acq_checker.sv
+  dv/checkers/kg_acq_checker.sv dv/checkers/kg_acq_cover.sv
 ACQ_TB = $(ACQ_DIR)/tb_acq.sv
 ACQ_LARGE = +incdir+rtl/include +incdir+rtl/include/large $(ACQ_RTL) $(ACQ_TB)
 ACQ_SMALL = +incdir+rtl/include +incdir+rtl/include/small $(ACQ_RTL) $(ACQ_TB)
