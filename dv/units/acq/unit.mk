@@ -102,7 +102,7 @@ test-acq-target1-100:
 
 # the target 1 job on satellite 1 at 50, 55 and 60 dB-Hz, whose own energy raises its bin. Its
 # three trials run in the simulator like the trials of target 1, so make test runs it directly
-# and not through the coverage runner, whose Verilator build took about 19 times as long.
+# and not through the coverage runner.
 ACQ_LEVELS = 50,55,60
 UNIT_DIRECT_TESTS += test-acq-levels
 
