@@ -613,7 +613,8 @@ module tb_acq;
     end
   end
 
-  // target 1 trials: one load job per snapshot of the list
+  // target 1 and target 4 trials: one load job per snapshot of the list. Target 4's job
+  // (kind tone) leaves the chirp stage off.
   task automatic run_trials(input string list_file);
     int list;
     string path;
@@ -638,7 +639,7 @@ module tb_acq;
       j.ms = 4;
       j.cfar = 8'h60;
       j.dwell = 1;
-      j.chirp = 1;
+      j.chirp = (kind != "tone");
       push(j, 1'b0);
       wait_results(1, 2000000);
       if (results.size() > 0) begin
@@ -994,19 +995,21 @@ module tb_acq;
     end
 
     // chirp stage on a snapshot of its own, with and without the dwell, with a data-bit flip in
-    // its window, from a capture with handoff, after eight search milliseconds and for a code
-    // that is absent; checked against the model afterwards
+    // its window, from a capture with handoff, after eight search milliseconds, for a code
+    // that is absent, and with the flip inside all sixteen search milliseconds; checked
+    // against the model afterwards
     if ($value$plusargs("snapchirp=%s", snap_file)) begin
       $readmemh(snap_file, snap_mem);
       corr_status = 1;
-      for (int k = 0; k < 6; k++) begin
+      for (int k = 0; k < 7; k++) begin
         label = (k == 0) ? "chirp_dwell" : (k == 1) ? "chirp_nodwell" : (k == 2) ? "chirp_flip" :
-            (k == 3) ? "chirp_handoff" : (k == 4) ? "chirp_long" : "chirp_absent";
+            (k == 3) ? "chirp_handoff" : (k == 4) ? "chirp_long" : (k == 5) ? "chirp_absent" :
+            "chirp_flip_all";
         j = default_job(70 + k);
         j.chirp = 1;
-        j.code = (k == 2) ? 1 : (k == 5) ? 3 : 0;
+        j.code = (k == 2 || k == 6) ? 1 : (k == 5) ? 3 : 0;
         j.dwell = (k != 1);
-        j.ms = (k == 4) ? 8 : 2;
+        j.ms = (k == 4) ? 8 : (k == 6) ? 16 : 2;
         if (k == 3) begin
           j.source  = 0;
           j.handoff = 1;
