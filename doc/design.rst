@@ -22,6 +22,7 @@ writes three record streams to memory.
                                                                   | handoff|        |
                                    kg_cg (acquisition and lanes) -+--------+        |
    kg_meas (epoch latch from the lanes) ---------------------------> kg_host <------+
+   pps_out <-- kg_fe_pps (band 0) <--[handshakes]--> kg_meas (pulse schedule, time records)
 
 Units
 =====
@@ -39,7 +40,8 @@ acquisition controller      kg_acq   job queue, search, CFAR, peaks, dwell, chir
                                      handoff
 correlator engine           kg_corr  sample rings, scheduler, lanes, context RAM, mailbox
 tracking unit               kg_trk   discriminators, loops, C/N0, lock, reacquisition
-measurement unit            kg_meas  epoch generator, time mark, latch collection, records
+measurement unit            kg_meas  epoch generator, time mark, latch collection, records,
+                                     pulse schedule and time records (with kg_fe_pps in band 0)
 host interface and DMA      kg_host  AXI4-Lite registers, interrupts, AXI4 master, rings
 shared blocks               kg_lib   RAM wrappers, synchronizers, CDC FIFO, CORDIC
 ==========================  =======  ===========================================================
@@ -161,3 +163,67 @@ The measurement unit raises ``epoch_valid`` for one cycle with the epoch's sampl
 every band. The correlator reports one ``latch_valid`` per owed service, with a latch or a
 not-latched status, and raises ``latch_band_done`` for one cycle per band when every owed
 service of that band has reported.
+
+Time transfer
+-------------
+
+The pulse schedule lives in the measurement unit (``kg_meas_pps_sched``), and the part that
+must follow band 0's sample clock lives in band 0's front-end interface
+(``kg_fe_pps``). Time is band 0's sample index, which both domains count. The FE side keeps
+a timeline counter of the samples accepted at the port, dropped ones included. It restarts
+at 0 after a reset of either domain and after an overlong gap marker, exactly where the
+core's count restarts, so the two counts name every delivered sample alike. The FIFO's
+writer sees a core reset through its own reset synchronizer and clears its pointers, its
+drop count and any unsent marker, so no sample written before the reset reaches the new
+timeline. The bound checker compares the two counts for every sample.
+
+The schedule evaluates the current pulse at every sample of band 0. Its time is the base
+(START after an arm, otherwise the last pulse's time) plus the period plus a pending step,
+an 80-bit sum of 48 integer and 32 fraction bits that is formed in 32-bit pieces, one per
+cycle. The integer is compared with the sample index by the sign of the 48-bit difference,
+also in two pieces, so the count's wrap after 79.6 days changes nothing while pulse times
+stay within 2^47 samples of the count. The whole evaluation takes eight cycles, the
+shortest sample spacing, so it completes before the next sample and sees the state that
+the previous one left.
+
+A pulse is frozen one block (2,048 samples) before its index. From the freeze on, writes
+of the period, the step and the width apply to the next pulse. A frozen pulse that lies
+less than four blocks or not more than the last pulse's width after the last pulse handed
+to the FE side is recorded as missed and not handed over, so the FE side never holds two
+pulses and its output always has a low interval between pulses. A pulse whose freeze point
+has passed when it is first evaluated (after an arm or a step into the past) is recorded
+as missed, and when the next one has passed too the schedule disarms with a time error
+instead of walking through the past. A pulse missed at the freeze still advances the base,
+so the schedule keeps its phase.
+
+The frozen pulse's integer index and width cross to the FE side through a handshake
+synchronizer. The FE side compares its timeline counter with the index and raises
+``pps_out`` at the edge that accepts that sample, which gives a fixed delay from the
+sampling instant when the front end delivers one sample per clock. It reports fired or
+late back through a second handshake synchronizer, and the core then makes the record.
+Both synchronizers are cleared by a reset of either domain, and every transfer carries a
+two-bit timeline tag that the FE side advances when it writes an overlong marker and the
+core when it reads one. A reset of either side clears it on both sides. A transfer whose
+tag is not the receiver's own is dropped, so a pulse never fires on a timeline it was not
+scheduled on, and the core records a pulse in flight across a break as missed. A frozen
+pulse therefore gets exactly one record.
+
+Time marks are synchronized in the FE domain by two flops, and the timeline index is
+delayed by two registers beside them, so the index taken at the detected rise is the one
+that was on the port at the edge where the mark was first sampled. The timestamp crosses to
+the core by a third handshake synchronizer with the same tag.
+
+Time records go through a queue of four entries in the measurement unit
+(``kg_meas_pps_queue``) to the host interface, which holds the one it is writing until its
+write response returns OKAY, as it holds a result. An entry is reserved at each freeze and
+kept by the pulse until its record is made, so a frozen pulse never finds the queue full
+when its report arrives. The queue offers its head with ``time_valid`` and ``time_rec``,
+taken with ``time_ready``. The FE side's ports are ``pps_hand_valid``, ``pps_hand_ready``,
+``pps_hand_index`` and ``pps_hand_width`` toward band 0, and ``pps_report_valid``,
+``pps_report_late``, ``pps_mark_valid``, ``pps_mark_index`` and ``pps_overrun`` back from it,
+all in the core clock.
+
+In pulse-epoch mode each handed-over pulse arms a measurement epoch at its own index, which
+gives every channel's code and carrier phase at the pulse's sample. The mode excludes the
+periodic and the time-mark epochs, so that a pulse and a mark steered onto the same second
+never refuse each other's epochs.

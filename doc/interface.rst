@@ -43,6 +43,8 @@ fe_i, fe_q       in     4 NB          fe_clk[b]     two's complement sample code
 fe_gain          out    6 NB          fe_clk[b]     gain word to the front end, reset 32
 time_mark        in     1             async         time mark, rising edge counts
 epoch_pulse      out    1             core          one cycle at each measurement epoch
+pps_out          out    1             fe_clk[0]     pulse output, active high, see the
+                                                    measurement section
 irq              out    1             core          level, OR of the enabled status and level bits
 s_axil_*         --     32-bit data   core          AXI4-Lite slave, 16-bit byte address
 m_axi_*          --     128-bit data  core          AXI4 master, 32-bit address, 4-bit ID
@@ -76,13 +78,16 @@ front end of band b         The port ignores fe_valid. The FIFO is emptied on bo
                             count restarts at zero after release. A capture in progress on
                             the band aborts its job with an aborted result. Every channel
                             on the band stops with its slip flag set and a band-reset
-                            status. The gain word holds its value.
+                            status. The gain word holds its value. For band 0,
+                            ``pps_out`` goes low and the pulse schedule disarms (see the
+                            measurement section).
 core                        Both front-end domains drop their samples without writing the
                             FIFO, and the gain words hold their last value. AXI4-Lite
                             drives no ready and no valid, and the AXI4 master no valid,
                             until release. All registers take their reset values. Jobs
                             in the queue and in progress are lost without a result, and
-                            records not yet written are lost with them.
+                            records not yet written are lost with them. ``pps_out``
+                            goes low and band 0's FE side of the time transfer is reset.
 soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result, in queue
                             order, of status 7 (aborted by soft reset) except where the
                             acquisition section says otherwise. Then the DMA engine
@@ -115,7 +120,7 @@ base       window            contents
 0x5000     acquisition       job staging, queue, flush
 0x6000     correlator        channel commands and channel status
 0x7000     tracking          loop coefficients, thresholds, channel status
-0x8000     measurement       epoch period and time mark
+0x8000     measurement       epoch period, time mark, pulse schedule and time records
 =========  ================  =========================================================
 
 Requests that meet
@@ -142,8 +147,9 @@ offset   name            access  reset     description
 0x00C    STATUS          RO      0         [0] SOFT_RST_BUSY
 0x010    IRQ_STATUS      W1C     0         sticky status bits, see Interrupts
 0x014    IRQ_ENABLE      RW      0         one enable per status bit
-0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
-0x028    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
+0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``,
+                                           [1] TIME, the measurement unit's ``pps_irq``
+0x028    IRQ_LEVEL_EN    RW      0         [1:0] enables of IRQ_LEVEL bits 1 and 0
 0x040    ring 0          --      --        result ring registers, see Rings
 0x060    ring 1          --      --        dump ring registers
 0x080    ring 2          --      --        measurement ring registers
@@ -185,6 +191,16 @@ written again at the same index once the host writes CTRL.RESTART. A host write 
 RD_INDEX that meets a record post in the same cycle takes effect first, so the record sees
 the new free space.
 
+Time records share the measurement ring with measurement records, but they are never
+dropped. The DMA engine holds one time record at a time and the measurement unit queues
+the rest. A held time record waits while the measurement ring is full, disabled or stopped,
+and after an error response it is written again at the same index once the host writes
+CTRL.RESTART, as a result record is. A held time record is written as soon as no record
+of the measurement ring is in flight, and no measurement record is issued while a time
+record is held. Measurement records that cannot be issued are dropped as before, so the
+order of time records among measurement records is free, while each kind keeps its own
+order. Time records are not counted in DROPS.
+
 Interrupts
 ==========
 
@@ -192,7 +208,8 @@ IRQ_STATUS bits are set by one-cycle events and stay set until the host writes a
 them. A write of one and a new event in the same cycle leave the bit set. irq is the OR of
 the IRQ_STATUS bits whose IRQ_ENABLE bit is set and of the IRQ_LEVEL bits whose
 IRQ_LEVEL_EN bit is set. IRQ_LEVEL bits are levels of other units and are cleared at their
-source: DISTORT follows the tracking unit's MON_DISTORT and MON_DISTORT_EN registers.
+source: DISTORT follows the tracking unit's MON_DISTORT and MON_DISTORT_EN registers,
+and TIME the measurement unit's PPS_IRQ and PPS_IRQ_EN registers.
 
 =====  ==================  ==========================================================
 bit    name                event
@@ -305,6 +322,7 @@ word   bits      field
 2      31:0      epoch band sample index, bits [31:0]
 3      15:0      epoch band sample index, bits [47:32]
 3      16        epoch raised by the time mark
+3      17        epoch raised at a pulse (pulse-epoch mode)
 4      31:0      code phase, fraction of a chip in 2^-32 units
 5      15:0      code phase, whole chips within the code period
 6-7    31:0      accumulated carrier phase, signed 64-bit, 2^-32 cycles, word 6 low
@@ -326,6 +344,12 @@ word   bits      field
 
 Words 12 to 14 are the channel's monitor state when the record is formed, as given in the
 tracking section. Word 15 is reserved.
+
+Time record
+-----------
+
+Time records (type 4) give the outcome of every frozen pulse and every time mark. Their
+layout is given in the measurement section.
 
 Job descriptor
 ==============

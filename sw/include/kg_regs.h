@@ -25,6 +25,7 @@
 #define KG_IRQ_LEVEL 0x024u
 #define KG_IRQ_LEVEL_EN 0x028u
 #define KG_IRQ_LEVEL_DISTORT (1u << 0)
+#define KG_IRQ_LEVEL_TIME (1u << 1)
 
 /* rings: 0 results, 1 dumps, 2 measurements */
 #define KG_RING_RESULT 0u
@@ -74,6 +75,7 @@
 #define KG_REC_TYPE_RESULT 1u
 #define KG_REC_TYPE_DUMP 2u
 #define KG_REC_TYPE_MEAS 3u
+#define KG_REC_TYPE_TIME 4u
 
 #define KG_RES_DONE 0u
 #define KG_RES_REJECT_REUSE 1u
@@ -390,5 +392,65 @@
 #define KG_MEAS_TM_HI(b) (0x024u + 8u * (b))
 #define KG_MEAS_EPOCH_LO(b) (0x040u + 8u * (b))
 #define KG_MEAS_EPOCH_HI(b) (0x044u + 8u * (b))
+
+/* measurement record word 3 */
+#define KG_MEAS_W3_BY_MARK (1u << 16)
+#define KG_MEAS_W3_BY_PULSE (1u << 17)
+
+/* pulse schedule and time marks */
+#define KG_PPS_CTRL 0x080u
+#define KG_PPS_CTRL_ARM (1u << 0)
+#define KG_PPS_CTRL_DISARM (1u << 1)
+#define KG_PPS_CTRL_PULSE_EPOCH (1u << 2)
+#define KG_PPS_STATUS 0x084u
+#define KG_PPS_STATUS_ARMED (1u << 0)
+#define KG_PPS_STATUS_IN_FLIGHT (1u << 1)
+#define KG_PPS_STATUS_STEP_PENDING (1u << 2)
+#define KG_PPS_STATUS_QUEUE_USED(s) (((s) >> 4) & 0x7u)
+#define KG_PPS_START_FRAC 0x088u
+#define KG_PPS_START_LO 0x08Cu
+#define KG_PPS_START_HI 0x090u
+#define KG_PPS_PERIOD_FRAC 0x094u
+#define KG_PPS_PERIOD_INT 0x098u
+#define KG_PPS_PERIOD_INT_MASK 0x03FFFFFFu
+#define KG_PPS_PERIOD_MIN 8192u
+#define KG_PPS_STEP_FRAC 0x09Cu
+#define KG_PPS_STEP_INT 0x0A0u
+#define KG_PPS_STEP_INT_MASK 0x07FFFFFFu
+#define KG_PPS_WIDTH 0x0A4u
+#define KG_PPS_WIDTH_MASK 0x03FFFFFFu
+#define KG_PPS_NEXT_LO 0x0A8u
+#define KG_PPS_NEXT_HI 0x0ACu
+#define KG_PPS_MARK_LO 0x0B0u
+#define KG_PPS_MARK_HI 0x0B4u
+#define KG_PPS_PULSES 0x0B8u
+#define KG_PPS_MISSES 0x0BCu
+#define KG_PPS_MARKS 0x0C0u
+#define KG_PPS_OVERRUNS 0x0C4u
+#define KG_PPS_IRQ 0x0C8u
+#define KG_PPS_IRQ_EN 0x0CCu
+#define KG_PPS_IRQ_PULSE (1u << 0)
+#define KG_PPS_IRQ_MARK (1u << 1)
+#define KG_PPS_IRQ_TIME_ERR (1u << 2)
+#define KG_PPS_LEAD 2048u
+#define KG_PPS_QUEUE_ENTRIES 4u
+
+/* time record */
+#define KG_TIME_KIND(w0) (((w0) >> 4) & 0x3u)
+#define KG_TIME_KIND_FIRED 0u
+#define KG_TIME_KIND_MISSED 1u
+#define KG_TIME_KIND_MARK 2u
+#define KG_TIME_REASON(w0) (((w0) >> 8) & 0x7u)
+#define KG_TIME_REASON_SPACING 1u
+#define KG_TIME_REASON_PASSED 2u
+#define KG_TIME_REASON_TIMELINE 3u
+#define KG_TIME_REASON_LATE 4u
+#define KG_TIME_WORD_SEQ 1u
+#define KG_TIME_WORD_INDEX_LO 2u
+#define KG_TIME_WORD_INDEX_HI 3u
+#define KG_TIME_WORD_FRAC 4u
+#define KG_TIME_WORD_PERIOD_FRAC 5u
+#define KG_TIME_WORD_PERIOD_INT 6u
+#define KG_TIME_WORD_WIDTH 7u
 
 #endif
