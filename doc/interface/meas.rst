@@ -215,7 +215,9 @@ samples. Samples lost to an overlong marker are the only ones that never arrive.
 ``pps_out`` is a register in the ``fe_clk[0]`` domain. It is low while the FE side is in
 reset. For a pulse with integer index I and width W (in samples) that the FE side holds,
 ``pps_out`` rises at the ``fe_clk[0]`` edge that accepts sample I, so it is high from the
-cycle after that sample is on the port. It falls at the edge that accepts sample I + W.
+cycle after that sample is on the port. It falls at the edge that accepts the W-th sample
+after sample I (sample I + W, unless an overlong marker restarts the indices in between,
+which does not shorten a pulse already raised).
 With ``fe_valid[0]`` high in every cycle, the output is high for exactly W cycles and its
 rising edge leaves one ``fe_clk[0]`` period after the edge at which sample I was taken.
 The pulse time's fraction F is not shown by the edge, which is therefore early by F x
@@ -343,7 +345,7 @@ record (type 4) in the measurement ring. The records wait in a queue of four ent
 An entry is taken by a pulse at its freeze or when it is missed as passed, and by a time
 mark when it arrives. A pulse handed to the FE side keeps its entry until its record is
 made, so its record always finds room. A time mark that finds no free entry makes no
-record and is counted in OVERRUNS. Entries are freed when the DMA engine takes the record,
+record and is counted in OVERRUNS, and it still updates MARK_LO, MARK_HI and MARKS. Entries are freed when the DMA engine takes the record,
 which it holds until the record is visible in the ring (see Rings). Records enter the
 queue in the cycle in which they are made. Records made in one cycle enter in the order
 in-flight pulse, pulse of an evaluation, mark.
@@ -360,7 +362,7 @@ word   bits      field
 4      31:0      pulse time fraction, the quantization error in 2^-32 samples
 5      31:0      period fraction in force at the evaluation
 6      25:0      period integer in force at the evaluation
-7      25:0      width handed to the FE side (0 in a missed pulse's record)
+7      25:0      width handed to the FE side, 0 for reasons 1 and 2
 =====  ========  ==================================================================
 
 Words 4 to 7 of a mark's record and words 8 to 15 of every time record are zero.
