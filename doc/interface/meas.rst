@@ -304,7 +304,7 @@ is in progress is not evaluated, which cannot happen while band 0 delivers at mo
 sample every eight cycles.
 
 An evaluation is discarded, with no effect, when ``band_rst[0]`` is asserted in any of
-the cycles d to d+7, or a write with ARM set is answered in cycles d+1 to d+7. A DISARM
+the cycles d to d+7, or a write with ARM set is answered in cycles d+1 to d+8. A DISARM
 answered in those cycles does not stop it, so a pulse frozen by it is handed over and
 fires. A write answered in cycles d+1 to d+7 applies to the next evaluation, and so to the
 next pulse when this one is frozen.
@@ -327,7 +327,7 @@ Pulse epochs
 ^^^^^^^^^^^^
 
 While PPS_CTRL.PULSE_EPOCH is set, every handed-over pulse arms a measurement epoch at
-band 0's sample T_int, from the end of cycle d+7 of its freeze. The epoch is decided in
+band 0's sample T_int, from cycle d+9 of its freeze on. The epoch is decided in
 the cycle in which band 0 delivers that sample, as a periodic epoch is, and is refused by
 the same rules. Its index in band 0 is T_int, and in band 1 the band's next sample index
 in the decision cycle. The measurement record sets word 3 bit 17 for an epoch raised at a
