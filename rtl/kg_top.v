@@ -9,6 +9,7 @@ module kg_top (
     fe_gain,
     time_mark,
     epoch_pulse,
+    pps_out,
     irq,
     s_axil_awaddr,
     s_axil_awprot,
@@ -86,6 +87,7 @@ module kg_top (
   output wire [NB*KG_GAIN_W-1:0] fe_gain;
   input wire time_mark;
   output wire epoch_pulse;
+  output wire pps_out;
   output wire irq;
 
   // axi4-lite register port
@@ -329,6 +331,47 @@ module kg_top (
   wire mon_irq;
   wire meas_valid;
   wire [KG_REC_W-1:0] meas_rec;
+  wire time_valid;
+  wire time_ready;
+  wire [KG_REC_W-1:0] time_rec;
+  wire pps_irq;
+
+  // pulse schedule to band 0's front end
+  wire pps_hand_valid;
+  wire pps_hand_ready;
+  wire [KG_CNT_W-1:0] pps_hand_index;
+  wire [KG_PPS_WIDTH_W-1:0] pps_hand_width;
+  wire pps_report_valid;
+  wire pps_report_late;
+  wire pps_mark_valid;
+  wire [KG_CNT_W-1:0] pps_mark_index;
+  wire pps_overrun;
+  wire [NB-1:0] band_pps_out;
+  wire [NB-1:0] band_hand_ready;
+  wire [NB-1:0] band_report_valid;
+  wire [NB-1:0] band_report_late;
+  wire [NB-1:0] band_mark_valid;
+  wire [NB*KG_CNT_W-1:0] band_mark_index;
+  wire [NB-1:0] band_overrun;
+
+  assign pps_out = band_pps_out[0];
+  assign pps_hand_ready = band_hand_ready[0];
+  assign pps_report_valid = band_report_valid[0];
+  assign pps_report_late = band_report_late[0];
+  assign pps_mark_valid = band_mark_valid[0];
+  assign pps_mark_index = band_mark_index[KG_CNT_W-1:0];
+  assign pps_overrun = band_overrun[0];
+
+  // only band 0 carries the time transfer
+  wire unused_band_pps = ^{
+    band_pps_out,
+    band_hand_ready,
+    band_report_valid,
+    band_report_late,
+    band_mark_valid,
+    band_mark_index,
+    band_overrun
+  };
 
   // unit events
   wire [KG_ACQ_EVT_W-1:0] acq_evt;
@@ -410,6 +453,7 @@ module kg_top (
       .evt(evt),
       .irq(irq),
       .mon_irq(mon_irq),
+      .pps_irq(pps_irq),
       .res_valid(res_valid),
       .res_ready(res_ready),
       .res_rec(res_rec),
@@ -417,6 +461,9 @@ module kg_top (
       .dump_rec(dma_dump_rec),
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
+      .time_valid(time_valid),
+      .time_ready(time_ready),
+      .time_rec(time_rec),
       .ld_req(ld_req),
       .ld_addr(ld_addr),
       .ld_words(ld_words),
@@ -467,7 +514,18 @@ module kg_top (
           .band_rst(band_rst[b]),
           .timeline_gen(timeline_gen[b*KG_GEN_W+:KG_GEN_W]),
           .timeline_break(timeline_break[b]),
-          .evt(fe_evt[b*KG_FE_EVT_W+:KG_FE_EVT_W])
+          .evt(fe_evt[b*KG_FE_EVT_W+:KG_FE_EVT_W]),
+          .time_mark(time_mark),
+          .pps_out(band_pps_out[b]),
+          .pps_hand_valid(pps_hand_valid),
+          .pps_hand_ready(band_hand_ready[b]),
+          .pps_hand_index(pps_hand_index),
+          .pps_hand_width(pps_hand_width),
+          .pps_report_valid(band_report_valid[b]),
+          .pps_report_late(band_report_late[b]),
+          .pps_mark_valid(band_mark_valid[b]),
+          .pps_mark_index(band_mark_index[b*KG_CNT_W+:KG_CNT_W]),
+          .pps_overrun(band_overrun[b])
       );
 
       kg_ic_band #(
@@ -876,7 +934,20 @@ module kg_top (
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
       .epoch_pulse(epoch_pulse),
-      .evt(meas_evt)
+      .evt(meas_evt),
+      .pps_hand_valid(pps_hand_valid),
+      .pps_hand_ready(pps_hand_ready),
+      .pps_hand_index(pps_hand_index),
+      .pps_hand_width(pps_hand_width),
+      .pps_report_valid(pps_report_valid),
+      .pps_report_late(pps_report_late),
+      .pps_mark_valid(pps_mark_valid),
+      .pps_mark_index(pps_mark_index),
+      .pps_overrun(pps_overrun),
+      .time_valid(time_valid),
+      .time_ready(time_ready),
+      .time_rec(time_rec),
+      .pps_irq(pps_irq)
   );
 
   // interrupt events

@@ -23,7 +23,18 @@ module kg_fe_band (
     band_rst,
     timeline_gen,
     timeline_break,
-    evt
+    evt,
+    time_mark,
+    pps_out,
+    pps_hand_valid,
+    pps_hand_ready,
+    pps_hand_index,
+    pps_hand_width,
+    pps_report_valid,
+    pps_report_late,
+    pps_mark_valid,
+    pps_mark_index,
+    pps_overrun
 );
 
   `include "kg_defs.vh"
@@ -64,6 +75,17 @@ module kg_fe_band (
   output wire [KG_GEN_W-1:0] timeline_gen;
   output wire timeline_break;
   output wire [KG_FE_EVT_W-1:0] evt;
+  input wire time_mark;
+  output wire pps_out;
+  input wire pps_hand_valid;
+  output wire pps_hand_ready;
+  input wire [KG_CNT_W-1:0] pps_hand_index;
+  input wire [KG_PPS_WIDTH_W-1:0] pps_hand_width;
+  output wire pps_report_valid;
+  output wire pps_report_late;
+  output wire pps_mark_valid;
+  output wire [KG_CNT_W-1:0] pps_mark_index;
+  output wire pps_overrun;
 
   // sample fifo, emptied on both sides by either reset
   wire fe_srst_n;
@@ -306,6 +328,45 @@ module kg_fe_band (
       .dst_valid(unused_gain_valid),
       .dst_data (fe_gain)
   );
+
+  // pulse output and time marks on band 0's timeline
+  generate
+    if (BAND == 0) begin : g_pps
+      wire overlong_write = wr_en & wr_data[ENTRY_W-1] & ~|wr_data[GAP_W-1:0];
+
+      kg_fe_pps u_pps (
+          .fe_clk(fe_clk),
+          .fe_srst_n(fe_srst_n),
+          .fe_valid(fe_valid),
+          .overlong_write(overlong_write),
+          .time_mark(time_mark),
+          .pps_out(pps_out),
+          .clk(clk),
+          .rst_n(rst_n),
+          .fe_rst_level(~fe_rst_core_n),
+          .overlong_taken(overlong_taken),
+          .hand_valid(pps_hand_valid),
+          .hand_ready(pps_hand_ready),
+          .hand_index(pps_hand_index),
+          .hand_width(pps_hand_width),
+          .report_valid(pps_report_valid),
+          .report_late(pps_report_late),
+          .mark_valid(pps_mark_valid),
+          .mark_index(pps_mark_index),
+          .overrun(pps_overrun)
+      );
+    end else begin : g_no_pps
+      wire unused_pps = ^{time_mark, pps_hand_valid, pps_hand_index, pps_hand_width};
+
+      assign pps_out = 1'b0;
+      assign pps_hand_ready = 1'b0;
+      assign pps_report_valid = 1'b0;
+      assign pps_report_late = 1'b0;
+      assign pps_mark_valid = 1'b0;
+      assign pps_mark_index = {KG_CNT_W{1'b0}};
+      assign pps_overrun = 1'b0;
+    end
+  endgenerate
 
   // events
   assign evt = {blank_start, out_valid & out_flags[KG_FLAG_SAT], marker_taken, timeline_break};

@@ -22,6 +22,9 @@ module kg_host_dma_wr (
     dump_rec,
     meas_valid,
     meas_rec,
+    time_valid,
+    time_ready,
+    time_rec,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awvalid,
@@ -54,6 +57,7 @@ module kg_host_dma_wr (
   localparam [1:0] ID_RES = 2'd0;
   localparam [1:0] ID_DUMP = 2'd1;
   localparam [1:0] ID_MEAS = 2'd2;
+  localparam [1:0] SRC_TIME = 2'd3;
   localparam [BEAT_W-1:0] BEAT_LAST = 2'd3;
 
   // dma event bits, in interrupt order
@@ -87,6 +91,9 @@ module kg_host_dma_wr (
   input wire [KG_REC_W-1:0] dump_rec;
   input wire meas_valid;
   input wire [KG_REC_W-1:0] meas_rec;
+  input wire time_valid;
+  output wire time_ready;
+  input wire [KG_REC_W-1:0] time_rec;
 
   output wire [KG_AXI_IDW-1:0] m_axi_awid;
   output wire [KG_AXI_AW-1:0] m_axi_awaddr;
@@ -127,6 +134,9 @@ module kg_host_dma_wr (
   reg res_full_q;
   reg res_inflight_q;
   reg [KG_REC_W-1:0] res_buf_q;
+  reg time_full_q;
+  reg time_inflight_q;
+  reg [KG_REC_W-1:0] time_buf_q;
 
   // write channels
   reg aw_valid_q;
@@ -162,7 +172,10 @@ module kg_host_dma_wr (
   wire res_ring_ready = ~flush_q[RING_RES] & ~stale_q[RING_RES] & room_q[RING_RES];
 
   wire dump_can = ~dump_empty & live[RING_DUMP] & dump_ready;
-  wire meas_can = ~meas_empty & live[RING_MEAS] & meas_ready;
+  wire meas_can = ~meas_empty & live[RING_MEAS] & meas_ready & ~time_full_q;
+  // a time record goes alone, so the next response of its ring is its own
+  wire time_can = time_full_q & ~time_inflight_q & live[RING_MEAS] & meas_ready &
+      (inflight_q[RING_MEAS] == {OUT_W{1'b0}});
   wire res_can = res_full_q & ~res_inflight_q & live[RING_RES] & res_ring_ready;
 
   wire dump_drop_head = ~dump_empty &
@@ -170,16 +183,17 @@ module kg_host_dma_wr (
   wire meas_drop_head = ~meas_empty &
       (~live[RING_MEAS] | (~stale_q[RING_MEAS] & ~room_q[RING_MEAS]));
 
-  // fixed priority: dumps, measurements, results
+  // fixed priority: dumps, time records, measurements, results
   wire dump_issue = slot_free & dump_can;
+  wire time_issue = slot_free & time_can & ~dump_can;
   wire meas_issue = slot_free & meas_can & ~dump_can;
-  wire res_issue = slot_free & res_can & ~dump_can & ~meas_can;
-  wire any_issue = dump_issue | meas_issue | res_issue;
+  wire res_issue = slot_free & res_can & ~dump_can & ~meas_can & ~time_can;
+  wire any_issue = dump_issue | time_issue | meas_issue | res_issue;
 
   wire [NRING-1:0] issue;
   assign issue[RING_RES]  = res_issue;
   assign issue[RING_DUMP] = dump_issue;
-  assign issue[RING_MEAS] = meas_issue;
+  assign issue[RING_MEAS] = meas_issue | time_issue;
 
   kg_host_rec_fifo #(
       .WIDTH(KG_REC_W),
@@ -369,6 +383,36 @@ module kg_host_dma_wr (
     end
   end
 
+  // time record buffer, kept like the result until its record is visible
+  assign time_ready = ~time_full_q;
+  wire time_take = time_valid & time_ready;
+  wire time_hit = b_hit[RING_MEAS] & time_inflight_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_full_q <= 1'b0;
+      time_inflight_q <= 1'b0;
+    end else begin
+      if (time_take) begin
+        time_full_q <= 1'b1;
+      end else if (b_ok[RING_MEAS] && time_inflight_q) begin
+        time_full_q <= 1'b0;
+      end
+
+      if (time_issue) begin
+        time_inflight_q <= 1'b1;
+      end else if (time_hit) begin
+        time_inflight_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (time_take) begin
+      time_buf_q <= time_rec;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_count_q <= {OUT_W{1'b0}};
@@ -381,17 +425,25 @@ module kg_host_dma_wr (
   // write address
   reg [BASE_W-1:0] issue_addr;
   reg [1:0] issue_id;
+  reg [1:0] issue_src;
 
   always @(*) begin
     if (dump_issue) begin
       issue_addr = addr_q[RING_DUMP];
       issue_id   = ID_DUMP;
+      issue_src  = ID_DUMP;
+    end else if (time_issue) begin
+      issue_addr = addr_q[RING_MEAS];
+      issue_id   = ID_MEAS;
+      issue_src  = SRC_TIME;
     end else if (meas_issue) begin
       issue_addr = addr_q[RING_MEAS];
       issue_id   = ID_MEAS;
+      issue_src  = ID_MEAS;
     end else begin
       issue_addr = addr_q[RING_RES];
       issue_id   = ID_RES;
+      issue_src  = ID_RES;
     end
   end
 
@@ -419,6 +471,7 @@ module kg_host_dma_wr (
     case (w_src_q)
       ID_DUMP: w_rec = dump_head;
       ID_MEAS: w_rec = meas_head;
+      SRC_TIME: w_rec = time_buf_q;
       default: w_rec = res_buf_q;
     endcase
   end
@@ -445,7 +498,7 @@ module kg_host_dma_wr (
     end else begin
       if (any_issue) begin
         w_active_q <= 1'b1;
-        w_src_q <= issue_id;
+        w_src_q <= issue_src;
         w_beat_q <= {BEAT_W{1'b0}};
       end else if (w_load) begin
         w_beat_q <= w_beat_q + 1'b1;
@@ -478,7 +531,7 @@ module kg_host_dma_wr (
   wire [1:0] dump_drops = {1'b0, dump_drop_in} + {1'b0, dump_drop_head} +
       {1'b0, b_discard[RING_DUMP] | b_fail[RING_DUMP]};
   wire [1:0] meas_drops = {1'b0, meas_drop_in} + {1'b0, meas_drop_head} +
-      {1'b0, b_discard[RING_MEAS] | b_fail[RING_MEAS]};
+      {1'b0, (b_discard[RING_MEAS] | b_fail[RING_MEAS]) & ~time_inflight_q};
 
   genvar g;
   generate

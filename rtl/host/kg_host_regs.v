@@ -13,6 +13,7 @@ module kg_host_regs (
     host_evt,
     irq,
     mon_irq,
+    pps_irq,
     soft_start,
     soft_busy,
     load_busy,
@@ -60,7 +61,7 @@ module kg_host_regs (
   localparam [KG_RB_AW-1:0] OFF_RB_TIMEOUTS = 12'h020;
   localparam [KG_RB_AW-1:0] OFF_IRQ_LEVEL = 12'h024;
   localparam [KG_RB_AW-1:0] OFF_IRQ_LEVEL_EN = 12'h028;
-  localparam integer LEVEL_W = 1;
+  localparam integer LEVEL_W = 2;
 
   // ring register index, address bits [4:2]
   localparam [2:0] RING_BASE = 3'd0;
@@ -88,6 +89,7 @@ module kg_host_regs (
   input wire [HOST_EVT_W-1:0] host_evt;
   output reg irq;
   input wire mon_irq;
+  input wire pps_irq;
 
   output reg soft_start;
   input wire soft_busy;
@@ -117,7 +119,7 @@ module kg_host_regs (
   reg [KG_IRQ_W-1:0] irq_status_q;
   reg [KG_IRQ_W-1:0] irq_enable_q;
   reg [LEVEL_W-1:0] level_enable_q;
-  wire [LEVEL_W-1:0] irq_level = mon_irq;
+  wire [LEVEL_W-1:0] irq_level = {pps_irq, mon_irq};
   reg [31:0] cycles_lo_q;
   reg [31:0] cycles_hi_q;
   reg cycles_carry_q;

@@ -67,6 +67,7 @@ module kg_host_top (
     evt,
     irq,
     mon_irq,
+    pps_irq,
     res_valid,
     res_ready,
     res_rec,
@@ -74,6 +75,9 @@ module kg_host_top (
     dump_rec,
     meas_valid,
     meas_rec,
+    time_valid,
+    time_ready,
+    time_rec,
     ld_req,
     ld_addr,
     ld_words,
@@ -180,6 +184,7 @@ module kg_host_top (
   input wire [KG_IRQ_W-1:0] evt;
   output wire irq;
   input wire mon_irq;
+  input wire pps_irq;
 
   // record sources
   input wire res_valid;
@@ -189,6 +194,9 @@ module kg_host_top (
   input wire [KG_REC_W-1:0] dump_rec;
   input wire meas_valid;
   input wire [KG_REC_W-1:0] meas_rec;
+  input wire time_valid;
+  output wire time_ready;
+  input wire [KG_REC_W-1:0] time_rec;
 
   // snapshot load
   input wire ld_req;
@@ -304,6 +312,7 @@ module kg_host_top (
       .host_evt(host_evt),
       .irq(irq),
       .mon_irq(mon_irq),
+      .pps_irq(pps_irq),
       .soft_start(soft_start),
       .soft_busy(soft_busy),
       .load_busy(load_busy),
@@ -345,6 +354,9 @@ module kg_host_top (
       .dump_rec(dump_rec),
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
+      .time_valid(time_valid),
+      .time_ready(time_ready),
+      .time_rec(time_rec),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awvalid(m_axi_awvalid),

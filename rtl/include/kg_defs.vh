@@ -186,3 +186,25 @@ localparam [13:0] KG_CHIRP_SCHED_DATA_10MS = 14'h0FFC;
 localparam [13:0] KG_CHIRP_SCHED_DATA_4MS = 14'h0FF0;
 localparam [13:0] KG_CHIRP_SCHED_INV_10MS = 14'h0E00;
 localparam [13:0] KG_CHIRP_SCHED_INV_4MS = 14'h0F00;
+
+// pulse schedule and time records
+localparam integer KG_REC_TYPE_TIME = 4;
+localparam integer KG_PPS_FRAC_W = 32;
+localparam integer KG_PPS_TIME_W = KG_CNT_W + KG_PPS_FRAC_W;
+localparam integer KG_PPS_PERIOD_W = 26;
+localparam integer KG_PPS_STEP_W = 27;
+localparam integer KG_PPS_WIDTH_W = 26;
+localparam integer KG_PPS_LEAD = 2048;
+localparam integer KG_PPS_SPACING = 8192;
+localparam integer KG_PPS_QUEUE = 4;
+localparam integer KG_PPS_QUEUE_W = 3;
+localparam integer KG_TIME_KIND_FIRED = 0;
+localparam integer KG_TIME_KIND_MISSED = 1;
+localparam integer KG_TIME_KIND_MARK = 2;
+localparam integer KG_TIME_SPACING = 1;
+localparam integer KG_TIME_PASSED = 2;
+localparam integer KG_TIME_TIMELINE = 3;
+localparam integer KG_TIME_LATE = 4;
+// time queue entry: kind, reason, sequence, time, period, width
+localparam integer KG_TIME_ENTRY_W = 2 + 3 + 32 + KG_PPS_TIME_W + KG_PPS_PERIOD_W + KG_PPS_FRAC_W +
+    KG_PPS_WIDTH_W;

@@ -1,6 +1,7 @@
 module kg_lib_sync_handshake #(
     parameter integer WIDTH = 8,
-    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
+    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}},
+    parameter [0:0] CLEAR_EITHER = 1'b0
 ) (
     input  wire             src_clk,
     input  wire             src_rst_n,
@@ -13,12 +14,16 @@ module kg_lib_sync_handshake #(
     output reg  [WIDTH-1:0] dst_data
 );
 
-  // The request and acknowledge toggles are cleared only while both sides are in reset at
-  // once. A reset of one side alone stops that side and keeps both toggles, so a word in
-  // flight is delivered once after the release and the last word is never sent again.
-  wire link_arst_n = src_rst_n | dst_rst_n;
+  // By default the request and acknowledge toggles are cleared only while both sides are in
+  // reset at once. A reset of one side alone stops that side and keeps both toggles, so a
+  // word in flight is delivered once after the release and the last word is never sent again.
+  // With CLEAR_EITHER a reset of either side clears the whole link, and a word in flight is
+  // lost, for transfers that must not outlive the other side's state.
+  wire link_arst_n = CLEAR_EITHER ? (src_rst_n & dst_rst_n) : (src_rst_n | dst_rst_n);
   wire src_link_n;
   wire dst_link_n;
+  wire src_clear_n;
+  wire dst_clear_n;
 
   kg_lib_sync_reset u_src_link_rst (
       .clk(src_clk),
@@ -41,9 +46,12 @@ module kg_lib_sync_handshake #(
 
   assign src_ready = src_run_q & (req_q == ack_sync);
 
-  // the link reset can only assert while the source is in reset too
-  always @(posedge src_clk or negedge src_rst_n) begin
-    if (!src_rst_n) begin
+  // by default the link reset can only assert while the source is in reset too
+  assign src_clear_n = CLEAR_EITHER ? src_link_n : src_rst_n;
+  assign dst_clear_n = CLEAR_EITHER ? dst_link_n : dst_rst_n;
+
+  always @(posedge src_clk or negedge src_clear_n) begin
+    if (!src_clear_n) begin
       src_run_q <= 1'b0;
     end else begin
       src_run_q <= src_link_n;
@@ -70,8 +78,8 @@ module kg_lib_sync_handshake #(
   wire req_sync;
   wire dst_take = (req_sync != ack_q) & ~dst_valid;
 
-  always @(posedge dst_clk or negedge dst_rst_n) begin
-    if (!dst_rst_n) begin
+  always @(posedge dst_clk or negedge dst_clear_n) begin
+    if (!dst_clear_n) begin
       dst_valid <= 1'b0;
       dst_data  <= RESET_VALUE;
     end else begin

@@ -14,7 +14,11 @@ module kg_meas_epoch (
     epoch_index,
     epoch_by_mark,
     mark_event,
-    mark_index
+    mark_index,
+    pulse_epoch,
+    pulse_arm,
+    pulse_at,
+    epoch_by_pulse
 );
 
   `include "kg_defs.vh"
@@ -39,6 +43,10 @@ module kg_meas_epoch (
   output reg epoch_by_mark;
   output reg mark_event;
   output reg [NB*KG_CNT_W-1:0] mark_index;
+  input wire pulse_epoch;
+  input wire pulse_arm;
+  input wire [KG_CNT_W-1:0] pulse_at;
+  output reg epoch_by_pulse;
 
   // next sample index of each band. The count port arrives late in the cycle, so the last
   // count is registered as it is and the increment is formed from the register; a band reset
@@ -147,6 +155,33 @@ module kg_meas_epoch (
   wire mark_rise = mark_sync && !mark_q;
   wire mark_hit = mark_rise && ctrl[1];
 
+  // pulse epoch, armed at a frozen pulse's index of band 0; the mode excludes the other two
+  reg pulse_armed;
+  reg [KG_CNT_W-1:0] pulse_index;
+
+  wire pulse_hit = pulse_armed && band_valid[0] && !band_rst[0] &&
+      (band_count[KG_CNT_W-1:0] == pulse_index);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_armed <= 1'b0;
+      pulse_index <= {KG_CNT_W{1'b0}};
+    end else if (band_rst[0] || !pulse_epoch) begin
+      pulse_armed <= 1'b0;
+    end else if (pulse_arm) begin
+      pulse_armed <= 1'b1;
+      pulse_index <= pulse_at;
+    end else if (pulse_hit) begin
+      pulse_armed <= 1'b0;
+    end
+  end
+
+  reg [NB*KG_CNT_W-1:0] pulse_epoch_index;
+  always @(*) begin
+    pulse_epoch_index = next_index;
+    pulse_epoch_index[KG_CNT_W-1:0] = pulse_index;
+  end
+
   // one epoch at a time, the periodic one first
   reg [NB*KG_CNT_W-1:0] periodic_index;
   always @(*) begin
@@ -163,6 +198,7 @@ module kg_meas_epoch (
       epoch_refused <= 2'b00;
       epoch_index   <= {NB * KG_CNT_W{1'b0}};
       epoch_by_mark <= 1'b0;
+      epoch_by_pulse <= 1'b0;
     end else begin
       mark_q        <= mark_sync;
       mark_event    <= mark_rise;
@@ -171,13 +207,23 @@ module kg_meas_epoch (
       if (mark_rise) begin
         mark_index <= next_index;
       end
-      if (periodic_hit) begin
+      if (pulse_hit) begin
+        if (busy || epoch_accept) begin
+          epoch_refused[0] <= 1'b1;
+        end else begin
+          epoch_accept   <= 1'b1;
+          epoch_index    <= pulse_epoch_index;
+          epoch_by_mark  <= 1'b0;
+          epoch_by_pulse <= 1'b1;
+        end
+      end else if (periodic_hit) begin
         if (busy || epoch_accept) begin
           epoch_refused[0] <= 1'b1;
         end else begin
           epoch_accept  <= 1'b1;
           epoch_index   <= periodic_index;
           epoch_by_mark <= 1'b0;
+          epoch_by_pulse <= 1'b0;
         end
         epoch_refused[1] <= mark_hit;
       end else if (mark_hit) begin
@@ -187,6 +233,7 @@ module kg_meas_epoch (
           epoch_accept  <= 1'b1;
           epoch_index   <= next_index;
           epoch_by_mark <= 1'b1;
+          epoch_by_pulse <= 1'b0;
         end
       end
     end

@@ -35,7 +35,20 @@ module kg_meas_top (
     meas_valid,
     meas_rec,
     epoch_pulse,
-    evt
+    evt,
+    pps_hand_valid,
+    pps_hand_ready,
+    pps_hand_index,
+    pps_hand_width,
+    pps_report_valid,
+    pps_report_late,
+    pps_mark_valid,
+    pps_mark_index,
+    pps_overrun,
+    time_valid,
+    time_ready,
+    time_rec,
+    pps_irq
 );
 
   `include "kg_defs.vh"
@@ -54,6 +67,8 @@ module kg_meas_top (
   localparam [11:0] A_TM_BASE = 12'h020;
   localparam [11:0] A_EPOCH_BASE = 12'h040;
   localparam [11:0] A_TIMEOUTS = 12'h060;
+  localparam [11:0] A_NEXT_HI = 12'h0AC;
+  localparam [11:0] A_MARK_HI = 12'h0B4;
   localparam [31:0] PERIOD_MIN = 32'd8192;
   localparam [31:0] PERIOD_RESET = 32'd4092000;
   localparam [31:0] TIMEOUT_MIN = 32'h0002_0000;
@@ -99,6 +114,19 @@ module kg_meas_top (
   output reg [KG_REC_W-1:0] meas_rec;
   output wire epoch_pulse;
   output reg [KG_MEAS_EVT_W-1:0] evt;
+  output wire pps_hand_valid;
+  input wire pps_hand_ready;
+  output wire [KG_CNT_W-1:0] pps_hand_index;
+  output wire [KG_PPS_WIDTH_W-1:0] pps_hand_width;
+  input wire pps_report_valid;
+  input wire pps_report_late;
+  input wire pps_mark_valid;
+  input wire [KG_CNT_W-1:0] pps_mark_index;
+  input wire pps_overrun;
+  output wire time_valid;
+  input wire time_ready;
+  output wire [KG_REC_W-1:0] time_rec;
+  output wire pps_irq;
 
   // registers
   reg [2:0] ctrl;
@@ -125,6 +153,10 @@ module kg_meas_top (
   wire mark_event;
   wire [NB*KG_CNT_W-1:0] mark_index;
   wire busy = collecting || (held != {NB{1'b0}});
+  wire epoch_by_pulse;
+  wire pulse_epoch;
+  wire pulse_epoch_arm;
+  wire [KG_CNT_W-1:0] pulse_epoch_at;
 
   kg_meas_epoch #(
       .NB(NB)
@@ -144,7 +176,11 @@ module kg_meas_top (
       .epoch_index(epoch_index_q),
       .epoch_by_mark(epoch_by_mark),
       .mark_event(mark_event),
-      .mark_index(mark_index)
+      .mark_index(mark_index),
+      .pulse_epoch(pulse_epoch),
+      .pulse_arm(pulse_epoch_arm),
+      .pulse_at(pulse_epoch_at),
+      .epoch_by_pulse(epoch_by_pulse)
   );
 
   assign epoch_valid = epoch_accept;
@@ -154,6 +190,7 @@ module kg_meas_top (
   // fields of the epoch in collection, taken over when the collection opens
   reg [NB*KG_CNT_W-1:0] cur_index;
   reg cur_by_mark;
+  reg cur_by_pulse;
 
   // register access, answered two cycles after the request
   reg req_q;
@@ -169,6 +206,130 @@ module kg_meas_top (
   wire [KG_CNT_W-1:0] epoch_at = cur_index[index_second*KG_CNT_W+:KG_CNT_W];
   wire is_mark = (addr_q[11:5] == A_TM_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
   wire is_epoch = (addr_q[11:5] == A_EPOCH_BASE[11:5]) && (addr_q[1:0] == 2'b00) && band_ok;
+  wire is_pps_high = (addr_q == A_NEXT_HI) || (addr_q == A_MARK_HI);
+
+  // pulse schedule registers
+  wire pps_hit;
+  wire [31:0] pps_read_value;
+  wire pps_write_ok;
+  wire pps_latch_load;
+  wire [KG_CNT_W-33:0] pps_latch_value;
+  wire pps_arm;
+  wire pps_disarm;
+  wire [KG_PPS_TIME_W-1:0] pps_start;
+  wire [KG_PPS_PERIOD_W+KG_PPS_FRAC_W-1:0] pps_period;
+  wire [KG_PPS_STEP_W+KG_PPS_FRAC_W-1:0] pps_step;
+  wire pps_step_write;
+  wire [KG_PPS_WIDTH_W-1:0] pps_width;
+  wire pps_armed;
+  wire pps_in_flight;
+  wire pps_step_pending;
+  wire [KG_PPS_QUEUE_W-1:0] pps_queue_used;
+  wire [KG_CNT_W-1:0] pps_next;
+  wire pps_entry_free;
+  wire pps_eval_valid;
+  wire pps_eval_reserve;
+  wire pps_flight_valid;
+  wire [KG_TIME_ENTRY_W-1:0] pps_eval_rec;
+  wire [KG_TIME_ENTRY_W-1:0] pps_flight_rec;
+  wire pps_time_err;
+  wire pps_mark_dropped;
+  wire [31:0] pps_mark_number;
+  wire pps_fired = pps_flight_valid &&
+      (pps_flight_rec[KG_TIME_ENTRY_W-1-:2] == KG_TIME_KIND_FIRED[1:0]);
+
+  kg_meas_pps_regs u_pps_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_q(req_q),
+      .write_q(write_q),
+      .addr_q(addr_q),
+      .wdata_q(wdata_q),
+      .strobe_ok_q(strobe_ok_q),
+      .hit(pps_hit),
+      .read_value(pps_read_value),
+      .write_ok(pps_write_ok),
+      .latch_load(pps_latch_load),
+      .latch_value(pps_latch_value),
+      .epoch_bits(ctrl[1:0]),
+      .pulse_epoch(pulse_epoch),
+      .arm(pps_arm),
+      .disarm(pps_disarm),
+      .start(pps_start),
+      .period(pps_period),
+      .step(pps_step),
+      .step_write(pps_step_write),
+      .width(pps_width),
+      .armed(pps_armed),
+      .in_flight(pps_in_flight),
+      .step_pending(pps_step_pending),
+      .queue_used(pps_queue_used),
+      .next_index(pps_next),
+      .fired(pps_fired),
+      .eval_missed(pps_eval_valid),
+      .flight_missed(pps_flight_valid && !pps_fired),
+      .mark_valid(pps_mark_valid),
+      .mark_index(pps_mark_index),
+      .mark_number(pps_mark_number),
+      .overrun_fe(pps_overrun),
+      .overrun_core(pps_mark_dropped),
+      .time_err(pps_time_err),
+      .pps_irq(pps_irq)
+  );
+
+  kg_meas_pps_sched u_pps_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .band_valid(band_valid[0]),
+      .band_count(band_count[KG_CNT_W-1:0]),
+      .band_rst(band_rst[0]),
+      .arm(pps_arm),
+      .disarm(pps_disarm),
+      .start(pps_start),
+      .period(pps_period),
+      .step(pps_step),
+      .step_write(pps_step_write),
+      .width(pps_width),
+      .pulse_epoch(pulse_epoch),
+      .armed(pps_armed),
+      .in_flight(pps_in_flight),
+      .step_pending(pps_step_pending),
+      .next_index(pps_next),
+      .entry_free(pps_entry_free),
+      .eval_rec_valid(pps_eval_valid),
+      .eval_reserve(pps_eval_reserve),
+      .flight_rec_valid(pps_flight_valid),
+      .eval_rec(pps_eval_rec),
+      .flight_rec(pps_flight_rec),
+      .hand_valid(pps_hand_valid),
+      .hand_ready(pps_hand_ready),
+      .hand_index(pps_hand_index),
+      .hand_width(pps_hand_width),
+      .report_valid(pps_report_valid),
+      .report_late(pps_report_late),
+      .time_err(pps_time_err),
+      .epoch_arm(pulse_epoch_arm),
+      .epoch_at(pulse_epoch_at)
+  );
+
+  kg_meas_pps_queue u_pps_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flight_valid(pps_flight_valid),
+      .flight_rec(pps_flight_rec),
+      .eval_valid(pps_eval_valid),
+      .eval_reserve(pps_eval_reserve),
+      .eval_rec(pps_eval_rec),
+      .mark_valid(pps_mark_valid),
+      .mark_number(pps_mark_number),
+      .mark_index(pps_mark_index),
+      .entry_free(pps_entry_free),
+      .mark_dropped(pps_mark_dropped),
+      .used(pps_queue_used),
+      .time_valid(time_valid),
+      .time_ready(time_ready),
+      .time_rec(time_rec)
+  );
 
   reg read_ok;
   reg write_ok;
@@ -180,7 +341,7 @@ module kg_meas_top (
     case (addr_q)
       A_CTRL: begin
         read_value = {29'd0, ctrl};
-        write_ok   = (NB > 1) || !wdata_q[2];
+        write_ok   = ((NB > 1) || !wdata_q[2]) && !(pulse_epoch && (wdata_q[1:0] != 2'b00));
       end
       A_PERIOD: begin
         read_value = period;
@@ -207,6 +368,11 @@ module kg_meas_top (
           read_value = addr_q[2] ? {16'd0, high_latch} : mark_at[31:0];
         end else if (is_epoch) begin
           read_value = addr_q[2] ? {16'd0, high_latch} : epoch_at[31:0];
+        end else if (is_pps_high) begin
+          read_value = {16'd0, high_latch};
+        end else if (pps_hit) begin
+          read_value = pps_read_value;
+          write_ok   = pps_write_ok;
         end else begin
           read_ok = 1'b0;
         end
@@ -252,6 +418,9 @@ module kg_meas_top (
           if ((is_mark || is_epoch) && !addr_q[2]) begin
             high_latch <= is_mark ? mark_at[KG_CNT_W-1:32] : epoch_at[KG_CNT_W-1:32];
           end
+          if (pps_latch_load) begin
+            high_latch <= pps_latch_value;
+          end
         end
       end
       if (accept_write) begin
@@ -281,6 +450,7 @@ module kg_meas_top (
       timer         <= 32'd0;
       cur_index     <= {NB * KG_CNT_W{1'b0}};
       cur_by_mark   <= 1'b0;
+      cur_by_pulse  <= 1'b0;
       epoch_count   <= 32'd0;
       refused_count <= 32'd0;
       mark_count    <= 32'd0;
@@ -298,6 +468,7 @@ module kg_meas_top (
         timer       <= timeout;
         cur_index   <= epoch_index_q;
         cur_by_mark <= epoch_by_mark;
+        cur_by_pulse <= epoch_by_pulse;
         epoch_count <= epoch_count + 32'd1;
       end else if (collecting) begin
         bands_done <= done_next;
@@ -356,6 +527,7 @@ module kg_meas_top (
   reg [31:0] rec_periods_q;
   reg [31:0] rec_count_q;
   reg rec_by_mark_q;
+  reg rec_by_pulse_q;
   reg [NB*KG_CNT_W-1:0] rec_index_q;
 
   wire [1:0] rec_band = table_rd_data[1:0];
@@ -385,6 +557,7 @@ module kg_meas_top (
       rec_periods_q    <= latch_periods;
       rec_count_q      <= epoch_count;
       rec_by_mark_q    <= cur_by_mark;
+      rec_by_pulse_q   <= cur_by_pulse;
       rec_index_q      <= cur_index;
     end
     if (rec_valid_q) begin
@@ -398,7 +571,7 @@ module kg_meas_top (
         rec_carr_phase_q,
         {16'd0, rec_code_phase_q[KG_CPH_W-1:32]},
         rec_code_phase_q[31:0],
-        {15'd0, rec_by_mark_q, rec_index[KG_CNT_W-1:32]},
+        {14'd0, rec_by_pulse_q, rec_by_mark_q, rec_index[KG_CNT_W-1:32]},
         rec_index[31:0],
         rec_count_q,
         {5'd0, rec_status_q, rec_gen, rec_band, rec_chan_q, 4'd0, KG_REC_TYPE_MEAS[3:0]}

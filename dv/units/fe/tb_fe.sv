@@ -64,7 +64,18 @@ module tb_fe;
       .band_rst(band_rst),
       .timeline_gen(timeline_gen),
       .timeline_break(timeline_break),
-      .evt(evt)
+      .evt(evt),
+      .time_mark(1'b0),
+      .pps_out(),
+      .pps_hand_valid(1'b0),
+      .pps_hand_ready(),
+      .pps_hand_index(48'd0),
+      .pps_hand_width(26'd0),
+      .pps_report_valid(),
+      .pps_report_late(),
+      .pps_mark_valid(),
+      .pps_mark_index(),
+      .pps_overrun()
   );
 
   // files and options

@@ -316,7 +316,7 @@ def background(bench, first, last, every=400):
             elif choice == 3:
                 bench.bus(1, mm.PERIOD, 9000, strobe=0x7, at=t)
             else:
-                bench.bus(1, 0x080, 1, at=t)
+                bench.bus(1, 0x0D0, 1, at=t)
         t += bench.rng.randrange(every // 2, every * 3 // 2)
 
 

@@ -90,7 +90,20 @@ module tb_meas;
       .meas_valid(meas_valid),
       .meas_rec(meas_rec),
       .epoch_pulse(epoch_pulse),
-      .evt(evt)
+      .evt(evt),
+      .pps_hand_valid(),
+      .pps_hand_ready(1'b0),
+      .pps_hand_index(),
+      .pps_hand_width(),
+      .pps_report_valid(1'b0),
+      .pps_report_late(1'b0),
+      .pps_mark_valid(1'b0),
+      .pps_mark_index(48'd0),
+      .pps_overrun(1'b0),
+      .time_valid(),
+      .time_ready(1'b1),
+      .time_rec(),
+      .pps_irq()
   );
 
   // tracking unit: C/N0, lock flags and monitor state of each channel, answered one cycle
