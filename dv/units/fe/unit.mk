@@ -2,7 +2,8 @@
 FE_UNIT_DIR := dv/units/fe
 FE_BUILD = $(BUILD)/fe
 FE_RTL := -F rtl/lib/lib.f -F rtl/fe/fe.f +incdir+rtl/include +incdir+rtl/include/large
-FE_CHECKERS := dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv
+FE_CHECKERS := dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv \
+  dv/checkers/kg_fe_pps_checker.sv
 # the agc runs close the loop through a front-end model over 500,000 samples each, and the
 # overload runs over 196,608
 FE_TESTS := pipeline overflow overlong fe_reset core_reset random_init agc_low agc_mid agc_high \

@@ -17,7 +17,8 @@ $(addprefix test-meas-,$(MEAS_TESTS)): test-meas-%:
 	@mkdir -p $(MEAS_BUILD)/$*
 	$(PYTHON) $(MEAS_UNIT_DIR)/meas_test.py gen $* $(MEAS_BUILD)/$*
 	$(SIM) $(SIM_FLAGS) $(MEAS_RTL_$(or $(MEAS_SIZE_$*),large)) $(MEAS_RTL) \
-	  dv/checkers/kg_meas_checker.sv $(MEAS_UNIT_DIR)/tb_meas.sv --top tb_meas \
+	  dv/checkers/kg_meas_checker.sv dv/checkers/kg_meas_pps_checker.sv $(MEAS_UNIT_DIR)/tb_meas.sv \
+	  --top tb_meas \
 	  $(MEAS_OPTS_$*) +stim=$(MEAS_BUILD)/$*/stim.txt +log=$(MEAS_BUILD)/$*/log.txt \
 	  > $(MEAS_BUILD)/$*/sim.txt 2>&1 \
 	  || { tail -20 $(MEAS_BUILD)/$*/sim.txt; echo "meas_$*: simulation failed"; exit 1; }
