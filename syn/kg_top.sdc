@@ -34,7 +34,8 @@ foreach port [all_inputs -no_clocks] {
 }
 set core_outputs {}
 foreach port [all_outputs] {
-  if {![string match fe_* [get_full_name $port]]} {
+  set name [get_full_name $port]
+  if {![string match fe_* $name] && $name ne "pps_out"} {
     lappend core_outputs $port
   }
 }
@@ -67,6 +68,13 @@ for {set band 0} {$band < $bands} {incr band} {
   set_input_delay -min [expr {$input_min * $fe_period}] -clock fe_clk_$band $inputs
   set_output_delay -max [expr {$output_max * $fe_period}] -clock fe_clk_$band $outputs
   set_output_delay -min [expr {$output_min * $fe_period}] -clock fe_clk_$band $outputs
+}
+
+# the pulse output leaves on band 0's sample clock
+set pps_port [get_ports -quiet pps_out]
+if {[llength $pps_port] > 0} {
+  set_output_delay -max [expr {$output_max * $fe_period}] -clock fe_clk_0 $pps_port
+  set_output_delay -min [expr {$output_min * $fe_period}] -clock fe_clk_0 $pps_port
 }
 
 # asynchronous inputs enter through synchronizers

@@ -33,7 +33,7 @@ foreach port [all_inputs -no_clocks] {
 set core_outputs {}
 set fe_outputs {}
 foreach port [all_outputs] {
-  if {[string match fe_* [get_full_name $port]]} {
+  if {[string match fe_* [get_full_name $port]] || [get_full_name $port] eq "pps_out"} {
     lappend fe_outputs $port
   } else {
     lappend core_outputs $port
@@ -54,8 +54,12 @@ if {[llength $fe_outputs] > 0} {
   set_output_delay -min [expr {$output_min * $fe_period}] -clock fe_clk $fe_outputs
 }
 
-# the sample-side reset is asynchronous and enters through synchronizers
+# the sample-side reset and the time mark are asynchronous and enter through synchronizers
 set fe_reset [get_ports -quiet fe_rst_n]
 if {[llength $fe_reset] > 0} {
   set_false_path -from $fe_reset
+}
+set mark_port [get_ports -quiet time_mark]
+if {[llength $mark_port] > 0 && [llength $fe_clock_ports] > 0} {
+  set_false_path -from $mark_port
 }
