@@ -82,8 +82,7 @@ module kg_fe_pps_checker (
       hand_arrive |-> !held);
   assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q)
       fire |-> !pps_out);
-  assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q)
-      !(fire && late));
+  assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q) !(fire && late));
   assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q)
       (fire || late) |-> !report_pend);
   assert property (@(posedge fe_clk) disable iff (!fe_srst_n || !fe_reset_seen_q)

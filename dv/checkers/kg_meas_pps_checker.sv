@@ -1,24 +1,24 @@
 module kg_meas_pps_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        band_rst,
-    input logic [6:0]  stages,
-    input logic        eval_start,
-    input logic        take_hand,
-    input logic        in_flight,
-    input logic        flight_rec_valid,
-    input logic        report_valid,
-    input logic        hand_valid,
-    input logic        hand_ready,
-    input logic [47:0] hand_index,
-    input logic [25:0] hand_width,
-    input logic        eval_rec_valid,
-    input logic        reserved,
-    input logic [2:0]  count,
-    input logic [2:0]  used,
-    input logic        mark_push,
-    input logic        time_valid,
-    input logic        time_ready,
+    input logic         clk,
+    input logic         rst_n,
+    input logic         band_rst,
+    input logic [  6:0] stages,
+    input logic         eval_start,
+    input logic         take_hand,
+    input logic         in_flight,
+    input logic         flight_rec_valid,
+    input logic         report_valid,
+    input logic         hand_valid,
+    input logic         hand_ready,
+    input logic [ 47:0] hand_index,
+    input logic [ 25:0] hand_width,
+    input logic         eval_rec_valid,
+    input logic         reserved,
+    input logic [  2:0] count,
+    input logic [  2:0] used,
+    input logic         mark_push,
+    input logic         time_valid,
+    input logic         time_ready,
     input logic [511:0] time_rec
 );
 
@@ -40,17 +40,17 @@ module kg_meas_pps_checker (
       take_hand |-> !in_flight || flight_rec_valid);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       flight_rec_valid |-> in_flight);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      take_hand |=> in_flight);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      report_valid |-> in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) take_hand |=> in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) report_valid |-> in_flight);
 
   // handover: held until taken or withdrawn by a timeline break, stable meanwhile
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      hand_valid && !hand_ready && !band_rst |=> hand_valid && $stable(hand_index) &&
-      $stable(hand_width));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      hand_valid |-> in_flight);
+      hand_valid && !hand_ready && !band_rst |=> hand_valid && $stable(
+      hand_index
+  ) && $stable(
+      hand_width
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) hand_valid |-> in_flight);
 
   // queue: never past its four entries, head stable until taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) used <= 3'd4);
@@ -58,7 +58,9 @@ module kg_meas_pps_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       time_valid == (count != 3'd0));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
-      time_valid && !time_ready |=> time_valid && $stable(time_rec));
+      time_valid && !time_ready |=> time_valid && $stable(
+      time_rec
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
       time_valid |-> time_rec[3:0] == 4'd4);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)

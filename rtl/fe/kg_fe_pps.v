@@ -240,9 +240,9 @@ module kg_fe_pps (
   // overruns cross as a toggle; it is cleared only by the core reset, so a front-end reset
   // alone leaves both ends of the toggle equal
   wire ovr_srst_n;
-  reg ovr_toggle_q;
+  reg  ovr_toggle_q;
   wire ovr_sync;
-  reg ovr_prev_q;
+  reg  ovr_prev_q;
 
   kg_lib_sync_reset u_ovr_rst_sync (
       .clk(fe_clk),

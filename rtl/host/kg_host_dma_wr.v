@@ -469,10 +469,10 @@ module kg_host_dma_wr (
 
   always @(*) begin
     case (w_src_q)
-      ID_DUMP: w_rec = dump_head;
-      ID_MEAS: w_rec = meas_head;
+      ID_DUMP:  w_rec = dump_head;
+      ID_MEAS:  w_rec = meas_head;
       SRC_TIME: w_rec = time_buf_q;
-      default: w_rec = res_buf_q;
+      default:  w_rec = res_buf_q;
     endcase
   end
 

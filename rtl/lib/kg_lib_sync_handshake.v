@@ -44,7 +44,7 @@ module kg_lib_sync_handshake #(
   wire             ack_sync;
   wire             src_take = src_valid & src_ready;
 
-  assign src_ready = src_run_q & (req_q == ack_sync);
+  assign src_ready   = src_run_q & (req_q == ack_sync);
 
   // by default the link reset can only assert while the source is in reset too
   assign src_clear_n = CLEAR_EITHER ? src_link_n : src_rst_n;

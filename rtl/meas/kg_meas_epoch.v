@@ -191,13 +191,13 @@ module kg_meas_epoch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_q        <= 1'b0;
-      mark_event    <= 1'b0;
-      mark_index    <= {NB * KG_CNT_W{1'b0}};
-      epoch_accept  <= 1'b0;
-      epoch_refused <= 2'b00;
-      epoch_index   <= {NB * KG_CNT_W{1'b0}};
-      epoch_by_mark <= 1'b0;
+      mark_q         <= 1'b0;
+      mark_event     <= 1'b0;
+      mark_index     <= {NB * KG_CNT_W{1'b0}};
+      epoch_accept   <= 1'b0;
+      epoch_refused  <= 2'b00;
+      epoch_index    <= {NB * KG_CNT_W{1'b0}};
+      epoch_by_mark  <= 1'b0;
       epoch_by_pulse <= 1'b0;
     end else begin
       mark_q        <= mark_sync;
@@ -220,8 +220,8 @@ module kg_meas_epoch (
         if (busy || epoch_accept) begin
           epoch_refused[0] <= 1'b1;
         end else begin
-          epoch_accept  <= 1'b1;
-          epoch_index   <= periodic_index;
+          epoch_accept <= 1'b1;
+          epoch_index <= periodic_index;
           epoch_by_mark <= 1'b0;
           epoch_by_pulse <= 1'b0;
         end
@@ -230,8 +230,8 @@ module kg_meas_epoch (
         if (busy || epoch_accept) begin
           epoch_refused[1] <= 1'b1;
         end else begin
-          epoch_accept  <= 1'b1;
-          epoch_index   <= next_index;
+          epoch_accept <= 1'b1;
+          epoch_index <= next_index;
           epoch_by_mark <= 1'b1;
           epoch_by_pulse <= 1'b0;
         end

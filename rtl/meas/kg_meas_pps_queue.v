@@ -66,11 +66,7 @@ module kg_meas_pps_queue (
   assign mark_dropped = mark_valid & ~mark_push;
 
   wire [EW-1:0] mark_rec = {
-    KIND_MARK,
-    3'd0,
-    mark_number,
-    mark_index,
-    {(EW - 37 - KG_CNT_W) {1'b0}}
+    KIND_MARK, 3'd0, mark_number, mark_index, {(EW - 37 - KG_CNT_W) {1'b0}}
   };
 
   // up to three records a cycle, in the order flight, evaluation, mark

@@ -130,43 +130,42 @@ module kg_meas_pps_regs (
     case (addr_q)
       A_PPS_CTRL: begin
         read_value = {29'd0, pulse_epoch, 2'b00};
-        write_ok = !(wdata_q[0] && (wdata_q[1] || armed)) &&
-            !(wdata_q[2] && (epoch_bits != 2'b00));
+        write_ok = !(wdata_q[0] && (wdata_q[1] || armed)) && !(wdata_q[2] && (epoch_bits != 2'b00));
       end
       A_PPS_STATUS: begin
         read_value = {25'd0, queue_used, 1'b0, step_pending, in_flight, armed};
       end
       A_START_FRAC: begin
         read_value = start[FW-1:0];
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_START_LO: begin
         read_value = start[FW+:32];
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_START_HI: begin
         read_value = {{(32 - HW) {1'b0}}, start[TW-1-:HW]};
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_PERIOD_FRAC: begin
         read_value = period[FW-1:0];
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_PERIOD_INT: begin
         read_value = {{(32 - KG_PPS_PERIOD_W) {1'b0}}, period_int};
-        write_ok = (new_count >= PERIOD_MIN) && (new_count > width);
+        write_ok   = (new_count >= PERIOD_MIN) && (new_count > width);
       end
       A_STEP_FRAC: begin
         read_value = step[FW-1:0];
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_STEP_INT: begin
         read_value = {{(32 - KG_PPS_STEP_W) {1'b0}}, step[SW-1:FW]};
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_WIDTH: begin
         read_value = {{(32 - WW) {1'b0}}, width};
-        write_ok = (new_count != {WW{1'b0}}) && (new_count < period_int);
+        write_ok   = (new_count != {WW{1'b0}}) && (new_count < period_int);
       end
       A_NEXT_LO: read_value = next_index[31:0];
       A_NEXT_HI: hit = 1'b0;
@@ -178,18 +177,18 @@ module kg_meas_pps_regs (
       A_OVERRUNS: read_value = overruns_q;
       A_PPS_IRQ: begin
         read_value = {{(32 - IRQ_W) {1'b0}}, irq_q};
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       A_PPS_IRQ_EN: begin
         read_value = {{(32 - IRQ_W) {1'b0}}, irq_en_q};
-        write_ok = 1'b1;
+        write_ok   = 1'b1;
       end
       default: hit = 1'b0;
     endcase
   end
 
   // the high halves read the latch shared with the other 48-bit registers, in the top
-  assign latch_load = req_q && !write_q && ((addr_q == A_NEXT_LO) || (addr_q == A_MARK_LO));
+  assign latch_load  = req_q && !write_q && ((addr_q == A_NEXT_LO) || (addr_q == A_MARK_LO));
   assign latch_value = (addr_q == A_NEXT_LO) ? next_index[KG_CNT_W-1:32] : mark_q[KG_CNT_W-1:32];
 
   wire accept = req_q && write_q && hit && write_ok && strobe_ok_q;

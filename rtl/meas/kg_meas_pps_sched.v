@@ -169,7 +169,7 @@ module kg_meas_pps_sched (
       {sum0_c_q, sum0_q} <= add_s1;
     end
     if (stage_q[1]) begin
-      {sum1_c_q, sum1_q} <= add_s2a;
+      {sum1_c_q, sum1_q}   <= add_s2a;
       {time0_c_q, time0_q} <= add_s2b;
     end
     if (stage_q[2]) begin

@@ -463,13 +463,13 @@ module kg_meas_top (
         timer <= timer - 32'd1;
       end
       if (epoch_accept) begin
-        collecting  <= 1'b1;
-        bands_done  <= {NB{1'b0}};
-        timer       <= timeout;
-        cur_index   <= epoch_index_q;
-        cur_by_mark <= epoch_by_mark;
+        collecting   <= 1'b1;
+        bands_done   <= {NB{1'b0}};
+        timer        <= timeout;
+        cur_index    <= epoch_index_q;
+        cur_by_mark  <= epoch_by_mark;
         cur_by_pulse <= epoch_by_pulse;
-        epoch_count <= epoch_count + 32'd1;
+        epoch_count  <= epoch_count + 32'd1;
       end else if (collecting) begin
         bands_done <= done_next;
         if (&done_next) begin
