@@ -346,9 +346,17 @@ An entry is taken by a pulse at its freeze or when it is missed as passed, and b
 mark when it arrives. A pulse handed to the FE side keeps its entry until its record is
 made, so its record always finds room. A time mark that finds no free entry makes no
 record and is counted in OVERRUNS, and it still updates MARK_LO, MARK_HI and MARKS. Entries are freed when the DMA engine takes the record,
-which it holds until the record is visible in the ring (see Rings). Records enter the
-queue in the cycle in which they are made. Records made in one cycle enter in the order
-in-flight pulse, pulse of an evaluation, mark.
+which it holds until the record is visible in the ring (see Rings). Records made in one cycle enter the queue in the order in-flight pulse, pulse of an
+evaluation, mark.
+
+Cycles here are those of the unit's internal ports (see the design document). An
+evaluation of a sample delivered in cycle d makes its record in cycle d+7. A report on
+``pps_report_valid`` or a mark on ``pps_mark_valid`` in cycle r makes its record in cycle
+r, and so does a ``band_rst[0]`` in cycle r that ends a pulse in flight. A record made in
+cycle m is in the queue from cycle m+1, so ``time_valid`` is high from m+1 when no older
+record waits, and PULSES, MISSES, MARKS, MARK_LO, MARK_HI and the PPS_IRQ bit of the
+record's event show it from m+1. ``pps_irq`` follows PPS_IRQ and PPS_IRQ_EN one cycle
+later, from m+2.
 
 =====  ========  ==================================================================
 word   bits      field
