@@ -109,3 +109,41 @@ bind kg_fe_pps kg_fe_pps_checker u_fe_pps_checker (
     .smp_count(u_reader.smp_count),
     .overlong_taken(overlong_taken)
 );
+
+// the fifo's writer sees a core reset at once: its pointers, its drop count and so any
+// unsent gap marker are held clear while the core reset is asserted
+module kg_fe_writer_reset_checker (
+    input logic        fe_clk,
+    input logic        rst_n,
+    input logic        fe_srst_n,
+    input logic [12:0] drop_count,
+    input logic [ 4:0] wr_pointer
+);
+
+  // flops that power up inside an asserted reset see no reset edge and clear at their first
+  // clock edge, so the values are checked from the second edge of a reset on
+  logic writer_low_q = 1'b0;
+  logic started_q = 1'b0;
+
+  always @(posedge fe_clk) begin
+    started_q <= 1'b1;
+    if (!rst_n && started_q) begin
+      assert (!fe_srst_n)
+      else $error("fifo writer out of reset during a core reset");
+      if (writer_low_q) begin
+        assert ((drop_count == 13'd0) && (wr_pointer == 5'd0))
+        else $error("fifo writer not cleared during a core reset");
+      end
+    end
+    writer_low_q <= !fe_srst_n;
+  end
+
+endmodule
+
+bind kg_fe_band kg_fe_writer_reset_checker u_fe_writer_reset_checker (
+    .fe_clk(fe_clk),
+    .rst_n(rst_n),
+    .fe_srst_n(fe_srst_n),
+    .drop_count(u_port.drop_q),
+    .wr_pointer(u_fifo.wr_bin_q)
+);
