@@ -52,9 +52,10 @@ module kg_host_checker (
     input logic         soft_req,
     input logic         irq,
     input logic         mon_irq,
+    input logic         pps_irq,
     input logic [ 31:0] irq_status,
     input logic [ 31:0] irq_enable,
-    input logic         level_enable
+    input logic [  1:0] level_enable
 );
 
   // a flop behind a reset synchronizer that powers up asserted sees no reset edge and keeps
@@ -75,7 +76,7 @@ module kg_host_checker (
   // irq is the registered OR of the enabled status and level bits
   a_irq_registered :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) 1'b1 |=>
-                   irq == $past(|(irq_status & irq_enable) || (mon_irq && level_enable)));
+                   irq == $past(|(irq_status & irq_enable) || |({pps_irq, mon_irq} & level_enable)));
 
   // master channels hold valid and payload until ready
   a_aw_hold :
@@ -366,9 +367,10 @@ bind kg_host_top kg_host_checker u_host_checker (
     .soft_req(soft_abort),
     .irq(irq),
     .mon_irq(mon_irq),
+    .pps_irq(pps_irq),
     .irq_status(u_regs.irq_status_q),
     .irq_enable(u_regs.irq_enable_q),
-    .level_enable(u_regs.level_enable_q[0])
+    .level_enable(u_regs.level_enable_q)
 );
 
 bind kg_host_rec_fifo kg_host_fifo_checker u_fifo_checker (
