@@ -245,6 +245,18 @@ void PpsModel::outcome() {
   seq_++;
 }
 
+void PpsModel::flush(uint64_t cycle) {
+  if (eval_.active && eval_.start + kEvaluationCycles <= cycle && eval_.start + kEvaluationCycles > last_cycle_)
+    outcome();
+}
+
+uint64_t PpsModel::due() const {
+  PpsTime t = base_;
+  if (!first_) t = (t + PpsTimes::period(period_int_, period_frac_)) & PpsTimes::mask();
+  if (step_pending_) t = (t + PpsTimes::step(step_int_, step_frac_)) & PpsTimes::mask();
+  return PpsTimes::integer(t);
+}
+
 PpsModel::Outcome PpsModel::step(const Cycle& c) {
   if (started_ && c.cycle <= last_cycle_) {
     std::fprintf(stderr, "ERROR: pps model: cycle %llu after cycle %llu\n", static_cast<unsigned long long>(c.cycle),

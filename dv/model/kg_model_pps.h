@@ -79,6 +79,10 @@ class PpsModel {
 
   // processes every cycle up to and including c.cycle; c.cycle must exceed the last call's
   Outcome step(const Cycle& c);
+  // applies an outcome due in a cycle up to cycle, when no call follows before it
+  void flush(uint64_t cycle);
+  // the integer time of the pulse that an evaluation would form now
+  uint64_t due() const;
 
   // a register read answered in the cycle after the last call, as the unit's rules give it
   // (the value of the cycle of the last call); returns false for an undefined offset

@@ -26,3 +26,41 @@ $(addprefix test-meas-,$(MEAS_TESTS)): test-meas-%:
 	$(PYTHON) $(MEAS_UNIT_DIR)/meas_test.py check $* $(MEAS_BUILD)/$*
 
 UNIT_TESTS += test-meas
+
+# time transfer: band 0's front-end interface and the measurement unit together, driven at
+# band 0's port, the register bus and the time queue, against the model of kg_model_pps
+PPS_TESTS := pulses marks burst sparse queue resets
+PPS_SEED_pulses := 1
+PPS_SEED_marks := 2
+PPS_SEED_burst := 3
+PPS_SEED_sparse := 4
+PPS_SEED_queue := 5
+PPS_SEED_resets := 6
+PPS_ARGS_pulses := +pulses=1000
+PPS_SOURCES = $(MEAS_RTL_small) -F rtl/lib/lib.f -F rtl/fe/fe.f -F rtl/meas/meas.f \
+  dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv dv/checkers/kg_meas_checker.sv \
+  $(MEAS_UNIT_DIR)/tb_pps.sv $(MEAS_UNIT_DIR)/pps_bench.cpp dv/model/kg_model_pps.cpp
+# a run passes only with its closing line, nothing failed and exit 0
+pps_check = grep -q '^tb_pps: [1-9][0-9]* passed, 0 failed$$' $(1) && grep -q '^exit 0$$' $(1) \
+  || { grep -m 20 '^error' $(1); tail -n 5 $(1); echo "$(2): failed"; exit 1; }
+
+.PHONY: test-meas-pps test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS))
+
+test-meas-pps: test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS))
+
+$(addprefix test-meas-pps-,$(PPS_TESTS)): test-meas-pps-%:
+	@mkdir -p $(MEAS_BUILD)/pps
+	{ $(call sim_run,tb_pps,$(PPS_SEED_$*),$(PPS_SOURCES) +mode=$* +seed=$(PPS_SEED_$*) $(PPS_ARGS_$*)) \
+	  > $(MEAS_BUILD)/pps/$*.log 2>&1; echo "exit $$?" >> $(MEAS_BUILD)/pps/$*.log; }
+	@grep '^tb_pps' $(MEAS_BUILD)/pps/$*.log
+	@$(call pps_check,$(MEAS_BUILD)/pps/$*.log,meas_pps_$*)
+
+# the model's own directed cases, worked out by hand
+test-meas-pps-model:
+	@mkdir -p $(MEAS_BUILD)/pps
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -o $(MEAS_BUILD)/pps/pps_model_test \
+	  $(MEAS_UNIT_DIR)/pps_model_test.cpp dv/model/kg_model_pps.cpp
+	$(MEAS_BUILD)/pps/pps_model_test > $(MEAS_BUILD)/pps/model.log 2>&1; status=$$?; cat $(MEAS_BUILD)/pps/model.log; \
+	  test $$status -eq 0 && grep -q '^pps_model_test: [1-9][0-9]* passed, 0 failed$$' $(MEAS_BUILD)/pps/model.log
+
+UNIT_TESTS += test-meas-pps
