@@ -134,6 +134,28 @@ module tb_pps;
   reg time_ready = 1'b0;
   wire pps_irq;
 
+`ifdef PPS_SCHED
+  // schedule level: the testbench is band 0's stream and the FE side of the crossings
+  reg sched_valid = 1'b0;
+  reg [KG_CNT_W-1:0] sched_count = '0;
+  reg sched_rst = 1'b0;
+  reg sched_ready = 1'b0;
+  reg sched_report = 1'b0;
+  reg sched_late = 1'b0;
+  reg sched_mark = 1'b0;
+  reg [IDX_W-1:0] sched_mark_index = '0;
+  reg sched_overrun = 1'b0;
+  assign fe_out_valid = sched_valid;
+  assign fe_out_count = sched_count;
+  assign band_rst = sched_rst;
+  assign pps_hand_ready = sched_ready;
+  assign pps_report_valid = sched_report;
+  assign pps_report_late = sched_late;
+  assign pps_mark_valid = sched_mark;
+  assign pps_mark_index = sched_mark_index;
+  assign pps_overrun = sched_overrun;
+  assign pps_out = 1'b0;
+`else
   kg_fe_band #(
       .BAND(0)
   ) u_fe (
@@ -174,6 +196,8 @@ module tb_pps;
       .pps_overrun(pps_overrun),
       .evt(fe_evt)
   );
+
+`endif
 
   kg_meas_top #(
       .NB (NB),
@@ -286,8 +310,6 @@ module tb_pps;
   longint epoch_expect_q[$];
   longint epoch_due_cycle[$];
 
-  // pulses raised at the FE side, by index, waiting for their report
-  longint fired_q[$];
 
   logic [31:0] model_rec[16];
 
@@ -337,7 +359,7 @@ module tb_pps;
       if (result[1]) begin
         hand_index_q.push_back(pps_model_hand_index());
         hand_width_q.push_back(pps_model_hand_width());
-        freeze_cycle = cycle - 7;
+        freeze_cycle = cycle - 8;
       end
       if (result[3]) check(1'b0, "a time record was taken that the model has not made");
       if (result[4]) check(1'b0, "a report reached the core with no pulse in flight");
@@ -384,6 +406,7 @@ module tb_pps;
       end
     end
 
+`ifndef PPS_SCHED
     // a fired report follows a raised output
     if (rst_n && pps_report_valid && !band_rst) begin
       if (!pps_report_late) begin
@@ -391,6 +414,7 @@ module tb_pps;
         if (fired_q.size() > 0) void'(fired_q.pop_front());
       end
     end
+`endif
 
     if (band_rst) begin
       hand_index_q.delete();
@@ -493,29 +517,133 @@ module tb_pps;
     while (requests.size() > 0 || busy) @(posedge clk);
   endtask
 
+  // the FE side's state that the scenarios set; valid patterns: 0 every cycle, 1 bursts of
+  // up to 12 at twice the clock, 2 random
+  integer valid_mode = 0;
+  longint fe_next = 0;        // index of the next accepted sample
+  logic fe_known = 1'b0;      // fe_next follows the timeline
+  logic out_loose = 1'b0;     // the level may differ for this pulse (late or broken)
+  longint mark_expect_q[$];
+  longint mark_edge_q[$];     // FE edge number of each expected mark
+  integer skipped_marks = 0;
+  integer close_skips = 0;
+  integer mark_gap = 0;
+  integer mark_min = 200;
+  integer mark_max = 3000;
+  logic marks_on = 1'b0;
+  longint fired_q[$];
+
+`ifdef PPS_SCHED
+  // ---------------------------------------------------------------------------------------
+  // schedule level: band 0's stream jumps between the points where the schedule acts, and
+  // the testbench answers for the FE side
+
+  logic jumps = 1'b1;
+  logic breaks = 1'b0;
+  integer late_percent = 0;
+  longint sched_next = 0;
+  integer spacing_left = 0;
+  longint flight_q[$];
+  longint report_at = -1;
+  integer mark_period = 3000;
+  integer n_breaks = 0;
+  logic break_pending = 1'b0;
+
+  always @(posedge clk) begin
+    longint n;
+    longint due;
+    if (rst_n && pps_hand_valid && pps_hand_ready) flight_q.push_back({16'd0, pps_hand_index});
+    #0.1;
+    sched_valid <= 1'b0;
+    sched_report <= 1'b0;
+    sched_late <= 1'b0;
+    sched_mark <= 1'b0;
+    sched_overrun <= 1'b0;
+    sched_rst <= 1'b0;
+    sched_ready <= $urandom_range(1);
+    if (!rst_n) begin
+      flight_q.delete();
+      report_at = -1;
+      sched_next = 0;
+      spacing_left = 4;
+    end else if (break_pending) begin
+      // a timeline break: one cycle of band_rst, and the count restarts at 0
+      sched_rst <= 1'b1;
+      break_pending = 1'b0;
+      flight_q.delete();
+      report_at = -1;
+      sched_next = 0;
+      spacing_left = 10;
+      n_breaks++;
+    end else begin
+      if (report_at >= 0 && cycle >= report_at) begin
+        sched_report <= 1'b1;
+        sched_late <= ($urandom_range(99) < late_percent);
+        void'(flight_q.pop_front());
+        report_at = -1;
+      end
+      if (spacing_left > 0) begin
+        spacing_left--;
+      end else begin
+        sched_valid <= 1'b1;
+        sched_count <= sched_next[IDX_W-1:0];
+        spacing_left = 10;
+        if (flight_q.size() > 0 && report_at < 0 && ahead(sched_next, flight_q[0]) >= 0)
+          report_at = cycle + 3 + $urandom_range(40);
+        n = sched_next + 1;
+        if (jumps && flight_q.size() > 0) begin
+          if (ahead(flight_q[0], n) > 12) n = flight_q[0] - $urandom_range(6, 1);
+        end else if (jumps && pps_model_state(0) && !pps_model_state(8) && !pps_model_state(6)) begin
+          due = pps_model_due();
+          if (ahead(due - 2048, n) > 40) n = due - 2048 - $urandom_range(12, 1);
+        end else if (jumps && !pps_model_state(0)) begin
+          n = n + $urandom_range(50);
+        end
+        sched_next = n & 64'hFFFF_FFFF_FFFF;
+      end
+      if (mark_period > 0 && $urandom_range(mark_period) == 0) begin
+        sched_mark <= 1'b1;
+        sched_mark_index <= sched_next[IDX_W-1:0] - $urandom_range(5);
+      end
+      if (mark_period > 0 && $urandom_range(mark_period * 8) == 0) sched_overrun <= 1'b1;
+    end
+  end
+
+  // a break now and then between a freeze and its report
+  always @(posedge clk) begin
+    if (breaks && rst_n && pps_hand_valid && pps_hand_ready && $urandom_range(30) == 0) begin
+      fork
+        begin
+          repeat ($urandom_range(200, 1)) @(posedge clk);
+          break_pending = 1'b1;
+        end
+      join_none
+    end
+  end
+
+  // the exact 2 s runs: every time record into a log for the rational check
+  integer rational_fd = 0;
+  always @(posedge clk) begin
+    if (rational_fd != 0 && time_valid && time_ready)
+      $fdisplay(rational_fd, "R %08h %08h %08h %08h %08h %08h %08h", time_rec[31:0], time_rec[63:32],
+                time_rec[95:64], time_rec[127:96], time_rec[159:128], time_rec[191:160], time_rec[223:192]);
+  end
+`else
   // ---------------------------------------------------------------------------------------
   // FE side: samples, time marks and the expected pulse output
 
   // valid patterns: 0 every cycle, 1 bursts of up to 12 at twice the clock, 2 random
-  integer valid_mode = 0;
   integer burst_left = 0;
   integer burst_gap = 0;
   logic mark_level = 1'b0;
 
-  longint fe_next = 0;        // index of the next accepted sample
-  logic fe_known = 1'b0;      // fe_next follows the timeline
   integer edges_high = 0;     // rising edges with both resets high
   longint pulse_i[$];         // pulses the FE side holds or will hold
   integer pulse_w[$];
   logic out_expect = 1'b0;
   longint out_end = 0;        // the index whose acceptance ends the pulse
-  logic out_loose = 1'b0;     // the level may differ for this pulse (late or broken)
   logic mark_prev = 1'b0;
-  longint mark_expect_q[$];
-  longint mark_edge_q[$];     // FE edge number of each expected mark
   longint fe_edge = 0;
-  integer skipped_marks = 0;
-  integer close_skips = 0;
 
   // the pulses that reach the FE side, from the core's crossing
   always @(posedge clk) begin
@@ -609,10 +737,6 @@ module tb_pps;
   end
 
   // the port: samples and marks change half a cycle before the edge that takes them
-  integer mark_gap = 0;
-  integer mark_min = 200;
-  integer mark_max = 3000;
-  logic marks_on = 1'b0;
   always @(negedge fe_clk) begin
     logic v;
     case (valid_mode)
@@ -647,6 +771,8 @@ module tb_pps;
     end
     time_mark <= mark_level;
   end
+
+`endif
 
   // ---------------------------------------------------------------------------------------
   // scenario steps
@@ -828,7 +954,10 @@ module tb_pps;
         if (pps_model_state(0)) wait_past(pps_model_due() - 2040);
       end
       // let the last pulse fire
-      wait_core(11 * (2048 + width_now + 300));
+      for (longint c = 0; c < 11 * (2048 + width_now + 300); c++) begin
+        @(posedge clk);
+        if (!pps_model_state(6) && !pps_model_state(8) && c > 11 * 300) break;
+      end
       if ($urandom_range(4) == 0) compare_registers();
     end
   endtask
@@ -984,6 +1113,63 @@ module tb_pps;
     compare_registers();
   endtask
 
+`ifdef PPS_SCHED
+  // 2 s of timeline at three periods (the smallest, 1 s and the largest, each with a random
+  // fraction), every record logged for the check in exact rational arithmetic
+  task automatic run_rational();
+    string name;
+    logic [25:0] periods[3] = '{26'd8192, 26'd40920000, 26'h3FF_FFFF};
+    if (!$value$plusargs("rational=%s", name)) name = "rational.txt";
+    rational_fd = $fopen(name, "w");
+    mark_period = 0;
+    for (int k = 0; k < 3; k++) begin
+      logic [31:0] pf;
+      logic [31:0] sf;
+      longint start;
+      pf = $urandom;
+      sf = $urandom;
+      if (pps_model_state(0)) write_reg(A_PPS_CTRL, 32'h2);
+      set_period_width(periods[k], pf, 26'd1000);
+      start = core_count() + 10000;
+      drain();
+      $fdisplay(rational_fd, "S %0d %08h %0d %08h", start, sf, periods[k], pf);
+      arm_at(start, sf);
+      while (pps_model_state(0) && ahead(pps_model_due(), start + 81840000) <= 0) @(posedge clk);
+      write_reg(A_PPS_CTRL, 32'h2);
+      drain();
+      while (pps_model_state(6) || pps_model_state(8)) @(posedge clk);
+      wait_core(200);
+    end
+    $fclose(rational_fd);
+    rational_fd = 0;
+  endtask
+
+  // pulses across the 48-bit wrap, then an arm far in the past
+  task automatic run_wrap();
+    integer misses_before;
+    mark_period = 0;
+    sched_next = 64'hFFFF_FFFD_0000;
+    wait_core(100);
+    set_period_width(26'd9000, 32'h9E37_79B9, 26'd500);
+    arm_at(64'hFFFF_FFFE_0000, 32'h7F4A_7C15);
+    while (pps_model_state(0) && !(core_count() < 64'h1_0000_0000 && core_count() > 64'd200000)) @(posedge clk);
+    check(pps_model_state(0) && n_passed == 0 && n_spacing == 0 && pps_model_state(3) == 0,
+          $sformatf("misses across the wrap: passed %0d, spacing %0d", n_passed, n_spacing));
+    check(n_fired > 15, $sformatf("%0d pulses fired across the wrap", n_fired));
+    write_reg(A_PPS_CTRL, 32'h2);
+    drain();
+    wait_core(2000);
+    // far in the past: one miss, then the disarm with TIME_ERR
+    misses_before = pps_model_state(3);
+    write_reg(A_PPS_IRQ, 32'h7);
+    arm_at(64'hFFFF_FFFF_0000, 32'h0);
+    wait_core(400);
+    check(!pps_model_state(0) && pps_model_state(3) == misses_before + 1 && (pps_model_state(7) & 4),
+          "an arm far in the past: one miss, a disarm and TIME_ERR");
+    compare_registers();
+  endtask
+`endif
+
   task automatic finish_run();
     $display("tb_pps %s: fired %0d, late %0d, spacing %0d, passed %0d, timeline %0d, marks %0d, records %0d",
              mode, n_fired, n_late, n_spacing, n_passed, n_timeline, n_marks, n_records);
@@ -1030,6 +1216,16 @@ module tb_pps;
       for (int k = 0; k < 8 && pps_model_state(0); k++) wait_past(pps_model_due() - 2040);
       marks_on = 1'b0;
       wait_core(11 * 3000);
+`ifdef PPS_SCHED
+    end else if (mode == "sched") begin
+      breaks = 1'b1;
+      late_percent = 5;
+      run_pulses(pulses);
+    end else if (mode == "rational") begin
+      run_rational();
+    end else if (mode == "wrap") begin
+      run_wrap();
+`else
     end else if (mode == "queue") begin
       run_queue();
     end else if (mode == "resets") begin
@@ -1037,6 +1233,7 @@ module tb_pps;
         for (int when = 0; when < 3; when++) reset_case(which, when);
       break_case();
       late_case();
+`endif
     end else begin
       check(1'b0, {"unknown mode ", mode});
     end
