@@ -260,6 +260,7 @@ module tb_pps;
   integer checks = 0;
   integer errors = 0;
   integer seed = 1;
+  logic debug = 1'b0;
   string mode = "pulses";
 
   task automatic check(input logic ok, input string what);
@@ -293,6 +294,7 @@ module tb_pps;
   logic last_read_err;
   logic last_done = 1'b0;
   logic meas_excludes = 1'b0;
+  logic last_irq = 1'b0;
 
   // time_ready: the DMA engine's take, at random or held off
   integer ready_percent = 60;
@@ -327,6 +329,10 @@ module tb_pps;
     if (pps_mark_valid) flags |= 32;
     if (pps_overrun) flags |= 64;
     take = time_valid && time_ready;
+    if (debug && (pps_report_valid || pps_mark_valid || pps_irq != last_irq))
+      $display("debug cycle %0d: report %b late %b mark %b irq %b time_valid %b", cycle, pps_report_valid,
+               pps_report_late, pps_mark_valid, pps_irq, time_valid);
+    last_irq = pps_irq;
     if (take) flags |= 128;
     if (meas_excludes) flags |= 256;
 
@@ -334,7 +340,8 @@ module tb_pps;
     // read returns the value of the cycle after its request
     if (rst_n) begin
       void'(pps_model_read(cycle - 1, {20'd0, A_PPS_IRQ_EN}));
-      check(pps_irq == pps_model_state(9)[0], $sformatf("pps_irq %b, model %b", pps_irq, pps_model_state(9)[0]));
+      check(pps_irq == pps_model_state(9)[0], $sformatf("pps_irq %b, model %b (PPS_IRQ %0h)", pps_irq,
+                                                        pps_model_state(9)[0], pps_model_state(7)));
     end
     if (busy && !current.write && cycle == request_cycle + 1)
       read_value = pps_model_read(cycle - 1, {20'd0, current.addr});
@@ -343,7 +350,7 @@ module tb_pps;
       finish_run();
     end
 
-    if (rst_n && flags != 0) begin
+    if (rst_n) begin
       result = pps_model_step(cycle, flags, {20'd0, current.addr}, current.data, {16'd0, fe_out_count},
                               {16'd0, pps_mark_index});
       if (flags & 1) begin
@@ -518,7 +525,7 @@ module tb_pps;
   endtask
 
   // the FE side's state that the scenarios set; valid patterns: 0 every cycle, 1 bursts of
-  // up to 12 at twice the clock, 2 random
+  // up to 12 at four times the clock, 2 random
   integer valid_mode = 0;
   longint fe_next = 0;        // index of the next accepted sample
   logic fe_known = 1'b0;      // fe_next follows the timeline
@@ -528,6 +535,7 @@ module tb_pps;
   integer skipped_marks = 0;
   integer close_skips = 0;
   integer mark_gap = 0;
+  integer mark_high = 2;
   integer mark_min = 200;
   integer mark_max = 3000;
   logic marks_on = 1'b0;
@@ -648,6 +656,8 @@ module tb_pps;
   // the pulses that reach the FE side, from the core's crossing
   always @(posedge clk) begin
     if (rst_n && pps_hand_valid && pps_hand_ready) begin
+      if (debug) $display("debug %0t: hand-over %0d width %0d, fe_rst_n %b, FE next %0d", $time, pps_hand_index,
+                          pps_hand_width, fe_rst_n, fe_next);
       pulse_i.push_back({16'd0, pps_hand_index});
       pulse_w.push_back({6'd0, pps_hand_width});
     end
@@ -697,15 +707,23 @@ module tb_pps;
       fe_next++;
     end
 
-    // the level after this edge, seen half a cycle later
-    fork
-      begin
-        #(fe_half);
-        if (fe_known && !out_loose) check(pps_out === out_expect, $sformatf("pps_out %b after FE edge %0d, expected %b (next index %0d)",
-                                                              pps_out, fe_edge, out_expect, fe_next));
-        if (!(fe_rst_n && rst_n)) check(pps_out === 1'b0, "pps_out high in reset");
-      end
-    join_none
+  end
+
+  // either reset clears the FE side at once
+  always @(negedge rst_n or negedge fe_rst_n) begin
+    edges_high = 0;
+    out_expect = 1'b0;
+    pulse_i.delete();
+    pulse_w.delete();
+    mark_prev = 1'b0;
+  end
+
+  // the level after each edge, seen half a cycle later
+  always @(negedge fe_clk) begin
+    if (fe_known && !out_loose && fe_rst_n && rst_n)
+      check(pps_out === out_expect, $sformatf("pps_out %b after FE edge %0d, expected %b (next index %0d)", pps_out,
+                                              fe_edge, out_expect, fe_next));
+    if (!(fe_rst_n && rst_n)) check(pps_out === 1'b0, "pps_out high in reset");
   end
 
   // pps_out rises: the FE side fired the pulse
@@ -750,7 +768,7 @@ module tb_pps;
           burst_gap--;
         end else begin
           burst_left = $urandom_range(12, 1);
-          burst_gap = burst_left;
+          burst_gap = 3 * burst_left;
           v = 1'b1;
           burst_left--;
         end
@@ -764,7 +782,7 @@ module tb_pps;
       if (mark_gap > 0) mark_gap--;
       else begin
         mark_level = ~mark_level;
-        mark_gap = mark_level ? 1 + $urandom_range(2) : $urandom_range(mark_max, mark_min);
+        mark_gap = mark_level ? 1 + $urandom_range(mark_high) : $urandom_range(mark_max, mark_min);
       end
     end else if (mark_gap == 0) begin
       mark_level = 1'b0;
@@ -970,12 +988,14 @@ module tb_pps;
     wait_fe(seconds_of_marks);
     marks_on = 1'b0;
     wait_fe(100);
-    // close marks for overruns
+    // marks four cycles apart, the closest the input allows, for overruns
     marks_on = 1'b1;
-    mark_min = 2;
-    mark_max = 3;
+    mark_min = 1;
+    mark_max = 1;
+    mark_high = 0;
     wait_fe(seconds_of_marks / 4);
     marks_on = 1'b0;
+    mark_high = 2;
     wait_fe(200);
   endtask
 
@@ -1034,6 +1054,7 @@ module tb_pps;
       end
     endcase
     #($urandom_range(1000) * 0.01);
+    if (debug) $display("debug %0t: reset %0d at %0d, FE next %0d, pps_out %b", $time, which, when, fe_next, pps_out);
     if (which == 0) begin
       fe_rst_n = 1'b0;
       wait_fe(6);
@@ -1075,7 +1096,16 @@ module tb_pps;
 
   // a timeline break between a freeze and its edge: the core clock stops until the FE
   // writer's drops pass the marker's count
+  task automatic settle();
+    for (int c = 0; c < 20000 && (pps_model_state(1) != 0 || busy || requests.size() > 0); c++) @(posedge clk);
+    wait_core(20);
+  endtask
+
   task automatic break_case();
+    integer timeline_before;
+    integer edges_before;
+    timeline_before = n_timeline;
+    edges_before = n_edges;
     set_period_width(8192, 0, 100);
     arm_at(core_count() + 2500, 0);
     wait_past(pps_model_due() - 2048 - 6);
@@ -1086,6 +1116,10 @@ module tb_pps;
     core_run = 1'b1;
     wait_core(11 * 5000);
     check(!pps_model_state(0), "armed after a timeline break");
+    settle();
+    check(n_timeline == timeline_before + 1 && n_edges == edges_before,
+          $sformatf("a break between a freeze and its edge: %0d timeline records, %0d edges", n_timeline - timeline_before,
+                    n_edges - edges_before));
     // a band 0 reset puts the FE index back in step
     fe_rst_n = 1'b0;
     wait_fe(6);
@@ -1099,6 +1133,8 @@ module tb_pps;
 
   // a pulse reported late: the core lags the FE side by more than a block when it freezes
   task automatic late_case();
+    integer late_before;
+    late_before = n_late;
     set_period_width(8192, 0, 100);
     arm_at(core_count() + 6000, 0);
     wait_past(pps_model_due() - 2600);
@@ -1110,6 +1146,8 @@ module tb_pps;
     out_loose = 1'b0;
     write_reg(A_PPS_CTRL, 32'h2);
     drain();
+    settle();
+    check(n_late == late_before + 1, $sformatf("%0d late records after a lag of a block", n_late - late_before));
     compare_registers();
   endtask
 
@@ -1186,11 +1224,12 @@ module tb_pps;
     integer pulses;
     if ($value$plusargs("max_cycles=%d", max_cycles)) ;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
     void'($urandom(seed));
     if (!$value$plusargs("mode=%s", mode)) mode = "pulses";
     if (!$value$plusargs("pulses=%d", pulses)) pulses = 1000;
     if (mode == "burst") begin
-      fe_half = 6.1 + 0.01 * $urandom_range(20);
+      fe_half = 3.05 + 0.01 * $urandom_range(10);
       valid_mode = 1;
     end else if (mode == "sparse") begin
       fe_half = 10.0 + 0.01 * $urandom_range(40);

@@ -40,6 +40,7 @@ PPS_SEED_resets := 6
 PPS_ARGS_pulses := +pulses=1000
 PPS_SOURCES = $(MEAS_RTL_small) -F rtl/lib/lib.f -F rtl/fe/fe.f -F rtl/meas/meas.f \
   dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv dv/checkers/kg_meas_checker.sv \
+  dv/checkers/kg_fe_pps_checker.sv dv/checkers/kg_meas_pps_checker.sv \
   $(MEAS_UNIT_DIR)/tb_pps.sv $(MEAS_UNIT_DIR)/pps_bench.cpp dv/model/kg_model_pps.cpp
 # a run passes only with its closing line, nothing failed and exit 0
 pps_check = grep -q '^tb_pps: [1-9][0-9]* passed, 0 failed$$' $(1) && grep -q '^exit 0$$' $(1) \
