@@ -50,6 +50,7 @@ Bench::Bench(int argc, char** argv, uint64_t seed_value)
   top->fe_i = 0;
   top->fe_q = 0;
   top->time_mark = 0;
+  pps_level_ = false;
   lite.in_reset = true;
   mem.in_reset = true;
   lite.drive(top.get());
@@ -138,7 +139,25 @@ void Bench::step() {
     for (int b : fe_rises) fe[b].post_edge(top.get());
     top->eval();
   }
+  pps_sample(!fe_rises.empty() && fe_rises[0] == 0);
   simulation_error();
+}
+
+// pps_out leaves band 0's clock domain; a change is expected only at its rising edges, or
+// at once when a reset is asserted
+void Bench::pps_sample(bool fe0_edge) {
+  bool level = top->pps_out != 0;
+  if (level && (fe_reset_[0] || core_reset_)) pps_high_in_reset++;
+  if (level == pps_level_) return;
+  pps_level_ = level;
+  PulseEdge edge;
+  edge.rise = level;
+  edge.fe_edge = fe[0].edges;
+  edge.cycle = checks.cycle;
+  edge.accepted = fe0_edge && fe[0].accepted_last();
+  edge.index = fe[0].delivered > 0 ? fe[0].delivered - 1 : 0;
+  if (!fe0_edge && !(fe_reset_[0] || core_reset_)) edge.accepted = false;
+  pps_edges.push_back(edge);
 }
 
 void Bench::run(uint64_t core_cycles) {

@@ -34,6 +34,18 @@ class Bench {
   uint64_t now_fs = 0;
   uint64_t seed = 1;
   std::vector<uint64_t> epoch_cycles;
+  // pps_out as band 0's clock edges leave it: each rise and fall with the index of the
+  // sample that the edge accepted (the count of band 0's accepted samples since its reset,
+  // less one) and the core cycle, and the level seen while a reset is asserted
+  struct PulseEdge {
+    bool rise = false;
+    uint64_t index = 0;
+    uint64_t fe_edge = 0;
+    uint64_t cycle = 0;
+    bool accepted = false;  // the edge accepted a sample
+  };
+  std::vector<PulseEdge> pps_edges;
+  uint64_t pps_high_in_reset = 0;
   uint64_t irq_cycles = 0;
   std::vector<std::function<void()>> core_monitors;
 
@@ -77,6 +89,9 @@ class Bench {
   bool mem_reset_ = true;
   std::vector<bool> fe_reset_;
   bool error_reported_ = false;
+  bool pps_level_ = false;
+
+  void pps_sample(bool fe0_edge);
 
   void core_rise_before();
   void core_rise_after();

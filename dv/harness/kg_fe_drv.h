@@ -66,6 +66,9 @@ class FeDriver {
     skip_ = edges_after_reset;
   }
 
+  // the last rising edge took a sample
+  bool accepted_last() const { return accepted_last_; }
+
   // before the rising edge: take the sample on the port
   template <class Top>
   void pre_edge(Top* top) {
@@ -73,6 +76,7 @@ class FeDriver {
     bool held = in_reset || core_hold;
     bool open = !held && skip_ == 0;
     if (!held && skip_ > 0) skip_--;
+    accepted_last_ = valid_ && open;
     if (valid_ && open) {
       delivered++;
       delivered_total++;
@@ -135,6 +139,7 @@ class FeDriver {
  private:
   uint8_t offered_ = 0;
   unsigned skip_ = 0;
+  bool accepted_last_ = false;
   double credit_ = 0.0;
   unsigned run_ = 0;
   bool valid_ = false;

@@ -10,6 +10,7 @@ module kg_top (
     fe_gain,
     time_mark,
     epoch_pulse,
+    pps_out,
     irq,
     s_axil_awaddr,
     s_axil_awprot,
@@ -82,6 +83,7 @@ module kg_top (
   output wire [NB*KG_GAIN_W-1:0] fe_gain;
   input wire time_mark;
   output wire epoch_pulse;
+  output wire pps_out;
   output wire irq;
 
   input wire [KG_AXIL_AW-1:0] s_axil_awaddr;
@@ -272,6 +274,7 @@ module kg_top (
 
   assign irq = |(irq_status_q & irq_enable_q);
   assign epoch_pulse = 1'b0;
+  assign pps_out = 1'b0;
 
   // four-beat write burst of the scratch word and a four-beat read summing word 0
   reg [2:0] wr_beats_q;

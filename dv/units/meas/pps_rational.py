@@ -59,7 +59,7 @@ def main():
                 passed += 1
             seen = Fraction(record[2] + (record[3] << 32)) + Fraction(record[4], SCALE)
             worst = max(worst, abs(seen - (due % WRAP)))
-        span = float(len(records) * period / RATE)
+        span = float(max(len(records) - 1, 0) * period / RATE)
         print(f"pps_rational: segment {number}: period {float(period):.10f} samples, {len(records)} pulses over "
               f"{span:.3f} s, largest difference from the exact time {float(worst)} samples")
     print(f"pps_rational: {passed} passed, {failed} failed")

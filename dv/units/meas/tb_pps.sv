@@ -302,6 +302,9 @@ module tb_pps;
 
   // freezes the model decided, for aiming writes at them
   longint freeze_cycle = -1;
+  longint steer_cycles[$];
+  longint latch_at = -1;
+  longint done_at = -1;
   longint freeze_sample = -1;
 
   // hand-overs the model made, and the ones seen on the crossing
@@ -357,16 +360,19 @@ module tb_pps;
         check(meas_rb_err == result[0], $sformatf("write 0x%03h of 0x%08h: error %0d, model %0d", current.addr,
                                                    current.data, meas_rb_err, result[0]));
         if (result[0]) n_refused++;
-        if (freeze_cycle >= 0 && (current.addr == A_PERIOD_INT || current.addr == A_STEP_INT ||
-                                  current.addr == A_WIDTH || current.addr == A_PPS_CTRL)) begin
-          if (cycle == freeze_cycle) n_write_freeze++;
-          if (cycle > freeze_cycle && cycle <= freeze_cycle + 7) n_write_near++;
-        end
+        if (current.addr == A_PERIOD_INT || current.addr == A_STEP_INT || current.addr == A_WIDTH ||
+            current.addr == A_PPS_CTRL)
+          steer_cycles.push_back(cycle);
+        while (steer_cycles.size() > 8) void'(steer_cycles.pop_front());
       end
       if (result[1]) begin
         hand_index_q.push_back(pps_model_hand_index());
         hand_width_q.push_back(pps_model_hand_width());
         freeze_cycle = cycle - 8;
+        foreach (steer_cycles[i]) begin
+          if (steer_cycles[i] == freeze_cycle) n_write_freeze++;
+          if (steer_cycles[i] > freeze_cycle && steer_cycles[i] <= freeze_cycle + 8) n_write_near++;
+        end
       end
       if (result[3]) check(1'b0, "a time record was taken that the model has not made");
       if (result[4]) check(1'b0, "a report reached the core with no pulse in flight");
@@ -442,6 +448,11 @@ module tb_pps;
       n_epochs++;
     end
 
+    if (rst_n && epoch_valid) begin
+      latch_at = cycle + 1;
+      done_at = cycle + 4;
+    end
+
     // the bus: a request in cycle R is answered in R+2
     if (busy && meas_rb_ack) begin
       if (!current.write) begin
@@ -458,8 +469,10 @@ module tb_pps;
     cycle = cycle + 1;
     #0.1;
     rb_req <= 1'b0;
-    latch_valid <= 1'b0;
-    latch_band_done <= '0;
+    latch_valid <= rst_n && cycle == latch_at;
+    latch_chan <= '0;
+    latch_status <= 3'd1;
+    latch_band_done <= {NB{rst_n && cycle == done_at}};
     if (!busy && requests.size() > 0 && rst_n) begin
       current = requests.pop_front();
       busy = 1'b1;
@@ -477,20 +490,7 @@ module tb_pps;
   // pulse's index and bit 17 of word 3, and the band closes a few cycles later
   longint meas_expect_q[$];
   always @(posedge clk) begin
-    if (rst_n && epoch_valid) begin
-      meas_expect_q.push_back({16'd0, epoch_index[IDX_W-1:0]});
-      fork
-        begin
-          #0.1;
-          latch_valid <= 1'b1;
-          latch_chan <= '0;
-          latch_status <= 3'd1;
-          repeat (3) @(posedge clk);
-          #0.1;
-          latch_band_done <= '1;
-        end
-      join_none
-    end
+    if (rst_n && epoch_valid) meas_expect_q.push_back({16'd0, epoch_index[IDX_W-1:0]});
     if (rst_n && meas_valid) begin
       check(meas_expect_q.size() > 0, "a measurement record with no epoch");
       if (meas_expect_q.size() > 0) begin
@@ -525,7 +525,7 @@ module tb_pps;
   endtask
 
   // the FE side's state that the scenarios set; valid patterns: 0 every cycle, 1 bursts of
-  // up to 12 at four times the clock, 2 random
+  // up to 12 at eight times the clock, 2 random
   integer valid_mode = 0;
   longint fe_next = 0;        // index of the next accepted sample
   logic fe_known = 1'b0;      // fe_next follows the timeline
@@ -768,7 +768,7 @@ module tb_pps;
           burst_gap--;
         end else begin
           burst_left = $urandom_range(12, 1);
-          burst_gap = 3 * burst_left;
+          burst_gap = 7 * burst_left;
           v = 1'b1;
           burst_left--;
         end
@@ -841,6 +841,7 @@ module tb_pps;
     return {16'd0, fe_out_count};
   endfunction
 
+  logic pulse_epoch_on = 1'b0;
   logic [31:0] period_int = 40920000;
   logic [31:0] width_now = 4092000;
 
@@ -864,7 +865,7 @@ module tb_pps;
     write_reg(A_START_FRAC, frac);
     write_reg(A_START_LO, start[31:0]);
     write_reg(A_START_HI, {16'd0, start[47:32]});
-    write_reg(A_PPS_CTRL, 32'h1);
+    write_reg(A_PPS_CTRL, {29'd0, pulse_epoch_on, 2'b01});
     drain();
   endtask
 
@@ -884,7 +885,7 @@ module tb_pps;
     // the request goes in two cycles before the answer; the freeze sample follows the one
     // before it by about eleven cycles
     wait_past(due - 2049);
-    wait_core(11 - 2 - 1 + offset);
+    wait_core(11 - 2 - 3 + offset);
     write_reg(addr, data);
     drain();
   endtask
@@ -935,7 +936,8 @@ module tb_pps;
         write_reg(A_PPS_CTRL, 32'h3);
         drain();
       end
-      write_reg(A_PPS_CTRL, ($urandom_range(3) == 0) ? 32'h4 : 32'h0);
+      pulse_epoch_on = $urandom_range(3) == 0;
+      write_reg(A_PPS_CTRL, {29'd0, pulse_epoch_on, 2'b00});
       drain();
       // arm ahead, or in the past: near it, or far
       pick = $urandom_range(19);
@@ -953,21 +955,21 @@ module tb_pps;
           s = $urandom_range(p - 1, 1);
           if ($urandom_range(1)) s = -s;
           write_reg(A_STEP_FRAC, $urandom);
-          aimed_write(A_STEP_INT, step_word(s), $urandom_range(10) - 2);
+          aimed_write(A_STEP_INT, step_word(s), $urandom_range(11) - 3);
         end else if (pick == 1) begin
           logic [25:0] p2;
           p2 = (w + 1 > 8192 ? w + 1 : 8192) + $urandom_range(2000);
           write_reg(A_PERIOD_FRAC, $urandom);
           p2 = (width_now + 1 > 8192 ? width_now + 1 : 8192) + $urandom_range(2000);
-          aimed_write(A_PERIOD_INT, p2, $urandom_range(10) - 2);
+          aimed_write(A_PERIOD_INT, p2, $urandom_range(11) - 3);
           period_int = p2;
         end else if (pick == 2) begin
           logic [25:0] w2;
           w2 = $urandom_range(period_int - 1, 1);
-          aimed_write(A_WIDTH, w2, $urandom_range(10) - 2);
+          aimed_write(A_WIDTH, w2, $urandom_range(11) - 3);
           width_now = w2;
         end else if (pick == 3) begin
-          aimed_write(A_PPS_CTRL, 32'h2, $urandom_range(10) - 2);
+          aimed_write(A_PPS_CTRL, 32'h2, $urandom_range(11) - 3);
         end
         if (pps_model_state(0)) wait_past(pps_model_due() - 2040);
       end
@@ -1172,7 +1174,7 @@ module tb_pps;
       drain();
       $fdisplay(rational_fd, "S %0d %08h %0d %08h", start, sf, periods[k], pf);
       arm_at(start, sf);
-      while (pps_model_state(0) && ahead(pps_model_due(), start + 81840000) <= 0) @(posedge clk);
+      while (pps_model_state(0) && ahead(pps_model_due(), start + 81840000 + periods[k] / 2) <= 0) @(posedge clk);
       write_reg(A_PPS_CTRL, 32'h2);
       drain();
       while (pps_model_state(6) || pps_model_state(8)) @(posedge clk);
@@ -1211,7 +1213,7 @@ module tb_pps;
   task automatic finish_run();
     $display("tb_pps %s: fired %0d, late %0d, spacing %0d, passed %0d, timeline %0d, marks %0d, records %0d",
              mode, n_fired, n_late, n_spacing, n_passed, n_timeline, n_marks, n_records);
-    $display("tb_pps %s: edges %0d, epochs %0d, writes in a freeze cycle %0d, in its evaluation %0d, refused %0d",
+    $display("tb_pps %s: edges %0d, epochs %0d, writes in a freeze cycle %0d, in cycles d+1 to d+8 %0d, refused %0d",
              mode, n_edges, n_epochs, n_write_freeze, n_write_near, n_refused);
     $display("tb_pps %s: marks dropped at the FE side %0d (counted %0d, %0d of them close), core cycles %0d",
              mode, skipped_marks, n_fe_overruns, close_skips, cycle);
@@ -1229,7 +1231,7 @@ module tb_pps;
     if (!$value$plusargs("mode=%s", mode)) mode = "pulses";
     if (!$value$plusargs("pulses=%d", pulses)) pulses = 1000;
     if (mode == "burst") begin
-      fe_half = 3.05 + 0.01 * $urandom_range(10);
+      fe_half = 1.53 + 0.01 * $urandom_range(10);
       valid_mode = 1;
     end else if (mode == "sparse") begin
       fe_half = 10.0 + 0.01 * $urandom_range(40);

@@ -46,9 +46,30 @@ PPS_SOURCES = $(MEAS_RTL_small) -F rtl/lib/lib.f -F rtl/fe/fe.f -F rtl/meas/meas
 pps_check = grep -q '^tb_pps: [1-9][0-9]* passed, 0 failed$$' $(1) && grep -q '^exit 0$$' $(1) \
   || { grep -m 20 '^error' $(1); tail -n 5 $(1); echo "$(2): failed"; exit 1; }
 
-.PHONY: test-meas-pps test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS))
+# the schedule alone, with band 0's stream jumping between the points where the schedule
+# acts and the testbench as the FE side: 1,000 pulses with breaks and late reports, the 2 s
+# runs checked in exact rational arithmetic, and the 48-bit wrap
+PPS_SCHED_TESTS := sched rational wrap
+PPS_SEED_sched := 7
+PPS_SEED_rational := 8
+PPS_SEED_wrap := 9
+PPS_ARGS_sched := +pulses=1000
+PPS_ARGS_rational = +rational=$(abspath $(MEAS_BUILD))/pps/rational.txt
+PPS_SCHED_SOURCES = $(MEAS_RTL_small) +define+PPS_SCHED -F rtl/lib/lib.f -F rtl/meas/meas.f \
+  dv/checkers/kg_meas_checker.sv dv/checkers/kg_meas_pps_checker.sv \
+  $(MEAS_UNIT_DIR)/tb_pps.sv $(MEAS_UNIT_DIR)/pps_bench.cpp dv/model/kg_model_pps.cpp
 
-test-meas-pps: test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS))
+.PHONY: test-meas-pps test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS) $(PPS_SCHED_TESTS))
+
+test-meas-pps: test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS) $(PPS_SCHED_TESTS))
+
+$(addprefix test-meas-pps-,$(PPS_SCHED_TESTS)): test-meas-pps-%:
+	@mkdir -p $(MEAS_BUILD)/pps
+	{ $(call sim_run,tb_pps,$(PPS_SEED_$*),$(PPS_SCHED_SOURCES) +mode=$* +seed=$(PPS_SEED_$*) $(PPS_ARGS_$*)) \
+	  > $(MEAS_BUILD)/pps/$*.log 2>&1; echo "exit $$?" >> $(MEAS_BUILD)/pps/$*.log; }
+	@grep '^tb_pps' $(MEAS_BUILD)/pps/$*.log
+	@$(call pps_check,$(MEAS_BUILD)/pps/$*.log,meas_pps_$*)
+	@if [ $* = rational ]; then $(PYTHON) $(MEAS_UNIT_DIR)/pps_rational.py $(MEAS_BUILD)/pps/rational.txt; fi
 
 $(addprefix test-meas-pps-,$(PPS_TESTS)): test-meas-pps-%:
 	@mkdir -p $(MEAS_BUILD)/pps
