@@ -11,7 +11,10 @@ const int64_t kLead = 2048;
 const int64_t kSpacing = 8192;
 const uint32_t kPeriodMin = 8192;
 const unsigned kQueueEntries = 4;
-const uint64_t kEvaluationCycles = 7;  // outcome at the end of cycle d+7
+// an evaluation of a sample delivered in cycle d makes its outcome in cycle d+7; an ARM
+// answered in d+8 still discards it, so the caller tells the model of a write answered in
+// the cycle after the outcome's
+const uint64_t kEvaluationCycles = 7;
 
 const uint32_t kIrqPulse = 1u << 0;
 const uint32_t kIrqMark = 1u << 1;
@@ -67,6 +70,7 @@ std::vector<PpsModel::Record> PpsModel::take_made() {
 // register writes answered in a cycle; false for an error answer
 bool PpsModel::write(uint64_t cycle, uint32_t offset, uint32_t data, bool meas_excludes) {
   bool in_progress = eval_.active && cycle > eval_.start;
+  bool arm_discards = eval_.active && cycle > eval_.start && cycle <= eval_.start + kEvaluationCycles;
   switch (offset) {
     case 0x080: {
       bool arm = data & 1u, disarm = (data >> 1) & 1u, epoch = (data >> 2) & 1u;
@@ -82,7 +86,7 @@ bool PpsModel::write(uint64_t cycle, uint32_t offset, uint32_t data, bool meas_e
         step_pending_ = false;
         passed_ = false;
         next_ = start_int_;
-        if (in_progress) eval_.discard = true;
+        if (arm_discards) eval_.discard = true;
       }
       if (disarm) armed_ = false;
       return true;
@@ -183,7 +187,7 @@ void PpsModel::band_reset_cycle(uint64_t cycle) {
     misses_++;
     flight_.pop_front();
   }
-  if (eval_.active) eval_.discard = true;
+  if (eval_.active && cycle <= eval_.start + kEvaluationCycles) eval_.discard = true;
   last_known_ = false;
   epoch_armed_ = false;
 }
@@ -265,11 +269,13 @@ PpsModel::Outcome PpsModel::step(const Cycle& c) {
   }
   out_ = Outcome();
 
-  // an outcome due in a cycle without events
+  // an outcome due in a cycle without a call
   if (eval_.active && eval_.start + kEvaluationCycles < c.cycle) outcome();
 
   if (c.write) out_.write_error = !write(c.cycle, c.offset, c.data, c.meas_excludes);
 
+  bool commit = eval_.active && eval_.start + kEvaluationCycles == c.cycle;
+  if (commit && c.next_write && c.next_offset == 0x080 && (c.next_data & 3u) == 1u && !armed_) eval_.discard = true;
   if (c.band_rst) band_reset_cycle(c.cycle);
 
   if (c.report) {
@@ -289,14 +295,14 @@ PpsModel::Outcome PpsModel::step(const Cycle& c) {
     }
   }
 
+  if (commit) outcome();
+
   // a sample starts an evaluation when the schedule is armed and none is in progress
   bool start = c.sample && !c.band_rst && armed_ && !eval_.active;
   if (c.sample && !c.band_rst && epoch_armed_ && (c.index & kMask48) == epoch_index_) {
     epoch_armed_ = false;
     out_.epoch = true;
   }
-
-  if (eval_.active && eval_.start + kEvaluationCycles == c.cycle) outcome();
 
   if (start) {
     Evaluation e;

@@ -59,6 +59,11 @@ class PpsModel {
     bool fe_overrun = false;  // a mark dropped at the FE side
     bool take = false;        // the DMA engine takes the queue's head record
     bool meas_excludes = false;  // CTRL.PERIODIC or CTRL.TM_EPOCH is set
+    // a register write answered in the next cycle, which the model needs because an ARM
+    // answered in cycle d+8 discards an evaluation whose outcome falls in d+7
+    bool next_write = false;
+    uint32_t next_offset = 0;
+    uint32_t next_data = 0;
   };
 
   // what a cycle's call reports back

@@ -83,6 +83,27 @@ std::vector<RegisterReset> reset_values(const Build& build) {
       {KG_MEAS_BASE + KG_MEAS_LATE, 0, "MEAS LATE"},
       {KG_MEAS_BASE + KG_MEAS_TIMEOUT, 0x02000000, "MEAS TIMEOUT"},
       {KG_MEAS_BASE + KG_MEAS_TIMEOUTS, 0, "MEAS TIMEOUTS"},
+
+      {KG_MEAS_BASE + KG_PPS_CTRL, 0, "PPS_CTRL"},
+      {KG_MEAS_BASE + KG_PPS_STATUS, 0, "PPS_STATUS"},
+      {KG_MEAS_BASE + KG_PPS_START_FRAC, 0, "PPS START_FRAC"},
+      {KG_MEAS_BASE + KG_PPS_START_LO, 0, "PPS START_LO"},
+      {KG_MEAS_BASE + KG_PPS_START_HI, 0, "PPS START_HI"},
+      {KG_MEAS_BASE + KG_PPS_PERIOD_FRAC, 0, "PPS PERIOD_FRAC"},
+      {KG_MEAS_BASE + KG_PPS_PERIOD_INT, 40920000, "PPS PERIOD_INT"},
+      {KG_MEAS_BASE + KG_PPS_STEP_FRAC, 0, "PPS STEP_FRAC"},
+      {KG_MEAS_BASE + KG_PPS_STEP_INT, 0, "PPS STEP_INT"},
+      {KG_MEAS_BASE + KG_PPS_WIDTH, 4092000, "PPS WIDTH"},
+      {KG_MEAS_BASE + KG_PPS_NEXT_LO, 0, "PPS NEXT_LO"},
+      {KG_MEAS_BASE + KG_PPS_NEXT_HI, 0, "PPS NEXT_HI"},
+      {KG_MEAS_BASE + KG_PPS_MARK_LO, 0, "PPS MARK_LO"},
+      {KG_MEAS_BASE + KG_PPS_MARK_HI, 0, "PPS MARK_HI"},
+      {KG_MEAS_BASE + KG_PPS_PULSES, 0, "PPS PULSES"},
+      {KG_MEAS_BASE + KG_PPS_MISSES, 0, "PPS MISSES"},
+      {KG_MEAS_BASE + KG_PPS_MARKS, 0, "PPS MARKS"},
+      {KG_MEAS_BASE + KG_PPS_OVERRUNS, 0, "PPS OVERRUNS"},
+      {KG_MEAS_BASE + KG_PPS_IRQ, 0, "PPS_IRQ"},
+      {KG_MEAS_BASE + KG_PPS_IRQ_EN, 0, "PPS_IRQ_EN"},
   };
   for (unsigned r = 0; r < 3; r++) {
     regs.push_back({KG_RING_BASE(r) + KG_RING_ADDR, 0, "ring BASE"});
@@ -187,7 +208,7 @@ std::vector<RegisterRule> monitor_writable(const Build& build) {
       {trk + mon::kSel, "MON_SEL", 0, 0x3F, never},
       {trk + mon::kDistortEnLo, "MON_DISTORT_EN_LO", 0, channel_mask(build, 0), never},
       {trk + mon::kDistortEnHi, "MON_DISTORT_EN_HI", 0, channel_mask(build, 1), never},
-      {KG_HOST_BASE + mon::kIrqLevelEn, "IRQ_LEVEL_EN", 0, 0x1, never},
+      {KG_HOST_BASE + mon::kIrqLevelEn, "IRQ_LEVEL_EN", 0, 0x3, never},
   };
   if (build.bands > 1) {
     regs.push_back({trk + mon::kNoise1, "MON_NOISE1", 0, 0xFFFFFFFF, never});

@@ -18,9 +18,11 @@ void pps_model_reset() {
 }
 
 // flags: [0] write, [1] band_rst, [2] sample, [3] report, [4] late, [5] mark, [6] FE overrun,
-// [7] take, [8] CTRL.PERIODIC or CTRL.TM_EPOCH set. Result: [0] write error, [1] handed over,
+// [7] take, [8] CTRL.PERIODIC or CTRL.TM_EPOCH set, [9] a write answered in the next cycle
+// (next_offset, next_data). Result: [0] write error, [1] handed over,
 // [2] record taken, [3] take with no record, [4] report with nothing in flight, [5] pulse epoch
-int pps_model_step(long long cycle, int flags, int offset, int data, long long index, long long mark_index) {
+int pps_model_step(long long cycle, int flags, int offset, int data, long long index, long long mark_index,
+                   int next_offset, int next_data) {
   kgm::PpsModel::Cycle c;
   c.cycle = static_cast<uint64_t>(cycle);
   c.write = flags & 1;
@@ -36,6 +38,9 @@ int pps_model_step(long long cycle, int flags, int offset, int data, long long i
   c.fe_overrun = (flags >> 6) & 1;
   c.take = (flags >> 7) & 1;
   c.meas_excludes = (flags >> 8) & 1;
+  c.next_write = (flags >> 9) & 1;
+  c.next_offset = static_cast<uint32_t>(next_offset);
+  c.next_data = static_cast<uint32_t>(next_data);
   g_last = g_model.step(c);
   g_model.take_made();
   return (g_last.write_error ? 1 : 0) | (g_last.handed ? 2 : 0) | (g_last.record_taken ? 4 : 0) |

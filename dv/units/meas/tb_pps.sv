@@ -39,7 +39,9 @@ module tb_pps;
     input int offset,
     input int data,
     input longint index,
-    input longint mark_index
+    input longint mark_index,
+    input int next_offset,
+    input int next_data
   );
   import "DPI-C" function longint pps_model_hand_index();
   import "DPI-C" function int pps_model_hand_width();
@@ -295,6 +297,8 @@ module tb_pps;
   logic last_done = 1'b0;
   logic meas_excludes = 1'b0;
   logic last_irq = 1'b0;
+  logic irq_before = 1'b0;
+  logic irq_known = 1'b0;
 
   // time_ready: the DMA engine's take, at random or held off
   integer ready_percent = 60;
@@ -338,13 +342,19 @@ module tb_pps;
     last_irq = pps_irq;
     if (take) flags |= 128;
     if (meas_excludes) flags |= 256;
+    if (busy && current.write && cycle == request_cycle + 1) flags |= 512;
 
     // the model as it stands after the cycle before: the irq level of this cycle, and a
     // read returns the value of the cycle after its request
     if (rst_n) begin
       void'(pps_model_read(cycle - 1, {20'd0, A_PPS_IRQ_EN}));
-      check(pps_irq == pps_model_state(9)[0], $sformatf("pps_irq %b, model %b (PPS_IRQ %0h)", pps_irq,
-                                                        pps_model_state(9)[0], pps_model_state(7)));
+      if (irq_known)
+        check(pps_irq == irq_before, $sformatf("pps_irq %b, model %b (PPS_IRQ %0h)", pps_irq, irq_before,
+                                               pps_model_state(7)));
+      irq_before = pps_model_state(9)[0];
+      irq_known = 1'b1;
+    end else begin
+      irq_known = 1'b0;
     end
     if (busy && !current.write && cycle == request_cycle + 1)
       read_value = pps_model_read(cycle - 1, {20'd0, current.addr});
@@ -355,7 +365,7 @@ module tb_pps;
 
     if (rst_n) begin
       result = pps_model_step(cycle, flags, {20'd0, current.addr}, current.data, {16'd0, fe_out_count},
-                              {16'd0, pps_mark_index});
+                              {16'd0, pps_mark_index}, {20'd0, current.addr}, current.data);
       if (flags & 1) begin
         check(meas_rb_err == result[0], $sformatf("write 0x%03h of 0x%08h: error %0d, model %0d", current.addr,
                                                    current.data, meas_rb_err, result[0]));
@@ -368,7 +378,7 @@ module tb_pps;
       if (result[1]) begin
         hand_index_q.push_back(pps_model_hand_index());
         hand_width_q.push_back(pps_model_hand_width());
-        freeze_cycle = cycle - 8;
+        freeze_cycle = cycle - 7;
         foreach (steer_cycles[i]) begin
           if (steer_cycles[i] == freeze_cycle) n_write_freeze++;
           if (steer_cycles[i] > freeze_cycle && steer_cycles[i] <= freeze_cycle + 8) n_write_near++;
