@@ -866,6 +866,93 @@ Measurement unit
      - ``top-host_live``
      - host DROPS of ring 2
 
+Time transfer
+-------------
+
+The time transfer is checked by ``tb_pps`` (``dv/units/meas``), which drives band 0's
+front-end interface (``kg_fe_band``) and the measurement unit together, at band 0's port,
+the register bus and the time queue's ``time_ready``, and compares every time record, every
+register answer, ``pps_irq`` and every hand-over with the reference model
+(``dv/model/kg_model_pps.cpp``). Beside the model it keeps its own account of the FE side
+from the specification: the index of every accepted sample, the level that ``pps_out`` must
+have after each ``fe_clk[0]`` edge, and the timestamp of every time mark. The same testbench
+built with ``PPS_SCHED`` replaces band 0's front end by a stream whose count jumps between
+the points where the schedule acts, and answers for the FE side itself. Those runs reach
+thousands of pulses in a few hundred thousand cycles, while a pulse at the smallest period
+takes about 100,000 core cycles sample by sample. ``test-meas-pps`` runs all of them and the
+model's own directed cases (``test-meas-pps-model``).
+
+The 2 s runs at the smallest period, at 1 s (40,920,000 samples) and at the largest period
+(2^26 - 1), each with a random fraction, run at schedule level. This is exact because the
+schedule's arithmetic depends only on the sample indices at which it evaluates, not on the
+samples between them. Every record is written to a log and checked by
+``dv/units/meas/pps_rational.py``, which forms START + k PERIOD with Python's fractions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - pulses at random periods (8,192 to 11,192 samples) with fractions, random steps of
+       up to a period either way, period and width writes aimed at the freeze, widths next to
+       the period, refused values; every edge at the ``fe_clk[0]`` edge that accepts the
+       pulse's index and every fall W samples later, every record bit-exact
+     - ``test-meas-pps-pulses`` (150 pulses), ``test-meas-pps-pulses-1000`` (outside
+       ``make test``), ``test-meas-pps-sched`` (1,000 pulses at schedule level, with breaks
+       and late reports)
+     - PULSES, MISSES, the run's counts of writes answered in the freeze cycle and in
+       cycles d+1 to d+8, meas_pps_write_at_sample
+   * - 2 s at three periods against exact rational arithmetic
+     - ``test-meas-pps-rational``
+     - the script's count of pulses per period
+   * - pulses across the 48-bit wrap with no miss, an arm far in the past (one miss, a
+       disarm, TIME_ERR)
+     - ``test-meas-pps-wrap``, arms in the past in ``test-meas-pps-pulses``
+     - TIME_ERR, MISSES
+   * - pulse epochs at the pulse's index, measurement records with word 3 bit 17
+     - ``test-meas-pps-pulses``, ``test-meas-pps-sched``, ``top-pps``
+     - EPOCH_COUNT
+   * - time marks with the front end delivering every cycle, at random and in bursts at
+       eight times the clock, each timestamp at the specified index, overruns at the FE side
+     - ``test-meas-pps-marks``, ``test-meas-pps-sparse``, ``test-meas-pps-burst``
+     - MARKS, OVERRUNS, meas_pps_mark, meas_pps_fe_overrun
+   * - the time queue held full: a freeze that finds no entry (disarm, TIME_ERR), marks that
+       find none
+     - ``test-meas-pps-queue``
+     - OVERRUNS, meas_pps_record_held
+   * - band 0's reset and the core reset alone, with a hand-over in flight, in mid-pulse and
+       with a report in flight, an access in the first cycle after release; a timeline break
+       between a freeze and its edge; a pulse reported late after a lag of a block
+     - ``test-meas-pps-resets``
+     - meas_pps_break_in_hand, meas_pps_report_late
+   * - pulses, edges and records through the DMA engine, a time mark in the block of a pulse
+       epoch, pulse epochs with their measurement records, a host that stops reading a ring
+       of eight entries, and an error response on one entry with the restart
+     - ``top-pps`` (small build in the simulator; ``top-pps-verilator-large-1`` outside
+       ``make test``)
+     - meas_pps_hand, meas_pps_report_fired, meas_pps_irq
+   * - the hand-over holds its pulse, one hand-over per flight, a flight ends only with its
+       record, the queue never overflows and time_valid follows the records made
+     - ``formal-meas-pps`` (bounded, and its cover task)
+     - the proof's own cover task
+
+The cover properties of the table are in ``kg_meas_pps_cover.sv``, bound into
+``kg_meas_top`` on its ports only. ``tb_pps`` compiles the file, so its Verilator runs under
+``make test`` count them. The bounded proof puts the schedule and the time queue under an
+environment that keeps band 0's count consecutive while a pulse is in flight and lets it jump
+otherwise, which stands for a long run of samples between pulses. Its depth of 40 cycles
+holds about two flights. It is not proved by induction, and the crossings of ``kg_fe_pps``
+are outside it, so the FE side's half of the hand-over and of the report is checked in
+simulation only. The 48-bit wrap, the 2 s runs and the 1,000 pulses of ``test-meas-pps-sched``
+do not exercise the FE side. Rows P1 to P5 of the design review are checked as follows: P1
+by ``test-meas-pps-queue`` and ``top-pps``, P2 by the steps and widths of
+``test-meas-pps-pulses`` and ``test-meas-pps-sched``, P3 by ``test-meas-pps-resets`` and the
+breaks of ``test-meas-pps-sched``, P4 by ``top-pps``, whose time mark falls in the block of a
+pulse epoch after CTRL.PERIODIC was refused in pulse-epoch mode, and P5 by
+``test-meas-pps-wrap``.
+
 Shared blocks and proofs
 ========================
 

@@ -18,7 +18,8 @@ constexpr uint32_t kStartFrac = 0x60000000u;
 constexpr uint32_t kPeriodInt = 8192;
 constexpr uint32_t kPeriodFrac = 0x9E3779B9u;
 constexpr uint32_t kWidth = 300;
-constexpr uint64_t kMarkAfter = 40000;  // band 0 samples before the time mark rises
+// band 0 samples before the time mark rises, in the block of pulse 3 (38,578), after it
+constexpr uint64_t kMarkAfter = 38700;
 
 double truth_number(const std::string& json_path, const char* key) {
   std::vector<uint8_t> bytes = kgt::read_file(json_path);
@@ -98,7 +99,6 @@ KG_TEST(pps) {
   kgt::write_ok(bench, meas + KG_PPS_START_LO, static_cast<uint32_t>(kStartInt), "START_LO");
   kgt::write_ok(bench, meas + KG_PPS_START_HI, 0, "START_HI");
   kgt::write_ok(bench, meas + KG_PPS_IRQ_EN, KG_PPS_IRQ_PULSE | KG_PPS_IRQ_MARK | KG_PPS_IRQ_TIME_ERR, "PPS_IRQ_EN");
-  kgt::write_ok(bench, KG_IRQ_LEVEL_EN, KG_IRQ_LEVEL_TIME, "IRQ_LEVEL_EN");
   kgt::write_ok(bench, meas + KG_PPS_CTRL, KG_PPS_CTRL_ARM | KG_PPS_CTRL_PULSE_EPOCH, "PPS_CTRL arm");
   bench.checks.expect(bench.write(meas + KG_MEAS_CTRL, KG_MEAS_CTRL_PERIODIC) == kg::RESP_SLVERR,
                       "CTRL.PERIODIC refused in pulse-epoch mode");
@@ -242,12 +242,16 @@ KG_TEST(pps) {
                       static_cast<unsigned long long>(pulses));
 
   // counters and interrupts
+  kgt::expect_read(bench, meas + KG_MEAS_REFUSED, 0, "REFUSED");
   kgt::expect_read(bench, meas + KG_PPS_PULSES, static_cast<uint32_t>(pulses), "PULSES");
   kgt::expect_read(bench, meas + KG_PPS_MISSES, 0, "MISSES");
   kgt::expect_read(bench, meas + KG_PPS_MARKS, 1, "MARKS");
   kgt::expect_read(bench, meas + KG_PPS_OVERRUNS, 0, "OVERRUNS");
   kgt::expect_read(bench, meas + KG_PPS_MARK_LO, static_cast<uint32_t>(mark_index), "MARK_LO");
   kgt::expect_read(bench, meas + KG_PPS_IRQ, KG_PPS_IRQ_PULSE | KG_PPS_IRQ_MARK, "PPS_IRQ");
+  // the TIME level bit is enabled last, so that irq is checked once all pulses are in
+  kgt::write_ok(bench, KG_IRQ_LEVEL_EN, KG_IRQ_LEVEL_TIME, "IRQ_LEVEL_EN");
+  bench.run(10);
   uint32_t level = bench.read(KG_IRQ_LEVEL);
   bench.checks.expect((level & KG_IRQ_LEVEL_TIME) && bench.top->irq, "IRQ_LEVEL 0x%08x and irq %d with TIME enabled",
                       level, bench.top->irq);

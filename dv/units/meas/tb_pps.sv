@@ -570,7 +570,12 @@ module tb_pps;
   always @(posedge clk) begin
     longint n;
     longint due;
-    if (rst_n && pps_hand_valid && pps_hand_ready) flight_q.push_back({16'd0, pps_hand_index});
+    // a hand-over that meets a break carries a stale timeline tag, which the FE side drops
+    if (rst_n && pps_hand_valid && pps_hand_ready && !band_rst) flight_q.push_back({16'd0, pps_hand_index});
+    if (debug && (pps_hand_valid && pps_hand_ready || pps_report_valid || band_rst))
+      $display("debug cycle %0d: hand %b %0d, report %b late %b, band_rst %b, model in flight %0d armed %0d", cycle,
+               pps_hand_valid && pps_hand_ready, pps_hand_index, pps_report_valid, pps_report_late, band_rst,
+               pps_model_state(6), pps_model_state(0));
     #0.1;
     sched_valid <= 1'b0;
     sched_report <= 1'b0;

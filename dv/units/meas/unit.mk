@@ -37,10 +37,10 @@ PPS_SEED_burst := 3
 PPS_SEED_sparse := 4
 PPS_SEED_queue := 5
 PPS_SEED_resets := 6
-PPS_ARGS_pulses := +pulses=1000
+PPS_ARGS_pulses := +pulses=150
 PPS_SOURCES = $(MEAS_RTL_small) -F rtl/lib/lib.f -F rtl/fe/fe.f -F rtl/meas/meas.f \
   dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv dv/checkers/kg_meas_checker.sv \
-  dv/checkers/kg_fe_pps_checker.sv dv/checkers/kg_meas_pps_checker.sv \
+  dv/checkers/kg_fe_pps_checker.sv dv/checkers/kg_meas_pps_checker.sv dv/checkers/kg_meas_pps_cover.sv \
   $(MEAS_UNIT_DIR)/tb_pps.sv $(MEAS_UNIT_DIR)/pps_bench.cpp dv/model/kg_model_pps.cpp
 # a run passes only with its closing line, nothing failed and exit 0
 pps_check = grep -q '^tb_pps: [1-9][0-9]* passed, 0 failed$$' $(1) && grep -q '^exit 0$$' $(1) \
@@ -56,7 +56,7 @@ PPS_SEED_wrap := 9
 PPS_ARGS_sched := +pulses=1000
 PPS_ARGS_rational = +rational=$(abspath $(MEAS_BUILD))/pps/rational.txt
 PPS_SCHED_SOURCES = $(MEAS_RTL_small) +define+PPS_SCHED -F rtl/lib/lib.f -F rtl/meas/meas.f \
-  dv/checkers/kg_meas_checker.sv dv/checkers/kg_meas_pps_checker.sv \
+  dv/checkers/kg_meas_checker.sv dv/checkers/kg_meas_pps_checker.sv dv/checkers/kg_meas_pps_cover.sv \
   $(MEAS_UNIT_DIR)/tb_pps.sv $(MEAS_UNIT_DIR)/pps_bench.cpp dv/model/kg_model_pps.cpp
 
 .PHONY: test-meas-pps test-meas-pps-model $(addprefix test-meas-pps-,$(PPS_TESTS) $(PPS_SCHED_TESTS))
@@ -77,6 +77,15 @@ $(addprefix test-meas-pps-,$(PPS_TESTS)): test-meas-pps-%:
 	  > $(MEAS_BUILD)/pps/$*.log 2>&1; echo "exit $$?" >> $(MEAS_BUILD)/pps/$*.log; }
 	@grep '^tb_pps' $(MEAS_BUILD)/pps/$*.log
 	@$(call pps_check,$(MEAS_BUILD)/pps/$*.log,meas_pps_$*)
+
+# the same run to 1,000 pulses, outside make test: about 110 million core cycles
+.PHONY: test-meas-pps-pulses-1000
+test-meas-pps-pulses-1000:
+	@mkdir -p $(MEAS_BUILD)/pps
+	{ $(call sim_run,tb_pps,1,$(PPS_SOURCES) +mode=pulses +seed=1 +pulses=1000 +max_cycles=1000000000) \
+	  > $(MEAS_BUILD)/pps/pulses-1000.log 2>&1; echo "exit $$?" >> $(MEAS_BUILD)/pps/pulses-1000.log; }
+	@grep '^tb_pps' $(MEAS_BUILD)/pps/pulses-1000.log
+	@$(call pps_check,$(MEAS_BUILD)/pps/pulses-1000.log,meas_pps_pulses_1000)
 
 # the model's own directed cases, worked out by hand
 test-meas-pps-model:
