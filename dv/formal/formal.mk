@@ -17,6 +17,10 @@ FORMAL_SCHED_RTL := rtl/lib/kg_lib_ram_1r1w.v \
 FORMAL_PROOFS := corr_sched.one_lane corr_sched.one_band corr_sched.cover corr_sched.lane_abort \
   corr_sched.two_bands acq_queue.prove corr_sched.band_reset acq_queue.cover \
   corr_sched.hand_back corr_sched.prep
+# the time transfer's schedule and time queue: the bounded proof and its cover task
+# (dv/formal/kg_meas_pps_prove.sv)
+FORMAL_PPS_PROOFS := meas_pps.bmc meas_pps.cover
+FORMAL_PROOFS += $(FORMAL_PPS_PROOFS)
 
 FORMAL_QUEUE_SIM = +incdir+rtl/include rtl/lib/kg_lib_ram_1r1w.v rtl/acq/kg_acq_queue.v \
   $(FORMAL_DIR)/kg_acq_queue_ref.v $(FORMAL_DIR)/kg_acq_queue_sva.sv \
@@ -45,7 +49,7 @@ $(FORMAL_BUILD)/%.sby: $(FORMAL_DIR)/%.sby rtl/corr/corr.f $(FORMAL_DIR)/formal.
 	  -e 's#@RTL_FILES@#$(subst $(space),,$(foreach file,$(abspath $(FORMAL_SCHED_RTL)),$(file)\n))#' \
 	  -e 's#@ROOT@#$(abspath .)#g' $< > $@
 
-formal-sby: $(FORMAL_BUILD)/acq_queue.sby $(FORMAL_BUILD)/corr_sched.sby
+formal-sby: $(FORMAL_BUILD)/acq_queue.sby $(FORMAL_BUILD)/corr_sched.sby $(FORMAL_BUILD)/meas_pps.sby
 
 # a proof passes only on PASS; FAIL, UNKNOWN, ERROR and TIMEOUT count as failed
 $(addprefix formal-proof-,$(FORMAL_PROOFS)): formal-proof-%: formal-sby
@@ -93,6 +97,10 @@ formal-proofs:
 
 formal-sva:
 	$(call formal_all,$(addprefix formal-sim-,$(FORMAL_SIMS)))
+
+.PHONY: formal-meas-pps
+formal-meas-pps:
+	$(call formal_all,$(addprefix formal-proof-,$(FORMAL_PPS_PROOFS)))
 
 # the scheduler's proofs and simulator runs alone
 formal-corr:
