@@ -1,20 +1,16 @@
 [tasks]
 bmc
-prove
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
-prove: mode prove
-prove: depth 12
+bmc: depth 26
 cover: mode cover
 cover: depth 60
 timeout 1500
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -147,6 +147,12 @@ void Bench::step() {
 // at once when a reset is asserted
 void Bench::pps_sample(bool fe0_edge) {
   bool level = top->pps_out != 0;
+  // at power-on the output flop keeps its random start value until band 0's reset
+  // synchronizer has seen its clock, as the flops of every synchronized reset do
+  if (fe[0].edges < 4) {
+    pps_level_ = level;
+    return;
+  }
   if (level && (fe_reset_[0] || core_reset_)) pps_high_in_reset++;
   if (level == pps_level_) return;
   pps_level_ = level;

@@ -112,13 +112,10 @@ KG_TEST(pps) {
   bench.mem.faults.push_back(fault);
 
   bench.fe_start(0, samples, false);
-  uint64_t last_pulse = 0;
-  while (true) {
-    uint64_t index = static_cast<uint64_t>(pulse_time(last_pulse + 1) >> 32);
-    if (index + kWidth + 2048 >= samples.size()) break;
-    last_pulse++;
-  }
-  uint64_t pulses = last_pulse + 1;
+  // every pulse whose fall lies before the last sample the run waits for
+  uint64_t end_sample = samples.size() - 100;
+  uint64_t pulses = 0;
+  while (static_cast<uint64_t>(pulse_time(pulses) >> 32) + kWidth < end_sample) pulses++;
 
   // the host reads the ring every 20,000 cycles, but not between samples 40,000 and 58,000,
   // and restarts it after the error response
@@ -126,7 +123,6 @@ KG_TEST(pps) {
   uint32_t rd_index = 0;
   bool mark_raised = false, restarted = false;
   uint64_t mark_index = 0;
-  uint64_t end_sample = samples.size() - 100;
   while (bench.fe[0].delivered < end_sample && !bench.simulation_error()) {
     uint64_t until = bench.cycle() + 20000;
     while (bench.cycle() < until && bench.fe[0].delivered < end_sample) {
