@@ -249,11 +249,6 @@ void PpsModel::outcome() {
   seq_++;
 }
 
-void PpsModel::flush(uint64_t cycle) {
-  if (eval_.active && eval_.start + kEvaluationCycles <= cycle && eval_.start + kEvaluationCycles > last_cycle_)
-    outcome();
-}
-
 uint64_t PpsModel::due() const {
   PpsTime t = base_;
   if (!first_) t = (t + PpsTimes::period(period_int_, period_frac_)) & PpsTimes::mask();
@@ -273,6 +268,8 @@ PpsModel::Outcome PpsModel::step(const Cycle& c) {
   if (eval_.active && eval_.start + kEvaluationCycles < c.cycle) outcome();
 
   if (c.write) out_.write_error = !write(c.cycle, c.offset, c.data, c.meas_excludes);
+  out_.irq_level = irq();
+  if (c.read) out_.read_known = read(c.read_offset, &out_.read_data);
 
   bool commit = eval_.active && eval_.start + kEvaluationCycles == c.cycle;
   if (commit && c.next_write && c.next_offset == 0x080 && (c.next_data & 3u) == 1u && !armed_) eval_.discard = true;

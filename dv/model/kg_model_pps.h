@@ -64,6 +64,9 @@ class PpsModel {
     bool next_write = false;
     uint32_t next_offset = 0;
     uint32_t next_data = 0;
+    // a register read whose value is that of this cycle (a request of the cycle before)
+    bool read = false;
+    uint32_t read_offset = 0;
   };
 
   // what a cycle's call reports back
@@ -77,6 +80,11 @@ class PpsModel {
     bool take_error = false;  // a take with no record in the model's queue
     bool report_error = false;  // a report with no pulse in flight
     bool epoch = false;         // the sample of the armed pulse epoch was delivered
+    // the registers as they stand in this cycle: every write answered up to this cycle and
+    // every event before it
+    bool irq_level = false;  // the OR of the enabled PPS_IRQ bits, which pps_irq shows a cycle later
+    bool read_known = false;
+    uint32_t read_data = 0;
   };
 
   PpsModel() = default;
@@ -84,13 +92,11 @@ class PpsModel {
 
   // processes every cycle up to and including c.cycle; c.cycle must exceed the last call's
   Outcome step(const Cycle& c);
-  // applies an outcome due in a cycle up to cycle, when no call follows before it
-  void flush(uint64_t cycle);
   // the integer time of the pulse that an evaluation would form now
   uint64_t due() const;
 
-  // a register read answered in the cycle after the last call, as the unit's rules give it
-  // (the value of the cycle of the last call); returns false for an undefined offset
+  // a register as the state after the last call stands; returns false for an undefined
+  // offset (Cycle.read gives the value of a cycle exactly)
   bool read(uint32_t offset, uint32_t* data);
   bool claims(uint32_t offset) const { return offset >= 0x080 && offset <= 0x0CC && (offset & 3) == 0; }
 

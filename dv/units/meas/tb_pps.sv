@@ -41,15 +41,13 @@ module tb_pps;
     input longint index,
     input longint mark_index,
     input int next_offset,
-    input int next_data
+    input int next_data,
+    input int read_offset
   );
+  import "DPI-C" function int pps_model_read_data();
   import "DPI-C" function longint pps_model_hand_index();
   import "DPI-C" function int pps_model_hand_width();
   import "DPI-C" function int pps_model_taken(input int word);
-  import "DPI-C" function int pps_model_read(
-    input longint cycle,
-    input int offset
-  );
   import "DPI-C" function int pps_model_state(input int which);
   import "DPI-C" function longint pps_model_due();
 
@@ -346,18 +344,16 @@ module tb_pps;
 
     // the model as it stands after the cycle before: the irq level of this cycle, and a
     // read returns the value of the cycle after its request
+    // pps_irq follows the enabled PPS_IRQ bits of the cycle before
     if (rst_n) begin
-      void'(pps_model_read(cycle - 1, {20'd0, A_PPS_IRQ_EN}));
       if (irq_known)
         check(pps_irq == irq_before, $sformatf("pps_irq %b, model %b (PPS_IRQ %0h)", pps_irq, irq_before,
                                                pps_model_state(7)));
-      irq_before = pps_model_state(9)[0];
-      irq_known = 1'b1;
     end else begin
       irq_known = 1'b0;
     end
-    if (busy && !current.write && cycle == request_cycle + 1)
-      read_value = pps_model_read(cycle - 1, {20'd0, current.addr});
+    // a read returns the value of the cycle after its request
+    if (busy && !current.write && cycle == request_cycle + 1) flags |= 1024;
     if (cycle > max_cycles) begin
       check(1'b0, $sformatf("cycle watchdog: %0d core cycles", max_cycles));
       finish_run();
@@ -365,7 +361,10 @@ module tb_pps;
 
     if (rst_n) begin
       result = pps_model_step(cycle, flags, {20'd0, current.addr}, current.data, {16'd0, fe_out_count},
-                              {16'd0, pps_mark_index}, {20'd0, current.addr}, current.data);
+                              {16'd0, pps_mark_index}, {20'd0, current.addr}, current.data, {20'd0, current.addr});
+      irq_before = result[6];
+      irq_known = 1'b1;
+      if (flags & 1024) read_value = pps_model_read_data();
       if (flags & 1) begin
         check(meas_rb_err == result[0], $sformatf("write 0x%03h of 0x%08h: error %0d, model %0d", current.addr,
                                                    current.data, meas_rb_err, result[0]));
