@@ -879,8 +879,9 @@ have after each ``fe_clk[0]`` edge, and the timestamp of every time mark. The sa
 built with ``PPS_SCHED`` replaces band 0's front end by a stream whose count jumps between
 the points where the schedule acts, and answers for the FE side itself. Those runs reach
 thousands of pulses in a few hundred thousand cycles, while a pulse at the smallest period
-takes about 100,000 core cycles sample by sample. ``test-meas-pps`` runs all of them and the
-model's own directed cases (``test-meas-pps-model``).
+takes about 100,000 core cycles sample by sample, so ``make test`` runs 60 pulses with their
+edges and ``test-meas-pps-pulses-1000`` runs 1,000 outside it. ``test-meas-pps`` runs the
+other targets of the table and the model's own directed cases (``test-meas-pps-model``).
 
 The 2 s runs at the smallest period, at 1 s (40,920,000 samples) and at the largest period
 (2^26 - 1), each with a random fraction, run at schedule level. This is exact because the
@@ -899,7 +900,7 @@ samples between them. Every record is written to a log and checked by
        up to a period either way, period and width writes aimed at the freeze, widths next to
        the period, refused values; every edge at the ``fe_clk[0]`` edge that accepts the
        pulse's index and every fall W samples later, every record bit-exact
-     - ``test-meas-pps-pulses`` (150 pulses), ``test-meas-pps-pulses-1000`` (outside
+     - ``test-meas-pps-pulses`` (60 pulses), ``test-meas-pps-pulses-1000`` (outside
        ``make test``), ``test-meas-pps-sched`` (1,000 pulses at schedule level, with breaks
        and late reports)
      - PULSES, MISSES, the run's counts of writes answered in the freeze cycle and in
