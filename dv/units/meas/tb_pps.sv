@@ -631,8 +631,9 @@ module tb_pps;
     end
   end
 
-  // a break now and then between a freeze and its report
+  // a break now and then between a freeze and its report, and while a hand-over waits
   always @(posedge clk) begin
+    if (breaks && rst_n && pps_hand_valid && !pps_hand_ready && $urandom_range(40) == 0) break_pending = 1'b1;
     if (breaks && rst_n && pps_hand_valid && pps_hand_ready && $urandom_range(30) == 0) begin
       fork
         begin
