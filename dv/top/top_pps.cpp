@@ -6,7 +6,7 @@
 namespace {
 
 constexpr uint32_t kMeasRing = 0x00700000;
-constexpr unsigned kRingLog2 = 3;
+constexpr unsigned kRingLog2 = 2;
 constexpr unsigned kChannel = 5;
 constexpr unsigned kDescriptor = 7;
 constexpr uint64_t kStartBlock = 4;
@@ -39,8 +39,8 @@ unsigned __int128 pulse_time(uint64_t k) {
 }  // namespace
 
 // pulses at a short period through pps_out and the DMA engine, with pulse epochs on a
-// started channel, a time mark, a host that stops reading the ring for a while and an error
-// response on one ring entry
+// started channel, a time mark, a host that stops reading the ring until it is full and an
+// error response on one ring entry
 KG_TEST(pps) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
@@ -104,9 +104,9 @@ KG_TEST(pps) {
                       "CTRL.PERIODIC refused in pulse-epoch mode");
   kgt::expect_read(bench, meas + KG_PPS_NEXT_LO, static_cast<uint32_t>(kStartInt), "NEXT_LO after the arm");
 
-  // an error response on ring entry 5, once
+  // an error response on ring entry 2, once
   kg::MemFault fault;
-  fault.lo = kMeasRing + 64u * 5;
+  fault.lo = kMeasRing + 64u * 2;
   fault.hi = fault.lo + 64;
   fault.count = 1;
   bench.mem.faults.push_back(fault);
@@ -117,11 +117,11 @@ KG_TEST(pps) {
   uint64_t pulses = 0;
   while (static_cast<uint64_t>(pulse_time(pulses) >> 32) + kWidth < end_sample) pulses++;
 
-  // the host reads the ring every 20,000 cycles, but not between samples 40,000 and 58,000,
-  // and restarts it after the error response
+  // the host reads the ring every 20,000 cycles, but not between samples 40,000 and 70,000,
+  // which fills the ring of four entries, and restarts it after the error response
   std::vector<kgm::Record> read_out;
   uint32_t rd_index = 0;
-  bool mark_raised = false, restarted = false;
+  bool mark_raised = false, restarted = false, full_seen = false;
   uint64_t mark_index = 0;
   while (bench.fe[0].delivered < end_sample && !bench.simulation_error()) {
     uint64_t until = bench.cycle() + 20000;
@@ -143,7 +143,8 @@ KG_TEST(pps) {
                     "ring RESTART");
       restarted = true;
     }
-    if (now >= 40000 && now < 58000) continue;
+    if (ring_status & KG_RING_STATUS_FULL) full_seen = true;
+    if (now >= 40000 && now < 70000) continue;
     uint32_t wr = bench.read(KG_RING_BASE(KG_RING_MEAS) + KG_RING_WR_INDEX);
     while (rd_index != wr) {
       read_out.push_back(kgt::read_record(bench, kMeasRing + 64u * (rd_index & ((1u << kRingLog2) - 1))));
@@ -252,6 +253,9 @@ KG_TEST(pps) {
   bench.checks.expect((level & KG_IRQ_LEVEL_TIME) && bench.top->irq, "IRQ_LEVEL 0x%08x and irq %d with TIME enabled",
                       level, bench.top->irq);
   bench.checks.expect(restarted, "the error response stopped the ring and the host restarted it");
+  bench.checks.expect(full_seen && drops > 0, "the ring was full (%d) and measurement records were dropped (%u)",
+                      full_seen, drops);
+  kgt::expect_read(bench, meas + KG_PPS_STATUS, KG_PPS_STATUS_ARMED, "PPS_STATUS at the end");
   std::printf("pps: %llu pulses, %zu time records, %zu measurement records, %u dropped, ring %s\n",
               static_cast<unsigned long long>(pulses), time_records.size(), meas_records.size(), drops,
               restarted ? "restarted" : "never stopped");
