@@ -70,7 +70,7 @@ Answer HostModel::read(uint32_t addr) {
       answer.data = 0;
       return answer;
     case mon::kIrqLevel:
-      answer.data = irq_level & 1;
+      answer.data = irq_level & 3;
       return answer;
     case mon::kIrqLevelEn:
       answer.data = irq_level_en;
@@ -133,7 +133,7 @@ Answer HostModel::write(uint32_t addr, uint32_t data, uint8_t strb) {
       irq_enable = data;
       return answer;
     case mon::kIrqLevelEn:
-      irq_level_en = data & 1;
+      irq_level_en = data & 3;
       return answer;
     default:
       break;
