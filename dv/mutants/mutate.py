@@ -80,12 +80,35 @@ def mutate_line(text):
     return None
 
 
-def candidates(root, unit):
+def added_lines(root, unit, since):
+    """Lines of the unit's RTL added since a revision, as a set of path:line."""
+    diff = subprocess.run(
+        ["git", "diff", "--unified=0", "--no-color", since, "--", os.path.join("rtl", unit)],
+        cwd=root,
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    added, path = set(), None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[6:]
+        elif text.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            added.update("%s:%d" % (path, number) for number in range(first, first + count))
+    return added
+
+
+def candidates(root, unit, since=""):
     control, data = [], []
+    added = added_lines(root, unit, since) if since else None
     for path in unit_files(root, unit):
         with open(os.path.join(root, path)) as handle:
             for number, text in enumerate(handle, start=1):
                 if SKIP_LINE.match(text) or not text.strip():
+                    continue
+                if added is not None and "%s:%d" % (path, number) not in added:
                     continue
                 if mutate_line(text.rstrip("\n")) is None:
                     continue
@@ -121,7 +144,7 @@ def draw(args):
     rows = read_table(args.table)
     if any(row["unit"] == args.unit for row in rows) and not args.more:
         sys.exit("mutants for %s are already drawn" % args.unit)
-    control, data = candidates(args.root, args.unit)
+    control, data = candidates(args.root, args.unit, args.since)
     # a row that left the table is replaced by a new line, never by one already drawn
     drawn = {"%s:%s" % (row["file"], row["line"]) for row in rows}
     control = [entry for entry in control if entry not in drawn]
@@ -146,7 +169,7 @@ def draw(args):
                 "line": number,
                 "old": text.strip(),
                 "new": mutated.strip(),
-                "test": "test-%s" % args.unit,
+                "test": args.test or "test-%s" % args.unit,
             }
         )
         next_id += 1
@@ -299,6 +322,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=3)
     draw_parser.add_argument("--more", action="store_true", help="add rows for a unit whose row left the table")
     draw_parser.add_argument("--kind", choices=["any", "control", "data"], default="any")
+    draw_parser.add_argument("--since", default="", help="draw only lines added since this git revision")
+    draw_parser.add_argument("--test", default="", help="test target of the new rows, test-UNIT if not given")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--build", default="build/mutants")
