@@ -16,6 +16,7 @@ import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import concurrent.futures
@@ -199,6 +200,13 @@ KILL_LINE = re.compile(r"^\S*:?\s*(\d+) passed, (\d+) failed", re.MULTILINE)
 KILL_WORDS = re.compile(r"(assertion failed|assert.*fail|watchdog|\$error|%Error: .*Assertion)", re.IGNORECASE)
 
 
+def stop_group(process, number):
+    try:
+        os.killpg(process.pid, number)
+    except ProcessLookupError:
+        pass
+
+
 def run_one(row, root, build, timeout, proof):
     start = time.monotonic()
     row, verdict, log_path, where = test_one(row, root, build, timeout, proof)
@@ -232,12 +240,20 @@ def test_one(row, root, build, timeout, proof):
     # one job and no -k, whatever the calling make passes down, so the run stops at the
     # first failing target
     command = ["make", "-j1", "-S", "-C", dest] + targets + ["BUILD=%s" % os.path.join(dest, "build")]
+    # make runs in a group of its own, so a time-out stops the simulators below it too; each
+    # timed run passes the TERM on to its own group
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        stop_group(process, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=30)
+        except subprocess.TimeoutExpired:
+            stop_group(process, signal.SIGKILL)
+            output, _ = process.communicate()
         code = None
     with open(log_path, "w") as handle:
         handle.write(output)
