@@ -100,6 +100,8 @@ module kg_trk_loop (
   reg [15:0] mean_power_d;
   reg [31:0] mean_quartic_d;
   reg win_end_d;
+  reg [23:0] square_low_d;
+  reg [23:0] square_high_d;
   reg [31:0] square_d;
   reg signed [33:0] zeta_d;
 
@@ -238,12 +240,17 @@ module kg_trk_loop (
       4'd7: mean_power_d <= m2_mean[15:0];
       4'd8: begin
         state_d[TRK_ST_M4+:TRK_SUM_W] <= code_sum[TRK_SUM_W-1:0];
-        square_d <= mean_power_d * mean_power_d;
+        // square over phases 8 and 9, first read in phase 10
+        square_low_d <= mean_power_d * mean_power_d[7:0];
+        square_high_d <= mean_power_d * mean_power_d[15:8];
         win_end_d <= (win_next == win_size);
         state_d[TRK_ST_WIN+:TRK_WIN_W] <= (win_next == win_size) ? {TRK_WIN_W{1'b0}} :
             win_next[TRK_WIN_W-1:0];
       end
-      4'd9: mean_quartic_d <= m4_mean[31:0];
+      4'd9: begin
+        mean_quartic_d <= m4_mean[31:0];
+        square_d <= {8'd0, square_low_d} + {square_high_d, 8'd0};
+      end
       4'd10: begin
         state_d[TRK_ST_C1+:64] <= carr_sum;
         zeta_d <= $signed({1'b0, square_d, 1'b0}) - $signed({2'b00, mean_quartic_d});
