@@ -94,25 +94,33 @@ module kg_acq_chirp_peak (
   wire signed [DW:0] im_round = ($signed({im1[DW-1], im1}) + 23'sd32) >>> 6;
   wire unused_round = &{1'b0, re_round[DW:R_W], im_round[DW:R_W], 1'b0};
 
-  reg [5:2] v_q;
-  reg [5:2] last_q;
-  reg [J_W-1:0] j_q[2:5];
+  // each square as two partial products by the lower and upper byte, summed a cycle later
+  localparam integer BYTE_W = R_W / 2;
+  localparam integer PART_W = R_W + BYTE_W;
+
+  reg [6:2] v_q;
+  reg [6:2] last_q;
+  reg [J_W-1:0] j_q[2:6];
   reg signed [R_W-1:0] re2;
   reg signed [R_W-1:0] im2;
-  reg [2*R_W-1:0] sq_re3;
-  reg [2*R_W-1:0] sq_im3;
-  reg [R_W:0] power_low4;
-  reg [R_W-1:0] sq_re_high4;
-  reg [R_W-1:0] sq_im_high4;
-  reg [POWER_W-1:0] power5;
+  reg signed [PART_W:0] re_low3;
+  reg signed [PART_W-1:0] re_high3;
+  reg signed [PART_W:0] im_low3;
+  reg signed [PART_W-1:0] im_high3;
+  reg [2*R_W-1:0] sq_re4;
+  reg [2*R_W-1:0] sq_im4;
+  reg [R_W:0] power_low5;
+  reg [R_W-1:0] sq_re_high5;
+  reg [R_W-1:0] sq_im_high5;
+  reg [POWER_W-1:0] power6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_q <= 4'd0;
-      last_q <= 4'd0;
+      v_q <= 5'd0;
+      last_q <= 5'd0;
     end else begin
-      v_q <= {v_q[4:2], v1};
-      last_q <= {last_q[4:2], last1};
+      v_q <= {v_q[5:2], v1};
+      last_q <= {last_q[5:2], last1};
     end
   end
 
@@ -121,15 +129,20 @@ module kg_acq_chirp_peak (
     j_q[3] <= j_q[2];
     j_q[4] <= j_q[3];
     j_q[5] <= j_q[4];
+    j_q[6] <= j_q[5];
     re2 <= (re1 > ROUND_TOP) ? 16'sd32767 : re_round[R_W-1:0];
     im2 <= (im1 > ROUND_TOP) ? 16'sd32767 : im_round[R_W-1:0];
-    sq_re3 <= re2 * re2;
-    sq_im3 <= im2 * im2;
-    power_low4 <= {1'b0, sq_re3[R_W-1:0]} + {1'b0, sq_im3[R_W-1:0]};
-    sq_re_high4 <= sq_re3[2*R_W-1:R_W];
-    sq_im_high4 <= sq_im3[2*R_W-1:R_W];
-    power5 <= {
-      sq_re_high4 + sq_im_high4 + {{(R_W - 1) {1'b0}}, power_low4[R_W]}, power_low4[R_W-1:0]
+    re_low3 <= re2 * $signed({1'b0, re2[BYTE_W-1:0]});
+    re_high3 <= re2 * $signed(re2[R_W-1:BYTE_W]);
+    im_low3 <= im2 * $signed({1'b0, im2[BYTE_W-1:0]});
+    im_high3 <= im2 * $signed(im2[R_W-1:BYTE_W]);
+    sq_re4 <= {{(2 * R_W - PART_W - 1) {re_low3[PART_W]}}, re_low3} + {re_high3, {BYTE_W{1'b0}}};
+    sq_im4 <= {{(2 * R_W - PART_W - 1) {im_low3[PART_W]}}, im_low3} + {im_high3, {BYTE_W{1'b0}}};
+    power_low5 <= {1'b0, sq_re4[R_W-1:0]} + {1'b0, sq_im4[R_W-1:0]};
+    sq_re_high5 <= sq_re4[2*R_W-1:R_W];
+    sq_im_high5 <= sq_im4[2*R_W-1:R_W];
+    power6 <= {
+      sq_re_high5 + sq_im_high5 + {{(R_W - 1) {1'b0}}, power_low5[R_W]}, power_low5[R_W-1:0]
     };
   end
 
@@ -146,10 +159,10 @@ module kg_acq_chirp_peak (
       best_any <= 1'b0;
       best <= {POWER_W{1'b0}};
       peak <= {J_W{1'b0}};
-    end else if (v_q[5]) begin
-      if (!best_any || power5 > best || (power5 == best && j_q[5] < peak)) begin
-        best <= power5;
-        peak <= j_q[5];
+    end else if (v_q[6]) begin
+      if (!best_any || power6 > best || (power6 == best && j_q[6] < peak)) begin
+        best <= power6;
+        peak <= j_q[6];
         best_any <= 1'b1;
       end
     end
@@ -261,7 +274,7 @@ module kg_acq_chirp_peak (
       sub_run <= 1'b0;
       case (state)
         ST_IDLE: begin
-          if (last_q[5]) begin
+          if (last_q[6]) begin
             state <= ST_READ;
             step  <= 2'd0;
           end
@@ -417,9 +430,9 @@ module kg_acq_chirp_peak (
       .AW(J_W)
   ) u_powers (
       .clk(clk),
-      .wr_en(v_q[5]),
-      .wr_addr(j_q[5]),
-      .wr_data(power5),
+      .wr_en(v_q[6]),
+      .wr_addr(j_q[6]),
+      .wr_data(power6),
       .rd_en(mag_rd_en),
       .rd_addr(mag_rd_addr),
       .rd_data(mag_rd_data)
