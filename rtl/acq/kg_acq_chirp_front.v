@@ -276,6 +276,10 @@ module kg_acq_chirp_front #(
   reg [3:0] seg_index;
   reg signed [Z_W-1:0] seg_acc_re;
   reg signed [Z_W-1:0] seg_acc_im;
+  reg signed [Z_W-1:0] seg_base_re;
+  reg signed [Z_W-1:0] seg_base_im;
+  reg signed [Z_W-1:0] seg_next_re;
+  reg signed [Z_W-1:0] seg_next_im;
   reg signed [Z_W-1:0] seg_re4;
   reg signed [Z_W-1:0] seg_im4;
   reg signed [Z_W-1:0] seg_re[0:MS_MAX];
@@ -284,10 +288,26 @@ module kg_acq_chirp_front #(
   wire signed [Z_W-1:0] beat_im_seg = {{(Z_W - BEAT_W) {beat_im3[BEAT_W-1]}}, beat_im3};
   wire signed [Z_W-1:0] head_re_seg = {{(Z_W - BEAT_W) {head_re3[BEAT_W-1]}}, head_re3};
   wire signed [Z_W-1:0] head_im_seg = {{(Z_W - BEAT_W) {head_im3[BEAT_W-1]}}, head_im3};
-  wire signed [Z_W-1:0] seg_sum_re = seg_acc_re + beat_re_seg;
-  wire signed [Z_W-1:0] seg_sum_im = seg_acc_im + beat_im_seg;
-  wire signed [Z_W-1:0] seg_end_re = seg_acc_re + head_re_seg;
-  wire signed [Z_W-1:0] seg_end_im = seg_acc_im + head_im_seg;
+  wire signed [Z_W-1:0] seg_sum_re = seg_base_re + beat_re_seg;
+  wire signed [Z_W-1:0] seg_sum_im = seg_base_im + beat_im_seg;
+  wire signed [Z_W-1:0] seg_end_re = seg_base_re + head_re_seg;
+  wire signed [Z_W-1:0] seg_end_im = seg_base_im + head_im_seg;
+
+  // The adders start from a copy of the sum that is cleared a cycle ahead for the first beat
+  // of a window, so the first-beat flag selects after the adders rather than in front of them.
+  always @(*) begin
+    seg_next_re = seg_acc_re;
+    seg_next_im = seg_acc_im;
+    if (v3) begin
+      if (edge3) begin
+        seg_next_re = beat_re_seg - head_re_seg;
+        seg_next_im = beat_im_seg - head_im_seg;
+      end else begin
+        seg_next_re = seg_sum_re;
+        seg_next_im = seg_sum_im;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,6 +317,8 @@ module kg_acq_chirp_front #(
       seg_index <= 4'd0;
       seg_acc_re <= {Z_W{1'b0}};
       seg_acc_im <= {Z_W{1'b0}};
+      seg_base_re <= {Z_W{1'b0}};
+      seg_base_im <= {Z_W{1'b0}};
     end else begin
       seg_v4   <= v3 && edge3;
       seg_end4 <= v3 && last3;
@@ -304,27 +326,19 @@ module kg_acq_chirp_front #(
       if (seg_v4 || seg_end5) begin
         seg_index <= seg_index + 1'b1;
       end
-      if (v3) begin
-        if (edge3) begin
-          seg_acc_re <= beat_re_seg - head_re_seg;
-          seg_acc_im <= beat_im_seg - head_im_seg;
-        end else if (seg_first3) begin
-          seg_acc_re <= beat_re_seg;
-          seg_acc_im <= beat_im_seg;
-        end else begin
-          seg_acc_re <= seg_sum_re;
-          seg_acc_im <= seg_sum_im;
-        end
-        if (seg_first3) begin
-          seg_index <= 4'd0;
-        end
+      seg_acc_re  <= seg_next_re;
+      seg_acc_im  <= seg_next_im;
+      seg_base_re <= (v2 && first2) ? {Z_W{1'b0}} : seg_next_re;
+      seg_base_im <= (v2 && first2) ? {Z_W{1'b0}} : seg_next_im;
+      if (v3 && seg_first3) begin
+        seg_index <= 4'd0;
       end
     end
   end
 
   always @(posedge clk) begin
-    seg_re4 <= seg_first3 ? head_re_seg : seg_end_re;
-    seg_im4 <= seg_first3 ? head_im_seg : seg_end_im;
+    seg_re4 <= seg_end_re;
+    seg_im4 <= seg_end_im;
     if (seg_v4 || seg_end5) begin
       for (m = 0; m <= MS_MAX; m = m + 1) begin
         if (seg_index == m[3:0]) begin
