@@ -238,8 +238,9 @@ module kg_acq_peak #(
   // the peak's bin: bins are taken in order, and bin b replaces the held peak p when
   // A_b F_p > A_p F_b, or when F_p is zero and F_b is not. Both products are formed a bit of F
   // every two cycles, least significant first, the add split at bit 16 with its carry
-  // registered, and compared in two more cycles, well before the next bin ends. A bin whose sum exceeds the smallest bin sum so far by more than 2^7 A_b is left
-  // out, and the chosen bin is refused when its sum exceeds the smallest of all by 2^7 A_p.
+  // registered, and compared in two more cycles, well before the next bin ends. A bin whose
+  // sum exceeds the smallest bin sum so far by more than 2^7 A_b is left out, and the chosen
+  // bin is refused when its sum exceeds the smallest of all by 2^7 A_p.
   localparam integer LAST_STEP = BIN_W - 1;
   localparam integer SPLIT_W = BIN_W / 2;
   localparam integer HIGH_W = BIN_W - SPLIT_W;
@@ -300,17 +301,24 @@ module kg_acq_peak #(
   reg under_hi_eq;
   reg under_lo_lt;
 
-  wire final_test = (cross_state == CROSS_FINAL);
-  wire [SUM_W-1:0] excess_value = final_test ? peak_value : ahead_value;
-  wire [BIN_W-1:0] excess_sum = final_test ? peak_sum : ahead_sum;
+  // The final test's operands are the chosen bin as the take leaves it, registered as it is
+  // taken, so the limit's adders start from flops and not from the state decode.
+  reg [SUM_W-1:0] excess_value;
+  reg [BIN_W-1:0] excess_sum;
+  wire final_next = (cross_state == CROSS_FINAL) || (cross_state == CROSS_TAKE && cross_last);
   wire [BIN_W-1:0] excess_step = {
     {(BIN_W - SUM_W - EXCESS_SHIFT) {1'b0}}, excess_value, {EXCESS_SHIFT{1'b0}}
   };
   wire over = over_hi_gt || (over_hi_eq && over_lo_gt);
   wire under = under_hi_lt || (under_hi_eq && under_lo_lt);
   wire take = cross_first || (!over && (larger || (peak_zero && ahead_nonzero)));
+  wire take_now = (cross_state == CROSS_TAKE) && take;
+  wire [SUM_W-1:0] peak_value_next = take_now ? ahead_value : peak_value;
+  wire [BIN_W-1:0] peak_sum_next = take_now ? ahead_sum : peak_sum;
 
   always @(posedge clk) begin
+    excess_value <= final_next ? peak_value_next : ahead_value;
+    excess_sum <= final_next ? peak_sum_next : ahead_sum;
     limit_lo <= {1'b0, min_sum[SPLIT_W-1:0]} + {1'b0, excess_step[SPLIT_W-1:0]};
     limit_hi <= {1'b0, min_sum[BIN_W-1:SPLIT_W]} + {1'b0, excess_step[BIN_W-1:SPLIT_W]} +
         {{HIGH_W{1'b0}}, limit_lo[SPLIT_W]};
