@@ -245,6 +245,16 @@ module kg_acq_dwell #(
   reg signed [Q_W-1:0] item_q;
   reg [1:0] item_lag_q;
   reg item_v;
+
+  // each square as two partial products by the lower and upper byte, summed a cycle later
+  localparam integer BYTE_W = Q_W / 2;
+  localparam integer PART_W = Q_W + BYTE_W;
+  reg signed [PART_W:0] item_part_low;
+  reg signed [PART_W-1:0] item_part_high;
+  reg [1:0] item_lag_part;
+  reg item_part_v;
+  reg post_end_part;
+
   reg [2*Q_W-1:0] item_sq;
   reg [1:0] item_lag_sq;
   reg item_sq_v;
@@ -292,8 +302,10 @@ module kg_acq_dwell #(
       post_run <= 1'b0;
       item <= 4'd0;
       item_v <= 1'b0;
+      item_part_v <= 1'b0;
       item_sq_v <= 1'b0;
       post_end_q <= 1'b0;
+      post_end_part <= 1'b0;
       post_end_sq <= 1'b0;
       post_end_acc <= 1'b0;
       post_end_high <= 1'b0;
@@ -312,9 +324,11 @@ module kg_acq_dwell #(
     end else begin
       done <= 1'b0;
       item_v <= post_run;
-      item_sq_v <= item_v;
+      item_part_v <= item_v;
+      item_sq_v <= item_part_v;
       post_end_q <= post_run && (item == LAST_ITEM);
-      post_end_sq <= post_end_q;
+      post_end_part <= post_end_q;
+      post_end_sq <= post_end_part;
       post_end_high <= post_end_sq;
       post_end_acc <= post_end_high;
       item_high_v <= item_sq_v;
@@ -374,14 +388,18 @@ module kg_acq_dwell #(
   endfunction
 
   always @(posedge clk) begin
-    item_lag_q  <= item_lag;
-    item_lag_sq <= item_lag_q;
+    item_lag_q <= item_lag;
+    item_lag_part <= item_lag_q;
+    item_lag_sq <= item_lag_part;
     for (g = 0; g < LAGS; g = g + 1) begin
       if (item_lag == g[1:0]) begin
         item_q <= quantize(item_imag ? corr_im[item_ms][g] : corr_re[item_ms][g]);
       end
     end
-    item_sq <= item_q * item_q;
+    item_part_low <= item_q * $signed({1'b0, item_q[BYTE_W-1:0]});
+    item_part_high <= item_q * $signed(item_q[Q_W-1:BYTE_W]);
+    item_sq <= {{(2 * Q_W - PART_W - 1) {item_part_low[PART_W]}}, item_part_low} +
+        {item_part_high, {BYTE_W{1'b0}}};
   end
 
 endmodule
