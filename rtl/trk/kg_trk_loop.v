@@ -104,6 +104,7 @@ module kg_trk_loop (
   reg [31:0] power_sq_d;
   reg [31:0] carr_rate_d;
   reg [31:0] code_loop_d;
+  reg signed [32:0] carr_delta_d;
   reg [31:0] carr_diff_d;
   reg [15:0] mean_power_d;
   reg [31:0] mean_quartic_d;
@@ -264,13 +265,15 @@ module kg_trk_loop (
         zeta_d <= $signed({1'b0, square_d, 1'b0}) - $signed({2'b00, mean_quartic_d});
       end
       4'd12: carr_rate_d <= carr_sum[63:32];
-      4'd13: begin
-        if (carr_delta > 33'sh0_7FFF_FFFF) begin
+      // rate difference over phases 13 and 14, first read in phase 15
+      4'd13: carr_delta_d <= carr_delta;
+      4'd14: begin
+        if (carr_delta_d > 33'sh0_7FFF_FFFF) begin
           carr_diff_d <= 32'h7FFF_FFFF;
-        end else if (carr_delta < -33'sh0_8000_0000) begin
+        end else if (carr_delta_d < -33'sh0_8000_0000) begin
           carr_diff_d <= 32'h8000_0000;
         end else begin
-          carr_diff_d <= carr_delta[31:0];
+          carr_diff_d <= carr_delta_d[31:0];
         end
       end
       default: ;
