@@ -647,6 +647,9 @@ cycles, the longer ones with the chirp stage, on the tree after the peak's produ
 split for timing. The same target, run again in the coverage run on the tree with the
 correlation-shape monitor (commit 7d8bc16), gave the same detections and fine Doppler error
 and 645,642 to 675,074 cycles, the figure that README.md and the verification guide give.
+The dwell's and the chirp peak's squares were then split over two cycles, which adds one
+cycle to every dwell and to every chirp stage. On that tree the same run gave the same
+detections and fine Doppler error and 645,643 to 675,076 cycles.
 
 ``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
 60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in
@@ -711,6 +714,8 @@ the window's sum along the references falls below the signal condition. These tw
 are reported as known and do not fail the test. The bench matches the model in every case,
 in the flag and in every c_s, v_s, w_s, t_s and q_s. The lowest SQNR of the three passes
 together was 74.6 dB with the 10 ms window (Gaussian noise) and 83.5 dB with the 4 ms
-window, whose data fill a sixteenth of the transform. The chirp stage took 28,354 to 28,357
-cycles from its start to its fine Doppler with the 10 ms window and 34,216 to 34,219 with
-the 4 ms window in that bench, where the window arrives at one beat a cycle.
+window, whose data fill a sixteenth of the transform. The chirp stage took 28,355 to 28,358
+cycles from its start to its fine Doppler with the 10 ms window and 34,217 to 34,220 with
+the 4 ms window in that bench, where the window arrives at one beat a cycle. Each output's
+power is written six cycles after the engine gives the output, with its squares formed as
+partial products in one cycle and summed in the next.
