@@ -79,6 +79,14 @@ module kg_trk_loop (
   output reg [15:0] mean_power_e;
   output wire [15:0] carrier_power_next;
 
+  // 17 by 17 aiding products as three partial products, by bits [5:0], [11:6] and [16:12] of
+  // the ratio operand
+  localparam integer MUL_W = 17;
+  localparam integer SLICE_W = 6;
+  localparam integer PART_W = MUL_W + SLICE_W + 1;
+  localparam integer TOP_W = 2 * MUL_W - 2 * SLICE_W;
+  localparam integer PROD_W = 2 * MUL_W;
+
   // stage d: carrier and code accumulators, moment sums
   reg [KG_CHGEN_W-1:0] gen_d;
   reg [KG_EPOCH_TAG_W-1:0] tag_d;
@@ -96,10 +104,13 @@ module kg_trk_loop (
   reg [31:0] power_sq_d;
   reg [31:0] carr_rate_d;
   reg [31:0] code_loop_d;
+  reg signed [32:0] carr_delta_d;
   reg [31:0] carr_diff_d;
   reg [15:0] mean_power_d;
   reg [31:0] mean_quartic_d;
   reg win_end_d;
+  reg [23:0] square_low_d;
+  reg [23:0] square_high_d;
   reg [31:0] square_d;
   reg signed [33:0] zeta_d;
 
@@ -238,24 +249,31 @@ module kg_trk_loop (
       4'd7: mean_power_d <= m2_mean[15:0];
       4'd8: begin
         state_d[TRK_ST_M4+:TRK_SUM_W] <= code_sum[TRK_SUM_W-1:0];
-        square_d <= mean_power_d * mean_power_d;
+        // square over phases 8 and 9, first read in phase 10
+        square_low_d <= mean_power_d * mean_power_d[7:0];
+        square_high_d <= mean_power_d * mean_power_d[15:8];
         win_end_d <= (win_next == win_size);
         state_d[TRK_ST_WIN+:TRK_WIN_W] <= (win_next == win_size) ? {TRK_WIN_W{1'b0}} :
             win_next[TRK_WIN_W-1:0];
       end
-      4'd9: mean_quartic_d <= m4_mean[31:0];
+      4'd9: begin
+        mean_quartic_d <= m4_mean[31:0];
+        square_d <= {8'd0, square_low_d} + {square_high_d, 8'd0};
+      end
       4'd10: begin
         state_d[TRK_ST_C1+:64] <= carr_sum;
         zeta_d <= $signed({1'b0, square_d, 1'b0}) - $signed({2'b00, mean_quartic_d});
       end
       4'd12: carr_rate_d <= carr_sum[63:32];
-      4'd13: begin
-        if (carr_delta > 33'sh0_7FFF_FFFF) begin
+      // rate difference over phases 13 and 14, first read in phase 15
+      4'd13: carr_delta_d <= carr_delta;
+      4'd14: begin
+        if (carr_delta_d > 33'sh0_7FFF_FFFF) begin
           carr_diff_d <= 32'h7FFF_FFFF;
-        end else if (carr_delta < -33'sh0_8000_0000) begin
+        end else if (carr_delta_d < -33'sh0_8000_0000) begin
           carr_diff_d <= 32'h8000_0000;
         end else begin
-          carr_diff_d <= carr_delta[31:0];
+          carr_diff_d <= carr_delta_d[31:0];
         end
       end
       default: ;
@@ -267,8 +285,9 @@ module kg_trk_loop (
   reg [31:0] code_loop_e;
   reg [31:0] carr_diff_e;
   reg signed [33:0] zeta_e;
-  reg signed [25:0] aid_low;
-  reg signed [25:0] aid_high;
+  reg signed [PART_W-1:0] aid_low;
+  reg signed [PART_W-1:0] aid_mid;
+  reg signed [TOP_W-1:0] aid_high;
   reg [31:0] part_ll;
   reg signed [33:0] part_hl;
   reg signed [33:0] part_hh;
@@ -300,10 +319,13 @@ module kg_trk_loop (
 
   reg signed [16:0] aid_a_q;
   reg signed [16:0] aid_b_q;
-  // two partial products, added up in the cycle that takes the product
-  wire signed [25:0] aid_low_mul = aid_a_q * $signed({1'b0, aid_b_q[7:0]});
-  wire signed [25:0] aid_high_mul = aid_a_q * $signed(aid_b_q[16:8]);
-  wire signed [33:0] aid_prod = {{8{aid_low[25]}}, aid_low} + {aid_high, 8'd0};
+  // three partial products, added up in the cycle that takes the product
+  wire signed [PART_W-1:0] aid_low_mul = aid_a_q * $signed({1'b0, aid_b_q[SLICE_W-1:0]});
+  wire signed [PART_W-1:0] aid_mid_mul = aid_a_q * $signed({1'b0, aid_b_q[2*SLICE_W-1:SLICE_W]});
+  wire signed [TOP_W-1:0] aid_high_mul = aid_a_q * $signed(aid_b_q[MUL_W-1:2*SLICE_W]);
+  wire signed [PROD_W-1:0] aid_prod = {{(PROD_W - PART_W) {aid_low[PART_W-1]}}, aid_low} + {
+    {(PROD_W - PART_W - SLICE_W) {aid_mid[PART_W-1]}}, aid_mid, {SLICE_W{1'b0}}
+  } + {aid_high, {(2 * SLICE_W) {1'b0}}};
 
   reg [63:0] aid_add_a;
   reg [63:0] aid_add_b;
@@ -363,6 +385,7 @@ module kg_trk_loop (
     aid_a_q  <= aid_a;
     aid_b_q  <= aid_b;
     aid_low  <= aid_low_mul;
+    aid_mid  <= aid_mid_mul;
     aid_high <= aid_high_mul;
     if (ph == TRK_PH_LAST) begin
       gen_e        <= gen_d;
