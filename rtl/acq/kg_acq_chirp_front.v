@@ -105,6 +105,8 @@ module kg_acq_chirp_front #(
   reg signed [BEAT_W-1:0] beat_im3;
   reg signed [BEAT_W-1:0] head_re3;
   reg signed [BEAT_W-1:0] head_im3;
+  reg signed [BEAT_W:0] tail_re3;
+  reg signed [BEAT_W:0] tail_im3;
   wire [1:0] lane_cut = delay[1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -152,10 +154,14 @@ module kg_acq_chirp_front #(
     endcase
     third_re2 <= (lane_cut == 2'd3) ? term_re1[2] : {TERM_W{1'b0}};
     third_im2 <= (lane_cut == 2'd3) ? term_im1[2] : {TERM_W{1'b0}};
-    beat_re3  <= pair_re2[0] + pair_re2[1];
-    beat_im3  <= pair_im2[0] + pair_im2[1];
-    head_re3  <= {head_re2[TERM_W], head_re2} + {{2{third_re2[TERM_W-1]}}, third_re2};
-    head_im3  <= {head_im2[TERM_W], head_im2} + {{2{third_im2[TERM_W-1]}}, third_im2};
+    beat_re3 <= pair_re2[0] + pair_re2[1];
+    beat_im3 <= pair_im2[0] + pair_im2[1];
+    head_re3 <= {head_re2[TERM_W], head_re2} + {{2{third_re2[TERM_W-1]}}, third_re2};
+    head_im3 <= {head_im2[TERM_W], head_im2} + {{2{third_im2[TERM_W-1]}}, third_im2};
+    tail_re3  <= {{2{pair_re2[0][TERM_W]}}, pair_re2[0]} + {{2{pair_re2[1][TERM_W]}}, pair_re2[1]} -
+        {{2{head_re2[TERM_W]}}, head_re2} - {{3{third_re2[TERM_W-1]}}, third_re2};
+    tail_im3  <= {{2{pair_im2[0][TERM_W]}}, pair_im2[0]} + {{2{pair_im2[1][TERM_W]}}, pair_im2[1]} -
+        {{2{head_im2[TERM_W]}}, head_im2} - {{3{third_im2[TERM_W-1]}}, third_im2};
   end
 
   // decimation: 16 beats at the 4,096 rate, 64 at the 16,384 rate
@@ -288,20 +294,23 @@ module kg_acq_chirp_front #(
   wire signed [Z_W-1:0] beat_im_seg = {{(Z_W - BEAT_W) {beat_im3[BEAT_W-1]}}, beat_im3};
   wire signed [Z_W-1:0] head_re_seg = {{(Z_W - BEAT_W) {head_re3[BEAT_W-1]}}, head_re3};
   wire signed [Z_W-1:0] head_im_seg = {{(Z_W - BEAT_W) {head_im3[BEAT_W-1]}}, head_im3};
+  wire signed [Z_W-1:0] tail_re_seg = {{(Z_W - BEAT_W - 1) {tail_re3[BEAT_W]}}, tail_re3};
+  wire signed [Z_W-1:0] tail_im_seg = {{(Z_W - BEAT_W - 1) {tail_im3[BEAT_W]}}, tail_im3};
   wire signed [Z_W-1:0] seg_sum_re = seg_base_re + beat_re_seg;
   wire signed [Z_W-1:0] seg_sum_im = seg_base_im + beat_im_seg;
   wire signed [Z_W-1:0] seg_end_re = seg_base_re + head_re_seg;
   wire signed [Z_W-1:0] seg_end_im = seg_base_im + head_im_seg;
 
   // The adders start from a copy of the sum that is cleared a cycle ahead for the first beat
-  // of a window, so the first-beat flag selects after the adders rather than in front of them.
+  // of a window, and a boundary beat takes the part after the boundary as formed a stage
+  // earlier, so the beat flags select after the adders rather than in front of them.
   always @(*) begin
     seg_next_re = seg_acc_re;
     seg_next_im = seg_acc_im;
     if (v3) begin
       if (edge3) begin
-        seg_next_re = beat_re_seg - head_re_seg;
-        seg_next_im = beat_im_seg - head_im_seg;
+        seg_next_re = tail_re_seg;
+        seg_next_im = tail_im_seg;
       end else begin
         seg_next_re = seg_sum_re;
         seg_next_im = seg_sum_im;
