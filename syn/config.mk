@@ -22,7 +22,9 @@ export MACRO_PLACE_HALO = 2 2
 export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pnr_macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
-# per-corner slack and routed nets for the unit table
+# design rule check with the routing blockages in place, then per-corner slack, routed nets and
+# the check's marker count for the unit table
+export PRE_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_check_drc.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
 
 export CORE_UTILIZATION = 45

@@ -37,4 +37,11 @@ foreach net [$block getNets] {
   }
 }
 puts $handle "nets $signal_nets routed $routed_nets"
+
+# markers of the design rule check (syn/pnr_check_drc.tcl)
+if {![info exists ::check_drc_markers]} {
+  close $handle
+  error "no design rule check ran before the sign-off figures"
+}
+puts $handle "check_drc markers $::check_drc_markers"
 close $handle

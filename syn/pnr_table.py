@@ -1,7 +1,8 @@
 """Table of the unit layouts: cells, area, utilization, slack per corner, routed nets, DRC.
 
 Exits 2 when a report is missing or a figure cannot be read, 1 when a layout misses sign-off
-(an unrouted net, a router DRC violation or a negative slack), 0 otherwise.
+(an unrouted net, a router DRC violation, a marker of the design rule check or a negative
+slack), 0 otherwise.
 """
 
 import json
@@ -41,16 +42,20 @@ def read_signoff(path):
         raise ReportError(f"missing {path}")
     slack = {}
     nets = None
+    markers = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
             continue
         match_slack = re.fullmatch(r"slack (\w+) (setup|hold) (-?\d+(?:\.\d+)?)", line.strip())
         match_nets = re.fullmatch(r"nets (\d+) routed (\d+)", line.strip())
+        match_markers = re.fullmatch(r"check_drc markers (\d+)", line.strip())
         if match_slack:
             slack[(match_slack[1], match_slack[2])] = float(match_slack[3])
         elif match_nets:
             nets = (int(match_nets[1]), int(match_nets[2]))
+        elif match_markers:
+            markers = int(match_markers[1])
         else:
             raise ReportError(f"{path}:{number}: unparsed line {line!r}")
     for corner in CORNERS:
@@ -59,7 +64,9 @@ def read_signoff(path):
                 raise ReportError(f"{path}: no {check} slack at {corner}")
     if nets is None:
         raise ReportError(f"{path}: no net count")
-    return slack, nets
+    if markers is None:
+        raise ReportError(f"{path}: no marker count of the design rule check")
+    return slack, nets, markers
 
 
 def drc_entries(path):
@@ -85,11 +92,17 @@ def unit_row(folder, unit):
     listed = drc_entries(reports / "5_route_drc.rpt")
     if listed != drc:
         raise ReportError(f"{unit}: router counted {drc} DRC violations, its report lists {listed}")
-    slack, (nets, routed) = read_signoff(reports / "6_signoff.rpt")
-    met = routed == nets and drc == 0 and min(slack.values()) >= 0
+    slack, (nets, routed), markers = read_signoff(reports / "6_signoff.rpt")
+    listed_markers = drc_entries(reports / "6_check_drc.rpt")
+    if listed_markers != markers:
+        raise ReportError(
+            f"{unit}: sign-off counted {markers} check_drc markers, its report lists "
+            f"{listed_markers}"
+        )
+    met = routed == nets and drc == 0 and markers == 0 and min(slack.values()) >= 0
     row = [unit, f"{int(cells)}", f"{area:.1f}", f"{100 * utilization:.1f}"]
     row += [f"{slack[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS]
-    row += [f"{routed}/{nets}", f"{int(drc)}", "met" if met else "missed"]
+    row += [f"{routed}/{nets}", f"{int(drc)}", f"{markers}", "met" if met else "missed"]
     return row, met
 
 
@@ -100,7 +113,7 @@ def main(argv):
     folder = Path(argv[1])
     header = ["unit", "cells", "area um2", "util %"]
     header += [f"{check} {corner} ps" for corner in CORNERS for check in CHECKS]
-    header += ["routed nets", "DRC", "sign-off"]
+    header += ["routed nets", "DRC", "check_drc", "sign-off"]
     rows = []
     errors = []
     all_met = True
