@@ -487,6 +487,10 @@ Front-end interface
    * - front-end reset: FIFO emptied, timeline generation, sample count restarts
      - ``test-fe-fe_reset``
      - fe_band_reset_break
+   * - front-end reset of 500 ps, between two core clock edges, breaks the core's timeline
+       with the FE side's
+     - ``test-fe-fe_reset_short``
+     - fe_band_reset_break
    * - core reset: samples dropped, gain word held
      - ``test-fe-core_reset``
      - fe_core_reset_gain_held

@@ -47,11 +47,16 @@ Band timeline
 last timeline break, starting at 0. Gap samples are counted like any other, so the count
 stays equal to the number of sample clocks at the front end.
 
-A timeline break happens at every assertion of the front-end reset seen in the core
-domain and at every overlong marker. ``band_rst`` is asserted while the band's front-end
-reset is asserted (through a two-flop synchronizer, so it follows ``fe_rst_n`` on the
-second rising core clock edge after each change) and for one cycle at an overlong marker.
-It also reads asserted during a core reset and for two cycles after it. ``timeline_break`` pulses for one cycle in the cycle after each rising edge of
+A timeline break happens at every assertion of the front-end reset and at every overlong
+marker. The core catches the front-end reset in a two-stage reset synchronizer, which
+``fe_rst_n`` clears asynchronously, and passes its output through a two-flop synchronizer.
+``band_rst`` is therefore asserted from the second rising core clock edge after
+``fe_rst_n`` falls to the fourth after it rises. An assertion of ``fe_rst_n`` of any
+length, also one shorter than a core cycle that no core clock edge samples, asserts
+``band_rst`` for at least one cycle, so the front-end domain and the core restart their
+timelines together after every front-end reset. ``band_rst`` is also asserted for one
+cycle at an overlong marker, and it reads asserted during a core reset and for four cycles
+after it. ``timeline_break`` pulses for one cycle in the cycle after each rising edge of
 ``band_rst``, and ``timeline_gen`` (8 bits, wrapping) takes its incremented value in that
 same cycle. A front-end reset
 that is already asserted when the core reset is released is not a break. While

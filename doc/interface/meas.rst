@@ -204,7 +204,9 @@ FE side
 
 The FE side is held in reset while ``fe_rst_n[0]`` or ``rst_n`` is low, together with
 the write side of the band's FIFO, and it accepts samples from the fourth rising edge of
-``fe_clk[0]`` after both are high (a three-stage reset synchronizer). In every ``fe_clk[0]`` cycle out of reset in which
+``fe_clk[0]`` after both are high (a three-stage reset synchronizer). Every assertion of
+``fe_rst_n[0]``, however short, also reaches ``band_rst[0]`` in the core (see the front-end
+section), so the FE side never restarts its indices without the core. In every ``fe_clk[0]`` cycle out of reset in which
 ``fe_valid[0]`` is high, one sample is accepted, whether the FIFO writes it or drops it.
 Accepted samples are given consecutive indices from 0 after each reset. A cycle in which
 the writer writes an overlong gap marker sets the next index to 0, and the sample of that

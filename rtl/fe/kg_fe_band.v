@@ -128,16 +128,27 @@ module kg_fe_band (
       .wr_data(wr_data)
   );
 
-  // front-end reset level in the core domain, synchronous in both directions because other
-  // units take band_rst as data; it reads asserted while the core itself is in reset
+  // front-end reset level in the core domain. A reset synchronizer catches the assertion,
+  // so a front-end reset shorter than a core cycle still breaks the core's timeline, and a
+  // second synchronizer makes the assertion synchronous too, because other units take
+  // band_rst as data. It reads asserted while the core itself is in reset.
+  wire fe_rst_caught_n;
   wire fe_rst_core_n;
+
+  kg_lib_sync_reset #(
+      .STAGES(2)
+  ) u_band_rst_catch (
+      .clk(clk),
+      .arst_n(fe_rst_n & rst_n),
+      .rst_n(fe_rst_caught_n)
+  );
 
   kg_lib_sync_bit #(
       .RESET_VALUE(1'b0)
   ) u_band_rst_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .d(fe_rst_n),
+      .d(fe_rst_caught_n),
       .q(fe_rst_core_n)
   );
 

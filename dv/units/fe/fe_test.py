@@ -17,6 +17,7 @@ TESTS = {
     "overflow": (8000, 2.5, 160, 700),
     "overlong": (95000, 2.5, 1, 0),
     "fe_reset": (4000, FE_NOMINAL_HALF, 1, 0),
+    "fe_reset_short": (4000, FE_NOMINAL_HALF, 1, 0),
     "core_reset": (4000, FE_NOMINAL_HALF, 1, 0),
 }
 
@@ -51,7 +52,7 @@ def stimulus(name, count, seed):
     rng = np.random.default_rng(seed)
     x = rng.normal(1.3, 3.0, count)
     y = rng.normal(-0.7, 3.0, count)
-    if name in ("pipeline", "random_init", "overflow", "fe_reset"):
+    if name in ("pipeline", "random_init", "overflow", "fe_reset", "fe_reset_short"):
         # pulse bursts well above full scale, and short strong blips
         for start in range(400, count - 60, 900):
             length = int(rng.integers(10, 40))
@@ -326,7 +327,7 @@ def write_files(name, folder):
         for ci, cq in zip(codes_i, codes_q):
             f.write(f"{((int(cq) & 15) << 4) | (int(ci) & 15):02x}\n")
     cmd = []
-    if name in ("pipeline", "random_init", "overflow", "fe_reset"):
+    if name in ("pipeline", "random_init", "overflow", "fe_reset", "fe_reset_short"):
         cmd += [f"W {m.DC_CTRL:x} {DC_TEST:x}", f"W {m.BLANK_CTRL:x} {BLANK_TEST:x}",
                 f"W {m.BLANK_HOLDOFF:x} {HOLDOFF_TEST:x}"]
     if name in ("overlong",):
@@ -339,6 +340,10 @@ def write_files(name, folder):
     # the sample count right after the reset, before the first sample can arrive
     if name == "fe_reset":
         cmd += ["N 1500", "F 30", f"R {m.COUNT_LO:x}", f"R {m.COUNT_HI:x}"]
+    # 500 ps, shorter than a core cycle, so no core edge samples the reset low; the count is
+    # read once band_rst has been asserted, on the second core edge after the reset
+    if name == "fe_reset_short":
+        cmd += ["N 1500", "G 500", "D 4", f"R {m.COUNT_LO:x}", f"R {m.COUNT_HI:x}"]
     if name == "core_reset":
         cmd += ["N 1500", "C 50", f"R {m.COUNT_LO:x}", f"R {m.COUNT_HI:x}"]
     if name == "overlong":
@@ -438,7 +443,7 @@ def check(name, folder):
     if name in ("pipeline", "random_init", "overflow"):
         res.check(len(segs) == 1, f"{len(segs)} segments, expected one timeline")
         starts = [0]
-    elif name == "fe_reset":
+    elif name in ("fe_reset", "fe_reset_short"):
         res.check(len(segs) == 2, f"{len(segs)} segments, expected two")
         first = [k for (k, _, rst, edge, _) in offered if not rst and edge == 4]
         res.check(len(first) == 1, "no sample offered on the fourth edge after release")
@@ -532,7 +537,7 @@ def check(name, folder):
         res.check(log["V"][3] == proc.blank_starts,
                   f"BLANK events {log['V'][3]}, expected {proc.blank_starts}")
         res.check(log["V"][0] == len(log["K"]), "BREAK events differ from breaks")
-    if name in ("fe_reset", "core_reset"):
+    if name in ("fe_reset", "fe_reset_short", "core_reset"):
         # the first count reads follow the reset: the write side leaves reset on the third
         # front-end clock edge, long after them
         first = {}

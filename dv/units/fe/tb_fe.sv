@@ -306,6 +306,16 @@ module tb_fe;
           fe_rst_n = 1'b1;
           edges_since_release = 0;
         end
+        "G": begin
+          // a front-end reset of arg0 ps that starts and ends between two core edges
+          status = $fscanf(cmd_fd, "%d", arg0);
+          #0.37;
+          fe_rst_n = 1'b0;
+          $fdisplay(log_fd, "M fe_reset %0d", offered);
+          #(arg0 * 0.001);
+          fe_rst_n = 1'b1;
+          edges_since_release = 0;
+        end
         "C": begin
           status = $fscanf(cmd_fd, "%d", arg0);
           #0.29;

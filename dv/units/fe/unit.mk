@@ -6,7 +6,7 @@ FE_CHECKERS := dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.
   dv/checkers/kg_fe_pps_checker.sv
 # the agc runs close the loop through a front-end model over 500,000 samples each, and the
 # overload runs over 196,608
-FE_TESTS := pipeline overflow overlong fe_reset core_reset random_init agc_low agc_mid agc_high \
+FE_TESTS := pipeline overflow overlong fe_reset fe_reset_short core_reset random_init agc_low agc_mid agc_high \
   agc_overload agc_tone_arrival
 FE_SEED_random_init := $(call SIM_RANDOM_STATE,7,kg_fe_band)
 # longer runs with the loop at its reset values, 2.6 and 3.1 million samples each
