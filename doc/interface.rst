@@ -96,7 +96,10 @@ soft reset (CTRL.SOFT_RST)  Every accepted acquisition job ends with one result,
                             reset for 16 cycles. Requests to the host window are answered
                             normally throughout, requests to the unit windows are answered
                             with SLVERR while the units are held (see the host interface
-                            section), and the ring registers keep their values.
+                            section), and the ring registers keep their values. The
+                            measurement unit's time transfer is reset as by a core
+                            reset, and its queued time records and a pulse in flight
+                            are lost without a record (see the measurement section).
                             STATUS.SOFT_RST_BUSY reads 1 until it is done, and the
                             interrupt status bit SOFT_RESET_DONE is set.
 ==========================  ==============================================================

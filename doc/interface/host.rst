@@ -214,6 +214,8 @@ A write of CTRL.SOFT_RST sets STATUS.SOFT_RST_BUSY and runs these steps.
    register bus request in progress to be answered or to time out.
 #. Reset: ``sr_abort`` falls and ``eng_rst_n`` is asserted for 16 cycles. A load in
    progress is abandoned without ``ld_done`` or ``ld_err``, because its requester is reset.
+   The time records still queued in the measurement unit are lost with it, and a time
+   record already taken into the DMA engine is kept (see the measurement section).
 #. Release: SOFT_RST_BUSY is cleared, IRQ SOFT_RESET_DONE is set, and issue resumes with
    the records still queued.
 

@@ -343,7 +343,8 @@ Time records
 ^^^^^^^^^^^^
 
 Every frozen or passed pulse and every time mark that reaches the core gives one time
-record (type 4) in the measurement ring. The records wait in a queue of four entries.
+record (type 4) in the measurement ring, unless a core or a soft reset of the unit comes
+first (see Resets of the time transfer). The records wait in a queue of four entries.
 An entry is taken by a pulse at its freeze or when it is missed as passed, and by a time
 mark when it arrives. A pulse handed to the FE side keeps its entry until its record is
 made, so its record always finds room. A time mark that finds no free entry makes no
@@ -485,7 +486,14 @@ core                  ``pps_out`` goes low at once and the FE side is held in re
                       cleared. Every register, counter and queued record takes its reset
                       value or is lost, and no record is made for a pulse in flight.
 soft reset            as a core reset for the measurement unit and band 0's front end.
-                      A time record already held by the DMA engine is kept.
+                      The schedule is disarmed and the time queue is emptied by the
+                      engine reset, so the records still queued and the pulse in flight
+                      are lost without a record. The queue is not drained first, because
+                      the measurement ring can be stopped by the error response that the
+                      soft reset is meant to clear, and the soft reset must end. A time
+                      record that the DMA engine took before the engine reset is kept and
+                      written after the release. PULSES, MISSES and MARKS restart at 0,
+                      and the host must write the schedule again and arm it.
 ====================  ====================================================================
 
 A register access in the first cycle after either release is answered normally.
