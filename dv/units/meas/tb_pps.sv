@@ -259,6 +259,7 @@ module tb_pps;
   longint cycle = 0;
   integer checks = 0;
   integer errors = 0;
+  integer max_errors = 1000;
   integer seed = 1;
   logic debug = 1'b0;
   string mode = "pulses";
@@ -268,6 +269,9 @@ module tb_pps;
     if (!ok) begin
       errors = errors + 1;
       if (errors <= 40) $display("error at %0t (core cycle %0d): %s", $time, cycle, what);
+      // a run that has failed this often ends, so that a broken design cannot run on to the
+      // watchdog
+      if (errors == max_errors) finish_run();
     end
   endtask
 

@@ -37,7 +37,8 @@ PPS_SEED_burst := 3
 PPS_SEED_sparse := 4
 PPS_SEED_queue := 5
 PPS_SEED_resets := 6
-PPS_ARGS_pulses := +pulses=60
+# the 60 pulses take about 7.2 million core cycles, so the watchdog stops a run at three times that
+PPS_ARGS_pulses := +pulses=60 +max_cycles=22000000
 PPS_SOURCES = $(MEAS_RTL_small) -F rtl/lib/lib.f -F rtl/fe/fe.f -F rtl/meas/meas.f \
   dv/checkers/kg_lib_cdc_fifo_checker.sv dv/checkers/kg_fe_checker.sv dv/checkers/kg_meas_checker.sv \
   dv/checkers/kg_fe_pps_checker.sv dv/checkers/kg_meas_pps_checker.sv dv/checkers/kg_meas_pps_cover.sv \
