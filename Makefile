@@ -44,17 +44,21 @@ all: lint elab test
 -include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-# make test leaves out the long single-build top-level runs on the small build in Verilator,
-# target 4's trials, the three strong levels of target 1 at unit level, the large build's
-# runs of the longer paired tests (their small build runs stay), both runs of five of them
-# and the small build's run of the 64 starts; make test-long runs them
+# make test runs every case once, so that CI keeps to its time on two cores, and make
+# test-long holds the second runs of the same cases in the other simulator or build: the long
+# single-band tests in Verilator (DV_LONG_SECOND, dv/top/top.mk), the large build's runs of
+# the longer paired tests, whose small build runs stay, and the small build's runs of the
+# other paired tests, whose large build runs count coverage. The harness self-tests run on
+# both simulators in make test.
 TEST_LONG_PAIRED := host_live track_overlay track_word11 acq_window_edge track_epochs acq_wrap \
-  records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs model_capture
-TEST_LONG_BOTH := track_overlay track_word11 acq_window_edge track_epochs acq_wrap
-TEST_LONG := cov-unit-test-acq-levels target4 $(filter %-verilator-small-1,$(TOP_TESTS)) \
-  $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) top-target1-verilator-large-signal \
-  top-target1-verilator-large-noise top-track_starts-sim-small-1 \
-  $(patsubst %,top-%-sim-small-1,$(TEST_LONG_BOTH))
+  records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs
+TEST_LONG_LARGE := regs resets rings job corners power_order acq_chirp_span acq_raised_bin \
+  host_results host_corerst host_reset_accept host_softrst host_irq sample_fe_reset sample_load \
+  track_starts
+TEST_LONG := $(DV_LONG_SECOND) $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) \
+  top-target1-verilator-large-signal top-target1-verilator-large-noise \
+  $(patsubst %,top-%-sim-small-1,$(TEST_LONG_LARGE)) \
+  $(foreach n,$(DV_RANDOM_SEEDS),top-random_init-sim-small-$(n))
 
 # lint: Verilator with every warning, and slang, on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -72,8 +76,7 @@ unit-test: $(filter-out $(TEST_LONG),$(addprefix cov-unit-,$(UNIT_TEST_RUNS)) $(
 
 top-test: $(filter-out $(TEST_LONG),$(TOP_TESTS))
 
-# the runs of the unit and top-level lists that make test leaves out, so that CI keeps to its
-# time on two cores; make coverage runs them with make test
+# the second runs, which make coverage runs with make test
 test-long: $(TEST_LONG)
 
 clean:

@@ -59,11 +59,11 @@ DV_TOP_TARGETS := $(DV_MODEL_TOP_SAVED)
 
 # make test runs the capture on the large build in Verilator, so that a live capture at
 # 16,384 samples per millisecond is checked at the top level, and the tracking and notch runs
-# in the long-test pairing; make model-top-all runs all three on every simulator and build
+# as long tests; make model-top-all runs all three on every simulator and build
 .PHONY: model-top model-top-all
-DV_MODEL_TOP_TEST := top-model_capture-verilator-large-$(DV_SEED) \
-  $(foreach t,model_track model_notch,top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
+DV_MODEL_TOP_TEST := top-model_capture-verilator-large-$(DV_SEED) $(call DV_LONG_RUNS,model_track model_notch)
 model-top: $(DV_MODEL_TOP_TEST)
 model-top-all: $(DV_MODEL_TOP_TARGETS)
 
 TOP_TESTS += $(DV_MODEL_TOP_TEST)
+DV_LONG_SECOND += $(call DV_LONG_SECONDS,model_track model_notch)

@@ -5,9 +5,11 @@
 # searched by the RTL with the target 1 job, about 700,000 core cycles a trial.
 # target1-path (20 + 20) runs alone, target1-path-full (100 + 100) in make coverage. The
 # 40 trials take about 2,500 CPU seconds, which CI's test step cannot hold on two cores.
-# target1-path-top plays trial 1 through the whole top and checks the models against it.
-DV_T1P_SIM ?= $(DV_LONG_SIM)
+# target1-path-top plays trial 1 through the whole top and checks the models against it, in
+# the simulator in make test and in Verilator in make test-long.
+DV_T1P_SIM ?= $(DV_SECOND_SIM)
 DV_T1P_BUILD ?= $(DV_LONG_BUILD)
+DV_T1P_TOP_SIM ?= $(DV_LONG_SIM)
 DV_T1P_NOISE := 3.07
 DV_T1P_SAT := prn=1,cn0=40,doppler=3200,delay=30475.734375
 DV_T1P_SAMPLES := 770000
@@ -51,11 +53,14 @@ DV_ARGS_target1_path_top = --analog $(DV_T1P_TOP_ANALOG)
 DV_DEPS_target1_path_top = $(DV_T1P_TOP_ANALOG)
 DV_T1P_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
-$(eval $(call DV_TOP_RULE,target1_path_top,$(DV_T1P_SIM),$(DV_T1P_BUILD),1))
+$(eval $(call DV_TOP_RULE,target1_path_top,$(DV_T1P_TOP_SIM),$(DV_T1P_BUILD),1))
 target1-path-top: $(DV_TOP_TARGETS)
+$(eval $(call DV_TOP_RULE,target1_path_top,$(DV_SECOND_SIM),$(DV_T1P_BUILD),1))
 DV_TOP_TARGETS := $(DV_T1P_KEEP) $(DV_TOP_TARGETS)
 
-TOP_TESTS += top-target1_path_top-$(DV_T1P_SIM)-$(DV_T1P_BUILD)-1
+TOP_TESTS += top-target1_path_top-$(DV_T1P_TOP_SIM)-$(DV_T1P_BUILD)-1 \
+  top-target1_path_top-$(DV_SECOND_SIM)-$(DV_T1P_BUILD)-1
+DV_LONG_SECOND += top-target1_path_top-$(DV_SECOND_SIM)-$(DV_T1P_BUILD)-1
 
 # the post-correlation loss of the same satellite after each stage of the models, outside
 # make test; the peak delays are read again at 60 dB-Hz, where the noise no longer moves them

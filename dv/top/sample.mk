@@ -29,7 +29,7 @@ DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
 
 # short tests on both simulators and both builds; the overflow and pulse tests (about 2.7
-# million core cycles each) and the capture (about 8 million) in make test's long-test pairing
+# million core cycles each) and the capture (about 8 million) as long tests
 $(foreach t,sample_fe_reset sample_load sample_overflow sample_pulse sample_capture,\
   $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,$(t),$(s),$(b),$(DV_SEED))))))
 DV_SAMPLE_TEST := $(call DV_IN_TEST,$(filter top-sample_fe_reset-% top-sample_load-%,$(DV_TOP_TARGETS))) \
@@ -55,6 +55,7 @@ endef
 $(foreach g,$(DV_SAMPLE_AGC_STARTS),$(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),\
   $(eval $(call DV_SAMPLE_AGC_RULE,$(g),$(s),$(b))))))
 DV_SAMPLE_TEST += $(foreach g,$(DV_SAMPLE_AGC_STARTS),top-sample_agc$(g)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
+DV_SAMPLE_SECOND := $(call DV_LONG_SECONDS,sample_overflow sample_pulse sample_capture $(addprefix sample_agc,$(DV_SAMPLE_AGC_STARTS)))
 
 DV_SAMPLE_TARGETS := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_SAMPLE_TARGETS)
@@ -62,7 +63,8 @@ DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_SAMPLE_TARGETS)
 .PHONY: sample
 sample: $(DV_SAMPLE_TEST)
 
-TOP_TESTS += $(DV_SAMPLE_TEST)
+TOP_TESTS += $(DV_SAMPLE_TEST) $(DV_SAMPLE_SECOND)
+DV_LONG_SECOND += $(DV_SAMPLE_SECOND)
 
 # canceller runs, from analog band files quantized by the driver at the port's gain word
 
@@ -138,19 +140,23 @@ DV_NOTCH_TEST := $(foreach t,$(DV_NOTCH_NAMES),top-$(t)-$(DV_LONG_SIM)-$(DV_LONG
 .PHONY: notch
 notch: $(DV_NOTCH_TEST)
 
-TOP_TESTS += $(DV_NOTCH_TEST)
+TOP_TESTS += $(DV_NOTCH_TEST) $(call DV_LONG_SECONDS,$(DV_NOTCH_NAMES))
+DV_LONG_SECOND += $(call DV_LONG_SECONDS,$(DV_NOTCH_NAMES))
 
 # target 4: the analog file of trial n (generator seed n) holds the target 1 worked case with a
-# CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test) and
-# target4-full (100) form each trial's snapshot with the front-end, canceller and resampler
-# models, load it by DMA and search it in the RTL, about 700,000 core cycles a trial.
-# target4-top (trial 1, in make test) runs the whole path through the RTL and checks that the
-# models agree with it. target4-top20 and target4-top-full play every trial through the whole
-# top, about nine million core cycles a trial, outside make test.
+# CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test, in the
+# simulator) and target4-full (100, in Verilator for make coverage) form each trial's snapshot
+# with the front-end, canceller and resampler models, load it by DMA and search it in the RTL,
+# about 700,000 core cycles a trial. target4-top (trial 1, in make test) runs the whole path
+# through the RTL and checks that the models agree with it. target4-top20 and
+# target4-top-full play every trial through the whole top, about nine million core cycles a
+# trial, outside make test.
 DV_T4_SIM ?= $(DV_LONG_SIM)
 DV_T4_BUILD ?= $(DV_LONG_BUILD)
+DV_T4_FULL_SIM ?= $(DV_SECOND_SIM)
 DV_T4_TOP_SIM ?= $(DV_LONG_SIM)
 DV_T4_TOP_BUILD ?= $(DV_LONG_BUILD)
+DV_T4_TOP20_SIM ?= $(DV_SECOND_SIM)
 
 $(DV_OUT)/cases/t4-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
@@ -200,13 +206,13 @@ DV_T4_AWK = \
 target4: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),target4,$(shell seq 1 20))
 	@awk -v name=target4 -v worst=-1 '$(DV_T4_AWK)' $^
 
-target4-full: $(call DV_T4_LOGS,$(DV_T4_SIM),$(DV_T4_BUILD),target4,$(shell seq 1 100))
+target4-full: $(call DV_T4_LOGS,$(DV_T4_FULL_SIM),$(DV_T4_BUILD),target4,$(shell seq 1 100))
 	@awk -v name=target4-full -v worst=-1 '$(DV_T4_AWK)' $^
 
-target4-top20: $(call DV_T4_LOGS,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 20))
+target4-top20: $(call DV_T4_LOGS,$(DV_T4_TOP20_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 20))
 	@awk -v name=target4-top20 -v worst=-1 '$(DV_T4_AWK)' $^
 
-target4-top-full: $(call DV_T4_LOGS,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 100))
+target4-top-full: $(call DV_T4_LOGS,$(DV_T4_TOP20_SIM),$(DV_T4_TOP_BUILD),target4top,$(shell seq 1 100))
 	@awk -v name=target4-top-full -v worst=-1 '$(DV_T4_AWK)' $^
 
 DV_ARGS_target4_top = --analog $(DV_OUT)/cases/t4-1.bin
@@ -215,6 +221,9 @@ DV_SAMPLE_KEEP := $(DV_TOP_TARGETS)
 DV_TOP_TARGETS :=
 $(eval $(call DV_TOP_RULE,target4_top,$(DV_T4_TOP_SIM),$(DV_T4_TOP_BUILD),1))
 target4-top: $(DV_TOP_TARGETS)
+$(eval $(call DV_TOP_RULE,target4_top,$(DV_SECOND_SIM),$(DV_T4_TOP_BUILD),1))
 DV_TOP_TARGETS := $(DV_SAMPLE_KEEP) $(DV_TOP_TARGETS)
 
-TOP_TESTS += target4 top-target4_top-$(DV_T4_TOP_SIM)-$(DV_T4_TOP_BUILD)-1
+TOP_TESTS += target4 top-target4_top-$(DV_T4_TOP_SIM)-$(DV_T4_TOP_BUILD)-1 \
+  top-target4_top-$(DV_SECOND_SIM)-$(DV_T4_TOP_BUILD)-1
+DV_LONG_SECOND += top-target4_top-$(DV_SECOND_SIM)-$(DV_T4_TOP_BUILD)-1

@@ -6,13 +6,20 @@ DV_SELFTEST := $(DV_HARNESS)/selftest
 DV_SIMS := verilator sim
 DV_SEED ?= 1
 
-# make test runs each top-level test once per build: the large build in Verilator, which
-# counts coverage, and the small build in the simulator. The long single-band tests (sample
-# path, canceller, target 4, main path) run once, in Verilator on the small build, which
-# simulates about 2.3 times as fast as the large one. Every other pairing has its own target.
+# The paired tests have a run on the large build in Verilator, which counts coverage, and one
+# on the small build in the simulator. The long single-band tests (sample path, canceller,
+# target 4, main path) run on the small build, in make test in the simulator, so that make
+# test compiles no small build in Verilator, and a second time in Verilator in make
+# test-long. DV_LONG_SECOND collects those second runs.
 DV_TEST_CONFIGS := verilator-large sim-small
-DV_LONG_SIM ?= verilator
+DV_LONG_SIM ?= sim
 DV_LONG_BUILD ?= small
+DV_SECOND_SIM ?= verilator
+DV_LONG_SECOND :=
+# $(call DV_LONG_RUNS,tests): the make test run and the second run of each long test
+DV_LONG_RUNS = $(foreach t,$(1),top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED) \
+  top-$(t)-$(DV_SECOND_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
+DV_LONG_SECONDS = $(foreach t,$(1),top-$(t)-$(DV_SECOND_SIM)-$(DV_LONG_BUILD)-$(DV_SEED))
 # $(call DV_IN_TEST,targets): the targets of make test's pairings
 DV_IN_TEST = $(foreach t,$(1),$(if $(strip $(foreach c,$(DV_TEST_CONFIGS),$(findstring -$(c)-,$(t)-))),$(t)))
 DV_RANDOM_STATE = +verilator+rand+reset+2 +verilator+seed+$(1)
@@ -179,7 +186,7 @@ $(foreach s,$(DV_SIMS),$(eval $(call DV_TOP_RULE,records_l5,$(s),large,$(DV_SEED
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(foreach n,$(DV_RANDOM_SEEDS),\
   $(eval $(call DV_TOP_RULE,random_init,$(s),$(b),$(n))))))
 
-# the main path runs about eleven million core cycles on the large build
+# the main path runs about ten million core cycles
 DV_MAINPATH_SIM ?= $(DV_LONG_SIM)
 DV_MAINPATH_BUILD ?= $(DV_LONG_BUILD)
 DV_TOP_LONG := $(DV_TOP_TARGETS)
@@ -203,7 +210,8 @@ $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,mainpath_
 DV_TOP_TARGETS := $(DV_TOP_LONG)
 
 .PHONY: mainpath-short
-mainpath-short: top-mainpath_short-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
+DV_MAINPATH_SHORT_SIM ?= $(DV_SECOND_SIM)
+mainpath-short: top-mainpath_short-$(DV_MAINPATH_SHORT_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
 
 
 # target 1: a signal trial loads a snapshot made with generator seed n and a noise-only trial
@@ -273,7 +281,8 @@ dv-top: $(DV_TOP_TARGETS)
 # make test takes targets 1 and 2 from the acquisition unit's trials (test-acq-target1) and
 # runs one signal and one noise trial per build here; make target1 and target2 run the 20
 # and 20 trials through the whole top
-TOP_TESTS += $(call DV_IN_TEST,$(DV_TOP_TARGETS)) top-mainpath-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
+TOP_TESTS += $(call DV_IN_TEST,$(DV_TOP_TARGETS)) $(call DV_LONG_RUNS,mainpath)
+DV_LONG_SECOND += $(call DV_LONG_SECONDS,mainpath)
 
 # the simulator's core cycle rate on each build's top level, for sizing the test plan
 DV_SIMRATE_CYCLES ?= 200000

@@ -102,6 +102,6 @@ DV_TRACK_TESTS := $(foreach t,$(DV_TRACK_SHORT),$(foreach c,$(DV_TEST_CONFIGS),t
 
 .PHONY: track track-handoff
 track: $(DV_TRACK_TESTS)
-track-handoff: $(foreach t,$(DV_TRACK_LONG),top-$(t)-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED))
+track-handoff: $(foreach t,$(DV_TRACK_LONG),top-$(t)-$(DV_SECOND_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED))
 
 TOP_TESTS += $(DV_TRACK_TESTS)
