@@ -14,7 +14,7 @@ DV_SEED ?= 1
 DV_TEST_CONFIGS := verilator-large sim-small
 DV_LONG_SIM ?= sim
 DV_LONG_BUILD ?= small
-DV_SECOND_SIM ?= verilator
+DV_SECOND_SIM ?= $(filter-out $(DV_LONG_SIM),$(DV_SIMS))
 DV_LONG_SECOND :=
 # $(call DV_LONG_RUNS,tests): the make test run and the second run of each long test
 DV_LONG_RUNS = $(foreach t,$(1),top-$(t)-$(DV_LONG_SIM)-$(DV_LONG_BUILD)-$(DV_SEED) \
