@@ -44,21 +44,15 @@ all: lint elab test
 -include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-# make test runs every case once, so that CI keeps to its time on two cores, and make
-# test-long holds the second runs of the same cases in the other simulator or build: the long
-# single-band tests in Verilator (DV_LONG_SECOND, dv/top/top.mk), the large build's runs of
-# the longer paired tests, whose small build runs stay, and the small build's runs of the
-# other paired tests, whose large build runs count coverage. The harness self-tests run on
-# both simulators in make test.
+# make test runs every case at least once, and make test-long holds only second runs of the
+# same cases in the other simulator or build: the long single-band tests in Verilator
+# (DV_LONG_SECOND, dv/top/top.mk), the large build's runs of the longer paired tests, whose
+# small build runs stay, and the small build's run of the 64 starts. The short paired tests
+# keep both runs in make test.
 TEST_LONG_PAIRED := host_live track_overlay track_word11 acq_window_edge track_epochs acq_wrap \
   records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs
-TEST_LONG_LARGE := regs resets rings job corners power_order acq_chirp_span acq_raised_bin \
-  host_results host_corerst host_reset_accept host_softrst host_irq sample_fe_reset sample_load \
-  track_starts
 TEST_LONG := $(DV_LONG_SECOND) $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) \
-  top-target1-verilator-large-signal top-target1-verilator-large-noise \
-  $(patsubst %,top-%-sim-small-1,$(TEST_LONG_LARGE)) \
-  $(foreach n,$(DV_RANDOM_SEEDS),top-random_init-sim-small-$(n))
+  top-target1-verilator-large-signal top-target1-verilator-large-noise top-track_starts-sim-small-1
 
 # lint: Verilator with every warning, and slang, on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
