@@ -45,13 +45,17 @@ all: lint elab test
 include dv/mutants/mutants.mk
 
 # make test runs every case at least once, and make test-long holds only second runs of the
-# same cases in the other simulator or build: the long single-band tests in Verilator
-# (DV_LONG_SECOND, dv/top/top.mk), the large build's runs of the longer paired tests, whose
-# small build runs stay, and the small build's run of the 64 starts. The short paired tests
-# keep both runs in make test.
+# same cases in the other simulator or build: the long single-band tests in the simulator
+# (DV_LONG_SECOND, dv/top/top.mk), the longer paired tests on the large build in Verilator and
+# on the small build in the simulator, whose make test run is on the small build in
+# Verilator, which counts coverage, the small build's run of the 64 starts, and target 4's 20
+# trials through the whole top, whose make test run is the acquisition unit's
+# test-acq-target4. The short paired tests keep both runs in make test.
 TEST_LONG_PAIRED := host_live track_overlay track_word11 acq_window_edge track_epochs acq_wrap \
   records acq_flip_chirp target1_strong acq_flip_coarse host_softrst_jobs
-TEST_LONG := $(DV_LONG_SECOND) $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) \
+TOP_TESTS += $(patsubst %,top-%-verilator-small-1,$(TEST_LONG_PAIRED))
+TEST_LONG := $(DV_LONG_SECOND) target4 $(patsubst %,top-%-verilator-large-1,$(TEST_LONG_PAIRED)) \
+  $(patsubst %,top-%-sim-small-1,$(TEST_LONG_PAIRED)) \
   top-target1-verilator-large-signal top-target1-verilator-large-noise top-track_starts-sim-small-1
 
 # lint: Verilator with every warning, and slang, on each shipped build

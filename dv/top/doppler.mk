@@ -19,7 +19,7 @@ $(DV_DOPPLER_SHORT_BAND): dv/gen/kg_gen.py dv/top/doppler.mk
 	@mkdir -p $(dir $@)
 	$(DV_GEN) track --out $@ --samples 1660000 --seed 62 $(DV_DOPPLER_SATS)
 
-DV_DOPPLER_SIM ?= $(DV_SECOND_SIM)
+DV_DOPPLER_SIM ?= $(DV_LONG_SIM)
 DV_DOPPLER_BUILD ?= $(DV_LONG_BUILD)
 DV_DOPPLER_BIN = $(call DV_BIN,$(DV_DOPPLER_SIM),$(DV_DOPPLER_BUILD))
 

@@ -6,8 +6,8 @@
 # target1-path (20 + 20) runs alone, target1-path-full (100 + 100) in make coverage. The
 # 40 trials take about 2,500 CPU seconds, which CI's test step cannot hold on two cores.
 # target1-path-top plays trial 1 through the whole top and checks the models against it, in
-# the simulator in make test and in Verilator in make test-long.
-DV_T1P_SIM ?= $(DV_SECOND_SIM)
+# Verilator in make test and in the simulator in make test-long.
+DV_T1P_SIM ?= $(DV_LONG_SIM)
 DV_T1P_BUILD ?= $(DV_LONG_BUILD)
 DV_T1P_TOP_SIM ?= $(DV_LONG_SIM)
 DV_T1P_NOISE := 3.07

@@ -144,8 +144,9 @@ TOP_TESTS += $(DV_NOTCH_TEST) $(call DV_LONG_SECONDS,$(DV_NOTCH_NAMES))
 DV_LONG_SECOND += $(call DV_LONG_SECONDS,$(DV_NOTCH_NAMES))
 
 # target 4: the analog file of trial n (generator seed n) holds the target 1 worked case with a
-# CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test, in the
-# simulator) and target4-full (100, in Verilator for make coverage) form each trial's snapshot
+# CW tone at 1.3 MHz, 40 dB above the noise. make target4 (20 trials, in make test-long, whose
+# make test run of the same 20 trials is the acquisition unit's test-acq-target4) and
+# target4-full (100, for make coverage), both in Verilator, form each trial's snapshot
 # with the front-end, canceller and resampler models, load it by DMA and search it in the RTL,
 # about 700,000 core cycles a trial. target4-top (trial 1, in make test) runs the whole path
 # through the RTL and checks that the models agree with it. target4-top20 and
@@ -153,10 +154,10 @@ DV_LONG_SECOND += $(call DV_LONG_SECONDS,$(DV_NOTCH_NAMES))
 # trial, outside make test.
 DV_T4_SIM ?= $(DV_LONG_SIM)
 DV_T4_BUILD ?= $(DV_LONG_BUILD)
-DV_T4_FULL_SIM ?= $(DV_SECOND_SIM)
+DV_T4_FULL_SIM ?= $(DV_T4_SIM)
 DV_T4_TOP_SIM ?= $(DV_LONG_SIM)
 DV_T4_TOP_BUILD ?= $(DV_LONG_BUILD)
-DV_T4_TOP20_SIM ?= $(DV_SECOND_SIM)
+DV_T4_TOP20_SIM ?= $(DV_T4_TOP_SIM)
 
 $(DV_OUT)/cases/t4-%.bin: dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)

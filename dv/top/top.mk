@@ -8,11 +8,11 @@ DV_SEED ?= 1
 
 # The paired tests have a run on the large build in Verilator, which counts coverage, and one
 # on the small build in the simulator. The long single-band tests (sample path, canceller,
-# target 4, main path) run on the small build, in make test in the simulator, so that make
-# test compiles no small build in Verilator, and a second time in Verilator in make
-# test-long. DV_LONG_SECOND collects those second runs.
+# target 4, main path) run on the small build, in make test in Verilator, so that their runs
+# count coverage, and a second time in the simulator in make test-long. DV_LONG_SECOND
+# collects those second runs.
 DV_TEST_CONFIGS := verilator-large sim-small
-DV_LONG_SIM ?= sim
+DV_LONG_SIM ?= verilator
 DV_LONG_BUILD ?= small
 DV_SECOND_SIM ?= $(filter-out $(DV_LONG_SIM),$(DV_SIMS))
 DV_LONG_SECOND :=
@@ -210,7 +210,7 @@ $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,mainpath_
 DV_TOP_TARGETS := $(DV_TOP_LONG)
 
 .PHONY: mainpath-short
-DV_MAINPATH_SHORT_SIM ?= $(DV_SECOND_SIM)
+DV_MAINPATH_SHORT_SIM ?= $(DV_MAINPATH_SIM)
 mainpath-short: top-mainpath_short-$(DV_MAINPATH_SHORT_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
 
 
