@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <random>
 #include <string>
 
 #include "kg_model_mon.h"
@@ -201,91 +202,57 @@ std::string words_text(const kgm::MonWords& words) {
 
 double metric(uint32_t word, unsigned half) { return static_cast<int16_t>(word >> (16 * half)) / 16384.0; }
 
-}  // namespace
-
-// The correlation-shape monitor on live samples of both bands. On L1 channel 3 tracks a
-// satellite at 50 dB-Hz, and after its baseline window a second replica of the same code
-// appears 0.25 chip behind it, 3 dB stronger, in phase and at the same carrier frequency. On
-// L5 channel 33 tracks a satellite of an L5-style code at 50 dB-Hz, and a replica 3 dB
-// stronger appears 0.2 chip behind it and drifts away at 2 chip/s (230 Hz below its
-// carrier). Channels 4 and 34 track clean satellites on the same bands. Every channel is
-// started by a host command with its truth and runs with the loops at their reset
-// coefficients, so its rates stay those of the truth.
-//
-// Every dump and measurement record the DMA engine writes is replayed, with the starts and
-// the register traffic, into the monitor model at the cycle of its write address. Words 12 to
-// 14 of every record, every MON_DISTORT read and the irq output must agree with the model;
-// near an outcome of the record's channel either side of the outcome is accepted. DISTORT
-// must be set on channels 3 and 33 and never on 4 and 34, raise irq through IRQ_LEVEL, and a
-// W1C of MON_DISTORT must take irq low. The one-band build runs the L1 half alone.
-KG_TEST(track_mon) {
-  const kgm::Build build = kgt::build();
-  const unsigned bands = static_cast<unsigned>(kg::kBands);
+// a run of the monitor: its channels, their starts and samples, and its register settings
+struct MonitorSetup {
   std::vector<Plan> plans;
-  for (const Plan& plan : kPlan)
-    if (plan.band < bands) plans.push_back(plan);
-  if (!bench.checks.expect(plans.size() == 2 * bands, "%zu channels planned for %u bands", plans.size(), bands)) return;
-  std::vector<std::vector<uint8_t>> samples(bands);
-  std::vector<BandTruth> truths(bands);
-  for (unsigned band = 0; band < bands; band++) {
-    std::string path = kgt::option(band == 0 ? "--band" : "--band5");
-    samples[band] = kgt::read_file(path);
-    truths[band] = band_truth(path + ".json");
-    if (!bench.checks.expect(samples[band].size() >= 1000000 && truths[band].sats.size() == 3 &&
-                                 truths[band].positions.size() == 3,
-                             "band %u file '%s' with two satellites and a replica", band, path.c_str()))
-      return;
-  }
-
-  bench.power_on();
-  bench.mem.set_latency(1, 8);
-  Host host(bench);
-
-  // codes, with the generator's first chips against the model's
   std::vector<kgm::ChannelStart> starts;
   std::vector<unsigned> descriptors;
-  for (const Plan& plan : plans) {
-    const BandTruth& truth = truths[plan.band];
-    const Satellite& sat = truth.sats[plan.satellite];
-    size_t at = truth.positions[plan.satellite];
-    kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(sat.prn ? sat.prn : 1);
-    double length = 1023;
-    if (plan.band == 1) {
-      double state = json_number(truth.text, "l5_xb_state", at);
-      bench.checks.expect(!std::isnan(state), "channel %u: the truth names the L5 code's XB state", plan.channel);
-      desc = l5_code(static_cast<unsigned>(state));
-      length = kL5Length;
-    }
-    std::vector<uint8_t> chips = kgm::code_chips(desc, {});
-    std::string first;
-    for (size_t i = 0; i < 32 && i < chips.size(); i++) first += static_cast<char>('0' + chips[i]);
-    std::string expected = json_string(truth.text, "first_chips", at);
-    bench.checks.expect(first == expected, "channel %u: descriptor chips %s, generator %s", plan.channel, first.c_str(),
-                        expected.c_str());
-    kgt::write_descriptor(bench, plan.channel, desc);
-    descriptors.push_back(plan.channel);
-    starts.push_back(start_for(sat, length, plan.channel, plan.band));
-  }
+  std::vector<std::vector<uint8_t>> samples;
+  unsigned samples_per_dump = kSamplesPerDump;
+  unsigned shift = kShift;
+  uint32_t tol[2] = {kTol0, kTol1};
+  uint32_t lim[2] = {kgm::mon::kLimReset, kgm::mon::kLimReset};
+  uint32_t ctrl = 0;
+  uint32_t epoch_period = kEpochPeriod;
+  // windows every channel must have formed by the end, and whether the run waits for them
+  unsigned min_windows = 2;
+  bool wait_windows = false;
+};
+
+// the monitor's registers, the starts, the samples until DISTORT is read on every distorted
+// channel, the W1C, and every record, read and irq edge against the model
+void run_monitor(kg::Bench& bench, const MonitorSetup& setup) {
+  const kgm::Build build = kgt::build();
+  const unsigned bands = static_cast<unsigned>(kg::kBands);
+  const std::vector<Plan>& plans = setup.plans;
+  const std::vector<kgm::ChannelStart>& starts = setup.starts;
+  const std::vector<unsigned>& descriptors = setup.descriptors;
+  const std::vector<std::vector<uint8_t>>& samples = setup.samples;
+  Host host(bench);
 
   // MON_NOISE from the requantizer's set-point: 2 N P G 2^(-2 SH) for dumps of N samples
   uint32_t target = bench.read(KG_IC_BASE(0) + KG_IC_REQ_TARGET) & 0xFFFF;
   const double carrier_gain = 960.4;
   double power = ring_power(target);
-  uint32_t noise = static_cast<uint32_t>(
-      std::llround(2.0 * kSamplesPerDump * power * carrier_gain / std::ldexp(1.0, 2 * static_cast<int>(kShift))));
-  std::printf("track_mon: REQ_TARGET %u, ring power %.3f, MON_NOISE %u for SH %u\n", target, power, noise, kShift);
-  host.write(kgm::mon::kShift, kShift | (kShift << 8), "MON_SHIFT");
+  double scale = std::ldexp(1.0, 2 * static_cast<int>(setup.shift));
+  uint32_t noise = static_cast<uint32_t>(std::llround(2.0 * setup.samples_per_dump * power * carrier_gain / scale));
+  std::printf("track_mon: REQ_TARGET %u, ring power %.3f, MON_NOISE %u for SH %u\n", target, power, noise, setup.shift);
+  host.write(kgm::mon::kShift, setup.shift | (setup.shift << 8), "MON_SHIFT");
   host.write(kgm::mon::kNoise0, noise, "MON_NOISE0");
   if (bands > 1) host.write(kgm::mon::kNoise1, noise, "MON_NOISE1");
-  host.write(kgm::mon::kTol0, kTol0, "MON_TOL0");
-  host.write(kgm::mon::kTol1, kTol1, "MON_TOL1");
+  host.write(kgm::mon::kTol0, setup.tol[0], "MON_TOL0");
+  host.write(kgm::mon::kTol1, setup.tol[1], "MON_TOL1");
+  if (setup.lim[0] != kgm::mon::kLimReset || setup.lim[1] != kgm::mon::kLimReset) {
+    host.write(kgm::mon::kLim0Band0, setup.lim[0], "MON_LIM0_0");
+    host.write(kgm::mon::kLim1Band0, setup.lim[1], "MON_LIM1_0");
+    if (bands > 1) host.write(kgm::mon::kLim0Band1, setup.lim[0], "MON_LIM0_1");
+    if (bands > 1) host.write(kgm::mon::kLim1Band1, setup.lim[1], "MON_LIM1_1");
+  }
   uint64_t enable = 0;
   for (const Plan& plan : plans) enable |= 1ull << plan.channel;
   host.write(kgm::mon::kDistortEnLo, static_cast<uint32_t>(enable), "MON_DISTORT_EN_LO");
   host.write(kgm::mon::kDistortEnHi, static_cast<uint32_t>(enable >> 32), "MON_DISTORT_EN_HI");
-  std::string deviations_option = kgt::option("--deviations");
-  unsigned deviations = deviations_option.empty() ? kDeviations : static_cast<unsigned>(std::stoul(deviations_option));
-  host.write(kgm::mon::kCtrl, kgm::mon::ctrl(true, kWindowLog2, kBaseLog2, kSmooth, deviations), "MON_CTRL");
+  host.write(kgm::mon::kCtrl, setup.ctrl, "MON_CTRL");
   kgt::write_ok(bench, KG_HOST_BASE + kgm::mon::kIrqLevelEn, 1, "IRQ_LEVEL_EN");
   kgt::expect_read(bench, KG_HOST_BASE + kgm::mon::kIrqLevel, 0, "IRQ_LEVEL before any window");
   kgt::setup_ring(bench, KG_RING_DUMP, kDumpRing, kDumpRingLog2, true);
@@ -298,7 +265,7 @@ KG_TEST(track_mon) {
     bench.checks.expect(resp == kg::RESP_OKAY, "start of channel %u answered %u", starts[i].channel, resp);
     start_cycles.push_back(bench.cycle());
   }
-  kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_PERIOD, kEpochPeriod, "PERIOD");
+  kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_PERIOD, setup.epoch_period, "PERIOD");
   kgt::write_ok(bench, KG_MEAS_BASE + KG_MEAS_CTRL, KG_MEAS_CTRL_PERIODIC, "MEAS CTRL");
   bench.write(KG_IRQ_STATUS, 0xFFFFFFFF);
 
@@ -336,6 +303,20 @@ KG_TEST(track_mon) {
                   static_cast<unsigned long long>(bench.cycle()));
       std::fflush(stdout);
     }
+    distort = host.distort();
+    for (const Plan& plan : plans)
+      if (((distort >> plan.channel) & 1) && !first_seen.count(plan.channel)) first_seen[plan.channel] = bench.cycle();
+  }
+  // then, where asked, until every channel has formed its windows, MON_DISTORT read alongside
+  auto windows_formed = [&] {
+    for (const Plan& plan : plans) {
+      host.write(kgm::mon::kSel, plan.channel, "MON_SEL");
+      if ((host.read(kgm::mon::kState) >> 16) < setup.min_windows) return false;
+    }
+    return true;
+  };
+  while (setup.wait_windows && !windows_formed() && samples_left()) {
+    bench.run(kPollCycles);
     distort = host.distort();
     for (const Plan& plan : plans)
       if (((distort >> plan.channel) & 1) && !first_seen.count(plan.channel)) first_seen[plan.channel] = bench.cycle();
@@ -644,9 +625,9 @@ KG_TEST(track_mon) {
                   (record[14] >> 8) & 0xFF, record[14] >> 16);
     }
     uint32_t state = final_state[plan.channel];
-    bench.checks.expect((state & 3) == 3 && (state >> 16) >= 2,
-                        "channel %u at the end: MON_STATE 0x%08x, MON_VALID and BASE_VALID with two windows or more",
-                        plan.channel, state);
+    bench.checks.expect((state & 3) == 3 && (state >> 16) >= setup.min_windows,
+                        "channel %u at the end: MON_STATE 0x%08x, MON_VALID and BASE_VALID with %u windows or more",
+                        plan.channel, state, setup.min_windows);
   }
   std::printf("track_mon: %zu records against the model (%u exact, %u beside an outcome), %zu monitor register reads, "
               "%zu irq edges and %zu irq checkpoints\n",
@@ -654,4 +635,203 @@ KG_TEST(track_mon) {
   std::printf("track_mon: %zu dumps, %zu records, %zu outcomes, irq high for %llu cycles, W1C at %.3f ms, %llu cycles\n",
               dumps.size(), records.size(), outcomes.size(), static_cast<unsigned long long>(bench.irq_cycles),
               band_ms(cleared), static_cast<unsigned long long>(bench.cycle()));
+}
+}  // namespace
+
+// The correlation-shape monitor on live samples of both bands. On L1 channel 3 tracks a
+// satellite at 50 dB-Hz, and after its baseline window a second replica of the same code
+// appears 0.25 chip behind it, 3 dB stronger, in phase and at the same carrier frequency. On
+// L5 channel 33 tracks a satellite of an L5-style code at 50 dB-Hz, and a replica 3 dB
+// stronger appears 0.2 chip behind it and drifts away at 2 chip/s (230 Hz below its
+// carrier). Channels 4 and 34 track clean satellites on the same bands. Every channel is
+// started by a host command with its truth and runs with the loops at their reset
+// coefficients, so its rates stay those of the truth.
+//
+// Every dump and measurement record the DMA engine writes is replayed, with the starts and
+// the register traffic, into the monitor model at the cycle of its write address. Words 12 to
+// 14 of every record, every MON_DISTORT read and the irq output must agree with the model;
+// near an outcome of the record's channel either side of the outcome is accepted. DISTORT
+// must be set on channels 3 and 33 and never on 4 and 34, raise irq through IRQ_LEVEL, and a
+// W1C of MON_DISTORT must take irq low. The one-band build runs the L1 half alone.
+KG_TEST(track_mon) {
+  const unsigned bands = static_cast<unsigned>(kg::kBands);
+  MonitorSetup setup;
+  std::vector<Plan>& plans = setup.plans;
+  for (const Plan& plan : kPlan)
+    if (plan.band < bands) plans.push_back(plan);
+  if (!bench.checks.expect(plans.size() == 2 * bands, "%zu channels planned for %u bands", plans.size(), bands)) return;
+  std::vector<std::vector<uint8_t>>& samples = setup.samples;
+  samples.resize(bands);
+  std::vector<BandTruth> truths(bands);
+  for (unsigned band = 0; band < bands; band++) {
+    std::string path = kgt::option(band == 0 ? "--band" : "--band5");
+    samples[band] = kgt::read_file(path);
+    truths[band] = band_truth(path + ".json");
+    if (!bench.checks.expect(samples[band].size() >= 1000000 && truths[band].sats.size() == 3 &&
+                                 truths[band].positions.size() == 3,
+                             "band %u file '%s' with two satellites and a replica", band, path.c_str()))
+      return;
+  }
+
+  bench.power_on();
+  bench.mem.set_latency(1, 8);
+
+  // codes, with the generator's first chips against the model's
+  std::vector<kgm::ChannelStart>& starts = setup.starts;
+  std::vector<unsigned>& descriptors = setup.descriptors;
+  for (const Plan& plan : plans) {
+    const BandTruth& truth = truths[plan.band];
+    const Satellite& sat = truth.sats[plan.satellite];
+    size_t at = truth.positions[plan.satellite];
+    kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(sat.prn ? sat.prn : 1);
+    double length = 1023;
+    if (plan.band == 1) {
+      double state = json_number(truth.text, "l5_xb_state", at);
+      bench.checks.expect(!std::isnan(state), "channel %u: the truth names the L5 code's XB state", plan.channel);
+      desc = l5_code(static_cast<unsigned>(state));
+      length = kL5Length;
+    }
+    std::vector<uint8_t> chips = kgm::code_chips(desc, {});
+    std::string first;
+    for (size_t i = 0; i < 32 && i < chips.size(); i++) first += static_cast<char>('0' + chips[i]);
+    std::string expected = json_string(truth.text, "first_chips", at);
+    bench.checks.expect(first == expected, "channel %u: descriptor chips %s, generator %s", plan.channel, first.c_str(),
+                        expected.c_str());
+    kgt::write_descriptor(bench, plan.channel, desc);
+    descriptors.push_back(plan.channel);
+    starts.push_back(start_for(sat, length, plan.channel, plan.band));
+  }
+
+  std::string deviations_option = kgt::option("--deviations");
+  unsigned deviations = deviations_option.empty() ? kDeviations : static_cast<unsigned>(std::stoul(deviations_option));
+  setup.ctrl = kgm::mon::ctrl(true, kWindowLog2, kBaseLog2, kSmooth, deviations);
+  run_monitor(bench, setup);
+}
+
+namespace {
+
+constexpr double kFastChipRate = 10.23e6;
+constexpr unsigned kCaLength = 1023;
+constexpr unsigned kFastSamplesPerDump = 4092;
+constexpr uint32_t kShortEpochPeriod = 8192;
+constexpr unsigned kShortShift = 3;
+constexpr double kNoiseSigma = 3.07;
+constexpr size_t kShortSamples = 130000;
+// limits of band 0: |WA| 0.1 and |ELA| 0.2, RATIO and WRATIO unlimited, in 2^-14
+constexpr uint32_t kShortLim0 = 1638u | (3277u << 16);
+constexpr uint32_t kShortLim1 = 0x7FFF7FFF;
+
+// C/A chips, 0 for +1, from the G1 and G2 registers with G2's two phase-select stages
+std::vector<uint8_t> ca_chips(unsigned select0, unsigned select1) {
+  unsigned g1[11], g2[11];
+  for (unsigned stage = 1; stage <= 10; stage++) g1[stage] = g2[stage] = 1;
+  std::vector<uint8_t> chips(kCaLength);
+  for (unsigned n = 0; n < kCaLength; n++) {
+    chips[n] = static_cast<uint8_t>(g1[10] ^ g2[select0] ^ g2[select1]);
+    unsigned feed1 = g1[3] ^ g1[10];
+    unsigned feed2 = g2[2] ^ g2[3] ^ g2[6] ^ g2[8] ^ g2[9] ^ g2[10];
+    for (unsigned stage = 10; stage > 1; stage--) {
+      g1[stage] = g1[stage - 1];
+      g2[stage] = g2[stage - 1];
+    }
+    g1[1] = feed1;
+    g2[1] = feed2;
+  }
+  return chips;
+}
+
+struct Signal {
+  const std::vector<uint8_t>* chips;
+  Satellite sat;
+};
+
+// band samples at 40.92 Msps: complex Gaussian noise of kNoiseSigma levels per component and
+// the signals at their C/N0 against it, quantized to 4-bit codes as the band files hold them
+std::vector<uint8_t> band_samples(const std::vector<Signal>& signals, size_t count, uint64_t seed) {
+  std::mt19937_64 random(seed);
+  std::normal_distribution<double> gauss(0.0, kNoiseSigma);
+  std::vector<uint8_t> samples(count);
+  auto code = [](double level) {
+    return static_cast<int>(std::min(7.0, std::max(-8.0, std::floor(level / 2.0))));
+  };
+  for (size_t k = 0; k < count; k++) {
+    double re = gauss(random), im = gauss(random);
+    for (const Signal& signal : signals) {
+      const Satellite& sat = signal.sat;
+      double amplitude = std::sqrt(std::pow(10.0, sat.cn0 / 10.0) * 2.0 * kNoiseSigma * kNoiseSigma / kBandRate);
+      double chips = (static_cast<double>(k) - sat.delay) / kBandRate * sat.code_rate;
+      long long index = static_cast<long long>(std::floor(chips)) % kCaLength;
+      if (index < 0) index += kCaLength;
+      double sign = (*signal.chips)[static_cast<size_t>(index)] ? -1.0 : 1.0;
+      double angle = 2.0 * M_PI * sat.doppler * static_cast<double>(k) / kBandRate + sat.phase;
+      re += amplitude * sign * std::cos(angle);
+      im += amplitude * sign * std::sin(angle);
+    }
+    samples[k] = static_cast<uint8_t>((code(re) & 0xF) | ((code(im) & 0xF) << 4));
+  }
+  return samples;
+}
+
+Satellite fast_satellite(unsigned prn, double cn0, double doppler, double delay, double phase) {
+  Satellite sat;
+  sat.prn = prn;
+  sat.cn0 = cn0;
+  sat.doppler = doppler;
+  sat.delay = delay;
+  sat.phase = phase;
+  sat.code_rate = kFastChipRate * (1.0 + doppler / kL1Hz);
+  return sat;
+}
+
+}  // namespace
+
+// A replica present from the start, caught by the band's limits in the first window, at the
+// smallest window of 16 dumps. The test forms its own L1 samples: C/A codes at 10.23 Mchip/s,
+// so that a dump spans 0.1 ms and a window 1.6 ms. Channel 3 tracks satellite 11 at 55 dB-Hz
+// with a replica of the same code 3 dB stronger and 0.25 chip behind it, in phase and at its
+// carrier frequency, from the first sample. Channel 4 tracks satellite 23 at 55 dB-Hz alone.
+// With B = 0 and N = 1 the first window that is not weak sets the baseline, and one beyond
+// the limits of WA (0.1) or ELA (0.2) sets DISTORT. The rest is the run of track_mon: words 12
+// to 14 of every record, every MON_DISTORT and read-back register read and the irq output
+// against the model, DISTORT on channel 3 alone, its interrupt and the W1C.
+KG_TEST(track_mon_limits) {
+  MonitorSetup setup;
+  setup.plans = {{3, 0, 0, true}, {4, 0, 1, false}};
+  std::vector<uint8_t> chips11 = ca_chips(3, 4), chips23 = ca_chips(1, 3);
+  Satellite distorted = fast_satellite(11, 55.0, 1800.0, 5000.3, 0.4);
+  Satellite replica = distorted;
+  replica.cn0 = 58.0;
+  replica.delay = distorted.delay + 0.25 * kBandRate / distorted.code_rate;
+  Satellite clean = fast_satellite(23, 55.0, -2600.0, 21000.0, 1.7);
+  setup.samples.push_back(
+      band_samples({{&chips11, distorted}, {&chips11, replica}, {&chips23, clean}}, kShortSamples, bench.seed));
+  std::printf("track_mon_limits: %zu band samples, %.3f ms, seed %llu\n", setup.samples[0].size(),
+              setup.samples[0].size() / 40920.0, static_cast<unsigned long long>(bench.seed));
+
+  bench.power_on();
+  bench.mem.set_latency(1, 8);
+
+  // the model's chips of each descriptor against the registers above
+  const Satellite* sats[2] = {&distorted, &clean};
+  const std::vector<uint8_t>* expected[2] = {&chips11, &chips23};
+  for (unsigned i = 0; i < 2; i++) {
+    const Plan& plan = setup.plans[i];
+    kgm::CodeDescriptor desc = kgm::CodeDescriptor::ca(sats[i]->prn);
+    std::vector<uint8_t> model_chips = kgm::code_chips(desc, {});
+    bench.checks.expect(model_chips == *expected[i], "channel %u: the descriptor's %zu chips of satellite %u",
+                        plan.channel, model_chips.size(), sats[i]->prn);
+    kgt::write_descriptor(bench, plan.channel, desc);
+    setup.descriptors.push_back(plan.channel);
+    setup.starts.push_back(start_for(*sats[i], kCaLength, plan.channel, plan.band));
+  }
+
+  setup.samples_per_dump = kFastSamplesPerDump;
+  setup.shift = kShortShift;
+  setup.lim[0] = kShortLim0;
+  setup.lim[1] = kShortLim1;
+  setup.ctrl = kgm::mon::ctrl(true, kWindowLog2, kBaseLog2, kSmooth, kDeviations);
+  setup.epoch_period = kShortEpochPeriod;
+  setup.min_windows = 1;
+  setup.wait_windows = true;
+  run_monitor(bench, setup);
 }
