@@ -236,6 +236,78 @@ void tolerance_and_smooth() {
         "SMOOTH = 2 moves the baseline to RATIO 1560 and WRATIO 172");
 }
 
+
+// a stop and a reconfigure of one channel in one cycle: the channel stops, its window is
+// cleared and its skip count set to 2; new spacings also clear the metric state and DISTORT
+// and increment the configuration count, the same spacings keep them. Ctrl 0x00016241 with
+// RATIO's limit at 0 sets DISTORT at the first window's outcome (4408).
+void stop_and_reconfigure() {
+  for (int changed = 0; changed < 2; ++changed) {
+    Bench b;
+    b.m.write(10, 0x0BC, 0x7FFF0000);
+    b.m.write(12, 0x0A0, 0x00016241);
+    b.m.start_spacings(100, 0, 1, 8, 16);
+    uint64_t t = 1000;
+    for (int j = 0; j <= 19; ++j, t += 200) b.dump(t, 0);
+    check(b.m.channel(t, 0).n == 3 && b.state(t, 0) == 0x00010105u, "three dumps in the window and DISTORT set");
+    b.m.stop(t, 0);
+    b.m.reconfigure(t, 0, changed ? (6 | (12 << 5)) : (8 | (16 << 5)));
+    const kgm::MonModel::Channel& ch = b.m.channel(t + 1, 0);
+    check(!ch.tracking && ch.n == 0 && ch.skip == 2, "the channel stops with its window cleared and a skip count of 2");
+    if (changed) {
+      check(b.state(t + 1, 0) == 0 && ch.config == 1 && ch.early == 6 && ch.very_early == 12,
+            "new spacings clear the state and DISTORT and count the configuration");
+    } else {
+      check(b.state(t + 1, 0) == 0x00010105u && ch.config == 0, "the same spacings keep the state");
+    }
+    // a dump of the stopped channel has no monitor update and leaves the skip count
+    b.dump(t + 100, 0);
+    check(b.m.channel(t + 300, 0).skip == 2, "a stopped channel's dump leaves the skip count");
+    b.m.start_spacings(t + 400, 0, 2, 8, 16);
+    check(b.m.channel(t + 401, 0).skip == 0 && b.m.channel(t + 401, 0).tracking, "a start clears the skip count");
+  }
+}
+
+// a change of B is refused while a channel tracks with BASE_VALID clear, as the rb_req cycle
+// sees it; other fields are taken, and so is a change while no channel learns
+void base_change() {
+  Bench b;
+  check(b.m.write(12, 0x0A0, 0x00046141), "B = 1 with no channel started");
+  b.m.start_spacings(100, 0, 1, 8, 16);
+  check(b.m.write(100, 0x0A0, 0x00046041), "B changed in the cycle of the start");
+  check(b.m.write(110, 0x0A0, 0x00046141) == false, "B changed while the channel learns: refused");
+  check(b.m.write(120, 0x0A0, 0x00056041), "N changed with B kept");
+  uint32_t ctrl = 0;
+  b.m.read(130, 0x0A0, &ctrl);
+  check(ctrl == 0x00056041, "MON_CTRL holds the write that kept B");
+  // B = 0: the first window's outcome in 4408 sets BASE_VALID
+  for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+  check(b.m.write(4408, 0x0A0, 0x00056141) == false, "refused in the cycle of the outcome that sets BASE_VALID");
+  check(b.state(4409, 0) == 0x00010003u, "BASE_VALID with B = 0 after one window");
+  check(b.m.write(4409, 0x0A0, 0x00056141), "taken in the cycle after it");
+  // a channel that lost lock does not learn
+  b.m.start_spacings(5000, 1, 1, 8, 16);
+  check(b.m.write(5010, 0x0A0, 0x00056041) == false, "refused while channel 1 learns");
+  b.m.lost(5020, 1);
+  check(b.m.write(5030, 0x0A0, 0x00056041), "taken once channel 1 lost lock");
+}
+
+// B of an outcome is that of the cycle 27 before it. Channel 0 (B = 2) loses lock after its
+// first window's entry is taken in 4313, so the entry keeps its outcome in 4408 and a change of
+// B is taken. B = 0 in force in 4381 (requested in 4379) ends the learning with nb = 1; one
+// requested in 4380 is in force from 4382, and nb = 1 stays short of 2^2.
+void base_at_outcome() {
+  for (int late = 0; late < 2; ++late) {
+    Bench b;
+    b.m.write(12, 0x0A0, 0x00046241);
+    b.m.start_spacings(100, 0, 1, 8, 16);
+    for (int j = 0; j <= 16; ++j) b.dump(1000 + 200 * j, 0);
+    b.m.lost(4350, 0);
+    check(b.m.write(late ? 4380 : 4379, 0x0A0, 0x00046041), "B changed after the loss of lock");
+    if (late) check(b.state(4409, 0) == 0x00010001u, "B in force from 4382: no baseline yet");
+    else check(b.state(4409, 0) == 0x00010003u, "B in force in 4381: BASE_VALID");
+  }
+}
 }  // namespace
 
 // MON_SHIFT of the take cycle: SH_0 = 16 zeroes the last dump of a window, which leaves
@@ -276,6 +348,9 @@ int main() {
   weak();
   baseline();
   tolerance_and_smooth();
+  stop_and_reconfigure();
+  base_change();
+  base_at_outcome();
   std::printf("mon_model_test: %d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
 }
