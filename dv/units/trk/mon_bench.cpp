@@ -356,6 +356,7 @@ long long mm_chan(long long cycle, int ch, int what) {
     case 4: return c.skip;
     case 5: return c.windows;
     case 6: return c.config;
+    case 8: return c.tracking ? 1 : 0;
     default: return c.distort ? 1 : 0;
   }
 }

@@ -1299,6 +1299,212 @@ module tb_trk_mon;
     check(v == base1, $sformatf("weak window: RATIO and WRATIO baselines kept (%08x, before %08x)", v, base1));
   endtask
 
+  // DISTORT of channel 41 from MON_DISTORT_HI, the low word read first to latch it
+  task automatic distort_41(output bit flagged);
+    reg [31:0] lo, hi;
+    reg_read(A_MON_DISTORT_LO, lo);
+    reg_read(A_MON_DISTORT_HI, hi);
+    flagged = hi[9];
+  endtask
+
+  // a stop and a reconfigure of channel 41 in one cycle, with new spacings and with the same
+  // ones: the channel stops, and the reconfigure clears the window and sets the skip count to
+  // 2; new spacings also clear the metric state and DISTORT. A dump of the stopped channel is
+  // discarded as stale, and the next start clears the skip count, so that the 17th dump after
+  // it ends the first window. RATIO's limit of 0 makes every window a deviation.
+  task automatic stop_and_reconfigure();
+    integer c, changed, updates_before;
+    reg [31:0] v, prior, stale_before, enable_hi;
+    bit flagged;
+    int w[16];
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    sweep_n = 42;
+    reg_write(A_MON_LIM1_0, 32'h7FFF_0000);
+    reg_read(A_MON_DISTORT_EN_HI, enable_hi);
+    reg_write(A_MON_DISTORT_EN_HI, enable_hi | 32'h0000_0200);
+    for (changed = 0; changed < 2; changed = changed + 1) begin
+      start_channel(41, 1001 + changed, 45.0, 0, 0, 8, 16, 0);
+      dumps_until_windows(41, 2);
+      for (c = 0; c < 3; c = c + 1) single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      repeat (400) @(posedge clk);
+      reg_write(A_MON_SEL, 32'd41);
+      reg_read(A_MON_STATE, prior);
+      distort_41(flagged);
+      check(prior[2:0] == 3'b111 && flagged && mm_chan(cyc, 41, 3) == 3, $sformatf(
+            "stop and reconfigure: channel 41 flagged, with three dumps in its window (%08x)", prior));
+
+      @(negedge clk);
+      chan_stop_valid = 1'b1;
+      chan_stop_chan = 6'd41;
+      recfg_valid = 1'b1;
+      recfg_chan = 6'd41;
+      recfg_spacing = changed ? {5'd12, 5'd6} : {5'd16, 5'd8};
+      @(posedge clk);
+      chan_stop_valid <= 1'b0;
+      recfg_valid <= 1'b0;
+      repeat (4) @(posedge clk);
+      reg_read(A_MON_STATE, v);
+      distort_41(flagged);
+      if (changed)
+        check(v == 0 && !flagged, $sformatf(
+              "stop and new spacings in one cycle: MON_STATE 0x%08x and DISTORT %0b, expected 0 and 0", v, flagged));
+      else
+        check(v == prior && flagged, $sformatf(
+              "stop and the same spacings in one cycle: MON_STATE 0x%08x and DISTORT %0b, expected 0x%08x and 1", v,
+              flagged, prior));
+      check(mm_chan(cyc, 41, 8) == 0 && mm_chan(cyc, 41, 3) == 0 && mm_chan(cyc, 41, 4) == 2 &&
+            mm_chan(cyc, 41, 6) == changed, $sformatf(
+            "stop and reconfigure: the model's channel 41 stopped, its window empty, skip count 2, configuration %0d",
+            changed));
+
+      // the stopped channel's dump is discarded as stale, with no update
+      reg_read(12'h08C, stale_before);
+      updates_before = updates_seen[41];
+      mon_gen_dump(41, w);
+      send_dump(w);
+      repeat (400) @(posedge clk);
+      reg_read(12'h08C, v);
+      check(v == stale_before + 1 && updates_seen[41] == updates_before, $sformatf(
+            "stop and reconfigure: the next dump is stale (STALE %0d, before %0d) with no update", v, stale_before));
+      reg_read(A_MON_STATE, v);
+      check(v == (changed ? 32'd0 : prior), $sformatf("stop and reconfigure: the stale dump leaves MON_STATE (%08x)",
+                                                      v));
+
+      // a start clears the skip count
+      start_channel(41, 1011 + changed, 45.0, 0, 0, 8, 16, 0);
+      for (c = 0; c < 16; c = c + 1) single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      repeat (400) @(posedge clk);
+      reg_read(A_MON_STATE, v);
+      check(v[31:16] == 0, $sformatf("stop and reconfigure, then a start: no window after 16 dumps (%08x)", v));
+      single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      repeat (400) @(posedge clk);
+      reg_read(A_MON_STATE, v);
+      check(v[31:16] == 1, $sformatf("stop and reconfigure, then a start: the 17th dump ends a window (%08x)", v));
+    end
+    reg_write(A_MON_DISTORT_EN_HI, enable_hi);
+    reg_write(A_MON_LIM1_0, MON_LIM_TRIAL);
+  endtask
+
+  // dumps of channel 41 until the one that ends its window is taken; the cycle of the
+  // window's outcome
+  task automatic window_last_dump(output longint outcome);
+    integer guard;
+    guard = 0;
+    while (mm_chan(cyc, 41, 3) != 15 && guard < 40) begin
+      single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+      guard = guard + 1;
+    end
+    single_dump(41, 1'b0, 0, 12'd0, 32'd0);
+    // the entry is written 15 cycles after the write-back, and then has its outcome cycle
+    guard = 0;
+    while (mm_pending_outcome(cyc, 41) == 0 && guard < 40) begin
+      @(posedge clk);
+      guard = guard + 1;
+    end
+    outcome = mm_pending_outcome(cyc, 41);
+    check(outcome > cyc + 8, $sformatf("B change: the outcome of channel 41 is pending (%0d, now %0d)", outcome,
+                                       cyc));
+  endtask
+
+  // MON_CTRL writes that change B: refused while a channel tracks with BASE_VALID clear, as
+  // the cycle of the request sees it, and taken otherwise. A refused write changes nothing.
+  task automatic base_change();
+    integer c;
+    reg [31:0] v, ctrl, lowered;
+    bit err;
+    longint t;
+    for (c = 0; c < NCH; c = c + 1) active[c] = 1'b0;
+    sweep_n = 42;
+    for (c = 0; c < NCH; c = c + 1) notice_at(cyc + 2, 0, c, 0);
+    repeat (400) @(posedge clk);
+    reg_read(A_MON_CTRL, ctrl);
+    check(ctrl == MON_CTRL_DIRECTED, $sformatf("B change: MON_CTRL 0x%08x before the case", ctrl));
+    lowered = {ctrl[31:12], 4'd0, ctrl[7:0]};
+    rb_access(1'b1, A_MON_CTRL, lowered, 4'hF, v, err);
+    check(!err, "B change: B lowered while no channel tracks is taken");
+    rb_access(1'b1, A_MON_CTRL, ctrl, 4'hF, v, err);
+    check(!err, "B change: B raised again while no channel tracks is taken");
+
+    // B lowered while channel 41 learns, before and after its first window of two
+    start_channel(41, 1021, 45.0, 0, 0, 8, 16, 0);
+    rb_access(1'b1, A_MON_CTRL, lowered, 4'hF, v, err);
+    check(err, "B change: refused while channel 41 learns, before its first window");
+    dumps_until_windows(41, 1);
+    reg_write(A_MON_SEL, 32'd41);
+    reg_read(A_MON_STATE, v);
+    check(v[1:0] == 2'b01, $sformatf("B change: channel 41 learns after one window (%08x)", v));
+    rb_access(1'b1, A_MON_CTRL, lowered, 4'hF, v, err);
+    check(err, "B change: refused while channel 41 learns, after its first window");
+    reg_read(A_MON_CTRL, v);
+    check(v == ctrl, $sformatf("B change: the refused write leaves MON_CTRL at 0x%08x (0x%08x)", ctrl, v));
+    reg_write(A_MON_CTRL, {ctrl[31:1], 1'b0});
+    reg_write(A_MON_CTRL, ctrl);
+
+    // a write in the cycle of the outcome that sets BASE_VALID is refused
+    window_last_dump(t);
+    rb_access_at(t, 1'b1, A_MON_CTRL, lowered, v, err);
+    check(err, "B change: refused in the cycle of the outcome that sets BASE_VALID");
+    repeat (4) @(posedge clk);
+    reg_read(A_MON_STATE, v);
+    check(v[1:0] == 2'b11 && v[31:16] == 2, $sformatf("B change: BASE_VALID after two windows with B = 1 (%08x)", v));
+
+    // and one in the cycle after it is taken
+    start_channel(41, 1022, 45.0, 0, 0, 8, 16, 0);
+    dumps_until_windows(41, 1);
+    window_last_dump(t);
+    rb_access_at(t + 1, 1'b1, A_MON_CTRL, lowered, v, err);
+    check(!err, "B change: taken in the cycle after the outcome that sets BASE_VALID");
+    reg_read(A_MON_CTRL, v);
+    check(v == lowered, $sformatf("B change: MON_CTRL 0x%08x after the write (0x%08x)", lowered, v));
+
+    // a start in the cycle of the request: the write is taken, and the new start learns with
+    // the new B, here B = 1 again, from its first window
+    t = cyc + 20;
+    fork
+      notice_at(t, 1, 41, 1031);
+      rb_access_at(t, 1'b1, A_MON_CTRL, ctrl, v, err);
+    join
+    check(!err, "B change: taken with a start of channel 41 in the same cycle");
+    active[41] = 1'b1;
+    lost[41] = 1'b0;
+    dumps_until_windows(41, 1);
+    reg_read(A_MON_STATE, v);
+    check(v[1:0] == 2'b01, $sformatf("B change: after the start, one window leaves BASE_VALID clear (%08x)", v));
+    dumps_until_windows(41, 2);
+    reg_read(A_MON_STATE, v);
+    check(v[1:0] == 2'b11, $sformatf("B change: after the start, two windows set BASE_VALID (%08x)", v));
+
+    // a spacing change in the cycle of the request: taken, and the channel learns with B = 0
+    t = cyc + 20;
+    fork
+      notice_at(t, 2, 41, 0);
+      rb_access_at(t, 1'b1, A_MON_CTRL, lowered, v, err);
+    join
+    check(!err, "B change: taken with new spacings of channel 41 in the same cycle");
+    rb_access(1'b1, A_MON_CTRL, ctrl, 4'hF, v, err);
+    check(err, "B change: refused after the new spacings, while channel 41 learns again");
+    dumps_until_windows(41, 1);
+    reg_read(A_MON_STATE, v);
+    check(v[1:0] == 2'b11 && v[31:16] == 1, $sformatf(
+          "B change: after the new spacings, one window sets BASE_VALID with B = 0 (%08x)", v));
+    rb_access(1'b1, A_MON_CTRL, ctrl, 4'hF, v, err);
+    check(!err, "B change: B raised again once channel 41 has its baseline");
+
+    // the stop of the last learning channel in the cycle of the request: still refused
+    start_channel(41, 1023, 45.0, 0, 0, 8, 16, 0);
+    t = cyc + 20;
+    fork
+      notice_at(t, 0, 41, 0);
+      rb_access_at(t, 1'b1, A_MON_CTRL, lowered, v, err);
+    join
+    check(err, "B change: refused with the stop of the learning channel 41 in the same cycle");
+    active[41] = 1'b0;
+    rb_access(1'b1, A_MON_CTRL, lowered, 4'hF, v, err);
+    check(!err, "B change: taken after the stop of channel 41");
+    rb_access(1'b1, A_MON_CTRL, ctrl, 4'hF, v, err);
+    check(!err, "B change: B raised again while no channel tracks");
+  endtask
+
   initial begin : main
     integer c;
     string mode;
@@ -1330,6 +1536,8 @@ module tb_trk_mon;
       register_timing(0, 1, -2, 2);
       notice_timing();
       weak_window();
+      stop_and_reconfigure();
+      base_change();
     end else if (mode == "timing") begin
       setup_monitor(MON_CTRL_DIRECTED);
       register_timing(2, 3, -8, 2);
