@@ -1,7 +1,6 @@
 #include "kg_model_mon.h"
 
 #include <algorithm>
-#include <iterator>
 #include <cstdio>
 #include <cstdlib>
 
@@ -13,8 +12,6 @@ const uint64_t kWritebackDelay = 97;
 const uint64_t kEntryDelay = 112;
 const uint64_t kServiceSpacing = 96;
 const uint64_t kOutcomeDelay = 95;
-// an outcome reads B from the register this many cycles before it takes effect
-const uint64_t kBaseLead = 27;
 
 int msb64(uint64_t x) {
   int p = -1;
@@ -53,8 +50,6 @@ void MonModel::reset() {
   stale_ = overrun_ = windows_ = 0;
   distort_hi_latch_ = 0;
   irq_changes_.clear();
-  ctrl_history_.clear();
-  ctrl_base_ = regs_.ctrl;
   irq_level_ = false;
   irq_changes_[processed_] = false;
   log_.clear();
@@ -197,13 +192,6 @@ bool MonModel::write(uint64_t cycle, uint32_t offset, uint32_t data, unsigned st
     advance(cycle);
     return false;
   }
-  // a change of B is refused while a channel learns its baseline, as its rb_req cycle sees it
-  if (offset == 0x0A0) {
-    advance(cycle);
-    if (((data >> 8) & 0xF) != ((regs_.ctrl >> 8) & 0xF))
-      for (const Channel& ch : chan_)
-        if (ch.tracking && !ch.base_valid) return false;
-  }
   Notice n{};
   n.kind = Notice::kWrite;
   n.offset = offset;
@@ -334,11 +322,6 @@ void MonModel::advance(uint64_t cycle) {
   if (cycle > processed_) processed_ = cycle;
 }
 
-uint32_t MonModel::ctrl_at(uint64_t cycle) const {
-  auto after = ctrl_history_.lower_bound(cycle);
-  return after == ctrl_history_.begin() ? ctrl_base_ : std::prev(after)->second;
-}
-
 void MonModel::clear_window(Channel& ch) {
   for (auto& s : ch.sum) s = 0;
   ch.n = 0;
@@ -433,14 +416,6 @@ void MonModel::process(uint64_t cycle) {
   for (const Notice& n : notices) {
     if (n.kind == Notice::kWrite) {
       if (n.offset != 0x0E0 && n.offset != 0x0E4) apply_write(n.offset, n.data);
-      if (n.offset == 0x0A0) {
-        // older writes than an outcome's lead are folded into the base value
-        while (!ctrl_history_.empty() && ctrl_history_.begin()->first + 1000 < cycle) {
-          ctrl_base_ = ctrl_history_.begin()->second;
-          ctrl_history_.erase(ctrl_history_.begin());
-        }
-        ctrl_history_[cycle] = regs_.ctrl;
-      }
       continue;
     }
     if (n.kind == Notice::kDump) continue;
@@ -590,7 +565,7 @@ void MonModel::outcome(uint64_t cycle, Entry& entry) {
         if ((d < 0 ? -d : d) > tol[k]) deviation = true;
       }
     }
-    unsigned bshift = (ctrl_at(cycle - kBaseLead) >> 8) & 0xF;
+    unsigned bshift = (regs_.ctrl >> 8) & 0xF;
     unsigned smooth = (regs_.ctrl >> 12) & 0xF;
     if (!learned) {
       for (int k = 0; k < kMetrics; ++k) ch.base[k] = wrap24(static_cast<int64_t>(ch.base[k]) + m[k]);

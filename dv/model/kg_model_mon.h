@@ -139,8 +139,6 @@ class MonModel {
   uint32_t state_word(const Channel& ch) const;
   uint64_t channel_mask() const;
   void note_irq(uint64_t cycle);
-  // MON_CTRL as it stood in a cycle, from the writes that took effect before it
-  uint32_t ctrl_at(uint64_t cycle) const;
 
   int channels_;
   int bands_;
@@ -157,8 +155,6 @@ class MonModel {
   uint32_t stale_ = 0, overrun_ = 0, windows_ = 0;
   uint32_t distort_hi_latch_ = 0;
   std::map<uint64_t, bool> irq_changes_;
-  std::map<uint64_t, uint32_t> ctrl_history_;  // MON_CTRL after the end of each write's cycle
-  uint32_t ctrl_base_ = 0x00046280;             // MON_CTRL before the first write kept
   bool irq_level_ = false;
   std::vector<Outcome> log_;
 };
