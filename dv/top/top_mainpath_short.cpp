@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdlib>
+#include <map>
 
 #include "kg_top_util.h"
 #include "top_sample_util.h"
@@ -30,9 +31,11 @@ uint32_t ring_write_index(kg::Bench& bench, unsigned ring) {
 }  // namespace
 
 // The main path cut for a netlist run: one capture job of three bins about the true Doppler
-// with the dwell and a handoff, then the tracked channel's dumps and six measurement records.
-// The set-up and the six records are those of mainpath. The capture still fills the whole
-// snapshot (16 ms of band on the small build), which is most of the run.
+// with the dwell and a handoff, then the tracked channel's dumps and nine measurement records.
+// The set-up is that of mainpath. The capture still fills the whole snapshot (16 ms of band on
+// the small build), which is most of the run. The C/N0 of a start is valid from its second
+// window, so the nine records reach past the second window of four dumps, and the band file
+// must hold the 28 ms that takes.
 KG_TEST(mainpath_short) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
@@ -41,13 +44,13 @@ KG_TEST(mainpath_short) {
   double code_rate = truth_number(path + ".json", "code_rate_chips_per_s");
   double doppler = truth_number(path + ".json", "doppler_hz");
   double cn0 = truth_number(path + ".json", "cn0_dbhz");
-  if (!bench.checks.expect(samples.size() >= 930000 && !std::isnan(prn) && !std::isnan(delay) &&
+  if (!bench.checks.expect(samples.size() >= 1150000 && !std::isnan(prn) && !std::isnan(delay) &&
                                !std::isnan(code_rate) && !std::isnan(doppler) && !std::isnan(cn0),
                            "band file '%s' with its truth", path.c_str()))
     return;
-  // more records can be asked for, to follow the C/N0 past its first windows
+  // nine records reach past the second C/N0 window; more can be asked for
   std::string records_option = kgt::option("--records");
-  const unsigned wanted = records_option.empty() ? 6u : static_cast<unsigned>(std::stoul(records_option));
+  const unsigned wanted = records_option.empty() ? 9u : static_cast<unsigned>(std::stoul(records_option));
   auto truth_chips = [&](double n) {
     double chips = std::fmod((n - delay) / kBandRate * code_rate, 1023.0);
     return chips < 0 ? chips + 1023.0 : chips;
@@ -111,7 +114,37 @@ KG_TEST(mainpath_short) {
                   "the measurement records");
 
   uint32_t dumps = ring_write_index(bench, KG_RING_DUMP);
-  bench.checks.expect(dumps >= wanted - 1, "%u dumps of the channel", dumps);
+  bench.checks.expect(dumps >= wanted - 1 && dumps < (1u << kRingLog2), "%u dumps of the channel", dumps);
+
+  // C/N0 windows of four dumps, by the model's step 13 on the dumps in the ring. The first dump
+  // spans only the samples from the start to the first code epoch. A second model leaves it
+  // out, to show its share in the first window.
+  kgm::TrkSettings cn0_settings;
+  cn0_settings.cn0_ctrl = 0x302;
+  kgm::TrackingChannel cn0_model(cn0_settings, kgm::TrkConfig{});
+  kgm::TrackingChannel cn0_without_first(cn0_settings, kgm::TrkConfig{});
+  std::map<uint32_t, unsigned> cn0_after;  // the model's C/N0 after the dump of count K
+  std::vector<unsigned> windows;
+  for (uint32_t i = 0; i < dumps && i < (1u << kRingLog2); i++) {
+    kgm::Record dump = kgt::read_record(bench, kDumpRing + 64u * i);
+    cn0_model.dump(dump);
+    cn0_after[dump[1]] = cn0_model.cn0();
+    std::printf("mainpath_short: dump K %u: prompt magnitude %lld at shift %u%s\n", dump[1],
+                static_cast<long long>(cn0_model.trace.mag_p), cn0_model.trace.shift,
+                cn0_model.trace.window_end ? ", a window ends" : "");
+    if (cn0_model.trace.window_end) {
+      windows.push_back(cn0_model.cn0());
+      std::printf("mainpath_short: C/N0 window %zu ending at dump K %u: %.2f dB-Hz by the model\n", windows.size(),
+                  dump[1], cn0_model.cn0() / 256.0);
+    }
+    if (i == 0) continue;
+    cn0_without_first.dump(dump);
+    if (cn0_without_first.trace.window_end)
+      std::printf("mainpath_short: the window ending at dump K %u, from dump K 2 on: %.2f dB-Hz by the model\n",
+                  dump[1], cn0_without_first.cn0() / 256.0);
+  }
+  bench.checks.expect(windows.size() >= 2, "%zu C/N0 windows in the dumps", windows.size());
+
   for (uint32_t i = 1; i < dumps && i < (1u << kRingLog2); i++) {
     kgm::Record dump = kgt::read_record(bench, kDumpRing + 64u * i);
     double power[5];
@@ -143,6 +176,18 @@ KG_TEST(mainpath_short) {
                         "measurement record %u latched channel %u: word 0 0x%08x", i, kChannel, meas[0]);
     bench.checks.expect(chip_error < 0.5, "record %u: latched code phase within half a chip of the truth: %.4f", i,
                         chip_error);
+    // the C/N0 of the windows ended by the epoch: the dump of count K closes at the epoch
+    // sample, and the one before may still be in the tracking pipeline
+    uint32_t periods = meas[11];
+    unsigned seen = meas[10] & 0xFFFF;
+    unsigned by_epoch = 0, one_behind = 0;
+    for (const auto& entry : cn0_after) {
+      if (entry.first <= periods) by_epoch = entry.second;
+      if (entry.first + 1 <= periods) one_behind = entry.second;
+    }
+    bench.checks.expect(periods <= cn0_after.rbegin()->first && (seen == by_epoch || seen == one_behind),
+                        "record %u at K %u: C/N0 %.2f dB-Hz, the model %.2f or %.2f", i, periods, seen / 256.0,
+                        by_epoch / 256.0, one_behind / 256.0);
   }
 
   kgm::Record last = kgt::read_record(bench, kMeasRing + 64u * ((records - 1) & ((1u << kRingLog2) - 1)));
@@ -154,6 +199,8 @@ KG_TEST(mainpath_short) {
   bench.checks.expect((lock & (KG_LOCK_CODE | KG_LOCK_TRACKING | KG_LOCK_CN0_VALID)) ==
                           (KG_LOCK_CODE | KG_LOCK_TRACKING | KG_LOCK_CN0_VALID),
                       "code lock, tracking and a valid C/N0 in the lock flags 0x%02x", lock);
-  // a window of four dumps gives a coarse estimate, so the bound is wide
+  // the first window takes the short first dump and reads low, so the estimate is judged from
+  // the second window on; a window of four dumps is coarse, so the bound is wide
+  bench.checks.expect(last[11] >= 9, "the last record at K %u, after the second window's last dump (K 8)", last[11]);
   bench.checks.expect(std::fabs(measured_cn0 - cn0) <= 8.0, "C/N0 %.1f dB-Hz, truth %.1f dB-Hz", measured_cn0, cn0);
 }
