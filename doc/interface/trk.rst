@@ -623,3 +623,23 @@ The reference is taken from the first dump of the window. When that dump is much
 than the rest, as the first dump after a start can be because it covers part of a code
 period, the later dumps saturate a at 65535 and the window reads high. The headroom of
 step 13 keeps this rare. More headroom would coarsen m2 and Pn at high C/N0.
+
+First window after a start
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The C/N0 of a start is valid from its second window, which ends with the dump of
+K = 2^(L+1). The first dump after a start (K = 1) holds only the samples from the start to
+the first code epoch, so its prompt magnitude is smaller than that of a full dump in
+proportion. Step 13 takes that spread of the window's magnitudes for noise, and a short
+first dump lowers the first window's estimate. A first dump much weaker than the rest
+saturates the later dumps and raises it instead (above). The error grows as the window gets
+shorter and as the C/N0 rises, because the spread then outweighs the noise. The first window still sets CN0_VALID, CODE_LOCK and the loss
+count as every window does, so a host that reads the C/N0 or CODE_LOCK just after a start
+waits for the second window, and LOSS_WINDOWS of 2 or more keeps a first window alone from
+stopping the channel.
+
+The short main path (``make mainpath-short``) runs windows of four dumps on a satellite at
+45 dB-Hz. In a run of its test on the small build in the simulator, the first dump after the
+handoff held about a fifth of a code period (prompt magnitude 47,581 against 211,200 to
+269,624 in the next six dumps), and the first window read 36.61 dB-Hz, equal to the model on
+the same dumps.
