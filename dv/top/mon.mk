@@ -42,7 +42,7 @@ track-mon-top: $(addprefix track-mon-top-,$(BUILDS))
 # make test's monitor case at the top level: a replica present from the start, caught by the
 # band's limits in the first window of 16 dumps. The test forms its own samples (C/A codes at
 # 10.23 Mchip/s, dumps of 0.1 ms), so the run covers about 2.5 ms of band.
-DV_TRACK_MON_LIMITS_SIM ?= sim
+DV_TRACK_MON_LIMITS_SIM ?= verilator
 DV_TRACK_MON_LIMITS_BUILD ?= small
 
 $(foreach s,$(DV_SIMS),$(foreach b,$(BUILDS),$(eval $(call DV_TOP_RULE,track_mon_limits,$(s),$(b),$(DV_SEED)))))

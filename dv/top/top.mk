@@ -196,12 +196,13 @@ DV_TOP_TARGETS := $(DV_TOP_LONG)
 .PHONY: mainpath
 mainpath: top-mainpath-$(DV_MAINPATH_SIM)-$(DV_MAINPATH_BUILD)-$(DV_SEED)
 
-# the short main path, sized for a netlist run: 23 ms of the same satellite, one capture job
-# of three bins and six measurement records; not part of make test
+# the short main path, sized for a netlist run: 29 ms of the same satellite, one capture job
+# of three bins and nine measurement records, so that the C/N0 is judged from its second
+# window; not part of make test
 DV_MAINPATH_SHORT_BAND := $(DV_OUT)/cases/mainpath_short_band.bin
 $(DV_MAINPATH_SHORT_BAND): dv/gen/kg_gen.py
 	@mkdir -p $(dir $@)
-	$(DV_GEN) band --out $@ --samples 950000 --seed 9 --sat prn=9,cn0=45,doppler=1400,delay=12345,phase=0.3
+	$(DV_GEN) band --out $@ --samples 1200000 --seed 9 --sat prn=9,cn0=45,doppler=1400,delay=12345,phase=0.3
 
 DV_ARGS_mainpath_short = --band $(DV_MAINPATH_SHORT_BAND)
 DV_DEPS_mainpath_short = $(DV_MAINPATH_SHORT_BAND)
