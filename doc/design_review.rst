@@ -4,9 +4,12 @@ Design review
 
 Each row gives a case that the architecture must survive (operations meeting on the same
 state, full queues, errors and resets in mid-operation, and the budgets), its severity, the
-fix in the design and the test that covers it. A row whose test does not exist yet says so. Rows S1 to S5 are the cases of
-the correlation-shape monitor, and their fixes are rules of the interface's section
-"Correlation-shape monitor", cited by subsection.
+fix in the design and the test that covers it. A row whose test does not exist yet says so.
+Rows S1 to S5 are the cases of the correlation-shape monitor, and their fixes are rules of
+the interface's section "Correlation-shape monitor", cited by subsection. Rows P1 to P5 are
+the cases of the time transfer, whose fixes are rules of the measurement unit's section "Time
+transfer". Rows C1 to C10 are the faults that a review of release 1.0 and of its test flow
+found.
 
 .. list-table::
    :header-rows: 1
@@ -330,3 +333,140 @@ the correlation-shape monitor, and their fixes are rules of the interface's sect
      - make trk-mon-directed (S5: new spacings on a channel with DISTORT, its baseline and
        its interrupt set clear all three and the state, and the next window is counted
        from zero; new spacings and the same spacings on two further channels)
+   * - P1
+     - Pulse epochs on 64 channels, and the host stops reading the measurement ring. The
+       next time record would be dropped like a measurement record, so a pulse that fired
+       has no record. An error response would lose the record in hand the same way.
+     - high
+     - Time records wait in a queue of their own and are never dropped. An entry is
+       reserved at each freeze, and a freeze with no free entry disarms and sets TIME_ERR.
+       A full ring holds them, and after an error response the record is written again at
+       the same index once the ring restarts (Time records).
+     - make test-meas-pps-queue (the queue full at a freeze); top-level pps test (the ring
+       held full, an error response and a restart, one record per frozen pulse); bound
+       checker kg_meas_pps_checker; make formal-meas-pps (bounded to 26 cycles)
+   * - P2
+     - P = 8,192.5 and W = 8,192, or a step of -25,000,000 at a 1 s period with a
+       half-second width, or a step of -8,000 at the smallest period. Two pulses reach the
+       FE side closer than the width or the lead, an edge is lost while its record says
+       fired, or a second handover overwrites a pulse still held.
+     - high
+     - A width not below the integer period is refused with SLVERR. At each freeze a pulse
+       less than four blocks or not more than the width beyond the last pulse handed over
+       (kept across a disarm and an arm) is missed with reason 1, and the schedule goes on
+       (Pulse schedule).
+     - make test-meas-pps-pulses (random periods, steps of almost a period either way,
+       widths next to the period, writes in the freeze cycle, every edge against the
+       model); make test-meas-pps-sched (1,000 pulses at schedule level);
+       make test-meas-pps-pulses-1000 (1,000 pulses with edges, outside make test)
+   * - P3
+     - A front-end reset of band 0 while a handover is crossing. The reset FE side takes
+       the stale request on the new timeline and fires a pulse with no schedule behind it,
+       and its report gives a second record. A timeline break or a report crossing a core
+       reset does the same.
+     - medium
+     - The crossings are cleared by a reset of either domain. Transfers carry the count of
+       band 0's timeline breaks, which both sides keep and a reset clears, and a transfer
+       with another count is dropped (Crossings). A front-end reset shorter than a core
+       cycle is caught in the core by a reset synchronizer, so it always reaches band_rst.
+     - make test-meas-pps-resets (each reset alone with a handover or a report in flight,
+       an access after release, a break between a freeze and its edge); the breaks of make
+       test-meas-pps-sched; make test-fe (fe_reset_short)
+   * - P4
+     - A 1 PPS steered to UTC drives the time-mark input with the mark epoch on, while
+       pulse epochs run on the same seconds. Mark and pulse fall in one block and one of
+       the two epochs is refused every second.
+     - medium
+     - Pulse-epoch mode excludes the periodic and the time-mark epochs, and a write that
+       would enable both is refused. Marks keep their FE timestamps (Pulse epochs).
+     - top-level pps test (a mark in the block of a pulse epoch); make pps-steer (pulse
+       epochs steered onto a channel's code epochs, outside make test)
+   * - P5
+     - A pulse just below 2^48 whose successor wraps, or an arm at time 0 after a day of
+       running. Every later pulse is found already passed, and miss records flood the ring.
+     - medium
+     - Times are compared by the sign of the 48-bit difference. When a passed pulse's
+       successor has passed too, the schedule disarms with TIME_ERR instead of walking
+       through the past (Pulse schedule).
+     - make test-meas-pps-wrap (a run across the wrap with no miss, an arm far in the past
+       with one miss, a disarm and TIME_ERR)
+   * - C1
+     - The test list left whole cases out of make test (five paired top-level tests, target
+       4's 20 trials, the strong target 1 levels, the main path and every single-band
+       top-level test), so a fault in the block's main path would pass CI.
+     - high
+     - Every test case, corner case and statistical target's 20 seeds runs in make test at
+       least once; make test-long holds only second runs of the same cases in another
+       build or simulator (Makefile, TEST_LONG). The test step then needs about twice the
+       CPU time that two cores give it, and this is a listed miss.
+     - make test; dv/README.rst, Run time (the two-core run and the eight-core run)
+   * - C2
+     - The coverage report over make test missed 14 of the 57 cover properties and was a
+       listed failure.
+     - medium
+     - The long single-band and the longer paired top-level tests run in make test in
+       Verilator on the small build, which counts coverage, and short unit cases hit the
+       acquisition flip, epoch-in-switch and ring-wrap cover points.
+     - make coverage-report over make test (CI's coverage step)
+   * - C3
+     - A known-failure row could excuse a step that failed by load, and a row that named a
+       target excused any failure inside it.
+     - high
+     - The load rule and the formal row are gone. A row names the exact failing items, and
+       a second failing seed, a second surviving mutant or another failed check in a listed
+       target fails CI.
+     - dv/ci_judge.py on every CI run; its cases on made-up logs (dv/README.rst, CI judge)
+   * - C4
+     - The whole large build missed the 2,222 ps clock in single-stage 16x16 products
+       (the tracking loop's moment square, the chirp peak's squares).
+     - medium
+     - The square is formed over phases 8 and 9, the chirp peak and dwell squares are two
+       registered partial products (one cycle each), the chirp front's segment adders and
+       the search peak's excess operands start from registers, and the carrier rate
+       difference takes phases 13 and 14. The remaining misses are listed.
+     - make synth, make synth-unit-trk, make synth-unit-acq (README, Known issues)
+   * - C5
+     - Mutant row 44 (the reset value of the monitor's serve_chan) survived with no
+       finished proof.
+     - low
+     - serve_chan is written at every take and read only while serve_busy is set, which a
+       finished proof by x propagation shows.
+     - make mutant-proof-44 and its control mutant-proof-44_seen; make mutants (row 44
+       proved equivalent)
+   * - C6
+     - No test in make test read measurement record words 12 to 14 with the monitor
+       running, and a stop with a reconfigure in one cycle and a B lowered during learning
+       had no stated outcome.
+     - medium
+     - A stop and a reconfigure in one cycle both apply. A MON_CTRL write that changes B
+       while a channel tracks with BASE_VALID clear is refused with an error
+       (Baseline and deviations).
+     - top-level track_mon_limits test (in make test: DISTORT, the interrupt and words 12
+       to 14 of every record against the model); make test-trk-mon (the stop and
+       reconfigure cases, the refused and taken B changes); make test-trk
+   * - C7
+     - The router's count missed four check_drc markers between the power stripes and the
+       macro pin-edge blockages in corr and trk.
+     - low
+     - The pin-edge blockages keep the wide-metal spacing from the power grid on M5, and
+       the layout sign-off runs check_drc, so a marker fails it.
+     - make pnr-corr, make pnr-trk (check_drc in the sign-off), make equiv-pnr-corr,
+       make equiv-pnr-trk
+   * - C8
+     - The short main path read a C/N0 of 36.6 dB-Hz against 45 over its first window
+       after the handoff.
+     - low
+     - Not a defect: the first dump after a start covers part of a code period, and the
+       estimator reads its prompt's spread as noise, as the model does bit for bit. The
+       estimate is valid from the second window (First window after a start).
+     - make mainpath-short (the C/N0 judged from the second window)
+   * - C9
+     - The gate-level main path never finished.
+     - low
+     - It is not required. make gate-top is the top-level test on the netlist.
+     - make gate-top, make gate-reset
+   * - C10
+     - make coverage was never run whole on a release.
+     - low
+     - Not fixed: its 100-seed runs take longer than a release cycle allowed (listed).
+     - none
