@@ -58,14 +58,6 @@ module kg_trk_disc (
   localparam [15:0] SEED_OFFSET = 16'd46261;
   localparam [16:0] TWO_Q14 = 17'd32768;
 
-  // 17 by 17 products as three partial products, by bits [5:0], [11:6] and [16:12] of the
-  // second operand
-  localparam integer MUL_W = 17;
-  localparam integer SLICE_W = 6;
-  localparam integer PART_W = MUL_W + SLICE_W + 1;
-  localparam integer TOP_W = 2 * MUL_W - 2 * SLICE_W;
-  localparam integer PROD_W = 2 * MUL_W;
-
   input wire clk;
   input wire rst_n;
   input wire [3:0] ph;
@@ -246,13 +238,11 @@ module kg_trk_disc (
   reg signed [16:0] num_c;
   reg [15:0] amp_c;
   reg [15:0] recip_c;
-  reg signed [PART_W-1:0] newton_low;
-  reg signed [PART_W-1:0] newton_mid;
-  reg signed [TOP_W-1:0] newton_high;
+  reg signed [25:0] newton_low;
+  reg signed [25:0] newton_high;
   reg signed [15:0] dll_c;
-  reg signed [PART_W-1:0] term_low;
-  reg signed [PART_W-1:0] term_mid;
-  reg signed [TOP_W-1:0] term_high;
+  reg signed [25:0] term_low;
+  reg signed [25:0] term_high;
   reg signed [24:0] pli_diff_c;
 
   wire signed [15:0] err_p16 = err_p_c[31:16];
@@ -273,34 +263,26 @@ module kg_trk_disc (
   end
 
   // reciprocal chain, one multiply every two cycles. The multiplier reads its operands from
-  // flops and registers three partial products; the next cycle adds them up together with the
+  // flops and registers two partial products; the next cycle adds them up together with the
   // subtraction that forms the next operand, which is registered in turn.
   reg signed [16:0] newton_a;
   reg signed [16:0] newton_b;
   reg signed [16:0] newton_a_q;
   reg signed [16:0] newton_b_q;
 
-  wire signed [PART_W-1:0] newton_low_mul = newton_a_q * $signed({1'b0, newton_b_q[SLICE_W-1:0]});
-  wire signed [PART_W-1:0] newton_mid_mul = newton_a_q * $signed(
-      {1'b0, newton_b_q[2*SLICE_W-1:SLICE_W]}
-  );
-  wire signed [TOP_W-1:0] newton_high_mul = newton_a_q * $signed(newton_b_q[MUL_W-1:2*SLICE_W]);
+  wire signed [25:0] newton_low_mul = newton_a_q * $signed({1'b0, newton_b_q[7:0]});
+  wire signed [25:0] newton_high_mul = newton_a_q * $signed(newton_b_q[16:8]);
 
-  wire signed [PROD_W-1:0] newton_low_wide = {
-    {(PROD_W - PART_W) {newton_low[PART_W-1]}}, newton_low
-  };
-  wire signed [PROD_W-1:0] newton_mid_wide = {
-    {(PROD_W - PART_W - SLICE_W) {newton_mid[PART_W-1]}}, newton_mid, {SLICE_W{1'b0}}
-  };
-  wire signed [PROD_W-1:0] newton_high_wide = {newton_high, {(2 * SLICE_W) {1'b0}}};
-  wire signed [PROD_W-1:0] newton_prod = newton_low_wide + newton_mid_wide + newton_high_wide;
+  wire signed [33:0] newton_low_wide = {{8{newton_low[25]}}, newton_low};
+  wire signed [33:0] newton_high_wide = {newton_high, 8'd0};
+  wire signed [33:0] newton_prod = newton_low_wide + newton_high_wide;
 
   // c - floor(p / 2^16) modulo 2^16 is bits [31:16] of (c + 1) 2^16 + ~p, and ~p is the sum of
-  // the inverted partial products plus two
+  // the inverted partial products plus one
   wire [31:0] seed_sum = {SEED_OFFSET + 16'd1, 16'd0} + ~newton_low_wide[31:0] +
-      ~newton_mid_wide[31:0] + ~newton_high_wide[31:0] + 32'd2;
+      ~newton_high_wide[31:0] + 32'd1;
   wire [31:0] corr_sum = {TWO_Q14[15:0] + 16'd1, 16'd0} + ~newton_low_wide[31:0] +
-      ~newton_mid_wide[31:0] + ~newton_high_wide[31:0] + 32'd2;
+      ~newton_high_wide[31:0] + 32'd1;
   wire [15:0] seed_next = seed_sum[31:16];
   wire [15:0] corr_low = corr_sum[31:16];
   // 2^15 - u for a 16-bit u is negative exactly when the 16-bit result is above 2^15
@@ -330,16 +312,13 @@ module kg_trk_disc (
   wire signed [15:0] dll_next = (dll_wide > 19'sd32767) ? 16'sd32767 :
       ((dll_wide < -19'sd32768) ? -16'sd32768 : dll_wide[15:0]);
 
-  // loop term products, one multiply per cycle from operands registered as above, as three
+  // loop term products, one multiply per cycle from operands registered as above, as two
   // partial products added up in the cycle that takes the product
   reg signed [16:0] term_a_q;
   reg signed [16:0] term_b_q;
-  wire signed [PART_W-1:0] term_low_mul = term_a_q * $signed({1'b0, term_b_q[SLICE_W-1:0]});
-  wire signed [PART_W-1:0] term_mid_mul = term_a_q * $signed({1'b0, term_b_q[2*SLICE_W-1:SLICE_W]});
-  wire signed [TOP_W-1:0] term_high_mul = term_a_q * $signed(term_b_q[MUL_W-1:2*SLICE_W]);
-  wire signed [PROD_W-1:0] term_prod = {{(PROD_W - PART_W) {term_low[PART_W-1]}}, term_low} + {
-    {(PROD_W - PART_W - SLICE_W) {term_mid[PART_W-1]}}, term_mid, {SLICE_W{1'b0}}
-  } + {term_high, {(2 * SLICE_W) {1'b0}}};
+  wire signed [25:0] term_low_mul = term_a_q * $signed({1'b0, term_b_q[7:0]});
+  wire signed [25:0] term_high_mul = term_a_q * $signed(term_b_q[16:8]);
+  wire signed [33:0] term_prod = {{8{term_low[25]}}, term_low} + {term_high, 8'd0};
 
   reg signed [16:0] term_a;
   reg signed [16:0] term_b;
@@ -432,12 +411,10 @@ module kg_trk_disc (
     newton_a_q  <= newton_a;
     newton_b_q  <= newton_b;
     newton_low  <= newton_low_mul;
-    newton_mid  <= newton_mid_mul;
     newton_high <= newton_high_mul;
     term_a_q    <= term_a;
     term_b_q    <= term_b;
     term_low    <= term_low_mul;
-    term_mid    <= term_mid_mul;
     term_high   <= term_high_mul;
     if (ph == TRK_PH_LAST) begin
       gen_c <= gen_b;

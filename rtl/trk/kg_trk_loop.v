@@ -79,14 +79,6 @@ module kg_trk_loop (
   output reg [15:0] mean_power_e;
   output wire [15:0] carrier_power_next;
 
-  // 17 by 17 aiding products as three partial products, by bits [5:0], [11:6] and [16:12] of
-  // the ratio operand
-  localparam integer MUL_W = 17;
-  localparam integer SLICE_W = 6;
-  localparam integer PART_W = MUL_W + SLICE_W + 1;
-  localparam integer TOP_W = 2 * MUL_W - 2 * SLICE_W;
-  localparam integer PROD_W = 2 * MUL_W;
-
   // stage d: carrier and code accumulators, moment sums
   reg [KG_CHGEN_W-1:0] gen_d;
   reg [KG_EPOCH_TAG_W-1:0] tag_d;
@@ -285,9 +277,8 @@ module kg_trk_loop (
   reg [31:0] code_loop_e;
   reg [31:0] carr_diff_e;
   reg signed [33:0] zeta_e;
-  reg signed [PART_W-1:0] aid_low;
-  reg signed [PART_W-1:0] aid_mid;
-  reg signed [TOP_W-1:0] aid_high;
+  reg signed [25:0] aid_low;
+  reg signed [25:0] aid_high;
   reg [31:0] part_ll;
   reg signed [33:0] part_hl;
   reg signed [33:0] part_hh;
@@ -319,13 +310,10 @@ module kg_trk_loop (
 
   reg signed [16:0] aid_a_q;
   reg signed [16:0] aid_b_q;
-  // three partial products, added up in the cycle that takes the product
-  wire signed [PART_W-1:0] aid_low_mul = aid_a_q * $signed({1'b0, aid_b_q[SLICE_W-1:0]});
-  wire signed [PART_W-1:0] aid_mid_mul = aid_a_q * $signed({1'b0, aid_b_q[2*SLICE_W-1:SLICE_W]});
-  wire signed [TOP_W-1:0] aid_high_mul = aid_a_q * $signed(aid_b_q[MUL_W-1:2*SLICE_W]);
-  wire signed [PROD_W-1:0] aid_prod = {{(PROD_W - PART_W) {aid_low[PART_W-1]}}, aid_low} + {
-    {(PROD_W - PART_W - SLICE_W) {aid_mid[PART_W-1]}}, aid_mid, {SLICE_W{1'b0}}
-  } + {aid_high, {(2 * SLICE_W) {1'b0}}};
+  // two partial products, added up in the cycle that takes the product
+  wire signed [25:0] aid_low_mul = aid_a_q * $signed({1'b0, aid_b_q[7:0]});
+  wire signed [25:0] aid_high_mul = aid_a_q * $signed(aid_b_q[16:8]);
+  wire signed [33:0] aid_prod = {{8{aid_low[25]}}, aid_low} + {aid_high, 8'd0};
 
   reg [63:0] aid_add_a;
   reg [63:0] aid_add_b;
@@ -385,7 +373,6 @@ module kg_trk_loop (
     aid_a_q  <= aid_a;
     aid_b_q  <= aid_b;
     aid_low  <= aid_low_mul;
-    aid_mid  <= aid_mid_mul;
     aid_high <= aid_high_mul;
     if (ph == TRK_PH_LAST) begin
       gen_e        <= gen_d;
