@@ -14,22 +14,26 @@ results, correlator dumps and measurement records to memory. It targets ASAP7 at
                                                             | handoff      |
                        cg (acquisition and lanes) ----------+              |
  meas (epoch latch from the lanes) ------------------> host/dma <---------+
+   ^ pulse schedule, time records
+   | pulse and time-mark crossings
+ fe L1 side: timeline count --> pps_out, time-mark timestamps
 ```
 
-## Release 1.0
+## Release 1.0 and later work
 
-This is release 1.0 with the first feature of the later work, the correlation-shape
-monitor for spoofing detection. Both builds hold every unit and feature of the
-specification at the top level. Every unit is laid out with every net routed, no router
-DRC violation and positive setup and hold slack at the slow and fast corners, and every
-routed netlist is proved equal to the RTL it was laid out from with no x of the RTL taken
-as any value (Layout, which names that RTL). The measured results below name the make
-target that measured each figure, and the known issues list every missed target or check
-with its figure and reason: target 4's detection under the tone, target 3's jitter at 35
-dB-Hz on one seed in 20 (3 in 100), the whole build's ideal-clock slack in synthesis, target 3 end to end not run again to its end, the `make coverage` run
-that did not finish, the cover properties that `make test` alone misses, mutant row 44, the
-scheduler proofs that pass only at a moderate load, and the runs that CI leaves to `make
-test-long` so that it fits two cores. No known fault corrupts data or hangs the block.
+This is release 1.0 with the first two features of the later work: the correlation-shape
+monitor for spoofing detection and PPS time transfer. Both builds hold every unit and
+feature of the specification at the top level. Every unit but the FFT engine was laid out
+again in this release with every net routed, no router DRC violation, no design rule marker
+and positive setup and hold slack at the slow and fast corners, and every routed netlist is
+proved equal to the RTL it was laid out from with no x of the RTL taken as any value
+(Layout, which names that RTL). The measured results below name the make target that
+measured each figure, and the known issues list every missed target or check with its
+figure and reason: target 4's detection under the tone, target 3's jitter at 35 dB-Hz on one
+seed in 20, the whole build's ideal-clock slack in synthesis,
+target 3 end to end not run again to its end, `make coverage` not run whole, and `.ci/run`,
+which does not fit two cores now that `make test` holds every test case. No known fault
+corrupts data or hangs the block.
 
 ## Builds
 
@@ -42,8 +46,8 @@ test-long` so that it fits two cores. No known fault corrupts data or hangs the 
 
 | command | what it does |
 |---|---|
-| `make test` | the directed unit testbenches in Verilator with coverage, the 20 seeds of the statistical unit targets and the unit proofs in the simulator, and the top-level tests (the test command CI runs); `make test-<unit>` runs one unit testbench in the simulator |
-| `make test-long` | the runs that `make test` leaves out for CI's time on two cores (Makefile, TEST_LONG): the long top-level tests on the small build in Verilator (main path, sample path, AGC, notches, model comparisons, target 1 through the sample path, target 4 through the top), target 4's 20 trials, the strong levels of target 1 at unit level, the large build's runs of twelve longer paired tests, whose small-build runs stay in `make test` except for five (overlay phase, word 11, chirp window edges, epochs, code-phase wrap), and the small build's run of the 64 starts |
+| `make test` | every test case of the test plan, every corner case and every statistical target's 20 seeds at least once (the test command CI runs): the directed unit testbenches in Verilator with coverage, the 20 seeds of the statistical unit targets and the unit proofs in the simulator, and the top-level tests, the long single-band and longer paired ones on the small build in Verilator; `make test-<unit>` runs one unit testbench in the simulator |
+| `make test-long` | second runs of cases that `make test` already runs, in the other simulator or build (Makefile, TEST_LONG): the long single-band tests on the small build in the simulator, the longer paired tests on the large build in Verilator and on the small build in the simulator, target 4's 20 trials through the whole top (the acquisition unit's `make test-acq-target4` runs them in `make test`), and the small build's run of the 64 starts |
 | `make lint` | Verilator -Wall and slang (its default warnings, as errors) on both builds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | one-line RTL mutants of dv/mutants/mutants.tsv, each against its test |
@@ -64,6 +68,8 @@ test-long` so that it fits two cores. No known fault corrupts data or hangs the 
 | `make track-doppler-short`, `make track-doppler`, `make track-doppler-model`, `make track-target3-model`, `make track-doppler-cn0-study` | six channels at -5,000, 0 and +5,000 Hz at 35 and 45 dB-Hz through the top level over 40 and 200 ms, the same and the target 3 list through the model alone, and the C/N0 estimate of one satellite over ten seeds against the moments in double precision, outside `make test` |
 | `make mainpath-short`, `make gate-mainpath-short` | a capture job of three bins through its handoff to six measurement records, on the RTL and on the netlist |
 | `make formal-planted`, `make test-ram-bound` | the planted faults of the proofs, each on a copy of its RTL; every word of the RAM wrappers in both views |
+| `make test-meas-pps`, `make test-meas-pps-pulses-1000`, `make formal-meas-pps`, `make pps-steer` | the time transfer's testbench of band 0's front end and the measurement unit against its model (in `make test`), 1,000 pulses with every edge checked, the bounded proof of the time queue and handover (in `make formal`), and pulses steered onto a tracked L1 channel's code epochs from records alone at the top level |
+| `make track-mon-limits`, `make test-acq-target4` | the shape monitor's top-level case in `make test` (a replica present from the start caught by the band's limits), and target 4's 20 trials in the acquisition unit |
 
 `.ci/run` installs the system and Python packages the tests use and runs lint, elab,
 `make test`, coverage, formal and mutants, each under `make -k` with a time-out. A failed
@@ -125,6 +131,13 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
   its channel's entry waits is counted as an overrun. Measurement record words 12 to 14
   carry the latest metrics and the baseline and DISTORT flags.
 - Measurement: periodic and time-mark epochs, latch collection with time-out, records.
+- PPS time transfer: a steered pulse output (`pps_out`, on `fe_clk[0]`) whose edges are
+  exact to one sample of band 0, with the quantization error of each pulse reported, from a
+  schedule of 48 + 32-bit pulse times, a 26 + 32-bit period and a one-shot signed step;
+  time marks timestamped on band 0's sample clock; time records (type 4) in the measurement
+  ring that are never dropped; and a pulse-epoch mode that latches every channel at each
+  pulse. Band 0's front-end domain keeps a timeline count equal to the core's, and the
+  crossings carry a timeline tag and are cleared by a reset of either domain.
 - Host: AXI4-Lite registers and interrupts, three DMA record rings with drop counts, error
   stop and restart, snapshot load, soft reset that first ends every accepted job with its
   result and then drains the DMA engine.
@@ -157,6 +170,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | the same six channels over 200 ms, and the target 3 list of 12 satellites, through the model | C/N0 within 3 dB, CODE_LOCK set | 33.73 to 45.27 dB-Hz with CODE_LOCK and PHASE_LOCK on all six; 34.71 to 44.97 dB-Hz with CODE_LOCK on all 12 | `make track-doppler-model`, `make track-target3-model` |
 | target 3 end to end, 200 ms of live L1 samples, 12 satellites (small build, earlier release) | within 25% | 0.886 (35 dB-Hz), 0.953 (40), 0.941 (45) (Known issues) | `make track-target3 DV_TRACK_T3_BUILD=small` |
 | target 4, notch settling after the tone's onset (20 trials, model canceller) | <= 2 ms | 0.076 ms worst | `make target4` |
+| target 4, detection with the tone (20 trials, model front end, the acquisition unit's RTL) | >= 95 of 100 | 0 of 20 within one sample (code phases 1,281 to 3,587), every record equal to the search model | `make test-acq-target4` |
 | target 4, detection with the tone (20 trials, model front end, RTL search on the small build) | >= 95 of 100 | 0 of 20 within one sample, none elsewhere | `make target4` |
 | target 4, detections away from the satellite (100 model trials) | none | 0 of 100; 69 to 72 of the 77 bins left out per trial, the peak's bin refused in 60 | `make acq-tone-search` |
 | target 4, the satellite's post-correlation loss under the tone (20 model trials) | | 15.0 dB with the AGC at its reset values; 11.5, 13.4 and 24.1 dB with the tone's peak at 0.9, 0.95 and 1.0 times full scale at a fixed gain | `make acq-tone-loss` |
@@ -171,6 +185,12 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | shape monitor metrics, flags, registers and interrupt against the model, directed cases and the cycles where requests meet | every check | 9,919 and 8,057 checks, none failed, every register answer two cycles after its request | `make cov-unit-test-trk-mon`, `make cov-unit-test-trk-mon-timing` |
 | shape monitor line and branch coverage, the four kg_trk_mon files, from the unit testbench's runs alone | >= 90% | 98.6% of lines, 98.8% of branches, its ten cover properties hit | `make cov-unit-test-trk-mon cov-unit-test-trk-mon-timing` (dv/README.rst, Shape monitor) |
 | shape monitor on live samples at the top level: L1 channel 3 with a replica 3 dB stronger at a fixed 0.25 chip, L5 channel 33 with one drifting at 2 chip/s, clean channels 4 and 34, W = 4, N = 1, records through the DMA engine and the interrupt against the monitor model | DISTORT on the distorted channels only, with its interrupt | small build (L1): channel 3 flagged at 33.135 ms of band, channel 4 clean, 68 of 68 records, 1,511 register reads and 773 interrupt checkpoints against the model, 152 checks passed; large build: channels 3 and 33 flagged at 33.135 and 33.185 ms, 4 and 34 clean, 136 of 136 records, 1,523 register reads and 773 interrupt checkpoints against the model, 272 checks passed | `make track-mon-top-small`, `make track-mon-top-large` |
+| time transfer: pulses at random periods with fractions, random steps of almost a period either way and period writes, writes in the freeze cycle and in the eight cycles after it, widths next to the period, against the model | every edge in its FE cycle, every record bit exact | 60 pulses with edges in `make test` (62 fired, 3 spacing and 1 passed misses, 13 pulse epochs, 0 failed); 1,003 fired, 112 spacing and 67 passed misses in the 1,000-pulse run, 0 failed | `make test-meas-pps-pulses`, `make test-meas-pps-pulses-1000` |
+| time transfer at the schedule level: 1,000 pulses with breaks and late reports, the 2 s runs at a 1 s period against exact rational arithmetic, and the 48-bit wrap | every record exact | 1,361 records bit exact; 9,995 records within 0 samples of the rational times (8,192.66, 1 s and 2^26 - 1 periods); 38 pulses across the wrap with no miss, and an arm far in the past gives one miss, a disarm and TIME_ERR | `make test-meas-pps-sched`, `make test-meas-pps-rational`, `make test-meas-pps-wrap` |
+| time marks at random FE cycles, the front end delivering every cycle and in bursts | each timestamp at its specified index, overruns counted | 4,074 marks exact; 933 marks dropped at the FE side and 933 counted | `make test-meas-pps-marks`, `make test-meas-pps-burst` |
+| time transfer through the top level (small build): pulses at a short period, their edges and records through the DMA engine with the ring held full, an error response and a restart, a time mark in a pulse epoch's block | one record per frozen pulse, every check | 223 checks passed, 11 pulses, 12 time records | `make test` (top-pps) |
+| pulses steered from records onto the code epochs of a tracked L1 channel at 45 dB-Hz | 10 consecutive pulses within two samples of the truth | pulses 1 to 10 within 0.038 samples, pulse 0 placed blind | `make pps-steer` |
+| shape monitor at the top level in `make test`: a replica 3 dB stronger present from the start, band limits, W = 4 (small build) | DISTORT, interrupt and words 12 to 14 against the model | channel 3 flagged at 1.853 ms, channel 4 clean, 20 of 20 records exact, 106 checks | `make track-mon-limits` |
 | FFT SQNR against double precision | >= 65 dB per transform | 84.6 dB worst (16,384 points) | `make test-fft` |
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
@@ -182,26 +202,25 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | `.ci/run` | <= 120 min on two and on eight cores | 109 min on two cores on commit 2c6e87a, whose `make test` held five runs that have left it since (1,476 CPU s); 97 min on eight cores on commit 8867615, before `make test-long` took its runs out of `make test`, on six shared cores after its first 57 minutes; this tree not timed whole (dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
-at full size on this release's RTL (`make synth-unit-<unit>`, `make synth-units`): front end
-+512.9 ps, canceller +161.3 ps, resampler +153.8 ps, code generator +105.4 ps, FFT engine
-+185.6 ps, acquisition +1.8 ps, correlator +23.4 ps, tracking +99.3 ps, measurement +136.1
-ps and host +65.0 ps. Synthesis aims at ideal clocks at the ports and 7% inside the period
-between registers, and each run's figures.txt names its seed, these settings and a hash of
-the sources it read (tools/README.rst). The same sources, settings and seed give the same
-netlist, so a figure belongs to the RTL it names; a change anywhere in a flat design draws
-its cells anew, and the same correlator RTL gave +14.3 and +50.1 ps with seeds 0 and 1 (`make synth-unit-corr`). The
-paths that missed in the last release were restructured: the lane code generator's
-code-memory address is its own counter with the word hit and the chip advance registered a
-cycle ahead, the lane NCO's first-sample code carry is a register, the epoch latch takes the
-epoch's block a cycle early, the measurement unit's armed index is added in two halves, and
-the tracking unit's phase-lock indicator sum is split with a registered carry. None of them
-is among the failing paths of the whole build. The whole large build (`make synth`) has
-893,677 cells on this RTL and misses by 71.3 ps with ideal clocks (-244.2 ps in all), and
-the layout estimate of the same run meets the clock by 1 ps. Its worst paths are the
-tracking loop's square of the mean power (`u_loop.square_d`, -71.3 ps) and the chirp peak's
-squares (`u_peak.sq_re3`, -37.1 ps), single-stage products that meet in their own unit's
-synthesis (Known issues). On release 1.0's RTL before the shape monitor the same target gave
-867,212 cells and -64.8 ps.
+at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +39.8 ps and
+tracking +77.7 ps on this RTL, measurement +151.2 ps and host +207.2 ps on the time
+transfer's RTL, front end +478.1 ps on the time transfer's RTL before its reset change, and
+on release 1.0's RTL, which these units keep, canceller +161.3 ps, resampler +153.8 ps, code
+generator +105.4 ps, FFT engine +185.6 ps and correlator +23.4 ps. Synthesis aims at ideal
+clocks at the ports and 7% inside the period between registers, and each run's figures.txt
+names its seed, these settings and a hash of the sources it read (tools/README.rst). The
+same sources, settings and seed give the same netlist, so a figure belongs to the RTL it
+names. A change anywhere in a flat design draws its cells anew, and the same correlator RTL
+gave +14.3 and +50.1 ps with seeds 0 and 1 (`make synth-unit-corr`). In this release the
+tracking loop's moment square takes two phases as two partial products, the chirp peak's and
+the dwell's squares are two registered partial products (one cycle more each, which the
+acquisition section's cycle counts give), the chirp front's segment adders and the search
+peak's excess operands start from registers, and the carrier rate difference takes two
+phases. The whole large build (`make synth`) has 910,163 cells and misses by 9.5 ps with
+ideal clocks (-21.3 ps in all), in the FFT engine's twiddle lookup, on this RTL with the
+tracking unit's 17 by 17 products in three parts, and the layout estimate of the same run
+meets the clock by 45 ps (Known issues). On release 1.0's RTL with the shape
+monitor the same target gave 893,677 cells and -71.3 ps.
 
 ### Layout
 
@@ -265,8 +284,9 @@ second from `make gate-simrate`) stay as optional long runs, and neither has run
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- Target 4 is missed: in the 20 trials of `make target4` every notch settled within 0.076 ms
-  of the tone's onset, but no trial detected the satellite within one sample of its code
+- Target 4 is missed: in the 20 trials of `make test-acq-target4` (the acquisition unit, in
+  `make test`) and of `make target4` (through the top, in `make test-long`) every notch
+  settled within 0.076 ms of the tone's onset, but no trial detected the satellite within one sample of its code
   phase. The satellite's post-correlation SNR under the tone is 15.0 dB below that of the
   same trials without it (`make acq-tone-loss`). In the same run the AGC holds the tone's
   peak at 0.62 to 0.74 of full scale, where few samples saturate. The loss falls to 9.8 dB
@@ -321,12 +341,7 @@ dv/known_failures.tsv, which CI reads.
   dumps keep their resolution (review row R28). A window whose first dump is much weaker
   than the rest saturates the later dumps and reads high, which can happen just after a
   start. A model run whose target is not recorded read 45 dB-Hz windows up to about 0.9 dB
-  low, and no make target is known to repeat it. The short main path (`make mainpath-short`,
-  outside `make test`) reads 36.6 dB-Hz against 45 over its first window of four dumps after
-  the handoff and fails that check, and its other 64 checks pass. The test binary called
-  directly with `--records 13` on a band file of 1.2 million samples of the same satellite
-  (generator seed 9) read 44.4 and 46.5 dB-Hz in the next two windows. That run was made
-  once, and no make target repeats it (dv/README.rst, Main path).
+  low, and no make target is known to repeat it.
 - Target 3 end to end was not run again to its end on this release. Before the C/N0 change,
   `make track-target3 DV_TRACK_T3_BUILD=small` (12 satellites over 200 ms) met its jitter
   criterion at every level, but the two channels at 35 dB-Hz with the largest Dopplers read
@@ -340,27 +355,20 @@ dv/known_failures.tsv, which CI reads.
   track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
   run; its short variant `make track-doppler-short` passes and stays outside `make test` for
   the CI time on two cores.
-- Timing: the whole large build misses by 71.3 ps with ideal clocks on the RTL with the
-  shape monitor (`make synth`, 893,677 cells, -244.2 ps in all), and by 64.8 ps on release
-  1.0's RTL before it. The worst paths are the tracking loop's square of the mean power
-  (`u_loop.square_d`, -71.3 ps) and the chirp peak's squares (`u_peak.sq_re3`, -37.1 ps),
-  single-stage products that meet in their own units' synthesis, and the layout estimate of
-  the same run meets the clock by 1 ps. The last release's failing paths were restructured and no longer
-  fail. Runs of this release gave -87.4, -75.2 and -63.7 ps on intermediate trees, -119.9 ps
-  once the acquisition and tracking changes were merged, -64.8 ps on release 1.0's RTL
-  and -71.3 ps on this RTL. The
-  failing paths are single-stage products and compares that meet in their own unit's
-  synthesis and in every layout, and a change anywhere in the flat build moves them by tens
-  of picoseconds. The acquisition unit meets by 1.8 ps on this RTL and missed by 40.7 ps on
-  the RTL before the chirp stage's last one-line select change, from the cells drawn alone.
-- The router counts no DRC violation in the layouts of corr and trk, but leaves markers out of
-  its count. OpenROAD's check_drc lists one marker in corr and three in trk, each an M5
-  spacing fault. No make target runs check_drc, and it was run on each final layout apart
-  from the flow. Each marker lies between a VDD or VSS stripe of the power grid and one of
-  the M5 routing blockages that syn/pnr_macro_pins.tcl places along a register-file macro's
-  pin edge, which reach 30 nm past the macro. A routing
-  blockage is neither a wire nor a cell's metal, but the blockage's outer margin does not keep
-  clear of the grid's stripes. The layouts of meas and host hold no macros and show no marker.
+- Timing: the whole large build misses by 9.5 ps with ideal clocks on this RTL (`make
+  synth`, 910,163 cells, -21.3 ps in all, four endpoints), in the FFT engine's twiddle lookup
+  (`u_fft.u_combine.g_rot[3].u_lookup`), a unit this release did not change, and the layout
+  estimate of the same run meets the clock by 45 ps. The paths that missed in release 1.0
+  (the tracking loop's moment square, -71.3 ps, and the chirp peak's squares, -37.1 ps) no
+  longer appear. Two attempts were made: with only those two fixes the build missed by
+  2.0 ps, and after the tracking discriminator's and aiding 17 by 17 products were split into
+  three partial products it missed by 121.1 and 132.7 ps, in those products among others.
+  The 9.5 ps figure was measured with that split still in, where the tracking unit alone
+  missed by 18.8 ps (`make synth-unit-trk`, the aiding product's middle part). The split was
+  then taken back, and the tracking unit meets by 77.7 ps on this RTL, but the whole build
+  was not synthesized again after it. The acquisition unit meets by 39.8 ps (`make
+  synth-unit-acq`). A change anywhere in the flat build moves its worst paths by tens of
+  picoseconds.
 - The flip test finds flips at the window's first and last code period boundary less often:
   35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
@@ -380,37 +388,45 @@ dv/known_failures.tsv, which CI reads.
   (`make test-acq`); the top-level test host_softrst_jobs runs load jobs. The specification
   gives no cycle at which the abort step ends, and host_softrst assumes two cycles after the
   last result record's response.
-- `make formal` passes only where the machine is not heavily loaded. In the eight-core CI
-  run on this RTL it passed 14 of 14 checks in 104 s. Run at one job beside the whole
-  mutant run at a load average of 22 to 34, it passed 12 of 14, and the scheduler tasks
-  one_lane and one_band ran past their 600-second time-out, at steps 22 of 24 and 18 of
-  20; run again alone at a load average of 12 to 16 they passed in 112 s and 128 s.
-  On the tree with the shape monitor merged, before the freeze, `make -j2 formal JOBS=2`
-  passed 14 of 14 checks in 824 seconds at a load average of 21 to 36 (one_lane 390 s),
-  and `make formal-planted` caught 10 of 10 planted faults. The freeze changed the
-  scheduler only by naming the fields of `start_cfg` in kg_corr_sched_svc.v, with the same
-  bit positions, and the proofs leave `start_cfg` open. `formal` stays listed in
-  dv/known_failures.tsv as a failure that may pass.
+- The time transfer's proof (`make formal-meas-pps`) is bounded to 26 cycles, which holds
+  about two pulses in flight, and is not an induction. It leaves out the crossings of
+  kg_fe_pps, so the FE half of the handover and the report is checked in simulation only,
+  and its properties are not run in the simulator. A planted fault in the time queue was
+  caught once by hand, and no make target repeats that.
 - The scheduler proofs are bounded at depths 16 to 24 (`make formal`). The three rules of
   the start preparation are proved unbounded by induction and, from reset, to depth 24 by
   the hand_back task, which reaches a hand-back. The round-robin order does not judge a
   channel owed a grant for fewer than three cycles (four after a release). The preparation's
   47-cycle bound is not checked.
-- `make coverage` was not run whole on this RTL. Its parts were: the whole test list before
-  the split, in the eight-core CI run of 8867615, whose `make coverage-report` found 98.9%
-  of lines and 98.9% of branches with all 57 cover properties hit, and afterwards on the
-  same tree the 100-seed runs of `make coverage-full-runs`, of which target 3
-  (`test-trk-jitter-all`, failing as listed above), the shape monitor
-  (`test-trk-mon-100`) and target 1 through the sample path (`target1-path-full`) ended,
-  while target 4's 100 trials (34 run) and the acquisition unit's `test-acq-target1-100`
-  were stopped unfinished when the release was cut. No report over that whole data was made. Over `make
-  test` alone after the split, the two-core CI run of 2c6e87a found 98.0% of lines and
-  97.9% of branches and missed 14 cover properties, each hit only by runs of `make
-  test-long`, so `coverage-report` stays listed in dv/known_failures.tsv. An earlier `make
-  coverage` at `-j3` on the tree 7d8bc16 was stopped after 130 minutes (dv/README.rst,
-  Coverage).
-- The unit testbenches other than the shape monitor's compile no cover file, and their
-  random-start runs stay in the simulator and count no coverage.
+- `make coverage` was not run whole on this RTL. Its 100-seed runs (target 3 at three
+  levels, target 4, the shape monitor, target 1 through the sample path and the acquisition
+  unit's 100 + 100) take longer than this release allowed. A run started on the tree before
+  this release's changes was stopped in target 1 through the sample path, and its report was
+  not made.
+- The unit testbenches of the front end, resampler, code generator, FFT engine, tracking
+  loops and measurement unit compile no cover file, and the random-start runs of every unit
+  stay in the simulator and count no coverage. The host bench's records are formed by the
+  testbench, so its hits on the acquisition cover points show only that the host passes such
+  records on, and only the top-level `acq_wrap` test searches a real peak at the wrap.
+- The time transfer's 1,000 pulses with every edge checked run only in `make
+  test-meas-pps-pulses-1000` (122 million core cycles, 401 CPU s), outside `make test`.
+  `make test` runs 60 pulses with their edges and 1,000 at the schedule level, where the
+  testbench stands in for the FE side.
+- A soft reset empties the measurement unit's time queue and drops a pulse in flight without
+  a record, as the specification states, and no test drives a soft reset with time records
+  queued. A second freeze while a handover still waits would overwrite it, which only the
+  spacing rule excludes, so a band count that jumps without a band reset could cause it.
+  Marks overrun at the FE side only with an FE clock faster than the nominal one, so only the
+  unit testbench's bursts drive that count.
+- The steered run (`make pps-steer`, outside `make test`) uses a period of one code period
+  (40,920 samples), not the shortest the specification allows, because only then can every
+  pulse sit on a code epoch. It took 756.6 CPU s.
+- `make equiv-unit-acq` gave no answer within its 1,800-second budget on this release's
+  acquisition RTL under a load average of 46, and was not run again. The routed acquisition
+  netlist is proved equal to its RTL (`make equiv-pnr-acq`, Layout).
+- The FFT engine's layout predates the design rule check in the sign-off, so `make
+  pnr-table` finds no marker count for it and exits 2 until `make pnr-fft` is run again. Its
+  RTL is unchanged since release 1.0.
 - kg_corr_top.v holds 772 lines, mostly instance wiring.
 - Synthesis at the small build's sizes warns at about 44 array reads in kg_corr_sched.v,
   kg_corr_mbox.v and kg_corr_latch.v that their index is wider than the array at one band
@@ -426,50 +442,46 @@ dv/known_failures.tsv, which CI reads.
   and the DC removal, the 4-bit ring codes, the carrier table and the code sampled at 40
   samples per chip are left out of the generator (dv/README.rst, Shape monitor). Only the
   top-level test `make track-mon-top` plays live samples through the real front end.
-- CI does not run every test. Two-core runs of `.ci/run` could not hold the whole test list
-  in their test step, so the 20 + 20 trials of target 1 through the sample path (`make
-  target1-path`) and the runs of `make test-long` (Use) left `make test`. `make coverage`
-  runs them, and the 20 + 20 as the first 20 seeds of the 100 + 100. CI therefore runs no
-  top-level test on the small build in Verilator, none of the long top-level tests of the
-  sample path, the AGC, the notches and the main path, seven longer paired top-level tests
-  on the small build only, and the paired tests `track_overlay`, `track_word11`,
-  `acq_window_edge`, `track_epochs` and `acq_wrap` on neither build.
+- `.ci/run` does not fit its 120 minutes on two cores. `make test` now runs every test case
+  of the test plan, every corner case and every statistical target's 20 seeds at least once,
+  and its test step needs roughly 23,000 CPU seconds, about twice what two cores give it in
+  the step's 6,000-second time-out. A two-core run of the test list (commit 469a1bb, cores 0
+  and 1, the other six cores loaded) stopped at that time-out after 11,370 CPU seconds, and
+  its whole run took 117 minutes with formal at 217 s and the mutants at 776 s. Most of the
+  time goes to the single-band top-level tests, about 76 million core cycles, of which each
+  live capture on the small build takes 7.2 million for its 16 ms snapshot. The main path
+  alone took 1,431 CPU seconds. A capture that fills only the milliseconds a job reads would
+  shorten four of them by half, and it is not built. The tests `acq_live`, `track_restart`
+  and `track_mailbox` (handoffs into restarted and contended channels, about 18 million core
+  cycles each) run only under their own targets (`make acq-live`, `make track-handoff`).
 - kg_trk_top.v holds 797 lines, mostly instance wiring.
-- No test of `make test` reads the shape monitor's record words 12 to 14 while the monitor
-  runs. Every top-level test of `make test` keeps MON_CTRL.EN clear, so the words are
-  compared with the model only as zero, and only `make track-mon-top`, outside `make test`,
-  checks live monitor words in the records.
-- The monitor's baseline ends when its window count equals 2^B. A B lowered while a channel
-  learns its baseline, which the specification rules out (MON_CTRL is changed only while no
-  channel tracks), leaves BASE_VALID clear until the 9-bit count wraps, and no test drives
-  it. A stop and a reconfigure of one channel in one cycle, whose outcome the tracking
-  section gives, are not driven by any test.
+- A MON_CTRL write that changes B is refused while any channel tracks without a baseline,
+  even with the monitor off, so the host sets B before it starts channels. No test drives
+  the refusal in the one cycle of a channel's `upd_stop`, and no cover property counts the
+  refusal. The rule that an entry's outcome uses the B of its decide step, 27 cycles
+  before, is checked by the model test only.
 - The shape monitor compares a reconfigure's spacings with every channel's stored spacings
   in two places (64 comparators of 10 bits each at full size), where one read of the
   channel's spacings and one compare would do. The layout at NCH=16 meets its clock with
   them.
-- Mutant rows 9, 18, 19, 29, 30, 33, 39 and 41 survive their tests and are proved equivalent;
-  `make mutants` runs each one's proof and its control in place of its test
+- Mutant rows 9, 18, 19, 29, 30, 33, 39, 41 and 44 survive their tests and are proved
+  equivalent; `make mutants` runs each one's proof and its control in place of its test
   (dv/mutants/equivalent.tsv). Row 29's proof holds for the scheduler at NCH=4 and NLANE=2
-  only, row 41's for the shape monitor at four channels, row 9's proof has no control, and
-  row 33's proof relies on the x propagation of the synthesis tool being conservative, with
-  the notch's inputs taken as known. Rows 3 and 32 are waived as equivalent by reasoning,
-  with no proof run (dv/mutants/waivers.tsv). Row 36 left the table with its line, the
-  chirp front's millisecond group test. The unit testbenches finish their checks after a
-  first failure, so a killed row still runs its bench to the end.
-- `make mutants` fails on row 44 (the reset value of the shape monitor's `serve_chan`),
-  which survives `test-trk-mon`, and whose proof `make mutant-proof-44` has not finished.
-  In the eight-core CI run on this RTL the other 39 rows were killed, proved equivalent
-  with their controls (rows 41 included) or waived. On the frozen tree at three jobs and a
-  load average of 22 to 34, rows 30 and 39 ran past the 900-second time-out with their
-  proofs running and row 33's proof stopped at its own 600-second time-out
-  (dv/mutants/README.rst).
-- `.ci/run` fits its 120 minutes on two cores only because `make test` leaves the runs of
-  `make test-long` out (Use), and with 11 minutes to spare in the one two-core run, of
-  commit 2c6e87a, which held five more runs than this tree. The half hour aimed at on eight
-  cores was not shown: the one eight-core run, with the whole test list before the split,
-  took 97 minutes on cores shared with other jobs, and this tree was not timed whole on
-  eight cores (dv/README.rst, Run time).
+  only, rows 41's and 44's for the shape monitor at four channels, and row 44's rests on x
+  propagation being conservative, with the monitor's other undefined bits read as 0. Row 9's
+  proof has no control, and row 33's proof relies on the x propagation of the synthesis tool
+  being conservative, with the notch's inputs taken as known. Rows 3 and 32 are waived as
+  equivalent by reasoning, with no proof run (dv/mutants/waivers.tsv). Row 36 left the table
+  with its line, the chirp front's millisecond group test. Rows 46 to 53 were drawn on the
+  time transfer's new lines, and row 49, the STATUS field that the time transfer rewrote, is
+  caught by `test-meas` rather than by the time transfer's own tests.
+- The C/N0 of a start's first window is biased low because its first dump spans only part of
+  a code period, and the specification gives the estimate as valid from the second window.
+  The short main path read 36.61 dB-Hz against 45 over its first window, equal to the model,
+  and 46.58 over its second (the test binary on a band of 1.2 million samples). The first
+  window still sets CODE_LOCK and counts towards loss of lock, so with LOSS_WINDOWS = 1 a
+  first window alone could stop a channel. Leaving the first dump out of the window, as the
+  shape monitor does, would mend it, and is not built.
 - The front end's free-clock equivalence proof of the count reset value gave no answer after
   68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
 - The RAM wrappers' two views differ at an address at or past the array's depth (the flop
