@@ -2,6 +2,7 @@
 #include <map>
 
 #include "kg_top_util.h"
+#include "top_sample_util.h"
 
 namespace {
 
@@ -10,7 +11,6 @@ constexpr unsigned kRingLog2 = 2;
 constexpr unsigned kChannel = 5;
 constexpr unsigned kDescriptor = 7;
 constexpr uint64_t kStartBlock = 4;
-constexpr double kBandRate = 40.92e6;
 
 // pulses at the smallest period with a fraction, each with a pulse epoch
 constexpr uint64_t kStartInt = 14000;
@@ -20,14 +20,6 @@ constexpr uint32_t kPeriodFrac = 0x9E3779B9u;
 constexpr uint32_t kWidth = 300;
 // band 0 samples before the time mark rises, in the block of pulse 3 (38,578), after it
 constexpr uint64_t kMarkAfter = 38700;
-
-double truth_number(const std::string& json_path, const char* key) {
-  std::vector<uint8_t> bytes = kgt::read_file(json_path);
-  std::string text(bytes.begin(), bytes.end());
-  size_t at = text.find(std::string("\"") + key + "\"");
-  if (at == std::string::npos) return NAN;
-  return std::strtod(text.c_str() + text.find(':', at) + 1, nullptr);
-}
 
 // pulse k's time in 2^-32 samples, in exact integer arithmetic
 unsigned __int128 pulse_time(uint64_t k) {
@@ -44,10 +36,10 @@ unsigned __int128 pulse_time(uint64_t k) {
 KG_TEST(pps) {
   std::string path = kgt::option("--band");
   std::vector<uint8_t> samples = kgt::read_file(path);
-  double prn = truth_number(path + ".json", "prn");
-  double delay = truth_number(path + ".json", "delay_samples");
-  double code_rate = truth_number(path + ".json", "code_rate_chips_per_s");
-  double doppler = truth_number(path + ".json", "doppler_hz");
+  double prn = kgs::truth_number(path + ".json", "prn");
+  double delay = kgs::truth_number(path + ".json", "delay_samples");
+  double code_rate = kgs::truth_number(path + ".json", "code_rate_chips_per_s");
+  double doppler = kgs::truth_number(path + ".json", "doppler_hz");
   if (!bench.checks.expect(samples.size() >= 90000 && !std::isnan(prn) && !std::isnan(delay), "band file '%s' with its truth",
                            path.c_str()))
     return;
@@ -60,31 +52,9 @@ KG_TEST(pps) {
   kgt::setup_ring(bench, KG_RING_MEAS, kMeasRing, kRingLog2, true);
 
   // one channel started at block 4, so that every pulse epoch gives one measurement record
-  kgm::ChannelStart start;
-  start.channel = kChannel;
-  start.block = kStartBlock;
-  double start_sample = static_cast<double>(kStartBlock << 11);
-  double chips = std::fmod((start_sample - delay) / kBandRate * code_rate, 1023.0);
-  if (chips < 0) chips += 1023.0;
-  start.code_phase = (static_cast<uint64_t>(chips) << 32) |
-                     static_cast<uint64_t>(std::floor((chips - std::floor(chips)) * 4294967296.0));
-  start.code_rate = static_cast<uint32_t>(std::llround(code_rate / kBandRate * 4294967296.0));
-  start.carr_rate = static_cast<uint32_t>(static_cast<int32_t>(std::llround(doppler / kBandRate * 4294967296.0)));
+  kgm::ChannelStart start = kgs::ca_start(kChannel, 0, kStartBlock, delay, code_rate, doppler, 0.0);
   start.carr_phase = 0;
-  uint32_t timeline = bench.read(KG_FE_BASE(0) + KG_FE_TIMELINE) & 0xFF;
-  const uint32_t corr = KG_CORR_BASE;
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CODE_FRAC, static_cast<uint32_t>(start.code_phase), "CMD_CODE_FRAC");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CODE_CHIP, static_cast<uint32_t>(start.code_phase >> 32), "CMD_CODE_CHIP");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CODE_RATE, start.code_rate, "CMD_CODE_RATE");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CARR_PHASE, start.carr_phase, "CMD_CARR_PHASE");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CARR_RATE, start.carr_rate, "CMD_CARR_RATE");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_AIDING, 0, "CMD_AIDING");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_BLOCK_LO, static_cast<uint32_t>(kStartBlock), "CMD_BLOCK_LO");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_BLOCK_HI, 0, "CMD_BLOCK_HI");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_CONFIG, kDescriptor | (start.early << 16) | (start.very_early << 24),
-                "CMD_CONFIG");
-  kgt::write_ok(bench, corr + KG_CORR_CMD_TIMELINE, timeline, "CMD_TIMELINE");
-  kgt::write_ok(bench, corr + KG_CORR_CMD, kChannel | (KG_CORR_OP_START << 8), "CMD start");
+  kgs::start_channel(bench, start, kDescriptor);
 
   // the schedule: width before period, the refusals of the two, then START and the arm
   const uint32_t meas = KG_MEAS_BASE;
