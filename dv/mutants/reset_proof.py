@@ -186,6 +186,24 @@ def settle(args):
                          "not seen at the ports of %s" % (proof.where, proof.other, args.settle, args.top))
 
 
+def induction(args, proof, design, wrapper, check):
+    """k-induction of the check module in wrapper over design; the last status sby gave"""
+    folder = proof.path("induction")
+    sby_file = os.path.splitext(wrapper)[0] + ".sby"
+    with open(sby_file, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
+        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
+        handle.write("read_rtlil %s\nread_verilog -formal -sv %s\n"
+                     % (os.path.basename(design), os.path.basename(wrapper)))
+        handle.write("prep -top %s\n\n" % check)
+        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
+    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
+    with open(proof.path("induction.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = re.findall(r"DONE \((\w+)", result.stdout)
+    return status[-1] if status else "no result"
+
+
 def unknown(args):
     proof = LineProof(args, replacement=args.unknown, edits=args.edit)
     name = args.name
@@ -235,19 +253,7 @@ def unknown(args):
         handle.write("      assert (!(reset_in & written) || mask_%d == 0);\n" % mask_names.index(target_mask))
         handle.write("    end\n  end\nendmodule\n")
 
-    folder = proof.path("induction")
-    sby_file = proof.path("unknown.sby")
-    with open(sby_file, "w") as handle:
-        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
-        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
-        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv unknown.sv\n")
-        handle.write("prep -top unknown_check\n\n")
-        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
-    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
-    with open(proof.path("induction.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    status = re.findall(r"DONE \((\w+)", result.stdout)
-    status = status[-1] if status else "no result"
+    status = induction(args, proof, design, wrapper, "unknown_check")
     if status == "PASS":
         return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
                              "known, and %s known once written (k-induction, depth %d)"
@@ -318,19 +324,7 @@ def guarded(args):
         handle.write("      assert (!guard || mask_%d == 0);\n" % mask_names.index(target_mask))
         handle.write("    end\n  end\nendmodule\n")
 
-    folder = proof.path("induction")
-    sby_file = proof.path("guarded.sby")
-    with open(sby_file, "w") as handle:
-        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
-        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
-        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv guarded.sv\n")
-        handle.write("prep -top guarded_check\n\n")
-        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
-    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
-    with open(proof.path("induction.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    status = re.findall(r"DONE \((\w+)", result.stdout)
-    status = status[-1] if status else "no result"
+    status = induction(args, proof, design, wrapper, "guarded_check")
     if status == "PASS":
         return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
                              "known, and %s known while %s is set (k-induction, depth %d)"
