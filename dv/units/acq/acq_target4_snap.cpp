@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "acq_snap_util.h"
 #include "kg_model.h"
 #include "kg_regs.h"
 
@@ -34,30 +35,6 @@ kgm::Job unit_job(unsigned tag) {
   return job;
 }
 
-std::vector<float> read_floats(const std::string& path) {
-  std::vector<float> values;
-  FILE* file = std::fopen(path.c_str(), "rb");
-  if (!file) return values;
-  std::fseek(file, 0, SEEK_END);
-  long bytes = std::ftell(file);
-  std::fseek(file, 0, SEEK_SET);
-  values.resize(static_cast<size_t>(bytes) / sizeof(float));
-  size_t got = std::fread(values.data(), sizeof(float), values.size(), file);
-  std::fclose(file);
-  values.resize(got);
-  return values;
-}
-
-uint8_t quantize(float i, float q, unsigned word) {
-  double g = std::pow(10.0, (static_cast<double>(word) - 32.0) * 0.5 / 20.0);
-  auto code = [g](float x) {
-    double c = std::floor(static_cast<double>(x) * g / 2.0);
-    c = c < -8.0 ? -8.0 : (c > 7.0 ? 7.0 : c);
-    return static_cast<unsigned>(static_cast<int>(c)) & 0xF;
-  };
-  return static_cast<uint8_t>(code(i) | (code(q) << 4));
-}
-
 double truth_number(const std::string& json_path, const char* key) {
   FILE* file = std::fopen(json_path.c_str(), "r");
   if (!file) return NAN;
@@ -80,7 +57,7 @@ int main(int argc, char** argv) {
   }
   const std::string analog_path = argv[1];
   const unsigned tag = static_cast<unsigned>(std::atoi(argv[2]));
-  std::vector<float> analog = read_floats(analog_path);
+  std::vector<float> analog = kgsnap::read_floats(analog_path);
   double delay = truth_number(analog_path + ".json", "delay_samples");
   const uint64_t first = kPushSample;
   const size_t samples = first + kgm::capture_span(0);
@@ -107,7 +84,7 @@ int main(int argc, char** argv) {
   std::vector<unsigned> gains(1, fe.gain_word());
   for (uint64_t n = 0; n < samples; n++) {
     unsigned gain = gains[n >= kGainDelay ? n - kGainDelay : 0];
-    kgm::BandSample sample = fe.sample(quantize(analog[2 * n], analog[2 * n + 1], gain));
+    kgm::BandSample sample = fe.sample(kgsnap::quantize(analog[2 * n], analog[2 * n + 1], gain));
     gains.push_back(fe.gain_word());
     sample = kgm::notch_cascade(notch0, notch1, floor, sample);
     stream.push_back(sample);

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "acq_snap_util.h"
 #include "kg_model.h"
 
 namespace {
@@ -28,30 +29,6 @@ struct Options {
   // engaged notch leaves as zero with the blank flag
   bool erase = false;
 };
-
-std::vector<float> read_floats(const std::string& path) {
-  std::vector<float> values;
-  FILE* file = std::fopen(path.c_str(), "rb");
-  if (!file) return values;
-  std::fseek(file, 0, SEEK_END);
-  long bytes = std::ftell(file);
-  std::fseek(file, 0, SEEK_SET);
-  values.resize(static_cast<size_t>(bytes) / sizeof(float));
-  size_t got = std::fread(values.data(), sizeof(float), values.size(), file);
-  std::fclose(file);
-  values.resize(got);
-  return values;
-}
-
-uint8_t quantize(double i, double q, unsigned word) {
-  double g = std::pow(10.0, (static_cast<double>(word) - 32.0) * 0.5 / 20.0);
-  auto code = [g](double x) {
-    double c = std::floor(x * g / 2.0);
-    c = c < -8.0 ? -8.0 : (c > 7.0 ? 7.0 : c);
-    return static_cast<unsigned>(static_cast<int>(c)) & 0xF;
-  };
-  return static_cast<uint8_t>(code(i) | (code(q) << 4));
-}
 
 bool parse(int argc, char** argv, Options& options) {
   for (int k = 1; k < argc; k++) {
@@ -86,7 +63,7 @@ int main(int argc, char** argv) {
                          "[--level L] [--setpoint N] [--window W] [--amplitude A] [--erase-saturated]\n");
     return 2;
   }
-  std::vector<float> analog = read_floats(options.analog);
+  std::vector<float> analog = kgsnap::read_floats(options.analog);
   const size_t span = kgm::capture_span(0);
   // the capture starts a few samples after the push, as in the trial
   const uint64_t first = options.push + 16;
@@ -120,7 +97,7 @@ int main(int argc, char** argv) {
   uint32_t req_scale = 0;
   for (size_t n = 0; n < total; n++) {
     unsigned word = fe.gain_word();
-    uint8_t byte = quantize(options.amplitude * analog[2 * n], options.amplitude * analog[2 * n + 1], word);
+    uint8_t byte = kgsnap::quantize(options.amplitude * analog[2 * n], options.amplitude * analog[2 * n + 1], word);
     kgm::BandSample sample = fe.sample(byte);
     sample = kgm::notch_cascade(notch0, notch1, floor, sample);
     // a held sample leaves the engage state as it was during the sample

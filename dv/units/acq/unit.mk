@@ -160,7 +160,7 @@ ACQ_TONE_SNAP = $(ACQ_BUILD)/tone/acq_tone_snap
 ACQ_TONE = cd $(ACQ_DIR) && $(PYTHON) acq_tone.py
 ACQ_TONE_ARGS = --tool $(abspath $(ACQ_TONE_SNAP)) --gen $(abspath dv/gen/kg_gen.py)
 
-$(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(wildcard dv/model/*.cpp dv/model/*.h)
+$(ACQ_TONE_SNAP): $(ACQ_DIR)/acq_tone_snap.cpp $(ACQ_DIR)/acq_snap_util.h $(wildcard dv/model/*.cpp dv/model/*.h)
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
 
@@ -175,7 +175,7 @@ ACQ_T4_TRIALS ?= 20
 ACQ_T4_SNAP = $(ACQ_BUILD)/target4/acq_target4_snap
 ACQ_T4_DIR = $(ACQ_BUILD)/target4
 
-$(ACQ_T4_SNAP): $(ACQ_DIR)/acq_target4_snap.cpp $(wildcard dv/model/*.cpp dv/model/*.h) sw/include/kg_regs.h
+$(ACQ_T4_SNAP): $(ACQ_DIR)/acq_target4_snap.cpp $(ACQ_DIR)/acq_snap_util.h $(wildcard dv/model/*.cpp dv/model/*.h) sw/include/kg_regs.h
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
 
