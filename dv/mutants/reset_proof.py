@@ -186,6 +186,23 @@ def settle(args):
                          "not seen at the ports of %s" % (proof.where, proof.other, args.settle, args.top))
 
 
+def write_head(handle, args, check, top_inputs, masks, probe, probe_port):
+    """the check module's ports, the start flag, the gated reset and the top with its x masks,
+    with the register output probe_port on the wire probe"""
+    reset = args.reset[0]
+    decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
+    handle.write("module %s (\n    %s\n);\n" % (check, ",\n    ".join(decl)))
+    handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
+    handle.write("  wire reset_in = %s & started;\n" % reset)
+    handle.write("  wire %s;\n" % probe)
+    for number, (_, width) in enumerate(masks):
+        handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
+    conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
+    conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
+    conns.append(".%s(%s)" % (ident(probe_port), probe))
+    handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+
+
 def induction(args, proof, design, wrapper, check):
     """k-induction of the check module in wrapper over design; the last status sby gave"""
     folder = proof.path("induction")
@@ -231,18 +248,8 @@ def unknown(args):
 
     wrapper = proof.path("unknown.sv")
     with open(wrapper, "w") as handle:
-        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
-        handle.write("module unknown_check (\n    %s\n);\n" % ",\n    ".join(decl))
         # power-on reset in the first step, then free inputs
-        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
-        handle.write("  wire reset_in = %s & started;\n" % reset)
-        handle.write("  wire written_by;\n")
-        for number, (_, width) in enumerate(masks):
-            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
-        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
-        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
-        conns.append(".%s(written_by)" % ident(written_value))
-        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        write_head(handle, args, "unknown_check", top_inputs, masks, "written_by", written_value)
         # written since the last reset; the reset clears the register at once, the flag at
         # the next step, so the flag counts only while the reset is released
         handle.write("  reg written = 1'b0;\n")
@@ -302,18 +309,8 @@ def guarded(args):
 
     wrapper = proof.path("guarded.sv")
     with open(wrapper, "w") as handle:
-        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
-        handle.write("module guarded_check (\n    %s\n);\n" % ",\n    ".join(decl))
         # one defined power-on state, the reset in the first step, then free inputs
-        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
-        handle.write("  wire reset_in = %s & started;\n" % reset)
-        handle.write("  wire guard;\n")
-        for number, (_, width) in enumerate(masks):
-            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
-        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
-        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
-        conns.append(".%s(guard)" % ident(guard_value))
-        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        write_head(handle, args, "guarded_check", top_inputs, masks, "guard", guard_value)
         registers = " | ".join("(|mask_%d)" % n for n in register_masks)
         outputs = " | ".join("(|mask_%d)" % n for n in output_masks)
         handle.write("  always @* begin\n")
