@@ -186,6 +186,41 @@ def settle(args):
                          "not seen at the ports of %s" % (proof.where, proof.other, args.settle, args.top))
 
 
+def write_head(handle, args, check, top_inputs, masks, probe, probe_port):
+    """the check module's ports, the start flag, the gated reset and the top with its x masks,
+    with the register output probe_port on the wire probe"""
+    reset = args.reset[0]
+    decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
+    handle.write("module %s (\n    %s\n);\n" % (check, ",\n    ".join(decl)))
+    handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
+    handle.write("  wire reset_in = %s & started;\n" % reset)
+    handle.write("  wire %s;\n" % probe)
+    for number, (_, width) in enumerate(masks):
+        handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
+    conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
+    conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
+    conns.append(".%s(%s)" % (ident(probe_port), probe))
+    handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+
+
+def induction(args, proof, design, wrapper, check):
+    """k-induction of the check module in wrapper over design; the last status sby gave"""
+    folder = proof.path("induction")
+    sby_file = os.path.splitext(wrapper)[0] + ".sby"
+    with open(sby_file, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
+        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
+        handle.write("read_rtlil %s\nread_verilog -formal -sv %s\n"
+                     % (os.path.basename(design), os.path.basename(wrapper)))
+        handle.write("prep -top %s\n\n" % check)
+        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
+    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
+    with open(proof.path("induction.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = re.findall(r"DONE \((\w+)", result.stdout)
+    return status[-1] if status else "no result"
+
+
 def unknown(args):
     proof = LineProof(args, replacement=args.unknown, edits=args.edit)
     name = args.name
@@ -213,18 +248,8 @@ def unknown(args):
 
     wrapper = proof.path("unknown.sv")
     with open(wrapper, "w") as handle:
-        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
-        handle.write("module unknown_check (\n    %s\n);\n" % ",\n    ".join(decl))
         # power-on reset in the first step, then free inputs
-        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
-        handle.write("  wire reset_in = %s & started;\n" % reset)
-        handle.write("  wire written_by;\n")
-        for number, (_, width) in enumerate(masks):
-            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
-        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
-        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
-        conns.append(".%s(written_by)" % ident(written_value))
-        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        write_head(handle, args, "unknown_check", top_inputs, masks, "written_by", written_value)
         # written since the last reset; the reset clears the register at once, the flag at
         # the next step, so the flag counts only while the reset is released
         handle.write("  reg written = 1'b0;\n")
@@ -235,19 +260,7 @@ def unknown(args):
         handle.write("      assert (!(reset_in & written) || mask_%d == 0);\n" % mask_names.index(target_mask))
         handle.write("    end\n  end\nendmodule\n")
 
-    folder = proof.path("induction")
-    sby_file = proof.path("unknown.sby")
-    with open(sby_file, "w") as handle:
-        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
-        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
-        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv unknown.sv\n")
-        handle.write("prep -top unknown_check\n\n")
-        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
-    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
-    with open(proof.path("induction.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    status = re.findall(r"DONE \((\w+)", result.stdout)
-    status = status[-1] if status else "no result"
+    status = induction(args, proof, design, wrapper, "unknown_check")
     if status == "PASS":
         return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
                              "known, and %s known once written (k-induction, depth %d)"
@@ -296,18 +309,8 @@ def guarded(args):
 
     wrapper = proof.path("guarded.sv")
     with open(wrapper, "w") as handle:
-        decl = ["input wire [%d:0] %s" % (w - 1, p) for p, w in top_inputs]
-        handle.write("module guarded_check (\n    %s\n);\n" % ",\n    ".join(decl))
         # one defined power-on state, the reset in the first step, then free inputs
-        handle.write("  reg started = 1'b0;\n  always @($global_clock) started <= 1'b1;\n")
-        handle.write("  wire reset_in = %s & started;\n" % reset)
-        handle.write("  wire guard;\n")
-        for number, (_, width) in enumerate(masks):
-            handle.write("  wire [%d:0] mask_%d;\n" % (width - 1, number))
-        conns = [".%s(%s)" % (ident(p), "reset_in" if p == reset else p) for p, _ in top_inputs]
-        conns += [".%s(mask_%d)" % (ident(p), n) for n, (p, _) in enumerate(masks)]
-        conns.append(".%s(guard)" % ident(guard_value))
-        handle.write("  %s u_top (\n      %s\n  );\n" % (ident(args.top), ",\n      ".join(conns)))
+        write_head(handle, args, "guarded_check", top_inputs, masks, "guard", guard_value)
         registers = " | ".join("(|mask_%d)" % n for n in register_masks)
         outputs = " | ".join("(|mask_%d)" % n for n in output_masks)
         handle.write("  always @* begin\n")
@@ -318,19 +321,7 @@ def guarded(args):
         handle.write("      assert (!guard || mask_%d == 0);\n" % mask_names.index(target_mask))
         handle.write("    end\n  end\nendmodule\n")
 
-    folder = proof.path("induction")
-    sby_file = proof.path("guarded.sby")
-    with open(sby_file, "w") as handle:
-        handle.write("[options]\nmode prove\ndepth %d\ntimeout %d\n\n" % (args.depth, args.timeout))
-        handle.write("[engines]\nsmtbmc yices\n\n[script]\n")
-        handle.write("read_rtlil unknown.il\nread_verilog -formal -sv guarded.sv\n")
-        handle.write("prep -top guarded_check\n\n")
-        handle.write("[files]\n%s\n%s\n" % (os.path.abspath(design), os.path.abspath(wrapper)))
-    result = subprocess.run([args.sby, "-f", "-d", folder, sby_file], capture_output=True, text=True)
-    with open(proof.path("induction.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    status = re.findall(r"DONE \((\w+)", result.stdout)
-    status = status[-1] if status else "no result"
+    status = induction(args, proof, design, wrapper, "guarded_check")
     if status == "PASS":
         return proof.verdict(False, "%s as '%s' leaves every output and every other register of %s "
                              "known, and %s known while %s is set (k-induction, depth %d)"
