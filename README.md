@@ -229,45 +229,45 @@ syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the fron
 on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period. Slack
 is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past 40,000
 cells is laid out at a reduced size. The figures below are those of `make pnr-table`
-(syn/pnr_table.py). The rows of corr, trk, meas and host were laid out on commit f80fe5c,
-which holds the correlation-shape monitor, and the other rows on the RTL before it. Since
-then kg_defs.vh, which every unit includes, has gained localparams only, and those six units
-were not laid out again. Cells are the placed standard cells and macros without fill, and
-area is in square micrometres. Every routed netlist is proved equal to the RTL it was laid
-out from by `make equiv-pnr-<unit>` with the strict x rule, under which no x of the RTL may
-take any value.
+(syn/pnr_table.py). The last column gives the commit whose RTL each row was laid out from.
+Since a4fabbc the correlator, resampler, code generator and canceller have changed only by
+localparams added to kg_defs.vh, and the host interface not at all since the time transfer's
+RTL of b8c8d21. The FFT engine keeps its layout of release 1.0, made before the design rule
+check joined the sign-off, so its row has no marker count. Cells are the placed standard
+cells and macros without fill, and area is in square micrometres. Every routed netlist is
+proved equal to the RTL it was laid out from by `make equiv-pnr-<unit>` with the strict x
+rule, under which no x of the RTL may take any value.
 
-| unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | routed netlist equal to RTL |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| fe | full (one band) | 11,682 | 1,634.2 | 47.9% | +680.4 ps | +51.7 ps | +1,278.0 ps | +16.1 ps | 11,280 of 11,280 | 0 | proved |
-| ic | full (one band) | 38,380 | 5,620.6 | 47.9% | +328.2 ps | +56.5 ps | +947.3 ps | +19.8 ps | 41,381 of 41,381 | 0 | proved |
-| rs | full (NB=2, 16,384 points) | 27,797 | 30,023.2 | 46.0% | +341.9 ps | +40.7 ps | +973.7 ps | +15.2 ps | 22,836 of 22,836 | 0 | proved |
-| cg | NLANE=1 | 87,787 | 12,972.9 | 49.9% | +473.0 ps | +39.9 ps | +1,030.9 ps | +14.6 ps | 85,333 of 85,333 | 0 | proved |
-| fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | proved |
-| acq | NB=1, NCH=16, 4,096 points | 173,438 | 65,424.9 | 47.7% | +141.3 ps | +34.9 ps | +560.4 ps | +6.7 ps | 177,533 of 177,533 | 0 | proved |
-| corr | NB=1, NCH=16, NLANE=1 | 117,159 | 20,704.5 | 50.2% | +193.3 ps | +25.0 ps | +897.6 ps | +11.6 ps | 113,736 of 113,736 | 0 (1 marker, Known issues) | proved |
-| trk | NCH=16 | 117,854 | 17,442.2 | 48.3% | +362.9 ps | +49.3 ps | +611.1 ps | +13.3 ps | 117,940 of 117,940 | 0 (3 markers, Known issues) | proved |
-| meas | full (NB=2, NCH=64) | 11,388 | 1,527.1 | 51.7% | +522.6 ps | +24.3 ps | +803.3 ps | +20.9 ps | 11,325 of 11,325 | 0 | proved |
-| host | full | 54,537 | 7,169.6 | 54.1% | +691.2 ps | +48.2 ps | +1,199.2 ps | +22.7 ps | 55,085 of 55,085 | 0 | proved |
+| unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | check_drc markers | routed netlist equal to RTL | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fe | full (one band) | 13,951 | 1,975.3 | 48.1% | +684.9 ps | +40.0 ps | +1,267.8 ps | +13.0 ps | 13,562 of 13,562 | 0 | 0 | proved | f3c432b |
+| ic | full (one band) | 38,457 | 5,623.4 | 47.9% | +320.9 ps | +51.1 ps | +944.1 ps | +18.0 ps | 41,455 of 41,455 | 0 | 0 | proved | a4fabbc |
+| rs | full (NB=2, 16,384 points) | 27,592 | 29,991.6 | 45.9% | +386.4 ps | +42.8 ps | +1,031.2 ps | +13.6 ps | 22,630 of 22,630 | 0 | 0 | proved | a4fabbc |
+| cg | NLANE=1 | 95,741 | 13,644.5 | 52.4% | +418.1 ps | +55.1 ps | +1,023.4 ps | +19.7 ps | 93,224 of 93,224 | 0 | 0 | proved | a4fabbc |
+| fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | not counted | proved | release 1.0 |
+| acq | NB=1, NCH=16, 4,096 points | 172,971 | 65,536.3 | 47.7% | +107.5 ps | +35.0 ps | +540.9 ps | +6.9 ps | 177,785 of 177,785 | 0 | 0 | proved | f3c432b |
+| corr | NB=1, NCH=16, NLANE=1 | 117,159 | 20,704.5 | 50.2% | +193.3 ps | +25.0 ps | +897.6 ps | +11.6 ps | 113,736 of 113,736 | 0 | 0 | proved | a4fabbc |
+| trk | NCH=16 | 117,989 | 17,488.9 | 48.4% | +292.3 ps | +47.3 ps | +569.8 ps | +15.5 ps | 118,055 of 118,055 | 0 | 0 | proved | 015144a |
+| meas | full (NB=2, NCH=64) | 22,565 | 3,131.0 | 50.6% | +304.3 ps | +38.6 ps | +804.7 ps | +17.7 ps | 22,364 of 22,364 | 0 | 0 | proved | f3c432b |
+| host | full | 59,718 | 7,725.6 | 55.7% | +745.6 ps | +50.2 ps | +1,174.3 ps | +21.8 ps | 60,740 of 60,740 | 0 | 0 | proved | b8c8d21 |
 
-The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 39,568
-cells. At full size the code generator synthesizes to 99,028 cells (`make synth-unit-cg`).
-At the sizes laid out the tracking unit has 101,862 cells after synthesis, the code
-generator 71,283, the FFT engine 233,703, the acquisition controller 118,709, the correlator
-87,462 and the measurement unit 8,598 (`make pnr-<unit>`). The code generator stays past
-40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers.
-Before the shape monitor, `make pnr-trk` synthesized the tracking unit to 49,383 cells at
-NCH=16. At NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits
-from which the RAM wrapper takes macros, so synthesis builds it from flip-flops. A rough
-count read from the synthesis log of `make pnr-trk` puts 39% of the unit's gates in arrays
-of that shape, and no make target reports that share. At NCH=64 the same RAM is built from
-macros, so the layout at NCH=16 overstates the monitor's share of the full-size unit's area.
-The layouts of fe, ic, rs, cg and fft were synthesized before the synthesis settings of this
-release's timing paragraph, those of acq, corr, trk, meas and host with them; the layout's
-own timing is what signs off. The layout blocks M5 along each register-file macro's signal
-pins (syn/pnr_macro_pins.tcl), because an access via dropped on a pin reaches the macro's
-own M4 supply rail. The flow runs with one job, because its stage constraints have no rules
-of their own (tools/synth.mk).
+The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 41,261
+cells. At full size the code generator synthesizes to 99,028 cells (`make synth-unit-cg`,
+release 1.0). At the sizes laid out the tracking unit has 101,834 cells after synthesis, the
+code generator 71,380, the acquisition controller 119,541, the correlator 87,462, the front
+end 12,094, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
+40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. At
+NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits from which
+the RAM wrapper takes macros, so synthesis builds it from flip-flops, and the layout at
+NCH=16 overstates the monitor's share of the full-size unit's area. The FFT engine's layout
+was synthesized before the synthesis settings of the timing paragraph, the others with them,
+and the layout's own timing is what signs off. The layout blocks M5 along each register-file
+macro's signal pins (syn/pnr_macro_pins.tcl), because an access via dropped on a pin reaches
+the macro's own M4 supply rail. Each blockage is cut back from the power grid's M5 shapes by
+the layer's 72 nm wide-metal spacing, so that no design rule marker lies between a blockage
+and a stripe. The design rule check runs on every final layout with the blockages in place
+(syn/pnr_check_drc.tcl), and a marker fails the sign-off. The flow runs with one job,
+because its stage constraints have no rules of their own (tools/synth.mk).
 
 The small build's synthesized top (`make gate-synth`, 645,557 cells, +20.4 ps with ideal
 clocks), started from X with no initial values and timing checks off (`make gate-reset`),
