@@ -195,11 +195,11 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test` and the 100-seed trials, and every cover property hit | >= 90% each, every property | over the whole test list before `make test-long` left `make test` (eight-core CI run of 8867615, `make coverage-report`): 98.9% of lines, 98.9% of branches, 57 of 57 cover properties hit; over `make test` alone after the split (two-core CI run of 2c6e87a): 98.0%, 97.9% and 43 of 57 (Known issues); `make coverage` whole not finished: its 100-seed runs of target 3, the monitor and target 1 through the sample path ended, target 4's 100 trials and the acquisition unit's 100 + 100 were stopped unfinished | `make coverage`, `make coverage-report` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | 29 killed, 8 proved equivalent and 2 waived of 40 rows, row 44 (the reset value of the shape monitor's `serve_chan`) survives with no finished proof, in the eight-core CI run on this RTL (Known issues) | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order | pass | 14 of 14 in the eight-core CI run on this RTL (104 s at eight jobs); one_lane and one_band ran past their time-out under a load average of 22 to 34 (Known issues) | `make formal` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test`, and every cover property hit | >= 90% each, every property | 98.7% of lines and 98.2% of branches (97.5% of lines without the generated tables), every unit at least 90.1% of lines and 96.2% of branches, all 67 cover properties hit, in the eight-core run of `.ci/run` on commit 3e2f61d; `make coverage` with the 100-seed trials was not run whole (Known issues) | `make coverage-report` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit 3e2f61d | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit 3e2f61d (59 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
-| `.ci/run` | <= 120 min on two and on eight cores | 109 min on two cores on commit 2c6e87a, whose `make test` held five runs that have left it since (1,476 CPU s); 97 min on eight cores on commit 8867615, before `make test-long` took its runs out of `make test`, on six shared cores after its first 57 minutes; this tree not timed whole (dv/README.rst, Run time) | `.ci/run` |
+| `.ci/run` | <= 120 min on two and on eight cores | 69 minutes on eight cores on commit 3e2f61d (test step 3,880 s, 21,679 CPU s, while layouts ran beside it), whose test step failed on `track_epochs` and `track_word11`, which did not yet take the time records of their marks out of the measurement ring, since mended and those two rerun; on two cores the test step of commit 469a1bb stopped at its 6,000 s time-out after 11,370 CPU s and the run took 117 minutes (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +39.8 ps and
