@@ -9,6 +9,8 @@ using namespace kgtrack;
 namespace {
 
 constexpr uint32_t kMeasRing = 0x00700000;
+// a mark is held for three sample clocks, so that band 0's front end takes it as well
+constexpr unsigned kMarkCycles = 33;
 constexpr unsigned kMeasRingLog2 = 6;
 constexpr uint64_t kEpochBlock = 12;
 // the first epoch falls on sample 700 of block 12, the second on sample 1,400 of block 24
@@ -85,7 +87,7 @@ KG_TEST(track_epochs) {
                       meas_status);
   uint64_t mark_sample = bench.fe[0].delivered;
   bench.top->time_mark = 1;
-  bench.run(4);
+  bench.run(kMarkCycles);
   bench.top->time_mark = 0;
   bench.run(20);
   kgt::expect_read(bench, KG_MEAS_BASE + KG_MEAS_TM_COUNT, 1, "TM_COUNT after the time mark");
@@ -105,6 +107,11 @@ KG_TEST(track_epochs) {
   // record sets of the two epochs
   uint32_t count = ring_index(bench, KG_RING_MEAS);
   std::vector<kgm::Record> records = ring_records(bench, kMeasRing, kMeasRingLog2, count);
+  // the refused mark still makes its time record, stamped on band 0's port near TM_LO
+  std::vector<kgm::Record> marks = take_mark_records(bench, records);
+  if (bench.checks.expect(marks.size() == 1, "one time record of the mark, %zu seen", marks.size()))
+    bench.checks.expect(marks[0][2] + 8 >= mark_index && marks[0][2] <= mark_index + 8,
+                        "mark timestamp %u against TM_LO %u", marks[0][2], mark_index);
   std::map<std::pair<uint32_t, unsigned>, kgm::Record> by_epoch;
   for (const kgm::Record& record : records) {
     bench.checks.expect(!(record[3] & (1u << 16)), "no record of a time-mark epoch: word 0 0x%08x, epoch %u",
@@ -116,9 +123,9 @@ KG_TEST(track_epochs) {
   // three records at every epoch after the first
   uint32_t epochs = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
   uint32_t expected_epochs = static_cast<uint32_t>(samples.size() / kEpochPeriod);
-  bench.checks.expect(epochs == expected_epochs && count == 3 * epochs,
+  bench.checks.expect(epochs == expected_epochs && count == 3 * epochs + marks.size(),
                       "EPOCH_COUNT %u and %u records, expected %u epochs and %u records", epochs, count, expected_epochs,
-                      3 * expected_epochs);
+                      3 * expected_epochs + 1);
   const unsigned lock = KG_LOCK_FLL | KG_LOCK_SLIP | KG_LOCK_TRACKING;
   for (uint32_t epoch = 1; epoch <= epochs; epoch++) {
     uint64_t n = static_cast<uint64_t>(kEpochPeriod) * epoch;

@@ -171,6 +171,25 @@ inline std::vector<kgm::Record> ring_records(kg::Bench& bench, uint32_t base, un
   return records;
 }
 
+// Every time mark makes a time record in the measurement ring. The time records are taken out
+// of a ring's records and checked as the marks' records: kind mark, MARKS counting up from 1
+// and timestamps in the order of the marks. The number of marks is left to the caller.
+inline std::vector<kgm::Record> take_mark_records(kg::Bench& bench, std::vector<kgm::Record>& records) {
+  std::vector<kgm::Record> marks, rest;
+  for (const kgm::Record& record : records)
+    ((record[0] & 0xF) == KG_REC_TYPE_TIME ? marks : rest).push_back(record);
+  records.swap(rest);
+  uint64_t last = 0;
+  for (size_t i = 0; i < marks.size(); i++) {
+    uint64_t stamp = marks[i][2] | (static_cast<uint64_t>(marks[i][3] & 0xFFFF) << 32);
+    bench.checks.expect(KG_TIME_KIND(marks[i][0]) == KG_TIME_KIND_MARK && marks[i][1] == i + 1 && (i == 0 || stamp > last),
+                        "time record %zu of the marks: word 0 0x%08x, MARKS %u, timestamp %llu after %llu", i, marks[i][0],
+                        marks[i][1], static_cast<unsigned long long>(stamp), static_cast<unsigned long long>(last));
+    last = stamp;
+  }
+  return marks;
+}
+
 inline uint32_t ring_index(kg::Bench& bench, unsigned ring) {
   return bench.read(KG_RING_BASE(ring) + KG_RING_WR_INDEX);
 }

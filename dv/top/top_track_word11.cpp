@@ -8,6 +8,8 @@ using namespace kgtrack;
 namespace {
 
 constexpr uint32_t kMeasRing = 0x00700000;
+// a mark is held for three sample clocks, so that band 0's front end takes it as well
+constexpr unsigned kMarkCycles = 33;
 constexpr unsigned kMeasRingLog2 = 8;
 constexpr unsigned kChannels = 6;
 constexpr uint64_t kFirstStartBlock = 2;
@@ -101,7 +103,7 @@ KG_TEST(track_word11) {
     if (!released) break;
     uint32_t before = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
     bench.top->time_mark = 1;
-    bench.run(4);
+    bench.run(kMarkCycles);
     bench.top->time_mark = 0;
     bench.run_until([&] { return bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT) > before; }, 2000, "the time-mark epoch");
   }
@@ -117,7 +119,7 @@ KG_TEST(track_word11) {
     if (!bench.run_until([&] { return bench.fe[0].delivered >= boundary; }, 60000, "a block boundary")) break;
     bench.run(kSwitchStep * mark);
     bench.top->time_mark = 1;
-    bench.run(4);
+    bench.run(kMarkCycles);
     bench.top->time_mark = 0;
     if (!bench.run_until([&] { return bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT) > before; }, 2000,
                          "the time-mark epoch"))
@@ -130,6 +132,9 @@ KG_TEST(track_word11) {
   uint32_t epochs = bench.read(KG_MEAS_BASE + KG_MEAS_EPOCH_COUNT);
   uint32_t count = ring_index(bench, KG_RING_MEAS);
   std::vector<kgm::Record> records = ring_records(bench, kMeasRing, kMeasRingLog2, count);
+  std::vector<kgm::Record> marks = take_mark_records(bench, records);
+  bench.checks.expect(marks.size() == kTimeMarks + switch_marks, "%zu time records of the marks, expected %u", marks.size(),
+                      kTimeMarks + switch_marks);
   bench.checks.expect(switch_marks == kSwitchMarks, "time marks after a block boundary: %u of %u", switch_marks,
                       kSwitchMarks);
   bench.checks.expect(epochs == 5 + kTimeMarks + switch_marks, "EPOCH_COUNT %u, expected %u", epochs,

@@ -199,7 +199,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit 3e2f61d | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit 3e2f61d (59 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
-| `.ci/run` | <= 120 min on two and on eight cores | 69 minutes on eight cores on commit 3e2f61d (test step 3,880 s, 21,679 CPU s, while layouts ran beside it), whose test step failed on `track_epochs` and `track_word11`, which did not yet take the time records of their marks out of the measurement ring, since mended and those two rerun; on two cores the test step of commit 469a1bb stopped at its 6,000 s time-out after 11,370 CPU s and the run took 117 minutes (Known issues, dv/README.rst, Run time) | `.ci/run` |
+| `.ci/run` | <= 120 min on two and on eight cores | 69 minutes on eight cores on commit 3e2f61d (test step 3,880 s, 21,679 CPU s, while layouts ran beside it), whose test step failed on `track_epochs` and `track_word11`, which did not yet take the time records of their marks out of the measurement ring, since mended and those two rerun alone (2,122 and 441 checks passed); on two cores the test step of commit 469a1bb stopped at its 6,000 s time-out after 11,370 CPU s and the run took 117 minutes (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +39.8 ps and
