@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../units/acq/acq_snap_util.h"
 #include "kg_model.h"
 
 namespace {
@@ -21,30 +22,6 @@ struct Options {
   unsigned gain_delay = 5;
   unsigned scale = 0x220;
 };
-
-std::vector<float> read_floats(const std::string& path) {
-  std::vector<float> values;
-  FILE* file = std::fopen(path.c_str(), "rb");
-  if (!file) return values;
-  std::fseek(file, 0, SEEK_END);
-  long bytes = std::ftell(file);
-  std::fseek(file, 0, SEEK_SET);
-  values.resize(static_cast<size_t>(bytes) / sizeof(float));
-  size_t got = std::fread(values.data(), sizeof(float), values.size(), file);
-  std::fclose(file);
-  values.resize(got);
-  return values;
-}
-
-uint8_t quantize(double i, double q, unsigned word) {
-  double g = std::pow(10.0, (static_cast<double>(word) - 32.0) * 0.5 / 20.0);
-  auto code = [g](double x) {
-    double c = std::floor(x * g / 2.0);
-    c = c < -8.0 ? -8.0 : (c > 7.0 ? 7.0 : c);
-    return static_cast<unsigned>(static_cast<int>(c)) & 0xF;
-  };
-  return static_cast<uint8_t>(code(i) | (code(q) << 4));
-}
 
 int code_of(unsigned nibble) { return (nibble & 0x8) ? static_cast<int>(nibble) - 16 : static_cast<int>(nibble); }
 
@@ -85,7 +62,7 @@ int main(int argc, char** argv) {
                          "[--gain-delay N] [--scale S]\n");
     return 2;
   }
-  std::vector<float> analog = read_floats(options.analog);
+  std::vector<float> analog = kgsnap::read_floats(options.analog);
   const size_t span = kgm::capture_span(0);
   const uint64_t first = options.push + 16;
   const size_t total = first + span;
@@ -112,7 +89,7 @@ int main(int argc, char** argv) {
   unsigned gain_low = 63, gain_high = 0, saturated = 0;
   for (size_t n = 0; n < total; n++) {
     unsigned word = gains[n >= options.gain_delay ? n - options.gain_delay : 0];
-    uint8_t byte = quantize(analog[2 * n], analog[2 * n + 1], word);
+    uint8_t byte = kgsnap::quantize(analog[2 * n], analog[2 * n + 1], word);
     kgm::BandSample sample = fe.sample(byte);
     gains.push_back(fe.gain_word());
     fe_out.push_back(sample);

@@ -69,7 +69,7 @@ DV_PATH_LOSS_TRIALS ?= 20
 DV_PATH_DELAY_TRIALS ?= 4
 DV_PATH_LOSS_ARGS ?=
 
-$(DV_PATH_STAGES): dv/path/path_stages.cpp $(DV_MODEL_CPP) $(wildcard dv/model/*.h) sw/include/kg_regs.h
+$(DV_PATH_STAGES): dv/path/path_stages.cpp dv/units/acq/acq_snap_util.h $(DV_MODEL_CPP) $(wildcard dv/model/*.h) sw/include/kg_regs.h
 	@mkdir -p $(dir $@)
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Isw/include $(filter %.cpp,$^) -o $@
 
