@@ -60,8 +60,9 @@ offset   name            access  reset     description
                                            a read latches bits [63:32]
 0x01C    CYCLES_HI       RO      0         bits [63:32] latched by the last CYCLES_LO read
 0x020    RB_TIMEOUTS     RC      0         register bus time-outs, held at 2^32 - 1
-0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``
-0x028    IRQ_LEVEL_EN    RW      0         [0] enable of IRQ_LEVEL bit 0
+0x024    IRQ_LEVEL       RO      0         [0] DISTORT, the tracking unit's ``mon_irq``,
+                                           [1] TIME, the measurement unit's ``pps_irq``
+0x028    IRQ_LEVEL_EN    RW      0         [1:0] enables of IRQ_LEVEL bits 1 and 0
 =======  ==============  ======  ========  ===================================================
 
 The ring registers behave as follows.
@@ -186,10 +187,12 @@ Interrupts
 Bits 7:0 of IRQ_STATUS are set by the host interface's own events. DUMP_DROP and MEAS_DROP
 are set by every drop, whatever its cause.
 
-IRQ_LEVEL shows the ``mon_irq`` input of the tracking unit in bit 0 (DISTORT) as it stands
-in the cycle of the read. The host cannot clear it here. It falls when the tracking unit's
-MON_DISTORT bits are cleared or their MON_DISTORT_EN bits are disabled. IRQ_LEVEL_EN keeps
-bit 0 of a write and reads the other bits as zero. IRQ_LEVEL sets no IRQ_STATUS bit.
+IRQ_LEVEL shows the tracking unit's ``mon_irq`` in bit 0 (DISTORT) and the measurement
+unit's ``pps_irq`` in bit 1 (TIME) as they stand in the cycle of the read. The host cannot
+clear them here. DISTORT falls when the tracking unit's MON_DISTORT bits are cleared or
+their MON_DISTORT_EN bits are disabled, and TIME when the measurement unit's PPS_IRQ bits
+are cleared or their PPS_IRQ_EN bits are disabled. IRQ_LEVEL_EN keeps bits 1:0 of a
+write. IRQ_LEVEL sets no IRQ_STATUS bit.
 
 ``irq`` is a register. In every cycle it takes the OR of the IRQ_STATUS bits whose
 IRQ_ENABLE bit is set and of the IRQ_LEVEL bits whose IRQ_LEVEL_EN bit is set, so it
