@@ -16,10 +16,11 @@ bin count (job word 1 bits [15:8]).
 Registers
 ---------
 
-The window is at 0x5000. Write-only registers read as zero. A write to a read-only
-register, an access to an offset not listed, a write with ``rb_wstrb`` other than 1111 and
-a push into a full queue are answered with SLVERR and change nothing. Every request is
-answered two cycles after ``rb_req``.
+The window is at 0x5000. Write-only registers read as zero. Undefined bits read as zero and
+are ignored on writes, except in the staging words JOB0 to JOB7, which are stored whole. A
+write to a read-only register, an access to an offset not listed, a write with ``rb_wstrb``
+other than 1111 and a push into a full queue are answered with SLVERR and change nothing.
+Every request is answered two cycles after ``rb_req``.
 
 =======  ==============  ======  ===========  ===============================================
 offset   name            access  reset        description

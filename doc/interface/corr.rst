@@ -392,8 +392,9 @@ The correlator answers one cycle after the request. A write of CMD is answered w
 mailbox has checked the command, eight cycles after the request, or nine when a handoff was
 taken first, and one cycle later when lane 0 reads a descriptor in the cycle the mailbox
 would. A handoff is answered three or four cycles after ``ho_valid``. Unlisted offsets, the registers of a band at or above NB and
-the channel registers of a channel at or above NCH answer ``rb_err``. The command staging
-registers keep their values after a command.
+the channel registers of a channel at or above NCH answer ``rb_err``. Undefined bits read as
+zero and are ignored on writes, except in HO_CONFIG, which returns every bit as written. The
+command staging registers keep their values after a command.
 
 ======================  ==============  ======  ========  ================================================
 offset                  name            access  reset     description

@@ -45,7 +45,8 @@ Host window registers
 
 These registers complete the host window of the interface. Every offset not listed, and
 offset +0x1C of each ring, answers SLVERR. A write to a register that is not writable (RO
-or RC) answers SLVERR and changes nothing.
+or RC) answers SLVERR and changes nothing. Undefined bits read as zero and are ignored on
+writes.
 
 =======  ==============  ======  ========  ===================================================
 offset   name            access  reset     description

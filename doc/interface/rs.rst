@@ -165,12 +165,12 @@ Registers
 
 Every register answers one cycle after the request. A write to a read-only register, a
 partial write and an undefined offset are answered with an error and change nothing.
-The counters wrap and are cleared only by reset. CAP_DONE_COUNT and CAP_ABORT_COUNT count
-one cycle after ``cap_done`` or ``cap_abort``, so a read requested in the cycle after the
-pulse returns the new count and a read in the pulse cycle the old one. LOAD_DONE_COUNT and
-LOAD_ERR_COUNT count two cycles after the cycle in which ``ld_done`` or ``ld_err`` ends a
-load, so a read returns the new count when it is requested in the second cycle after that
-cycle or later.
+Undefined bits read as zero and are ignored on writes. The counters wrap and are cleared
+only by reset. CAP_DONE_COUNT and CAP_ABORT_COUNT count one cycle after ``cap_done`` or
+``cap_abort``, so a read requested in the cycle after the pulse returns the new count and a
+read in the pulse cycle the old one. LOAD_DONE_COUNT and LOAD_ERR_COUNT count two cycles
+after the cycle in which ``ld_done`` or ``ld_err`` ends a load, so a read returns the new
+count when it is requested in the second cycle after that cycle or later.
 
 =======  ================  ======  ==========  ============================================
 offset   name              access  reset       description
