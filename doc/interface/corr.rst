@@ -321,6 +321,11 @@ the one it copied, so an update written during a service is kept. An update writ
 the restore is not seen before the next service, and is late if its epoch falls within the
 current block.
 
+An applied stop request clears the update slot unless a newer update has replaced it. A stop
+command, a band reset or a stop on the descriptor checks does not clear the update slot, so
+UPD_PENDING can stay set on a stopped channel. The lane drops the stale update by its
+generation, and the restore of the channel's next start clears UPD_PENDING.
+
 Stops and generations
 ~~~~~~~~~~~~~~~~~~~~~
 
