@@ -76,9 +76,9 @@ reset                       outcome
 front end of band b         The port ignores fe_valid. The FIFO is emptied on both sides,
                             the band's timeline generation is incremented and its sample
                             count restarts at zero after release. A capture in progress on
-                            the band aborts its job with an aborted result. Every channel
-                            on the band stops with its slip flag set and a band-reset
-                            status. The gain word holds its value. For band 0,
+                            the band aborts its job with an aborted result. Every running
+                            channel on the band stops with its slip flag set and a
+                            band-reset status. The gain word holds its value. For band 0,
                             ``pps_out`` goes low and the pulse schedule disarms (see the
                             measurement section).
 core                        Both front-end domains drop their samples without writing the

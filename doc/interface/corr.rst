@@ -25,9 +25,10 @@ N + 3, because block N + 4 reuses its slot.
 
 A band reset (``band_rst`` asserting while the engine runs, or a change of ``timeline_gen``)
 breaks the ring. The complete count and the flag words are cleared, a lane serving a channel
-of the band is abandoned without saving, and every channel scheduled on the band stops with
-the band-reset and slip status bits. Pending commands for the band are cleared as missed
-commands. No channel of the band is granted while ``band_rst`` is asserted.
+of the band is abandoned without saving, and every running channel of the band stops with
+the band-reset and slip status bits. A channel whose start is still pending is no longer
+scheduled, and its start is cleared as a missed command, as is every other pending command
+for the band. No channel of the band is granted while ``band_rst`` is asserted.
 
 The engine leaves its own reset with every band taken as in reset. A ``band_rst`` that is
 still asserted at that point is therefore no break, whether it is released before, with or
