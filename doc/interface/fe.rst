@@ -105,12 +105,12 @@ after that ``out_valid`` cycle or later returns the updated estimate.
 Histogram
 ~~~~~~~~~
 
-A write of HIST_CTRL with START set clears the 32 bins and counts the next 2^W non-gap
-samples, where W is HIST_CTRL.WINDOW (values above 24 act as 24). The I code c of each
-sample increments I bin c + 8 and its Q code increments Q bin c + 8, so bin 0 counts code
--8. When the window is complete, BUSY clears and DONE is set. Bins are 25 bits and can be
-read at any time. A START write while BUSY restarts the window. The histogram is not
-affected by a band reset.
+A write of HIST_CTRL with START set clears the 32 bins and DONE, sets BUSY and counts the
+next 2^W non-gap samples, where W is HIST_CTRL.WINDOW (values above 24 act as 24). The I
+code c of each sample increments I bin c + 8 and its Q code increments Q bin c + 8, so bin
+0 counts code -8. When the window is complete, BUSY clears and DONE is set. Bins are 25
+bits and can be read at any time. A START write while BUSY restarts the window. The
+histogram is not affected by a band reset.
 
 AGC loop
 ~~~~~~~~
