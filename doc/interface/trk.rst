@@ -113,9 +113,10 @@ start state) and the registers of the cycle in which its frame uses them.
 10. Modes. A mode counter counts dumps (16 bits, saturating) and is cleared at every mode
     change. In FLL mode the channel enters PLL mode when the counter reaches
     MODE.FLL_DUMPS. In PLL mode phase lock is set when PLI >= PLI_ON and cleared when
-    PLI < PLI_OFF. Losing phase lock, or reaching MODE.PULLIN_DUMPS in PLL mode without
-    phase lock, returns the channel to FLL mode. Phase lock is clear in FLL mode. The
-    counter is not advanced while phase lock holds.
+    PLI < PLI_OFF. A dump that sets phase lock does not compare PLI with PLI_OFF. Losing
+    phase lock, or reaching MODE.PULLIN_DUMPS in PLL mode without phase lock, returns the
+    channel to FLL mode. Phase lock is clear in FLL mode. The counter is not advanced
+    while phase lock holds.
 11. Slip flag. The sticky slip flag is set by a start, a stop, a loss of phase lock and
     every dump that leaves the channel in FLL mode. Only SLIP_CLEAR clears it.
 12. Bit edges. The histogram has 20 bins of 6 bits, indexed j = k mod 20 for the dump's
