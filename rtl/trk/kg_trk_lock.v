@@ -115,6 +115,10 @@ module kg_trk_lock (
 
   wire signed [16:0] log_ratio_q11 = log_ratio_f[21:5];
 
+  // c/n0 sum operands, sign-extended to the sum's width
+  wire signed [18:0] db_shifted = {db_prod_f[33], db_prod_f[33:16]};
+  wire signed [18:0] db_offset = {{3{cn0_offset[15]}}, cn0_offset};
+
   // mode, lock and loss decisions
   wire [15:0] mode_count = state_f[TRK_ST_MODE_CNT+:16];
   wire [15:0] mode_count_inc = (mode_count == 16'hFFFF) ? mode_count : mode_count + 16'd1;
@@ -188,7 +192,7 @@ module kg_trk_lock (
         db_low_f  <= log_ratio_q11 * DB_PER_LOG_LOW;
       end
       4'd6: db_prod_f <= db_high_f + db_low_f;
-      4'd7: db_raw_f <= db_prod_f[33:16] + {{3{cn0_offset[15]}}, cn0_offset};
+      4'd7: db_raw_f <= db_shifted + db_offset;
       4'd8: begin
         if (carrier_power_f == 16'd0 || db_raw_f < 19'sd0) begin
           cn0_f <= 16'd0;
