@@ -237,6 +237,7 @@ module kg_top (
   wire acq_gen_ready;
   wire [KG_FFT_LANES-1:0] acq_gen_chips;
   wire acq_gen_last;
+  wire [KG_CODE_PERIOD_W-1:0] acq_gen_period;
 
   // lane code ports
   wire [NLANE-1:0] lane_desc_rd_en;
@@ -651,6 +652,7 @@ module kg_top (
       .acq_gen_ready(acq_gen_ready),
       .acq_gen_chips(acq_gen_chips),
       .acq_gen_last(acq_gen_last),
+      .acq_gen_period(acq_gen_period),
       .lane_desc_rd_en(lane_desc_rd_en),
       .lane_desc_rd_id(lane_desc_rd_id),
       .lane_desc_rd_data(lane_desc_rd_data),

@@ -9,6 +9,7 @@ module kg_cg_acq_gen (
     gen_ready,
     gen_chips,
     gen_last,
+    gen_period,
     desc_rd_en,
     desc_rd_id,
     desc_rd_data,
@@ -48,6 +49,7 @@ module kg_cg_acq_gen (
   input wire gen_ready;
   output wire [KG_FFT_LANES-1:0] gen_chips;
   output wire gen_last;
+  output wire [KG_CODE_PERIOD_W-1:0] gen_period;
   output wire desc_rd_en;
   output reg [KG_CODE_ID_W-1:0] desc_rd_id;
   input wire [KG_DESC_W-1:0] desc_rd_data;
@@ -88,6 +90,7 @@ module kg_cg_acq_gen (
   wire clear = gen_start;
 
   assign desc_rd_en = (state_q == STATE_FETCH);
+  assign gen_period = {{(KG_CODE_PERIOD_W - PERIOD_W) {1'b0}}, period_q};
 
   wire [15:0] whole_chips = phase_q[KG_CPH_W-1:KG_CPH_FRAC_W];
   wire [PERIOD_W-1:0] start_chip = (whole_chips >= {2'b00, period_q}) ? {PERIOD_W{1'b0}} :

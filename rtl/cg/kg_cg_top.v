@@ -17,6 +17,7 @@ module kg_cg_top (
     acq_gen_ready,
     acq_gen_chips,
     acq_gen_last,
+    acq_gen_period,
     lane_desc_rd_en,
     lane_desc_rd_id,
     lane_desc_rd_data,
@@ -53,6 +54,7 @@ module kg_cg_top (
   input wire acq_gen_ready;
   output wire [KG_FFT_LANES-1:0] acq_gen_chips;
   output wire acq_gen_last;
+  output wire [KG_CODE_PERIOD_W-1:0] acq_gen_period;
   input wire [NLANE-1:0] lane_desc_rd_en;
   input wire [NLANE*KG_CODE_ID_W-1:0] lane_desc_rd_id;
   output reg [NLANE*KG_DESC_W-1:0] lane_desc_rd_data;
@@ -167,6 +169,7 @@ module kg_cg_top (
       .gen_ready(acq_gen_ready),
       .gen_chips(acq_gen_chips),
       .gen_last(acq_gen_last),
+      .gen_period(acq_gen_period),
       .desc_rd_en(gen_desc_rd_en),
       .desc_rd_id(gen_desc_rd_id),
       .desc_rd_data(shared_rd_data),

@@ -49,6 +49,7 @@ localparam integer KG_DESC_WORDS = 8;
 localparam integer KG_DESC_W = 256;
 localparam integer KG_CODEMEM_CHIPS = 16384;
 localparam integer KG_CODE_LEN_MAX = 10230;
+localparam integer KG_CODE_PERIOD_W = 16;
 localparam integer KG_TAPS = 5;
 localparam integer KG_TAP_VE = 0;
 localparam integer KG_TAP_E = 1;
@@ -170,6 +171,7 @@ localparam integer KG_CODEMEM_WORD_W = 32;
 localparam integer KG_CODEMEM_AW = 9;
 localparam integer KG_SNAP_RD_LAT = 2;
 localparam integer KG_DESC_RD_LAT = 2;
+localparam integer KG_GEN_PERIOD_LAT = 4;
 
 // acquisition chirp stage
 localparam integer KG_CHIRP_LOG2_L = 12;

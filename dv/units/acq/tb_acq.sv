@@ -75,6 +75,7 @@ module tb_acq;
   logic gen_ready;
   logic [3:0] gen_chips;
   logic gen_last;
+  logic [KG_CODE_PERIOD_W-1:0] gen_period;
 
   logic fft_in_valid;
   logic fft_in_first;
@@ -166,6 +167,7 @@ module tb_acq;
       .acq_gen_ready(gen_ready),
       .acq_gen_chips(gen_chips),
       .acq_gen_last(gen_last),
+      .acq_gen_period(gen_period),
       .lane_desc_rd_en(1'b0),
       .lane_desc_rd_id('0),
       .lane_desc_rd_data(lane_desc_rd_data),

@@ -31,6 +31,7 @@ module tb_cg;
   reg gen_ready = 1'b0;
   wire [3:0] gen_chips;
   wire gen_last;
+  wire [KG_CODE_PERIOD_W-1:0] gen_period;
   reg [NLANE-1:0] lane_desc_rd_en = '0;
   reg [NLANE*KG_CODE_ID_W-1:0] lane_desc_rd_id = '0;
   wire [NLANE*KG_DESC_W-1:0] lane_desc_rd_data;
@@ -60,6 +61,7 @@ module tb_cg;
       .acq_gen_ready(gen_ready),
       .acq_gen_chips(gen_chips),
       .acq_gen_last(gen_last),
+      .acq_gen_period(gen_period),
       .lane_desc_rd_en(lane_desc_rd_en),
       .lane_desc_rd_id(lane_desc_rd_id),
       .lane_desc_rd_data(lane_desc_rd_data),

@@ -205,6 +205,7 @@ module tb_corr;
   wire cg_gen_valid;
   wire [3:0] cg_gen_chips;
   wire cg_gen_last;
+  wire [KG_CODE_PERIOD_W-1:0] cg_gen_period;
 
   kg_cg_top #(
       .NLANE(NLANE)
@@ -227,6 +228,7 @@ module tb_corr;
       .acq_gen_ready(1'b0),
       .acq_gen_chips(cg_gen_chips),
       .acq_gen_last(cg_gen_last),
+      .acq_gen_period(cg_gen_period),
       .lane_desc_rd_en(real_cg ? lane_desc_rd_en : {NLANE{1'b0}}),
       .lane_desc_rd_id(lane_desc_rd_id),
       .lane_desc_rd_data(cg_desc_data),
