@@ -739,6 +739,7 @@ module kg_top (
       .gen_ready(acq_gen_ready),
       .gen_chips(acq_gen_chips),
       .gen_last(acq_gen_last),
+      .gen_period(acq_gen_period),
       .fft_in_valid(fft_in_valid),
       .fft_in_first(fft_in_first),
       .fft_in_size(fft_in_size),

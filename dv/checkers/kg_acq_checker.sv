@@ -23,6 +23,7 @@ module kg_acq_checker #(
     input logic         ld_req,
     input logic         search_start,
     input logic         pass_start,
+    input logic         exclusion_done,
     input logic         dwell_start,
     input logic         chirp_start,
     input logic [  7:0] host_tag,
@@ -152,6 +153,24 @@ module kg_acq_checker #(
       sr_abort |=> !(cap_start || ld_req || search_start || pass_start || dwell_start ||
                      chirp_start))
   else $error("a job step started during the soft reset abort");
+
+  // the second-peak exclusion of a job is formed from its own code period before the profile
+  // pass reads it
+  logic exclusion_formed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exclusion_formed_q <= 1'b0;
+    end else if (search_start) begin
+      exclusion_formed_q <= 1'b0;
+    end else if (exclusion_done) begin
+      exclusion_formed_q <= 1'b1;
+    end
+  end
+
+  a_exclusion_formed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      pass_start |-> exclusion_formed_q)
+  else $error("profile pass started before the job's exclusion was formed");
 
   // a job that reached its handoff step keeps its own result
   logic job_in_handoff;
@@ -288,6 +307,7 @@ bind kg_acq_top kg_acq_checker #(
     .ld_req(ld_req),
     .search_start(search_start),
     .pass_start(pass_start),
+    .exclusion_done(u_ctrl.u_arith.div_done),
     .dwell_start(dwell_start),
     .chirp_start(chirp_start),
     .host_tag(host_job[7:0]),

@@ -9,7 +9,9 @@ module kg_acq_arith (
     spacing,
     centre,
     cfar_factor,
-    band_period,
+    search_start,
+    gen_start,
+    gen_period,
     peak_value,
     peak_phase,
     peak_bin,
@@ -55,7 +57,6 @@ module kg_acq_arith (
   localparam [3:0] OP_F2FIRST = 4'd1;
   localparam [3:0] OP_D0 = 4'd2;
   localparam [3:0] OP_DSTEP = 4'd3;
-  localparam [3:0] OP_EXCL = 4'd4;
   localparam [3:0] OP_RHS = 4'd6;
   localparam [3:0] OP_F2PEAK = 4'd7;
   localparam [3:0] OP_DWPHASE = 4'd8;
@@ -73,7 +74,9 @@ module kg_acq_arith (
   input wire [15:0] spacing;
   input wire [31:0] centre;
   input wire [7:0] cfar_factor;
-  input wire [15:0] band_period;
+  input wire search_start;
+  input wire gen_start;
+  input wire [KG_CODE_PERIOD_W-1:0] gen_period;
   input wire [SUM_W-1:0] peak_value;
   input wire [LOG2_MAX-1:0] peak_phase;
   input wire [7:0] peak_bin;
@@ -91,6 +94,11 @@ module kg_acq_arith (
   output reg test_pass;
   output reg test_pass_low;
 
+  // the code period of the job's descriptor, as the generator counts it
+  reg code_armed;
+  reg [KG_GEN_PERIOD_LAT:1] period_wait;
+  reg [KG_CODE_PERIOD_W-1:0] code_period;
+
   // multiplier and divider
   reg mul_start;
   reg signed [31:0] mul_a;
@@ -99,7 +107,7 @@ module kg_acq_arith (
   wire mul_done;
   wire signed [95:0] product;
   reg div_start;
-  reg [63:0] div_dividend;
+  wire [63:0] div_dividend;
   wire div_done;
   wire [63:0] quotient;
   wire [15:0] remainder;
@@ -120,7 +128,7 @@ module kg_acq_arith (
       .rst_n(rst_n),
       .start(div_start),
       .dividend(div_dividend),
-      .divisor(band_period),
+      .divisor(code_period),
       .done(div_done),
       .quotient(quotient),
       .remainder(remainder)
@@ -162,7 +170,6 @@ module kg_acq_arith (
     mul_a = 32'sd0;
     mul_b = 64'd0;
     mul_c = 32'd0;
-    div_dividend = 64'd0;
     case (op)
       OP_CAPF: begin
         mul_a = {centre[23:0], 8'd0};
@@ -183,7 +190,6 @@ module kg_acq_arith (
         mul_b = rate ? RATE_SCALE_16K : RATE_SCALE_4K;
         mul_c = ROUND_24;
       end
-      OP_EXCL: div_dividend = {{(63 - LOG2_MAX) {1'b0}}, cells} + {48'd0, band_period} - 64'd1;
       OP_RHS: begin
         mul_a = {24'd0, cfar_factor};
         mul_b = {{(64 - BIN_W) {1'b0}}, peak_sum};
@@ -198,7 +204,7 @@ module kg_acq_arith (
       end
       OP_DWPHASE: begin
         mul_a = {{(32 - LOG2_MAX) {1'b0}}, lag_first_back};
-        mul_b = {48'd0, band_period};
+        mul_b = {{(64 - KG_CODE_PERIOD_W) {1'b0}}, code_period};
       end
       OP_DWINC: begin
         mul_a = {24'd0, peak_bin};
@@ -211,21 +217,48 @@ module kg_acq_arith (
     endcase
   end
 
-  // steps of a task, one multiply or division each
+  // exclusion, formed during the search once the generator has copied the descriptor for the
+  // code transform, long before the profile pass reads it
+  assign div_dividend = {{(63 - LOG2_MAX) {1'b0}}, cells} +
+      {{(64 - KG_CODE_PERIOD_W) {1'b0}}, code_period} - 64'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_armed  <= 1'b0;
+      period_wait <= {KG_GEN_PERIOD_LAT{1'b0}};
+      code_period <= {KG_CODE_PERIOD_W{1'b0}};
+      div_start   <= 1'b0;
+      exclusion   <= 16'd0;
+    end else begin
+      period_wait <= {period_wait[KG_GEN_PERIOD_LAT-1:1], gen_start && code_armed};
+      if (search_start) begin
+        code_armed <= 1'b1;
+      end else if (gen_start) begin
+        code_armed <= 1'b0;
+      end
+      if (period_wait[KG_GEN_PERIOD_LAT]) begin
+        code_period <= gen_period;
+      end
+      div_start <= period_wait[KG_GEN_PERIOD_LAT];
+      if (div_done) begin
+        exclusion <= quotient[15:0];
+      end
+    end
+  end
+
+  // steps of a task, one multiply each
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       op <= OP_CAPF;
       done <= 1'b0;
       mul_start <= 1'b0;
-      div_start <= 1'b0;
       cap_freq <= {KG_NCO_W{1'b0}};
       increment_first <= {KG_NCO_W{1'b0}};
       increment_step <= {KG_NCO_W{1'b0}};
       increment_low <= {(HALF_W + 1) {1'b0}};
       dwell_increment <= {KG_NCO_W{1'b0}};
       dwell_phase <= {KG_CPH_W{1'b0}};
-      exclusion <= 16'd0;
       f2 <= 32'd0;
       doppler <= 32'd0;
       lhs <= 64'd0;
@@ -244,7 +277,6 @@ module kg_acq_arith (
     end else begin
       done <= 1'b0;
       mul_start <= 1'b0;
-      div_start <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (start) begin
@@ -263,15 +295,11 @@ module kg_acq_arith (
           end
         end
         ST_OP: begin
-          if (op == OP_EXCL) begin
-            div_start <= 1'b1;
-          end else begin
-            mul_start <= 1'b1;
-          end
+          mul_start <= 1'b1;
           state <= ST_OP_WAIT;
         end
         ST_OP_WAIT: begin
-          if (mul_done || div_done) begin
+          if (mul_done) begin
             state <= ST_OP;
             case (op)
               OP_CAPF: begin
@@ -288,10 +316,6 @@ module kg_acq_arith (
               end
               OP_DSTEP: begin
                 increment_step <= product_u[55:24];
-                op <= OP_EXCL;
-              end
-              OP_EXCL: begin
-                exclusion <= quotient[15:0];
                 done <= 1'b1;
                 state <= ST_IDLE;
               end

@@ -52,6 +52,8 @@ module kg_acq_ctrl (
     job_last_ms,
     job_dwell_ms,
     job_code_id,
+    gen_start,
+    gen_period,
     increment_first,
     increment_step,
     dwell_increment,
@@ -162,6 +164,8 @@ module kg_acq_ctrl (
   output wire [3:0] job_last_ms;
   output wire [3:0] job_dwell_ms;
   output wire [KG_CODE_ID_W-1:0] job_code_id;
+  input wire gen_start;
+  input wire [KG_CODE_PERIOD_W-1:0] gen_period;
   output wire [KG_NCO_W-1:0] increment_first;
   output wire [KG_NCO_W-1:0] increment_step;
   output wire [KG_NCO_W-1:0] dwell_increment;
@@ -457,7 +461,9 @@ module kg_acq_ctrl (
       .spacing(spacing),
       .centre(centre),
       .cfar_factor(cfar_factor),
-      .band_period(band_period),
+      .search_start(search_start),
+      .gen_start(gen_start),
+      .gen_period(gen_period),
       .peak_value(peak_value),
       .peak_phase(peak_phase),
       .peak_bin(peak_bin),

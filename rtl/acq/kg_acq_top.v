@@ -48,6 +48,7 @@ module kg_acq_top (
     gen_ready,
     gen_chips,
     gen_last,
+    gen_period,
     fft_in_valid,
     fft_in_first,
     fft_in_size,
@@ -144,6 +145,7 @@ module kg_acq_top (
   output wire gen_ready;
   input wire [LANES-1:0] gen_chips;
   input wire gen_last;
+  input wire [KG_CODE_PERIOD_W-1:0] gen_period;
   output wire fft_in_valid;
   output wire fft_in_first;
   output wire fft_in_size;
@@ -360,6 +362,8 @@ module kg_acq_top (
       .job_last_ms(job_last_ms),
       .job_dwell_ms(job_dwell_ms),
       .job_code_id(job_code_id),
+      .gen_start(gen_start),
+      .gen_period(gen_period),
       .increment_first(increment_first),
       .increment_step(increment_step),
       .dwell_increment(dwell_increment),
