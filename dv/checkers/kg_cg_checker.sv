@@ -1,5 +1,7 @@
 module kg_cg_checker #(
-    parameter int NLANE = 4
+    parameter int NLANE = 4,
+    parameter int PERIOD_LAT = 4,
+    parameter int PERIOD_MAX = 10230
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +13,7 @@ module kg_cg_checker #(
     input logic gen_ready,
     input logic [3:0] gen_chips,
     input logic gen_last,
+    input logic [15:0] gen_period,
     input logic [NLANE+1:0] eligible,
     input logic [2:0] arb_last,
     input logic [NLANE+1:0] grant,
@@ -93,10 +96,35 @@ module kg_cg_checker #(
       gen_last
   ));
 
+
+  // the copied descriptor's period, from PERIOD_LAT cycles after gen_start to the next one
+  int unsigned period_wait_q;
+  logic period_held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_wait_q <= 0;
+      period_held_q <= 1'b0;
+    end else if (gen_start) begin
+      period_wait_q <= PERIOD_LAT;
+      period_held_q <= 1'b0;
+    end else if (period_wait_q > 1) begin
+      period_wait_q <= period_wait_q - 1;
+    end else if (period_wait_q == 1) begin
+      period_wait_q <= 0;
+      period_held_q <= 1'b1;
+    end
+  end
+
+  period_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      period_held_q |-> $stable(gen_period) && gen_period >= 16'd1 && gen_period <= 16'(PERIOD_MAX));
+
 endmodule
 
 bind kg_cg_top kg_cg_checker #(
-    .NLANE(NLANE)
+    .NLANE(NLANE),
+    .PERIOD_LAT(KG_GEN_PERIOD_LAT),
+    .PERIOD_MAX(KG_CODE_LEN_MAX)
 ) u_cg_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -108,6 +136,7 @@ bind kg_cg_top kg_cg_checker #(
     .gen_ready(acq_gen_ready),
     .gen_chips(acq_gen_chips),
     .gen_last(acq_gen_last),
+    .gen_period(acq_gen_period),
     .eligible(u_mem_arb.eligible),
     .arb_last(u_mem_arb.last_q),
     .grant(u_mem_arb.grant),
