@@ -107,7 +107,8 @@ bits [47:32], fraction in [31:0]). The generator then offers four code samples p
 with ``gen_valid``, taken with ``gen_ready``, for sample times spaced by one sample at the
 rate, and marks the last beat of every transform length with ``gen_last``. It runs until
 the next ``gen_start``. Bit k of ``gen_chips`` is the sample k of the beat, 0 for +1 and 1
-for -1.
+for -1. ``gen_period`` gives the acquisition controller the code period of the descriptor,
+after the clamping rule, from the fourth cycle after ``gen_start``.
 
 Lane code ports
 ---------------

@@ -269,10 +269,12 @@ tie keeps the lower bin. The peak (result word 5) is A_h of the bin h held after
 bin, at code phase p_h (word 2 bits [15:0]) and bin h (word 1 bits [31:24]), the peak's bin. One pass over the
 profile in index order then gives the second peak (word 6 and word 2 bits [31:16]), the
 largest profile value at a circular distance of at least E from the peak's code phase, where
-E is the smallest integer with E times the code period at least N (5 for a C/A code at the
-4,096 rate), or zero if every cell is inside. The profile holds the largest value of every
-code phase over all bins, so the second peak can exceed the peak when another bin's floor
-is higher. The noise floor (word 7) is the mean cell of the peak's bin, floor(F_h / 2^n).
+E is the smallest integer with E L_c at least N (5 for a C/A code at the 4,096 rate), or
+zero if every cell is inside. L_c is the code period of the job's descriptor as the code
+generator gives it on ``gen_period`` for the code transform. The profile holds the largest
+value of every code phase over all bins, so the second peak can exceed the peak when another
+bin's floor is higher. The noise floor (word 7) is the mean cell of the peak's bin,
+floor(F_h / 2^n).
 
 The chosen bin is refused as interference when its sum stands that far above the smallest
 bin sum F_min of all M bins,
@@ -313,6 +315,8 @@ search data.
 For lag L and millisecond m the correlation is c = sum over k of x_k s(k - L), where x_k is
 the wiped sample as in the search (with the phase restarting at each millisecond) and s(i)
 is +1 for chip value 0 and -1 for 1 of code sample i mod N, as the code transform used it.
+The code generator is started for the dwell at ((N - p - 1) mod N) x L_c x 2^(32-n) in
+2^-32 chips, with L_c the code period of the job's descriptor as the code generator gives it.
 The energy of the millisecond is E_m = sum of re^2 + im^2 of the wiped samples. With
 q(v) = floor((v + 512) / 1024) saturated to 16 bits, the dwell power of a lag is the sum over
 the two milliseconds of q(c_re)^2 + q(c_im)^2, saturated to 2^32-1, and Q is the largest of
@@ -357,8 +361,10 @@ same table, but with the phase
   phi_k = k d_b mod 2^32
 
 running on through the whole window, and despread with s(k - D), the chip value of code
-sample (k - D) mod N as in the dwell. With x_k the wiped and despread sample, the decimated
-sequence has Q = 64 P samples, 64 per millisecond:
+sample (k - D) mod N as in the dwell. The code generator is started at the dwell's phase,
+formed with the code period L_c of the job's descriptor as the code generator gives it. With
+x_k the wiped and despread sample, the decimated sequence has Q = 64 P samples, 64 per
+millisecond:
 
   y(n) = sum of x_k over k = 64n to 64n + 63 (4,096 rate),
 
@@ -649,7 +655,10 @@ correlation-shape monitor (commit 7d8bc16), gave the same detections and fine Do
 and 645,642 to 675,074 cycles, the figure that README.md and the verification guide give.
 The dwell's and the chirp peak's squares were then split over two cycles, which adds one
 cycle to every dwell and to every chirp stage. On that tree the same run gave the same
-detections and fine Doppler error and 645,643 to 675,076 cycles.
+detections and fine Doppler error and 645,643 to 675,076 cycles. The second peak's exclusion
+was then formed during the search instead of in the job's setup, which takes 67 cycles from
+every job that gets past its setup. On that tree the same run gave the same detections and
+fine Doppler error and 645,576 to 675,009 cycles.
 
 ``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
 60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in

@@ -94,4 +94,7 @@ so the first beat is offered about L + 40 cycles after ``gen_start``. Beats then
 one per cycle for as long as ``gen_ready`` is asserted. A ``gen_start`` at any time drops
 the beats not yet taken and starts again.
 
+``acq_gen_period`` [15:0] carries the code period L of the copied descriptor, after the rule
+of the chip sequence, from the fourth cycle after ``gen_start`` until the next ``gen_start``.
+
 The code generator has no registers apart from the window and no event bits.
