@@ -257,6 +257,7 @@ module kg_corr_sched_prove #(
       .late_chan('0),
       .missed_ev(1'b0),
       .missed_chan('0),
+      .missed_mask('0),
       .clr_valid(1'b0),
       .clr_chan('0),
       .clr_bits('0),

@@ -236,6 +236,7 @@ module tb_formal_corr_sched;
       .late_chan('0),
       .missed_ev(1'b0),
       .missed_chan('0),
+      .missed_mask('0),
       .clr_valid(1'b0),
       .clr_chan('0),
       .clr_bits('0),

@@ -69,6 +69,7 @@ module kg_corr_mbox (
     upd_stop,
     missed_ev,
     missed_chan,
+    missed_mask,
     missed_count,
     prep_take,
     prep_chan,
@@ -164,6 +165,7 @@ module kg_corr_mbox (
   input wire upd_stop;
   output reg missed_ev;
   output reg [KG_CH_W-1:0] missed_chan;
+  output reg [NCH-1:0] missed_mask;
   output reg [CNT_W-1:0] missed_count;
   output reg prep_take;
   output reg [KG_CH_W-1:0] prep_chan;
@@ -378,6 +380,8 @@ module kg_corr_mbox (
   reg [KG_BLK_W-1:0] block_q[0:NCH-1];
   reg [NCH-1:0] band_q;
   reg [NCH-1:0] bulk_missed;
+  wire [NCH-1:0] clear_mask = cmd_clear ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_clear_chan : {NCH{1'b0}};
+  wire [NCH-1:0] drop_mask = cmd_drop ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_drop_chan : {NCH{1'b0}};
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
@@ -406,8 +410,7 @@ module kg_corr_mbox (
       missed_ev <= 1'b0;
       missed_chan <= {KG_CH_W{1'b0}};
     end else begin
-      cmd_pend <= cmd_pend & ~(cmd_clear ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_clear_chan : {NCH{1'b0}}) &
-          ~(cmd_drop ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_drop_chan : {NCH{1'b0}}) & ~bulk_missed;
+      cmd_pend <= cmd_pend & ~clear_mask & ~drop_mask & ~bulk_missed;
       if (t_accept) begin
         cmd_pend[t_index] <= 1'b1;
         op_q[t_index] <= t_op;
@@ -433,13 +436,13 @@ module kg_corr_mbox (
           (t_gen_fail ? KG_HO_REFUSED_GENERATION[KG_HO_ST_W-1:0] :
           (t_stale ? KG_HO_REFUSED_TIMELINE[KG_HO_ST_W-1:0] : KG_HO_ACCEPTED[KG_HO_ST_W-1:0]));
 
-      missed_ev <= (t_valid & t_missed) | cmd_drop;
-      missed_chan <= (t_valid & t_missed) ? t_chan : cmd_drop_chan;
+      missed_ev <= t_valid & t_missed;
+      missed_chan <= t_chan;
     end
   end
 
-  // commands cleared by a band reset are counted as missed, one cycle later
-  reg [NCH-1:0] bulk_q;
+  // commands cleared by a band reset or dropped at a stop are shown in missed_mask a cycle
+  // later, in step with missed_ev, and are counted with it
   reg [CNT_W-1:0] bulk_count;
   reg [CNT_W-1:0] bulk_count_q;
   reg missed_ev_q;
@@ -447,20 +450,20 @@ module kg_corr_mbox (
   always @(*) begin
     bulk_count = {CNT_W{1'b0}};
     for (c = 0; c < NCH; c = c + 1) begin
-      bulk_count = bulk_count + {{(CNT_W - 1) {1'b0}}, bulk_q[c]};
+      bulk_count = bulk_count + {{(CNT_W - 1) {1'b0}}, missed_mask[c]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bulk_q <= {NCH{1'b0}};
+      missed_mask  <= {NCH{1'b0}};
       bulk_count_q <= {CNT_W{1'b0}};
-      missed_ev_q <= 1'b0;
+      missed_ev_q  <= 1'b0;
       missed_count <= {CNT_W{1'b0}};
     end else begin
-      bulk_q <= bulk_missed;
+      missed_mask  <= bulk_missed | drop_mask;
       bulk_count_q <= bulk_count;
-      missed_ev_q <= missed_ev;
+      missed_ev_q  <= missed_ev;
       missed_count <= bulk_count_q + {{(CNT_W - 1) {1'b0}}, missed_ev_q};
     end
   end

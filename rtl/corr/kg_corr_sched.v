@@ -85,6 +85,7 @@ module kg_corr_sched (
     late_chan,
     missed_ev,
     missed_chan,
+    missed_mask,
     clr_valid,
     clr_chan,
     clr_bits,
@@ -201,6 +202,7 @@ module kg_corr_sched (
   input wire [KG_CH_W-1:0] late_chan;
   input wire missed_ev;
   input wire [KG_CH_W-1:0] missed_chan;
+  input wire [NCH-1:0] missed_mask;
   input wire clr_valid;
   input wire [KG_CH_W-1:0] clr_chan;
   input wire [STICKY_W-1:0] clr_bits;
@@ -706,6 +708,7 @@ module kg_corr_sched (
       .late_chan(late_chan),
       .missed_ev(missed_ev),
       .missed_chan(missed_chan),
+      .missed_mask(missed_mask),
       .clr_valid(clr_valid),
       .clr_chan(clr_chan),
       .clr_bits(clr_bits),

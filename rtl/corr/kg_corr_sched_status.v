@@ -15,6 +15,7 @@ module kg_corr_sched_status (
     late_chan,
     missed_ev,
     missed_chan,
+    missed_mask,
     clr_valid,
     clr_chan,
     clr_bits,
@@ -53,6 +54,7 @@ module kg_corr_sched_status (
   input wire [KG_CH_W-1:0] late_chan;
   input wire missed_ev;
   input wire [KG_CH_W-1:0] missed_chan;
+  input wire [NCH-1:0] missed_mask;
   input wire clr_valid;
   input wire [KG_CH_W-1:0] clr_chan;
   input wire [STICKY_W-1:0] clr_bits;
@@ -77,6 +79,9 @@ module kg_corr_sched_status (
   reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
   reg [STICKY_W-1:0] sticky_q[0:NCH-1];
 
+  // missed commands of the cycle, by channel
+  wire [NCH-1:0] missed_set = missed_mask | ({{(NCH - 1) {1'b0}}, missed_ev} << missed_index);
+
   // stop notices, lowest channel first
   reg stop_any;
   reg [KG_CH_W-1:0] stop_first;
@@ -93,7 +98,8 @@ module kg_corr_sched_status (
   end
 
   // a stop of a running channel moves its generation on and posts a notice; the band reset
-  // is written last and wins over every other update of the cycle
+  // is written last and wins over every other update of the cycle, except that it keeps the
+  // missed commands of the cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= {NCH{1'b0}};
@@ -138,8 +144,10 @@ module kg_corr_sched_status (
       if (late_ev) begin
         sticky_q[late_index][ST_LATE] <= 1'b1;
       end
-      if (missed_ev) begin
-        sticky_q[missed_index][ST_MISSED] <= 1'b1;
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (missed_set[c]) begin
+          sticky_q[c][ST_MISSED] <= 1'b1;
+        end
       end
       if (clr_valid) begin
         sticky_q[clr_index] <= sticky_q[clr_index] & ~clr_bits;
@@ -158,7 +166,8 @@ module kg_corr_sched_status (
           run_q[c] <= 1'b0;
           gen_q[c] <= gen_q[c] + 1'b1;
           stop_pend_q[c] <= 1'b1;
-          sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS;
+          sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS |
+              ({{(STICKY_W - 1) {1'b0}}, missed_set[c]} << ST_MISSED);
         end
       end
     end

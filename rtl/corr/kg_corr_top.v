@@ -276,6 +276,7 @@ module kg_corr_top (
   wire [SEQ_W-1:0] upd_clear_b_seq;
   wire missed_ev;
   wire [KG_CH_W-1:0] missed_chan;
+  wire [NCH-1:0] missed_mask;
   wire [KG_CH_W:0] missed_count;
   wire chk_desc_en;
   wire [KG_CODE_ID_W-1:0] chk_desc_id;
@@ -494,6 +495,7 @@ module kg_corr_top (
       .late_chan(late_chan),
       .missed_ev(missed_ev),
       .missed_chan(missed_chan),
+      .missed_mask(missed_mask),
       .clr_valid(clr_valid),
       .clr_chan(clr_chan),
       .clr_bits(clr_bits),
@@ -583,6 +585,7 @@ module kg_corr_top (
       .upd_stop(upd_stop),
       .missed_ev(missed_ev),
       .missed_chan(missed_chan),
+      .missed_mask(missed_mask),
       .missed_count(missed_count),
       .prep_take(prep_take),
       .prep_chan(prep_chan),

@@ -426,7 +426,7 @@ dv/known_failures.tsv, which CI reads.
 - The FFT engine's layout predates the design rule check in the sign-off, so `make
   pnr-table` finds no marker count for it and exits 2 until `make pnr-fft` is run again. Its
   RTL is unchanged since release 1.0.
-- kg_corr_top.v holds 772 lines, mostly instance wiring.
+- kg_corr_top.v holds 775 lines, mostly instance wiring.
 - Synthesis at the small build's sizes warns at about 44 array reads in kg_corr_sched.v,
   kg_corr_mbox.v and kg_corr_latch.v that their index is wider than the array at one band
   and one lane. The small build's top (`make gate-synth`) and the correlator's layout
