@@ -65,7 +65,10 @@ answers with exactly one ``rb_ack`` pulse, one to 16 cycles later, with ``rb_err
 ORed. A unit answers every request, with ``rb_err`` set for an offset it does not define or
 an operation it refuses. Only one request is outstanding at a time. The host interface
 answers SLVERR itself if no acknowledge arrives within 32 cycles. Band units decode
-``rb_addr[11:10]`` as the band, and only the addressed band answers.
+``rb_addr[11:10]`` as the band, and only the addressed band answers. A request to the
+front-end or canceller window of a band that the build lacks is answered in the top, with
+``rb_err`` set and ``rb_rdata`` zero two cycles after ``rb_req``, as an undefined offset of
+a band unit is.
 
 Events
 ------

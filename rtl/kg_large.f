@@ -11,5 +11,6 @@
 -F trk/trk.f
 -F meas/meas.f
 -F host/host.f
+kg_top_rb_absent.v
 kg_top_rb_merge.v
 kg_top.v

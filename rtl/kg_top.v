@@ -199,6 +199,14 @@ module kg_top (
   wire [NB-1:0] ic_rb_err;
   wire [NB*KG_RB_DW-1:0] ic_rb_rdata;
 
+  // responses for the bands the build lacks
+  wire fe_absent_ack;
+  wire fe_absent_err;
+  wire [KG_RB_DW-1:0] fe_absent_rdata;
+  wire ic_absent_ack;
+  wire ic_absent_err;
+  wire [KG_RB_DW-1:0] ic_absent_rdata;
+
   // capture and snapshot
   wire cap_start;
   wire [1:0] cap_band;
@@ -559,24 +567,49 @@ module kg_top (
     end
   endgenerate
 
+  // band windows of the bands the build lacks answer with an error
+  kg_top_rb_absent #(
+      .NB(NB)
+  ) u_fe_rb_absent (
+      .clk(clk),
+      .rst_n(eng_rst_n),
+      .rb_req(rb_req[KG_WIN_FE]),
+      .rb_band(rb_addr[KG_RB_AW-1:KG_BAND_WIN_LOG2]),
+      .rb_ack(fe_absent_ack),
+      .rb_err(fe_absent_err),
+      .rb_rdata(fe_absent_rdata)
+  );
+
+  kg_top_rb_absent #(
+      .NB(NB)
+  ) u_ic_rb_absent (
+      .clk(clk),
+      .rst_n(eng_rst_n),
+      .rb_req(rb_req[KG_WIN_IC]),
+      .rb_band(rb_addr[KG_RB_AW-1:KG_BAND_WIN_LOG2]),
+      .rb_ack(ic_absent_ack),
+      .rb_err(ic_absent_err),
+      .rb_rdata(ic_absent_rdata)
+  );
+
   // band window responses, one band answers at a time
   kg_top_rb_merge #(
-      .N(NB)
+      .N(NB + 1)
   ) u_fe_rb_merge (
-      .ack_in(fe_rb_ack),
-      .err_in(fe_rb_err),
-      .rdata_in(fe_rb_rdata),
+      .ack_in({fe_absent_ack, fe_rb_ack}),
+      .err_in({fe_absent_err, fe_rb_err}),
+      .rdata_in({fe_absent_rdata, fe_rb_rdata}),
       .ack(rb_ack[KG_WIN_FE]),
       .err(rb_err[KG_WIN_FE]),
       .rdata(rb_rdata[KG_WIN_FE*KG_RB_DW+:KG_RB_DW])
   );
 
   kg_top_rb_merge #(
-      .N(NB)
+      .N(NB + 1)
   ) u_ic_rb_merge (
-      .ack_in(ic_rb_ack),
-      .err_in(ic_rb_err),
-      .rdata_in(ic_rb_rdata),
+      .ack_in({ic_absent_ack, ic_rb_ack}),
+      .err_in({ic_absent_err, ic_rb_err}),
+      .rdata_in({ic_absent_rdata, ic_rb_rdata}),
       .ack(rb_ack[KG_WIN_IC]),
       .err(rb_err[KG_WIN_IC]),
       .rdata(rb_rdata[KG_WIN_IC*KG_RB_DW+:KG_RB_DW])
