@@ -79,8 +79,19 @@ module kg_corr_sched_status (
   reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
   reg [STICKY_W-1:0] sticky_q[0:NCH-1];
 
-  // missed commands of the cycle, by channel
+  // sticky events of the cycle, by channel
   wire [NCH-1:0] missed_set = missed_mask | ({{(NCH - 1) {1'b0}}, missed_ev} << missed_index);
+  wire [NCH-1:0] late_set = {{(NCH - 1) {1'b0}}, late_ev} << late_index;
+  reg [NCH-1:0] deadline_set;
+
+  always @(*) begin
+    deadline_set = {{(NCH - 1) {1'b0}}, restore_miss} << restore_index;
+    for (l = 0; l < NLANE; l = l + 1) begin
+      if (late_dry[l]) begin
+        deadline_set[lane_chan[l*KG_CH_W+:CH_AW]] = 1'b1;
+      end
+    end
+  end
 
   // stop notices, lowest channel first
   reg stop_any;
@@ -99,7 +110,7 @@ module kg_corr_sched_status (
 
   // a stop of a running channel moves its generation on and posts a notice; the band reset
   // is written last and wins over every other update of the cycle, except that it keeps the
-  // missed commands of the cycle
+  // sticky events of the cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= {NCH{1'b0}};
@@ -133,18 +144,13 @@ module kg_corr_sched_status (
       end
 
       // sticky status
-      if (restore_miss) begin
-        sticky_q[restore_index][ST_DEADLINE] <= 1'b1;
-      end
-      for (l = 0; l < NLANE; l = l + 1) begin
-        if (late_dry[l]) begin
-          sticky_q[lane_chan[l*KG_CH_W+:CH_AW]][ST_DEADLINE] <= 1'b1;
-        end
-      end
-      if (late_ev) begin
-        sticky_q[late_index][ST_LATE] <= 1'b1;
-      end
       for (c = 0; c < NCH; c = c + 1) begin
+        if (deadline_set[c]) begin
+          sticky_q[c][ST_DEADLINE] <= 1'b1;
+        end
+        if (late_set[c]) begin
+          sticky_q[c][ST_LATE] <= 1'b1;
+        end
         if (missed_set[c]) begin
           sticky_q[c][ST_MISSED] <= 1'b1;
         end
@@ -167,7 +173,9 @@ module kg_corr_sched_status (
           gen_q[c] <= gen_q[c] + 1'b1;
           stop_pend_q[c] <= 1'b1;
           sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS |
-              ({{(STICKY_W - 1) {1'b0}}, missed_set[c]} << ST_MISSED);
+              ({{(STICKY_W - 1) {1'b0}}, missed_set[c]} << ST_MISSED) |
+              ({{(STICKY_W - 1) {1'b0}}, late_set[c]} << ST_LATE) |
+              ({{(STICKY_W - 1) {1'b0}}, deadline_set[c]} << ST_DEADLINE);
         end
       end
     end
