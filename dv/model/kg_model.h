@@ -548,6 +548,8 @@ CordicOut cordic_rotate(int64_t x, int64_t y, uint32_t angle);
 int32_t early_minus_late(int64_t early, int64_t late);
 int64_t trk_log(uint64_t x);
 int64_t loop_term(int32_t x, uint32_t coef);
+// the C/N0 of a window from its moments m2 and m4 (step 13), 1/256 dB-Hz
+unsigned cn0_estimate(int64_t m2, int64_t m4, int32_t offset);
 
 // the values one dump produced, for the model's own check
 struct TrkTrace {

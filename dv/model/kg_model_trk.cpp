@@ -106,6 +106,20 @@ int64_t trk_log(uint64_t x) {
   return static_cast<int64_t>(p) * 65536 + f + table.t[f >> 11];
 }
 
+unsigned cn0_estimate(int64_t m2, int64_t m4, int32_t offset) {
+  int64_t z = 2 * m2 * m2 - m4;
+  if (z <= 0) return 0;
+  uint64_t zz = std::min<uint64_t>(static_cast<uint64_t>(z), 0xFFFFFFFFull);
+  uint64_t pc = static_cast<uint64_t>(std::sqrt(static_cast<long double>(zz)));
+  while (pc * pc > zz) pc--;
+  while ((pc + 1) * (pc + 1) <= zz) pc++;
+  if (pc == 0) return 0;
+  int64_t pn = std::max<int64_t>(m2 - static_cast<int64_t>(pc), 1);
+  int64_t ratio = sra(trk_log(pc) - trk_log(static_cast<uint64_t>(pn)), 5);
+  int64_t cn0 = sra(ratio * 24660, 16) + offset;
+  return static_cast<unsigned>(std::min<int64_t>(std::max<int64_t>(cn0, 0), 65535));
+}
+
 int64_t loop_term(int32_t x, uint32_t coef) {
   int64_t mantissa = coef & 0xFFFF;
   unsigned shift = (coef >> 16) & 0x1F;
@@ -263,21 +277,7 @@ TrackingChannel::Update TrackingChannel::dump(const Record& dump) {
     trace.window_end = true;
     int64_t m2 = static_cast<int64_t>(m2_ >> (log2_window + 16));
     int64_t m4 = static_cast<int64_t>(m4_ >> log2_window);
-    int64_t z = 2 * m2 * m2 - m4;
-    int64_t cn0 = 0;
-    if (z > 0) {
-      uint64_t zz = std::min<uint64_t>(static_cast<uint64_t>(z), 0xFFFFFFFFull);
-      uint64_t pc = static_cast<uint64_t>(std::sqrt(static_cast<long double>(zz)));
-      while (pc * pc > zz) pc--;
-      while ((pc + 1) * (pc + 1) <= zz) pc++;
-      int64_t pn = std::max<int64_t>(m2 - static_cast<int64_t>(pc), 1);
-      if (pc != 0) {
-        int64_t ratio = sra(trk_log(pc) - trk_log(static_cast<uint64_t>(pn)), 5);
-        cn0 = sra(ratio * 24660, 16) + static_cast<int16_t>(settings_.cn0_offset & 0xFFFF);
-        cn0 = std::min<int64_t>(std::max<int64_t>(cn0, 0), 65535);
-      }
-    }
-    cn0_ = static_cast<unsigned>(cn0);
+    cn0_ = cn0_estimate(m2, m4, static_cast<int16_t>(settings_.cn0_offset & 0xFFFF));
     cn0_valid_ = true;
     trace.cn0 = cn0_;
     code_lock_ = cn0_ >= (settings_.cn0_thresh & 0xFFFF);

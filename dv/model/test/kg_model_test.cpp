@@ -536,6 +536,16 @@ void trk_vectors(const std::string& folder) {
   }
 }
 
+void cn0_below_offset() {
+  expect(kgm::cn0_estimate(1256, 2876261, 2562) == 2209, "C/N0 of a window with Pc 528 and Pn 728 at offset 2562",
+         static_cast<long>(kgm::cn0_estimate(1256, 2876261, 2562)));
+  expect(kgm::cn0_estimate(1256, 2876261, 7680) == 7327, "C/N0 of the same window at offset 7680",
+         static_cast<long>(kgm::cn0_estimate(1256, 2876261, 7680)));
+  expect(kgm::cn0_estimate(1256, 2876261, 0) == 0, "C/N0 below zero clamps to 0");
+  expect(kgm::cn0_estimate(1256, 3155072, 2562) == 0, "C/N0 of a window with z = 0");
+  expect(kgm::cn0_estimate(1256, 3200000, 2562) == 0, "C/N0 of a window with z < 0");
+}
+
 // the chirp stage on decimated windows, and the window's wipe-off and decimation
 void chirp_vectors(const std::string& folder) {
   std::vector<std::vector<long long>> count_line = read_lines(folder + "/chirp_count.txt");
@@ -655,6 +665,7 @@ int main(int argc, char** argv) {
   rs_vectors(folder);
   lane_vectors(folder);
   trk_vectors(folder);
+  cn0_below_offset();
   chirp_vectors(folder);
   cordic_bounds();
   std::printf("model: %d passed, %d failed\n", passed, failed);
