@@ -74,6 +74,21 @@ module tb_trk;
     input real cn0
   );
 
+  import "DPI-C" function void model_force_prompt(
+    input int ch,
+    input int ip
+  );
+  import "DPI-C" function int model_force_window(
+    input int ch,
+    input int m2,
+    input int m4,
+    input int seed
+  );
+  import "DPI-C" function longint model_window(
+    input int ch,
+    input int which
+  );
+
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #1.11 clk = ~clk;
@@ -477,6 +492,162 @@ module tb_trk;
     reg_write(12'h014, 32'h0000_0307);
   endtask
 
+  // C/N0 below the offset: windows of four dumps with CN0_OFFSET at 10 dB-Hz and both
+  // thresholds below it, so that a window with Pc < Pn reads the offset plus a negative log
+  // term. Forced windows have a prompt of (v, 0) and early and late words of (v / 2, 0).
+  localparam integer CN0_CH = 30;
+  localparam integer CN0_OFFSET = 2562;
+  localparam integer CN0_LOCK = 2100;
+  localparam integer CN0_LOSS = 1500;
+
+  task automatic cn0_status_check(input integer ch, input string what);
+    reg [31:0] status;
+    integer reference;
+    integer want;
+    reference = model_expect_lock(ch);
+    want = model_expect_cn0(ch);
+    reg_write(12'h080, ch);
+    reg_read(12'h084, status);
+    check(status[15:0] == want[15:0] && status[16] == reference[0] && status[23] == reference[4],
+          $sformatf("%s: CHAN_STATUS 0x%08x, model C/N0 %0d, CODE_LOCK %0d", what, status, want,
+                    reference[0]));
+    stat_rd_chan <= ch[5:0];
+    @(posedge clk);
+    @(posedge clk);
+    check(stat_cn0 == want[15:0], $sformatf("%s: stat_cn0 %0d, model %0d", what, stat_cn0, want));
+  endtask
+
+  task automatic cn0_window(input integer ch, input string what);
+    bit fll;
+    for (int d = 0; d < 4; d++) dump_lock_checked(ch, $sformatf("%s, dump %0d", what, d), fll);
+  endtask
+
+  task automatic cn0_below_offset();
+    reg [31:0] losses_before;
+    reg [31:0] v;
+    int w[16];
+    integer prior;
+    integer wait_cycles;
+    integer below;
+    integer below_read;
+    integer not_positive;
+    integer above;
+    bit fll;
+
+    reg_write(12'h014, 32'h0000_0202);
+    reg_write(12'h018, CN0_OFFSET);
+    reg_write(12'h01C, {16'(CN0_LOSS), 16'(CN0_LOCK)});
+    reg_write(12'h000, 32'h0000_0000);
+    reset_counts();
+    lock_fails = 0;
+    reg_read(12'h090, losses_before);
+    start_channel(CN0_CH, 401, 30.0, 600.0, 0.0, 1);
+
+    // Pc < Pn with the log term below -CN0_OFFSET: the formula's value is negative and clamps
+    // to 0, a loss window, then four equal dumps clear the loss count
+    check(model_force_window(CN0_CH, 1200, 2870000, 5) != 0, "window with m2 1200, m4 2870000 formed");
+    cn0_window(CN0_CH, "C/N0 window below 0");
+    check(model_window(CN0_CH, 3) == 100 && model_window(CN0_CH, 4) == 1100 &&
+          model_expect_cn0(CN0_CH) == 0, $sformatf(
+          "model window has Pc 100, Pn 1100 and C/N0 0 (%0d)", model_expect_cn0(CN0_CH)));
+    cn0_status_check(CN0_CH, "C/N0 window below 0");
+    for (int d = 0; d < 4; d++) model_force_prompt(CN0_CH, 32'h0018_0000);
+    cn0_window(CN0_CH, "C/N0 window Pc > Pn after a window below 0");
+    cn0_status_check(CN0_CH, "C/N0 window Pc > Pn after a window below 0");
+
+    // the window of m2 = 1,256 and m4 = 2,876,261: z = 278,811, Pc = 528, Pn = 728
+    check(model_force_window(CN0_CH, 1256, 2876261, 1) != 0, "window with m2 1256, m4 2876261 formed");
+    cn0_window(CN0_CH, "C/N0 window Pc 528 Pn 728");
+    check(model_window(CN0_CH, 0) == 1256 && model_window(CN0_CH, 1) == 2876261 &&
+          model_window(CN0_CH, 3) == 528 && model_window(CN0_CH, 4) == 728, $sformatf(
+          "model moments m2 %0d m4 %0d Pc %0d Pn %0d", model_window(CN0_CH, 0),
+          model_window(CN0_CH, 1), model_window(CN0_CH, 3), model_window(CN0_CH, 4)));
+    check(model_expect_cn0(CN0_CH) == 2209, $sformatf(
+          "model C/N0 of Pc 528 and Pn 728 at offset 2562 is 2209 (%0d)", model_expect_cn0(CN0_CH)));
+    cn0_status_check(CN0_CH, "C/N0 window Pc 528 Pn 728");
+
+    // one large dump and three small ones: z < 0, a loss window
+    model_force_prompt(CN0_CH, 32'h0018_0000);
+    for (int d = 0; d < 3; d++) model_force_prompt(CN0_CH, 64);
+    cn0_window(CN0_CH, "C/N0 window z < 0");
+    check(model_window(CN0_CH, 2) <= 0 && model_expect_cn0(CN0_CH) == 0, $sformatf(
+          "model window has z %0d and C/N0 0", model_window(CN0_CH, 2)));
+    cn0_status_check(CN0_CH, "C/N0 window z < 0");
+
+    // four equal dumps: Pc > Pn
+    for (int d = 0; d < 4; d++) model_force_prompt(CN0_CH, 32'h0018_0000);
+    cn0_window(CN0_CH, "C/N0 window Pc > Pn");
+    check(model_window(CN0_CH, 3) > model_window(CN0_CH, 4) && model_expect_cn0(CN0_CH) > CN0_OFFSET,
+          "model window has Pc > Pn");
+    cn0_status_check(CN0_CH, "C/N0 window Pc > Pn");
+
+    // Pc < Pn between LOSS and LOCK
+    check(model_force_window(CN0_CH, 1200, 2718396, 2) != 0, "window with m2 1200, m4 2718396 formed");
+    cn0_window(CN0_CH, "C/N0 window between the thresholds");
+    check(model_window(CN0_CH, 3) < model_window(CN0_CH, 4) && model_expect_cn0(CN0_CH) >= CN0_LOSS &&
+          model_expect_cn0(CN0_CH) < CN0_LOCK, $sformatf(
+          "model C/N0 %0d between LOSS and LOCK", model_expect_cn0(CN0_CH)));
+    cn0_status_check(CN0_CH, "C/N0 window between the thresholds");
+
+    // two windows with Pc < Pn under LOSS and above 0: the second stops the channel
+    check(model_force_window(CN0_CH, 1500, 4413000, 3) != 0, "window with m2 1500, m4 4413000 formed");
+    cn0_window(CN0_CH, "C/N0 window under LOSS");
+    check(model_window(CN0_CH, 3) < model_window(CN0_CH, 4) && model_expect_cn0(CN0_CH) > 0 &&
+          model_expect_cn0(CN0_CH) < CN0_LOSS, $sformatf(
+          "model C/N0 %0d under LOSS", model_expect_cn0(CN0_CH)));
+    cn0_status_check(CN0_CH, "C/N0 window under LOSS");
+    check(stops_seen[CN0_CH] == 0, "no stop before the second loss window");
+    check(model_force_window(CN0_CH, 1500, 4413000, 4) != 0, "second window under LOSS formed");
+    for (int d = 0; d < 3; d++) dump_lock_checked(CN0_CH, "C/N0 second window under LOSS", fll);
+    prior = updates_seen[CN0_CH];
+    model_dump(CN0_CH, w);
+    send_dump(w);
+    wait_cycles = 0;
+    while (updates_seen[CN0_CH] == prior && wait_cycles < 400) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    check(stops_seen[CN0_CH] == 1, $sformatf(
+          "the second window under LOSS stops the channel (%0d stops)", stops_seen[CN0_CH]));
+    reg_read(12'h090, v);
+    check(v == losses_before + 1, $sformatf("LOSSES counts one loss (%0d)", v - losses_before));
+
+    // noise-like windows: a weak signal, then noise alone, every window against the model,
+    // in windows of four dumps and then of sixteen, where Pc < Pn is more frequent
+    below = 0;
+    below_read = 0;
+    not_positive = 0;
+    above = 0;
+    for (int c = 1; c <= 2; c++) begin
+      reg_write(12'h014, (c == 1) ? 32'h0000_FF02 : 32'h0000_FF04);
+      start_channel(CN0_CH + c, 401 + c, 27.0, -800.0, 0.0, 1);
+      for (int n = 0; n < 64 - 16 * c; n++) begin
+        if (n == 32 - 8 * c) model_set_signal(CN0_CH + c, 0, 27.0);
+        for (int k = 0; k < c * c; k++) begin
+          cn0_window(CN0_CH + c, $sformatf("C/N0 noise-like window %0d of channel %0d", n, CN0_CH + c));
+        end
+        cn0_status_check(CN0_CH + c, $sformatf("C/N0 noise-like window %0d of channel %0d", n,
+                                               CN0_CH + c));
+        if (model_window(CN0_CH + c, 2) <= 0) not_positive = not_positive + 1;
+        else if (model_window(CN0_CH + c, 3) < model_window(CN0_CH + c, 4)) begin
+          below = below + 1;
+          if (model_expect_cn0(CN0_CH + c) > 0) below_read = below_read + 1;
+        end else above = above + 1;
+      end
+    end
+    $display("C/N0 below the offset: %0d noise-like windows with Pc < Pn (%0d above 0), %0d with z <= 0, %0d with Pc >= Pn",
+             below, below_read, not_positive, above);
+    check(below_read >= 4, $sformatf("noise-like windows with Pc < Pn and a C/N0 above 0 (%0d)",
+                                     below_read));
+    check(lock_fails == 0, $sformatf("lock flags equal the reference in the C/N0 windows (%0d differ)",
+                                     lock_fails));
+
+    // reset values
+    reg_write(12'h014, 32'h0000_0307);
+    reg_write(12'h018, 32'd7680);
+    reg_write(12'h01C, 32'h1E00_2000);
+  endtask
+
   initial begin : main
     integer c;
     real sum_sq[$];
@@ -791,6 +962,7 @@ module tb_trk;
           cn0_fails));
     setup_loops(400, FLL_BN);
     mon_smoke();
+    cn0_below_offset();
 
     check(exact_checks > 0 && exact_fails == 0, $sformatf(
           "%0d updates equal to the fixed-point reference, %0d differ", exact_checks, exact_fails));

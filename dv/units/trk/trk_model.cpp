@@ -1,5 +1,6 @@
 // Dump-level signal model and fixed-point reference of the tracking unit, written from
 // the tracking section of the interface specification. Called from the testbench by DPI.
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -111,6 +112,7 @@ struct RefChan {
   int sref = 0;
   uint64_t m2 = 0, m4 = 0;
   uint32_t cn0 = 0, loss = 0;
+  int64_t last_m2 = 0, last_m4 = 0, last_z = 0, last_pc = 0, last_pn = 0;
   double em2 = 0, em4 = 0, cn0_exact = 0;
   uint32_t hist[20] = {};
   uint32_t edge = 0;
@@ -271,6 +273,11 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
     double pc2 = z2 > 0 ? std::sqrt(z2) : 0;
     c.cn0_exact = (pc2 > 0 && n2 > pc2) ? 10 * std::log10(pc2 / (n2 - pc2) / 1e-3) : 0;
     c.cn0 = cn;
+    c.last_m2 = static_cast<int64_t>((c.m2 >> (r.cn0_log2 + 16)) & 0xFFFF);
+    c.last_m4 = static_cast<int64_t>((c.m4 >> r.cn0_log2) & 0xFFFFFFFF);
+    c.last_z = 2 * c.last_m2 * c.last_m2 - c.last_m4;
+    c.last_pc = isqrt(c.last_z < 0 ? 0 : std::min<int64_t>(c.last_z, 0xFFFFFFFFLL));
+    c.last_pn = std::max<int64_t>(c.last_m2 - c.last_pc, 1);
     bool low = cn < r.cn0_loss;
     c.loss = low ? (c.loss == 255 ? 255 : c.loss + 1) : 0;
     c.clock = cn >= r.cn0_lock;
@@ -329,6 +336,37 @@ RefOut ref_step(const Regs& r, RefChan& c, const uint32_t* w) {
   return out;
 }
 
+// a forced dump: prompt (ip, 0), early and late (ip / 2, 0), as model_dump writes it
+int32_t forced_side(int32_t ip) { return static_cast<int32_t>(std::llround(0.5 * ip)); }
+
+int forced_msb(int32_t ip) {
+  int32_t e = forced_side(ip);
+  return msb(static_cast<uint32_t>((ip ^ (ip >> 31)) | (e ^ (e >> 31))));
+}
+
+// the moment term a of step 13 of a forced dump against the reference shift sref
+int64_t forced_a(int32_t ip, int sref) {
+  int p = forced_msb(ip);
+  int s = p > 20 ? p - 20 : 0;
+  uint64_t mp = static_cast<uint64_t>(cordic(false, ip >> s, 0, 0).x & 0x7FFFFF);
+  uint64_t a = (s >= sref) ? (mp << (s - sref)) : (mp >> (sref - s));
+  a >>= 7;
+  return static_cast<int64_t>(a > 65535 ? 65535 : a);
+}
+
+// a prompt whose term a equals the target, or 0
+int32_t forced_prompt(int64_t target, int sref) {
+  int64_t lo = 1, hi = 0x7FFFFFFF;
+  while (lo < hi) {
+    int64_t mid = (lo + hi) / 2;
+    if (forced_a(static_cast<int32_t>(mid), sref) < target) lo = mid + 1;
+    else hi = mid;
+  }
+  for (int64_t v = std::max<int64_t>(1, lo - 4096); v < std::min<int64_t>(0x7FFFFFFF, lo + 4096); ++v)
+    if (forced_a(static_cast<int32_t>(v), sref) == target) return static_cast<int32_t>(v);
+  return 0;
+}
+
 // dump-level signal model of one channel
 struct SigChan {
   std::mt19937_64 rng;
@@ -355,6 +393,7 @@ struct SigChan {
   uint32_t gen = 0;
   unsigned chan = 0;
   unsigned band = 0;
+  std::vector<int32_t> forced;
 };
 
 std::vector<SigChan> g_sig(64);
@@ -492,6 +531,14 @@ void model_dump(int ch, int* w) {
   double re_p = re * tri(tau), im_p = im * tri(tau);
   double re_l = re * tri(tau - 0.5), im_l = im * tri(tau - 0.5);
   auto q = [](double x) { return static_cast<int>(static_cast<int32_t>(std::llround(x))); };
+  if (!s.forced.empty()) {
+    int32_t prompt = s.forced.front();
+    s.forced.erase(s.forced.begin());
+    re_e = im_e = re_p = im_p = re_l = im_l = 0;
+    ei = eq = pq = li = lq = 0;
+    pi = static_cast<double>(prompt) / s.sigma;
+    re_e = re_l = 0.5 * prompt;
+  }
   for (int i = 0; i < 16; ++i) w[i] = 0;
   w[0] = static_cast<int>(2 | (ch << 8) | (s.band << 14) | ((s.gen & 0xFF) << 16));
   w[1] = static_cast<int>(s.k);
@@ -555,6 +602,66 @@ int model_check_update(int ch, int tag, int code_rate, int carr_rate, int stop) 
   s.pend.push_back({static_cast<uint32_t>(tag) & 0xFFFF, static_cast<int32_t>(carr_rate) / kRatePerHz,
                     static_cast<uint32_t>(code_rate) / kRatePerHz});
   return errors;
+}
+
+// queues one forced dump of channel ch with the prompt (ip, 0)
+void model_force_prompt(int ch, int ip) { g_sig[ch].forced.push_back(ip); }
+
+// queues the four forced dumps of a window of channel ch whose moments are m2 and m4, the
+// first dump in [2^20, 2^21); returns 0 when the windows are not four dumps long, the next
+// dump does not start a window or no such window is found
+int model_force_window(int ch, int m2, int m4, int seed) {
+  if (g_regs.cn0_log2 != 2 || g_ref[ch].win != 0 || !g_sig[ch].forced.empty()) return 0;
+  std::mt19937_64 rng(static_cast<uint64_t>(seed));
+  const int64_t lo2 = static_cast<int64_t>(m2) << 18, width2 = int64_t(1) << 18;
+  const int64_t lo4 = static_cast<int64_t>(m4) << 2;
+  auto b = [](int64_t a) { return (a * a) >> 16; };
+  auto root = [](int64_t x) {
+    int64_t r = static_cast<int64_t>(std::sqrt(static_cast<double>(x)));
+    while (r * r > x) --r;
+    while ((r + 1) * (r + 1) <= x) ++r;
+    return r;
+  };
+  // with a1 and a2 chosen, b3 + b4 = S and b3^2 + b4^2 = q give d = b3 - b4 from
+  // d^2 = 2 q - S^2, and a3 and a4 are then taken from their ranges to meet m2
+  int32_t v1 = static_cast<int32_t>((1u << 20) + rng() % (1u << 20));
+  int sref = std::max(forced_msb(v1) - 18, -15);
+  int64_t a[4];
+  a[0] = forced_a(v1, sref);
+  int64_t first = 2000 + static_cast<int64_t>(rng() % 4000);
+  for (a[1] = first; a[1] < 65536; ++a[1]) {
+    int64_t rest = lo2 - a[0] * a[0] - a[1] * a[1];
+    if (rest <= 0) break;
+    int64_t target = lo4 - b(a[0]) * b(a[0]) - b(a[1]) * b(a[1]);
+    for (int64_t sum = std::max<int64_t>(0, (rest >> 16) - 3); sum <= ((rest + width2) >> 16) + 2; ++sum) {
+      for (int64_t q = target; q < target + 4; ++q) {
+        int64_t d2 = 2 * q - sum * sum;
+        if (d2 < 0) continue;
+        int64_t d = root(d2);
+        if (d * d != d2 || ((sum - d) & 1)) continue;
+        int64_t b3 = (sum + d) / 2, b4 = (sum - d) / 2;
+        for (a[2] = root(b3 << 16); a[2] * a[2] < ((b3 + 1) << 16) && a[2] < 65536; ++a[2]) {
+          if (b(a[2]) != b3) continue;
+          for (a[3] = root(b4 << 16); a[3] * a[3] < ((b4 + 1) << 16) && a[3] < 65536; ++a[3]) {
+            int64_t m2sum = a[0] * a[0] + a[1] * a[1] + a[2] * a[2] + a[3] * a[3];
+            if (b(a[3]) != b4 || m2sum < lo2 || m2sum >= lo2 + width2) continue;
+            int32_t v[4] = {v1, forced_prompt(a[1], sref), forced_prompt(a[2], sref), forced_prompt(a[3], sref)};
+            if (v[1] == 0 || v[2] == 0 || v[3] == 0) continue;
+            for (int i = 0; i < 4; ++i) g_sig[ch].forced.push_back(v[i]);
+            return 1;
+          }
+        }
+      }
+    }
+  }
+  return 0;
+}
+
+// moments of the last window of channel ch: 0 m2, 1 m4, 2 z, 3 Pc, 4 Pn
+long long model_window(int ch, int which) {
+  const RefChan& r = g_ref[ch];
+  const int64_t v[5] = {r.last_m2, r.last_m4, r.last_z, r.last_pc, r.last_pn};
+  return (which >= 0 && which < 5) ? v[which] : 0;
 }
 
 int model_expect_lock(int ch) { return static_cast<int>(g_expect[ch].lock5); }
