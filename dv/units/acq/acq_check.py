@@ -85,6 +85,15 @@ CHIRP_FLIPPED = ("chirp_flip", "chirp_flip_all")
 CHIRP_SQNR_DB = 60.0
 CHIRP_ERROR_HZ = 10.0
 
+# descriptor period runs: descriptor 5 holds satellite 6's C/A code, one bin at the centre, one
+# search millisecond, CFAR 6.0, CODE_PERIOD(b) at 10,230. The dwell run has the dwell, the chirp
+# run the dwell and the chirp stage, the nodwell run the chirp stage alone, and the band 1 run
+# (large build) the dwell with CODE_PERIOD(1) at its reset value.
+PERIOD_PRN = 6
+PERIOD_KINDS = ("period_dwell", "period_chirp", "period_nodwell", "period_band1")
+PERIOD_CFAR = 0x60
+PERIOD_EXCLUSION = 5
+
 # labels whose dwell power must fall between the dwell factor and twice the factor, so that
 # only the doubled factor of the second chance refuses them
 BETWEEN_FACTORS = ("second_chance_reject",)
@@ -117,6 +126,7 @@ def main():
     parser.add_argument("--snapline")
     parser.add_argument("--large", type=int, default=1)
     parser.add_argument("--name", default="acq_directed_model")
+    parser.add_argument("--period", help="list of the descriptor period snapshots")
     args = parser.parse_args()
     snapshots = {0: np.load(args.snap)}
     if args.snap16:
@@ -285,6 +295,8 @@ def main():
     if chirp_levels is not None:
         tally.check(chirped >= 6 + (1 if args.snap16 and args.large else 0),
                     "chirp records found (%d)" % chirped)
+    if args.period:
+        check_periods(tally, records, chirp_y, args.period, args.large)
     tally.check(searched >= 7 + (1 if args.snap16 and args.large else 0),
                 "searched records found (%d)" % searched)
     if tone_levels is not None:
@@ -369,6 +381,91 @@ def check_chirps(tally, records, handoffs, chirp_y, chirp_z, chirp_exp, snapshot
             tally.check(carr_rate == want, "%s: handoff carrier rate %08x from the fine Doppler, "
                         "model %08x" % (label, carr_rate, want))
     return chirped
+
+
+def check_periods(tally, records, chirp_y, listing, large):
+    """Descriptor period runs against the model, which takes the dwell's and the chirp
+    window's code samples and the second peak's exclusion from the descriptor's period."""
+    snapshots = {}
+    with open(listing) as handle:
+        for line in handle:
+            path, seed, phase, doppler = line.split()
+            snapshots[int(seed)] = (path, int(phase), float(doppler))
+    seen = 0
+    for label, words, _ in records:
+        kind, _, seed = label.rpartition("_")
+        if kind not in PERIOD_KINDS or not seed.isdigit() or int(seed) not in snapshots:
+            continue
+        seen += 1
+        path, truth, doppler = snapshots[int(seed)]
+        levels = np.load(path + ".npy")
+        tally.check((words[0] >> 16) & 7 == 0, "%s: completed" % label)
+        expect = model.search(levels, PERIOD_PRN, 1, SPACING, 1, period=PERIOD)
+        peak_phase = words[2] & 0xFFFF
+        second_phase = words[2] >> 16
+        tally.check(peak_phase == expect["peak_phase"] == truth,
+                    "%s: code phase %d, model %d, snapshot %d" % (label, peak_phase,
+                                                                  expect["peak_phase"], truth))
+        cfar = expect["cfar_ratio"] >= PERIOD_CFAR / 16 and not expect["refused"]
+        tally.check(cfar, "%s: model peak passes CFAR %.1f (ratio %.1f)" % (
+            label, PERIOD_CFAR / 16, expect["cfar_ratio"]))
+        tally.check(((words[14] >> 16) & 1) == int(cfar), "%s: CFAR decision" % label)
+        increment = model.wrap32(model.increments(1, SPACING, 0)[0])
+        dwell_enabled = kind != "period_nodwell"
+        tally.check(((words[14] >> 17) & 1) == int(dwell_enabled), "%s: dwell ran" % label)
+        confirm = True
+        if dwell_enabled:
+            confirm = check_period_dwell(tally, label, words, levels, increment, peak_phase)
+        tally.check(((words[0] >> 19) & 1) == int(cfar and confirm), "%s: detected bit %d" % (
+            label, (words[0] >> 19) & 1))
+        distance = abs(second_phase - peak_phase)
+        distance = min(distance, N - distance)
+        tally.check(distance >= PERIOD_EXCLUSION,
+                    "%s: second peak %d samples from the peak, E is %d" % (
+                        label, distance, PERIOD_EXCLUSION))
+        tally.check(second_phase == expect["second_phase"],
+                    "%s: second phase %d, model %d" % (label, second_phase, expect["second_phase"]))
+        tally.check(abs(words[6] / words[5] / expect["second_over_peak"] - 1) < 0.02 if words[5] else
+                    False, "%s: second/peak %.5f, model %.5f" % (
+                        label, words[6] / words[5] if words[5] else 0.0, expect["second_over_peak"]))
+        if kind not in ("period_chirp", "period_nodwell"):
+            tally.check((words[0] >> 21) & 1 == 0, "%s: no chirp stage" % label)
+            continue
+        tally.check((words[0] >> 21) & 1 == 1, "%s: fine Doppler valid" % label)
+        delay = words[14] & 0xFFFF if dwell_enabled else peak_phase
+        chips = model.code_samples(PERIOD_PRN, N, PERIOD)
+        word4, boundary, _ = chirp_model.fine_doppler(levels, 0, increment, delay, chips, words[3])
+        re, im, k, _ = chirp_model.window(levels, 0, increment, delay)
+        sign = 1 - 2 * chips[(k - delay) % N]
+        y_re, y_im = chirp_model.decimate((re * sign) + 1j * (im * sign), 0)
+        got_y = np.array(sorted(chirp_y.get(label, [])), dtype=np.int64).reshape(-1, 3)
+        tally.check(len(got_y) == len(y_re) and np.array_equal(got_y[:, 1], y_re) and
+                    np.array_equal(got_y[:, 2], y_im),
+                    "%s: decimated samples (%d) against the model" % (label, len(got_y)))
+        tally.check(((words[0] >> 22) & 1) == int(boundary != 0), "%s: flip flag" % label)
+        tally.check(words[4] == word4, "%s: fine Doppler %08x, model %08x" % (label, words[4], word4))
+        error = signed32(words[4]) / 256.0 - doppler
+        tally.check(abs(error) <= CHIRP_ERROR_HZ,
+                    "%s: fine Doppler %.2f Hz off the snapshot's" % (label, error))
+    want = len(snapshots) * (4 if large else 3)
+    tally.check(seen == want, "descriptor period records found (%d of %d)" % (seen, want))
+
+
+def check_period_dwell(tally, label, words, levels, increment, peak_phase):
+    """Dwell words 12 to 14 and the decision of a descriptor period run against the model;
+    returns the model's decision."""
+    dwell = model.dwell(levels, PERIOD_PRN, increment, peak_phase, 4, period=PERIOD)
+    tally.check(words[12] == dwell["power"],
+                "%s: dwell power %d, model %d" % (label, words[12], dwell["power"]))
+    tally.check(words[13] == dwell["energy"],
+                "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
+    tally.check(words[14] & 0xFFFF == dwell["lag"],
+                "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
+    confirm = 16 * dwell["power"] >= DWELL * dwell["energy"]
+    tally.check(confirm, "%s: model dwell confirms (16 Q / W = %.1f)" % (
+        label, 16 * dwell["power"] / max(dwell["energy"], 1)))
+    tally.check(((words[0] >> 20) & 1) == int(confirm), "%s: dwell decision" % label)
+    return confirm
 
 
 if __name__ == "__main__":

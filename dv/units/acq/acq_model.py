@@ -96,6 +96,39 @@ def generate(args):
         np.save(args.out + ".npy", (2 * ci + 1) + 1j * (2 * cq + 1))
 
 
+def write_snapshot(path, ci, cq, levels=True):
+    byte = (ci & 0xF) | ((cq & 0xF) << 4)
+    with open(path, "w") as handle:
+        for word in range(byte.shape[0] // 16):
+            value = 0
+            for s in range(16):
+                value |= int(byte[word * 16 + s]) << (8 * s)
+            handle.write("%032x\n" % value)
+    if levels:
+        np.save(path + ".npy", (2 * ci + 1) + 1j * (2 * cq + 1))
+
+
+def generate_levels(seed, out, prn, noise, amplitude, ms=16):
+    """A 4,096 Msps snapshot of one C/A code at a random code phase and Doppler, with noise and
+    signal given in level units (the sample levels 2c+1 are odd integers from -15 to 15).
+    Returns the code phase in samples and the Doppler in Hz."""
+    rng = np.random.default_rng(seed)
+    n = 4096
+    total = ms * n
+    k = np.arange(total)
+    phase = int(rng.integers(0, n))
+    doppler = float(rng.uniform(-200.0, 200.0))
+    theta = float(rng.uniform(0.0, 2 * np.pi))
+    chips = code_samples(prn, n)
+    code = 1 - 2 * chips[(k - phase) % n]
+    x = noise * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    x += amplitude * code * np.exp(2j * np.pi * doppler * k / FS[0] + 1j * theta)
+    ci = np.clip(np.floor(x.real / 2), -8, 7).astype(np.int64)
+    cq = np.clip(np.floor(x.imag / 2), -8, 7).astype(np.int64)
+    write_snapshot(out, ci, cq)
+    return phase, doppler
+
+
 # a bin whose sum exceeds the smallest by more than this power of two times its largest cell is
 # taken as raised by interference
 EXCESS_SHIFT = 7
@@ -211,6 +244,12 @@ def main():
     gen.add_argument("--out", required=True)
     gen.add_argument("--signals", type=json.loads, default=[])
     gen.add_argument("--rate", type=int, default=0)
+    per = sub.add_parser("period")
+    per.add_argument("--seeds", required=True, help="comma-separated snapshot seeds")
+    per.add_argument("--prn", type=int, required=True)
+    per.add_argument("--noise", type=float, required=True, help="noise per part, level units")
+    per.add_argument("--amplitude", type=float, required=True, help="signal, level units")
+    per.add_argument("--dir", required=True)
     tri = sub.add_parser("trials")
     tri.add_argument("--count", type=int, default=20)
     tri.add_argument("--first", type=int, default=100)
@@ -219,6 +258,12 @@ def main():
     args = parser.parse_args()
     if args.command == "generate":
         generate(args)
+    elif args.command == "period":
+        with open(args.dir + "/period.txt", "w") as listing:
+            for seed in (int(v) for v in args.seeds.split(",")):
+                path = "%s/period_%d.hex" % (args.dir, seed)
+                phase, doppler = generate_levels(seed, path, args.prn, args.noise, args.amplitude)
+                listing.write("%s %d %d %.6f\n" % (path, seed, phase, doppler))
     else:
         trials(args)
 

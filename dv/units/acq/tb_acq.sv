@@ -770,6 +770,66 @@ module tb_acq;
     for (int c = 0; c < 4; c++) program_ca(c, 2 + c, 6 + c);
   endtask
 
+  // descriptor period: descriptor 5 holds satellite 6's C/A code (period 1,023) and
+  // CODE_PERIOD(0) holds ten times that, so that only the descriptor gives the code the search
+  // used. For each snapshot of the list (path, seed, code phase, Doppler) a job with the dwell,
+  // one with the dwell and the chirp stage, one with the chirp stage alone, and in a build with
+  // band 1, whose CODE_PERIOD(1) resets to 10,230, a band 1 job with the dwell; checked against
+  // the model afterwards.
+  task automatic period_cases(input string list_file);
+    int list;
+    string path;
+    int seed;
+    int phase;
+    real doppler;
+    int kinds;
+    logic [31:0] value;
+    job_t j;
+    list = $fopen(list_file, "r");
+    check(list != 0, {"descriptor period list ", list_file});
+    if (list == 0) return;
+    program_ca(5, 2, 10);
+    acq_write(12'h100, 32'd10230, 1'b0);
+    acq_read(12'h100, value);
+    check(value == 32'd10230, "CODE_PERIOD(0) holds 10,230");
+    if (NB > 1) begin
+      acq_read(12'h110, value);
+      check(value == 32'd10230, "CODE_PERIOD(1) reset value 10,230");
+    end
+    kinds = (NB > 1) ? 4 : 3;
+    while ($fscanf(
+        list, "%s %d %d %f", path, seed, phase, doppler
+    ) == 4) begin
+      $readmemh(path, snap_mem);
+      for (int k = 0; k < kinds; k++) begin
+        label = $sformatf("%s_%0d", (k == 0) ? "period_dwell" : (k == 1) ? "period_chirp" :
+                          (k == 2) ? "period_nodwell" : "period_band1", seed);
+        j = default_job(8'h21 + k);
+        j.band = (k == 3) ? 1 : 0;
+        j.code = 5;
+        j.dwell = (k != 2);
+        j.chirp = (k == 1 || k == 2);
+        j.ms = 1;
+        j.bin_count = 1;
+        j.cfar = 8'h60;
+        j.load_words = (k == 1 || k == 2) ? 4096 : 1536;
+        push(j, 1'b0);
+        wait_results(1, 400000);
+        if (results.size() > 0) begin
+          check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
+          check(field(results[0], 2, 15, 0) == phase, $sformatf(
+                "%s: code phase %0d, snapshot %0d", label, field(results[0], 2, 15, 0), phase));
+          check(field(results[0], 0, 19, 19) == 1, $sformatf(
+                "%s: detected (word 0 0x%08x, words 12 and 13 %0d %0d)", label, results[0][31:0],
+                results[0][12*32+:32], results[0][13*32+:32]));
+          void'(results.pop_front());
+        end
+      end
+    end
+    $fclose(list);
+    acq_write(12'h100, 32'd1023, 1'b0);
+  endtask
+
   // directed sequence
   initial begin
 
@@ -1287,6 +1347,12 @@ module tb_acq;
     if (results.size() > 0) begin
       check(field(results[0], 0, 18, 16) == KG_RES_DONE, {label, ": completed"});
       void'(results.pop_front());
+    end
+
+    if ($value$plusargs("period=%s", snap_file)) begin
+      period_cases(snap_file);
+      if (!$value$plusargs("snap=%s", snap_file)) $fatal(1, "no +snap");
+      $readmemh(snap_file, snap_mem);
     end
 
     // soft reset in each phase of a job, with two jobs queued behind it

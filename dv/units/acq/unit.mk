@@ -21,8 +21,11 @@ ACQ_SNAPLINE_SIGNALS = '[{"cw": -42000, "amplitude": 1.0}, \
   {"prn": 1, "phase": 1500, "doppler": -1000, "cn0": 42}]'
 ACQ_SNAPS = +snap=$(ACQ_BUILD)/snap.hex +snap16=$(ACQ_BUILD)/snap16.hex \
   +snapchirp=$(ACQ_BUILD)/snapchirp.hex +snaptone=$(ACQ_BUILD)/snaptone.hex \
-  +snapline=$(ACQ_BUILD)/snapline.hex
+  +snapline=$(ACQ_BUILD)/snapline.hex +period=$(ACQ_BUILD)/period/period.txt
 ACQ_TRIALS ?= 20
+# snapshots of satellite 6 at a random code phase and Doppler, noise of 3.2 level units per
+# part and a signal of 1.6, searched through descriptor 5 with CODE_PERIOD(b) at 10,230
+ACQ_PERIOD_SEEDS = 1,2,3,4
 
 # $(call acq_directed,run name,1 for the large build,simulator command)
 define acq_directed
@@ -35,7 +38,7 @@ define acq_directed
 	$(PYTHON) $(ACQ_DIR)/acq_check.py --snap $(ACQ_BUILD)/snap.hex.npy \
 	  --snap16 $(ACQ_BUILD)/snap16.hex.npy --snapchirp $(ACQ_BUILD)/snapchirp.hex.npy \
 	  --snaptone $(ACQ_BUILD)/snaptone.hex.npy --snapline $(ACQ_BUILD)/snapline.hex.npy \
-	  --large $(2) \
+	  --large $(2) --period $(ACQ_BUILD)/period/period.txt \
 	  --results $(ACQ_BUILD)/$(1)/results.txt --name acq_$(1)_model
 endef
 
@@ -55,6 +58,9 @@ test-acq:
 	  --signals $(ACQ_SNAPTONE_SIGNALS)
 	$(PYTHON) $(ACQ_DIR)/acq_model.py generate --seed 13 --out $(ACQ_BUILD)/snapline.hex \
 	  --signals $(ACQ_SNAPLINE_SIGNALS)
+	@mkdir -p $(ACQ_BUILD)/period
+	$(PYTHON) $(ACQ_DIR)/acq_model.py period --seeds $(ACQ_PERIOD_SEEDS) --prn 6 --noise 3.2 \
+	  --amplitude 1.6 --dir $(ACQ_BUILD)/period
 	$(call acq_directed,large,1,$(call sim_run,tb_acq,1,$(ACQ_LARGE) $(ACQ_SNAPS) \
 	  +out=$(ACQ_BUILD)/large/results.txt))
 	$(call acq_directed,random,1,$(call sim_run_random,tb_acq,7,kg_acq_top,$(ACQ_LARGE) \
