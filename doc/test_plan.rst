@@ -727,6 +727,10 @@ Acquisition controller
    * - soft reset abort in every phase of a job (R23)
      - ``test-acq`` (softrst cases), ``top-host_softrst_jobs``
      - acq_status_abort_soft_reset
+   * - dwell, chirp window and second peak exclusion from the job's descriptor period while
+       CODE_PERIOD(b) holds another period, on bands 0 and 1
+     - ``test-acq`` (period_dwell, period_chirp, period_band1)
+     - none yet
 
 Correlator engine
 =================
@@ -844,6 +848,10 @@ Tracking unit
    * - start and stop of one channel in the same cycle
      - none yet
      - trk_start_meets_stop
+   * - C/N0 windows with Pc < Pn, with z <= 0, below 0 and with Pc > Pn at an offset of
+       10 dB-Hz, CODE_LOCK and loss of lock at thresholds below the offset
+     - ``test-trk``, ``dv-model``
+     - none yet
 
 Measurement unit
 ================
