@@ -17,7 +17,6 @@ if {[llength $fe_clock_ports] > 0} {
   create_clock -name fe_clk -period $fe_period $fe_clock_ports
   set_clock_uncertainty -setup 50 [get_clocks fe_clk]
   set_clock_uncertainty -hold 10 [get_clocks fe_clk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
 }
 
 # sample port on the sample clock, every other port on the core clock
@@ -62,4 +61,68 @@ if {[llength $fe_reset] > 0} {
 set mark_port [get_ports -quiet time_mark]
 if {[llength $mark_port] > 0 && [llength $fe_clock_ports] > 0} {
   set_false_path -from $mark_port
+}
+
+# crossings between the core and sample clocks
+proc crossing_cells {pattern} {
+  set cells [get_cells -quiet $pattern]
+  if {[llength $cells] == 0} {
+    error "no crossing cell matches $pattern"
+  }
+  return $cells
+}
+
+proc cells_except {cells excluded} {
+  set names [dict create]
+  foreach cell $excluded {
+    dict set names [get_full_name $cell] 1
+  }
+  set kept {}
+  foreach cell $cells {
+    if {![dict exists $names [get_full_name $cell]]} {
+      lappend kept $cell
+    }
+  }
+  return $kept
+}
+
+if {[llength $fe_clock_ports] > 0} {
+  # The bounds hold the data path alone, since the two clock trees have no fixed phase. The
+  # unit is built as band 0, whose pulse logic holds three of the handshakes.
+  set fe_registers [all_registers -clock [get_clocks fe_clk] -cells]
+  set fe_senders {}
+  set fe_takers {}
+
+  # an entry is read two core cycles after its pointer step, so it gets one core period
+  set cells [crossing_cells u_fifo.mem_q*]
+  set_max_delay -ignore_clock_latency $core_period -from $cells -to [get_clocks clk]
+  lappend fe_senders {*}$cells
+
+  # pointer bits get the smaller period, so their skew stays under one pointer step
+  set cells [crossing_cells u_fifo.wr_gray_q*]
+  set_max_delay -ignore_clock_latency $core_period -from $cells -to [get_clocks clk]
+  lappend fe_senders {*}$cells
+  set cells [crossing_cells u_fifo.g_sync*.u_rd_to_wr.sync_q*]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks clk] -to $cells
+  lappend fe_takers {*}$cells
+
+  # a word is taken two destination cycles after its request, so it gets one destination period
+  foreach pattern {g_pps.u_pps.u_report_sync.hold_q* g_pps.u_pps.u_mark_xfer.hold_q*} {
+    set cells [crossing_cells $pattern]
+    set_max_delay -ignore_clock_latency $core_period -from $cells -to [get_clocks clk]
+    lappend fe_senders {*}$cells
+  }
+  foreach pattern {u_gain_sync.dst_data* g_pps.u_pps.u_hand_sync.dst_data*} {
+    set cells [crossing_cells $pattern]
+    set_max_delay -ignore_clock_latency $fe_period -from [get_clocks clk] -to $cells
+    lappend fe_takers {*}$cells
+  }
+
+  # every other path between the clocks is cut, and no crossing has a hold check
+  set_false_path -from [concat [cells_except $fe_registers $fe_senders] $fe_inputs] \
+    -to [get_clocks clk]
+  set_false_path -from [get_clocks clk] \
+    -to [concat [cells_except $fe_registers $fe_takers] $fe_outputs]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks fe_clk]
+  set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks clk]
 }
