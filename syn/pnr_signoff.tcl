@@ -20,6 +20,36 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# paths between two clocks, which only the delay bounds of the constraints time: the worst
+# slack per corner and direction, and the worst endpoints in 6_crossing_paths.rpt
+set clocks [all_clocks]
+if {[llength $clocks] > 1} {
+  set crossing [open $::env(REPORTS_DIR)/6_crossing.rpt w]
+  set paths_file $::env(REPORTS_DIR)/6_crossing_paths.rpt
+  file delete $paths_file
+  foreach corner $::env(CORNERS) {
+    foreach from $clocks {
+      foreach to $clocks {
+        if {[get_name $from] eq [get_name $to]} {
+          continue
+        }
+        set paths [find_timing_paths -path_delay max -corner $corner -from $from -to $to \
+                     -group_path_count 1 -sort_by_slack]
+        if {[llength $paths] == 0} {
+          close $crossing
+          close $handle
+          error "no timed path from [get_name $from] to [get_name $to] at corner $corner"
+        }
+        puts $crossing [format "crossing %s %s %s setup %.1f" $corner [get_name $from] \
+                          [get_name $to] [get_property [lindex $paths 0] slack]]
+        report_checks -corner $corner -from $from -to $to -group_path_count 10 \
+          -format end >> $paths_file
+      }
+    }
+  }
+  close $crossing
+}
+
 # signal nets with two or more pins, and those of them that carry wires
 set block [ord::get_db_block]
 set signal_nets 0
