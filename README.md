@@ -225,9 +225,15 @@ monitor the same target gave 893,677 cells and -71.3 ps.
 
 Each unit is synthesized and laid out on its own by `make pnr-<unit>` from syn/config.mk and
 syn/kg_unit.sdc: the 2,222 ps core clock, the 24,438 ps sample clock of the front end, and
-on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period. Slack
-is read on extracted parasitics at the slow (WC) and fast (BC) corners. A unit past 40,000
-cells is laid out at a reduced size. The figures below are those of `make pnr-table`
+on every port a maximum delay of 30% and a minimum delay of 5% of its clock's period.
+Between the front end's two clocks the data path of the FIFO storage into the core, of the
+Gray pointer bits both ways and of the handshake words into the core is bounded to 2,222 ps,
+that of the gain and pulse words into the sample side to 24,438 ps, and every other path
+between the clocks is cut, as is every hold check across them (per band in syn/kg_top.sdc
+too). The worst of these paths, from the FIFO storage into the core's reader, has +1,322.6
+ps at WC and +1,781.7 ps at BC (`make pnr-fe`, 6_crossing.rpt). Slack is read on extracted
+parasitics at the slow (WC) and fast (BC) corners. A unit past 40,000 cells is laid out at a
+reduced size. The figures below are those of `make pnr-table`
 (syn/pnr_table.py). The last column gives the commit whose RTL each row was laid out from.
 Since a4fabbc the correlator, resampler, code generator and canceller have changed only by
 localparams added to kg_defs.vh, and the host interface not at all since the time transfer's
@@ -235,11 +241,12 @@ RTL of b8c8d21. The FFT engine keeps its layout of release 1.0, made before the 
 check joined the sign-off, so its row has no marker count. Cells are the placed standard
 cells and macros without fill, and area is in square micrometres. Every routed netlist is
 proved equal to the RTL it was laid out from by `make equiv-pnr-<unit>` with the strict x
-rule, under which no x of the RTL may take any value.
+rule, under which no x of the RTL may take any value. The front end's proofs leave out
+glitches on clocks and resets and the paths between its two clocks (Known issues).
 
 | unit | size laid out | cells | area | utilization | setup WC | hold WC | setup BC | hold BC | routed nets | router DRC | check_drc markers | routed netlist equal to RTL | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fe | full (one band) | 13,951 | 1,975.3 | 48.1% | +684.9 ps | +40.0 ps | +1,267.8 ps | +13.0 ps | 13,562 of 13,562 | 0 | 0 | proved | f3c432b |
+| fe | full (one band) | 13,957 | 1,989.6 | 48.4% | +688.3 ps | +49.0 ps | +1,272.2 ps | +13.4 ps | 13,568 of 13,568 | 0 | 0 | proved | f4ad527 |
 | ic | full (one band) | 38,457 | 5,623.4 | 47.9% | +320.9 ps | +51.1 ps | +944.1 ps | +18.0 ps | 41,455 of 41,455 | 0 | 0 | proved | a4fabbc |
 | rs | full (NB=2, 16,384 points) | 27,592 | 29,991.6 | 45.9% | +386.4 ps | +42.8 ps | +1,031.2 ps | +13.6 ps | 22,630 of 22,630 | 0 | 0 | proved | a4fabbc |
 | cg | NLANE=1 | 95,741 | 13,644.5 | 52.4% | +418.1 ps | +55.1 ps | +1,023.4 ps | +19.7 ps | 93,224 of 93,224 | 0 | 0 | proved | a4fabbc |
@@ -254,7 +261,7 @@ The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it 
 cells. At full size the code generator synthesizes to 99,028 cells (`make synth-unit-cg`,
 release 1.0). At the sizes laid out the tracking unit has 101,834 cells after synthesis, the
 code generator 71,380, the acquisition controller 119,541, the correlator 87,462, the front
-end 12,094, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
+end 12,006, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
 40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. At
 NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits from which
 the RAM wrapper takes macros, so synthesis builds it from flip-flops, and the layout at
@@ -483,6 +490,17 @@ dv/known_failures.tsv, which CI reads.
   shape monitor does, would mend it, and is not built.
 - The front end's free-clock equivalence proof of the count reset value gave no answer after
   68 minutes on one run (`make test-fe-equiv-clocks`, outside `make test`).
+- The front end's equivalence proofs (`make equiv-unit-fe`, `make equiv-pnr-fe`) run with the
+  checker's rule against glitches off, because the unit has two clocks, so they leave out
+  glitches on clocks and resets and the paths between the clocks. With the rule on, the
+  checker gave no answer on the synthesized or the routed netlist. With registers matched
+  freely it declines a design of several clocks. With registers paired one to one it found
+  RTL registers that synthesis drops or merges without a partner (the unread low bit of the
+  AGC's saturation total, the constant top bit of the output flags and others), also where
+  synthesis was told to keep registers by name or to keep constant and equal ones. With crossings judged at best
+  effort it found the last stage of a reset synchronizer (the gain word's in the synthesized
+  netlist, the FIFO write side's in the routed one) without a partner of its own. Each try
+  ended in under two minutes.
 - The RAM wrappers' two views differ at an address at or past the array's depth (the flop
   view reads x, the macro view zero or a wrapped word); every caller keeps its addresses
   below the depth. The correlator takes the low bits of a channel number as its index, so an
