@@ -216,8 +216,8 @@ tracking loop's moment square takes two phases as two partial products, the chir
 the dwell's squares are two registered partial products (one cycle more each, which the
 acquisition section's cycle counts give), the chirp front's segment adders and the search
 peak's excess operands start from registers, and the carrier rate difference takes two
-phases. The whole large build (`make synth`) has 908,342 cells on this RTL and misses by
-56.5 ps with ideal clocks (-188.0 ps in all), in the FFT engine's twiddle lookup (Known
+phases. The whole large build (`make synth`) has 908,506 cells on this RTL and misses by
+120.7 ps with ideal clocks (-533.0 ps in all), in the measurement and tracking units (Known
 issues). On release 1.0's RTL with the shape
 monitor the same target gave 893,677 cells and -71.3 ps.
 
@@ -361,20 +361,26 @@ dv/known_failures.tsv, which CI reads.
   track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
   run; its short variant `make track-doppler-short` passes and stays outside `make test` for
   the CI time on two cores.
-- Timing: the whole large build misses by 56.5 ps with ideal clocks on this RTL (`make
-  synth`, 908,342 cells, -188.0 ps in all), every failing endpoint in the FFT engine's
-  twiddle lookup for its largest rotation (`u_fft.u_combine.g_rot[3].u_lookup`, the table
-  read into the twiddle registers), a unit this release did not change. The paths that
-  missed in release 1.0 (the tracking loop's moment square, -71.3 ps, and the chirp peak's
-  squares, -37.1 ps) no longer appear. Two attempts were made: with only those two fixes the
-  build missed by 2.0 ps, and after the tracking discriminator's and aiding 17 by 17 products
-  were split into three partial products it missed by 121.1 and 132.7 ps in those products.
-  With that split still in, the merged RTL missed by 9.5 ps, in the same twiddle lookup, and
-  the tracking unit alone by 18.8 ps, so the split was taken back, and the tracking unit meets
-  by 77.7 ps (`make synth-unit-trk`). The acquisition unit meets by 39.8 ps (`make
-  synth-unit-acq`), and the FFT engine met by 185.6 ps on its own in release 1.0. A change
-  anywhere in the flat build moves its worst paths by tens of picoseconds. Registering the
-  twiddle table's output would cost the FFT engine a cycle of latency, and it was not done.
+- Timing: the whole large build misses by 120.7 ps with ideal clocks on this RTL (`make
+  synth`, 908,506 cells, -533.0 ps in all), in the measurement unit's pulse registers
+  (`u_meas.u_pps_regs`), the tracking loop's aiding and discriminator terms, the tracking
+  monitor's divider and the pulse scheduler. No crossing path is among them, and the units
+  did not change: the build moved with the crossing bounds of syn/kg_top.sdc, and with the
+  draw of seed 1 (`make synth SYNTH_SEED=1`) it misses by 173.3 ps against 61.4 ps under the
+  constraints before them. Before them the build had 908,342 cells and missed by 56.5 ps
+  (-188.0 ps in all), every failing endpoint in the FFT engine's twiddle lookup for its
+  largest rotation (`u_fft.u_combine.g_rot[3].u_lookup`, the table read into the twiddle
+  registers), a unit this release did not change. The paths that missed in release 1.0 (the
+  tracking loop's moment square, -71.3 ps, and the chirp peak's squares, -37.1 ps) no longer
+  appear. Two attempts were made: with only those two fixes the build missed by 2.0 ps, and
+  after the tracking discriminator's and aiding 17 by 17 products were split into three
+  partial products it missed by 121.1 and 132.7 ps in those products. With that split still
+  in, the merged RTL missed by 9.5 ps, in the same twiddle lookup, and the tracking unit
+  alone by 18.8 ps, so the split was taken back, and the tracking unit meets by 77.7 ps
+  (`make synth-unit-trk`). The acquisition unit meets by 39.8 ps (`make synth-unit-acq`),
+  and the FFT engine met by 185.6 ps on its own in release 1.0. A change anywhere in the
+  flat build moves its worst paths by tens of picoseconds. Registering the twiddle table's
+  output would cost the FFT engine a cycle of latency, and it was not done.
 - The flip test finds flips at the window's first and last code period boundary less often:
   35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
