@@ -435,7 +435,8 @@ offset                  name            access  reset     description
 ======================  ==============  ======  ========  ================================================
 
 HO_CONFIG resets to 0x10080000 (e = 8, v = 16). The counters are 32-bit and wrap. CHAN_STATUS has these fields. A write of ones clears the
-sticky bits [12:8], and a start clears them too.
+sticky bits [12:8], and a start clears them too. An event in the cycle of a clear or of
+the channel's start still sets its bit.
 
 =======  ==============  ============================================================
 bits     name            meaning

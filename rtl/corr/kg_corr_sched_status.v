@@ -78,6 +78,7 @@ module kg_corr_sched_status (
   reg [NCH-1:0] stop_pend_q;
   reg [KG_CHGEN_W-1:0] gen_q[0:NCH-1];
   reg [STICKY_W-1:0] sticky_q[0:NCH-1];
+  reg [NCH*STICKY_W-1:0] sticky_next;
 
   // sticky events of the cycle, by channel
   wire [NCH-1:0] missed_set = missed_mask | ({{(NCH - 1) {1'b0}}, missed_ev} << missed_index);
@@ -90,6 +91,32 @@ module kg_corr_sched_status (
       if (late_dry[l]) begin
         deadline_set[lane_chan[l*KG_CH_W+:CH_AW]] = 1'b1;
       end
+    end
+  end
+
+  // sticky bits: a start or a clear takes its bits first, and every event of the cycle is
+  // then set, so no event is lost to a write of the same cycle
+  integer k;
+  reg [STICKY_W-1:0] sticky_kept;
+  reg [STICKY_W-1:0] sticky_set;
+
+  always @(*) begin
+    for (k = 0; k < NCH; k = k + 1) begin
+      sticky_kept = sticky_q[k];
+      if (restore_start && !restore_stop && restore_index == k[CH_AW-1:0]) begin
+        sticky_kept = {STICKY_W{1'b0}};
+      end
+      if (clr_valid && clr_index == k[CH_AW-1:0]) begin
+        sticky_kept = sticky_kept & ~clr_bits;
+      end
+      sticky_set = {STICKY_W{1'b0}};
+      sticky_set[ST_DEADLINE] = deadline_set[k];
+      sticky_set[ST_LATE] = late_set[k];
+      sticky_set[ST_MISSED] = missed_set[k] || (release_stop && release_index == k[CH_AW-1:0]);
+      if (band_stop[k] && run_q[k]) begin
+        sticky_set = sticky_set | BAND_RESET_BITS;
+      end
+      sticky_next[k*STICKY_W+:STICKY_W] = sticky_kept | sticky_set;
     end
   end
 
@@ -109,8 +136,7 @@ module kg_corr_sched_status (
   end
 
   // a stop of a running channel moves its generation on and posts a notice; the band reset
-  // is written last and wins over every other update of the cycle, except that it keeps the
-  // sticky events of the cycle
+  // is written last and wins over every other update of the cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= {NCH{1'b0}};
@@ -132,7 +158,6 @@ module kg_corr_sched_status (
       end else if (restore_start) begin
         run_q[restore_index] <= 1'b1;
         gen_q[restore_index] <= restore_gen;
-        sticky_q[restore_index] <= {STICKY_W{1'b0}};
       end
 
       // descriptor stop at the release
@@ -140,23 +165,11 @@ module kg_corr_sched_status (
         run_q[release_index] <= 1'b0;
         gen_q[release_index] <= gen_q[release_index] + 1'b1;
         stop_pend_q[release_index] <= 1'b1;
-        sticky_q[release_index][ST_MISSED] <= 1'b1;
       end
 
       // sticky status
       for (c = 0; c < NCH; c = c + 1) begin
-        if (deadline_set[c]) begin
-          sticky_q[c][ST_DEADLINE] <= 1'b1;
-        end
-        if (late_set[c]) begin
-          sticky_q[c][ST_LATE] <= 1'b1;
-        end
-        if (missed_set[c]) begin
-          sticky_q[c][ST_MISSED] <= 1'b1;
-        end
-      end
-      if (clr_valid) begin
-        sticky_q[clr_index] <= sticky_q[clr_index] & ~clr_bits;
+        sticky_q[c] <= sticky_next[c*STICKY_W+:STICKY_W];
       end
 
       // stop notices
@@ -172,10 +185,6 @@ module kg_corr_sched_status (
           run_q[c] <= 1'b0;
           gen_q[c] <= gen_q[c] + 1'b1;
           stop_pend_q[c] <= 1'b1;
-          sticky_q[c] <= sticky_q[c] | BAND_RESET_BITS |
-              ({{(STICKY_W - 1) {1'b0}}, missed_set[c]} << ST_MISSED) |
-              ({{(STICKY_W - 1) {1'b0}}, late_set[c]} << ST_LATE) |
-              ({{(STICKY_W - 1) {1'b0}}, deadline_set[c]} << ST_DEADLINE);
         end
       end
     end
