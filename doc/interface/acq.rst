@@ -649,17 +649,8 @@ in 100.
 The 20-trial run (``make test-acq-target1``) with the chirp stage and the per-bin floor
 detected 20 of 20 signals, all within one sample, with no false alarm in 20 noise-only
 trials. The fine Doppler RMS error was 3.27 Hz over the 20 detections (largest 6.37 Hz),
-against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,642 to 675,028
-cycles, the longer ones with the chirp stage, on the tree after the peak's products were
-split for timing. The same target, run again in the coverage run on the tree with the
-correlation-shape monitor (commit 7d8bc16), gave the same detections and fine Doppler error
-and 645,642 to 675,074 cycles, the figure that README.md and the verification guide give.
-The dwell's and the chirp peak's squares were then split over two cycles, which adds one
-cycle to every dwell and to every chirp stage. On that tree the same run gave the same
-detections and fine Doppler error and 645,643 to 675,076 cycles. The second peak's exclusion
-was then formed during the search instead of in the job's setup, which takes 67 cycles from
-every job that gets past its setup. On that tree the same run gave the same detections and
-fine Doppler error and 645,576 to 675,009 cycles.
+against 25 Hz, and no trial flagged a data-bit flip. Every job took 645,576 to 675,009
+cycles, the longer ones with the chirp stage.
 
 ``make test-acq-levels`` runs the same job on one snapshot each of satellite 1 at 50, 55 and
 60 dB-Hz, whose own energy raises its bin. All three were detected at code phase 1,000 in

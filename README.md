@@ -27,12 +27,13 @@ feature of the specification at the top level. Every unit but the FFT engine was
 again in this release with every net routed, no router DRC violation, no design rule marker
 and positive setup and hold slack at the slow and fast corners, and every routed netlist is
 proved equal to the RTL it was laid out from with no x of the RTL taken as any value
-(Layout, which names that RTL). The measured results below name the make target that
-measured each figure, and the known issues list every missed target or check with its
-figure and reason: target 4's detection under the tone, target 3's jitter at 35 dB-Hz on one
-seed in 20, the whole build's ideal-clock slack in synthesis,
-target 3 end to end not run again to its end, `make coverage` not run whole, and `.ci/run`,
-which does not fit two cores now that `make test` holds every test case. No known fault
+(Layout, which names that RTL), the front end's proofs without the checks of glitches and
+crossings. The measured results below name the make target that measured each figure, and
+the known issues list every missed target or check with its figure and reason: target 4's
+detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the whole
+build's thin ideal-clock slack in synthesis, target 3 end to end not run again to its end,
+`make coverage` not run whole, and `.ci/run`, which does not fit two cores now that `make
+test` holds every test case. No known fault
 corrupts data or hangs the block.
 
 ## Builds
@@ -149,7 +150,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | target 1, detection (20 seeds, unit) | >= 98 of 100 | 20 of 20, code phase within one sample | `make test-acq-target1` |
 | target 1, false alarms (20 seeds, unit) | <= 1 of 100 | 0 of 20 | `make test-acq-target1` |
 | target 1, 100 + 100 trials (unit) | >= 98, <= 1 | 99 of 100 detected, 1 of 100 false alarms (per-bin floor, run before the peak's products were split for timing and before the segment flip test) | `make test-acq-target1-100` |
-| target 1, cycles per job with the chirp stage | < 800,000 | 645,642 to 675,074 (20); 642,050 to 674,982 (100, as above) | `make test-acq-target1`, `make test-acq-target1-100` |
+| target 1, cycles per job with the chirp stage | < 800,000 | 645,576 to 675,009 (20); 642,050 to 674,982 (100, as above, and before the second peak's exclusion left the job's setup, which took 67 cycles from every job) | `make test-acq-target1`, `make test-acq-target1-100` |
 | target 1 through the sample path: band samples through the front-end, canceller and resampler models into the RTL search (20 + 20, small build) | >= 98, <= 1 of 100 | 20 of 20 within one sample, 0 of 20 false alarms, worst 668,845 cycles, every result word by word against the model | `make target1-path` |
 | the same, 100 + 100 | >= 98, <= 1 | 100 of 100 within one sample, 1 of 100 false alarms, worst 668,896 cycles | `make target1-path-full` |
 | target 1 through the sample path and the whole top, trial 1 (small build) | agreement | result, CLIP_COUNT, AGC_GAIN and NOTCH_STATUS word for word with the models | `make target1-path-top` |
@@ -202,11 +203,11 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | `.ci/run` | <= 120 min on two and on eight cores | 69 minutes on eight cores on commit 3e2f61d (test step 3,880 s, 21,679 CPU s, while layouts ran beside it), whose test step failed on `track_epochs` and `track_word11`, which did not yet take the time records of their marks out of the measurement ring, since mended and those two rerun alone (2,122 and 441 checks passed); on two cores the test step of commit 469a1bb stopped at its 6,000 s time-out after 11,370 CPU s and the run took 117 minutes (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
-at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +39.8 ps and
-tracking +77.7 ps on this RTL, measurement +151.2 ps and host +207.2 ps on the time
-transfer's RTL, front end +478.1 ps on the time transfer's RTL before its reset change, and
-on release 1.0's RTL, which these units keep, canceller +161.3 ps, resampler +153.8 ps, code
-generator +105.4 ps, FFT engine +185.6 ps and correlator +23.4 ps. Synthesis aims at ideal
+at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +8.0 ps, code
+generator +89.9 ps, correlator +2.5 ps and tracking +86.0 ps on this RTL, measurement
++151.2 ps and host +207.2 ps on the time transfer's RTL, front end +478.1 ps on the time
+transfer's RTL before its reset change, and on release 1.0's RTL, which these units keep,
+canceller +161.3 ps, resampler +153.8 ps and FFT engine +185.6 ps. Synthesis aims at ideal
 clocks at the ports and 7% inside the period between registers, and each run's figures.txt
 names its seed, these settings and a hash of the sources it read (tools/README.rst). The
 same sources, settings and seed give the same netlist, so a figure belongs to the RTL it
@@ -216,9 +217,9 @@ tracking loop's moment square takes two phases as two partial products, the chir
 the dwell's squares are two registered partial products (one cycle more each, which the
 acquisition section's cycle counts give), the chirp front's segment adders and the search
 peak's excess operands start from registers, and the carrier rate difference takes two
-phases. The whole large build (`make synth`) has 908,506 cells on this RTL and misses by
-120.7 ps with ideal clocks (-533.0 ps in all), in the measurement and tracking units (Known
-issues). On release 1.0's RTL with the shape
+phases. The whole large build (`make synth`) has 909,580 cells on this RTL and meets by 8.6
+ps with ideal clocks, its worst endpoint in the shape monitor's divider, a margin smaller
+than the build moves between draws (Known issues). On release 1.0's RTL with the shape
 monitor the same target gave 893,677 cells and -71.3 ps.
 
 ### Layout
@@ -235,9 +236,12 @@ ps at WC and +1,781.7 ps at BC (`make pnr-fe`, 6_crossing.rpt). Slack is read on
 parasitics at the slow (WC) and fast (BC) corners. A unit past 40,000 cells is laid out at a
 reduced size. The figures below are those of `make pnr-table`
 (syn/pnr_table.py). The last column gives the commit whose RTL each row was laid out from.
-Since a4fabbc the correlator, resampler, code generator and canceller have changed only by
-localparams added to kg_defs.vh, and the host interface not at all since the time transfer's
-RTL of b8c8d21. The FFT engine keeps its layout of release 1.0, made before the design rule
+Since a4fabbc the resampler and canceller have changed only by localparams added to
+kg_defs.vh, since 80229f9 the tracking unit likewise, and the host interface not at all
+since the time transfer's RTL of b8c8d21. The front end's RTL is unchanged since f3c432b and
+was laid out again under the crossing bounds. The top level (kg_top.v and its register
+answers for absent bands) has no layout of its own: it is synthesized whole by `make synth`
+and, at the small build's sizes, run as a netlist by `make gate-top`. The FFT engine keeps its layout of release 1.0, made before the design rule
 check joined the sign-off, so its row has no marker count. Cells are the placed standard
 cells and macros without fill, and area is in square micrometres. Every routed netlist is
 proved equal to the RTL it was laid out from by `make equiv-pnr-<unit>` with the strict x
@@ -249,18 +253,18 @@ glitches on clocks and resets and the paths between its two clocks (Known issues
 | fe | full (one band) | 13,957 | 1,989.6 | 48.4% | +688.3 ps | +49.0 ps | +1,272.2 ps | +13.4 ps | 13,568 of 13,568 | 0 | 0 | proved | f4ad527 |
 | ic | full (one band) | 38,457 | 5,623.4 | 47.9% | +320.9 ps | +51.1 ps | +944.1 ps | +18.0 ps | 41,455 of 41,455 | 0 | 0 | proved | a4fabbc |
 | rs | full (NB=2, 16,384 points) | 27,592 | 29,991.6 | 45.9% | +386.4 ps | +42.8 ps | +1,031.2 ps | +13.6 ps | 22,630 of 22,630 | 0 | 0 | proved | a4fabbc |
-| cg | NLANE=1 | 95,741 | 13,644.5 | 52.4% | +418.1 ps | +55.1 ps | +1,023.4 ps | +19.7 ps | 93,224 of 93,224 | 0 | 0 | proved | a4fabbc |
+| cg | NLANE=1 | 94,363 | 13,480.9 | 51.8% | +481.0 ps | +46.5 ps | +1,040.1 ps | +17.3 ps | 91,901 of 91,901 | 0 | 0 | proved | 0c453c1 |
 | fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | not counted | proved | release 1.0 |
-| acq | NB=1, NCH=16, 4,096 points | 172,971 | 65,536.3 | 47.7% | +107.5 ps | +35.0 ps | +540.9 ps | +6.9 ps | 177,785 of 177,785 | 0 | 0 | proved | f3c432b |
-| corr | NB=1, NCH=16, NLANE=1 | 117,159 | 20,704.5 | 50.2% | +193.3 ps | +25.0 ps | +897.6 ps | +11.6 ps | 113,736 of 113,736 | 0 | 0 | proved | a4fabbc |
-| trk | NCH=16 | 117,989 | 17,488.9 | 48.4% | +292.3 ps | +47.3 ps | +569.8 ps | +15.5 ps | 118,055 of 118,055 | 0 | 0 | proved | 015144a |
+| acq | NB=1, NCH=16, 4,096 points | 173,949 | 65,539.1 | 47.6% | +103.2 ps | +33.0 ps | +560.1 ps | +7.3 ps | 177,721 of 177,721 | 0 | 0 | proved | 0c453c1 |
+| corr | NB=1, NCH=16, NLANE=1 | 115,597 | 20,537.6 | 49.9% | +190.5 ps | +42.7 ps | +893.3 ps | +11.0 ps | 112,787 of 112,787 | 0 | 0 | proved | 8883a5e |
+| trk | NCH=16 | 119,399 | 17,625.8 | 48.8% | +271.5 ps | +41.6 ps | +572.9 ps | +13.6 ps | 119,581 of 119,581 | 0 | 0 | proved | 80229f9 |
 | meas | full (NB=2, NCH=64) | 22,565 | 3,131.0 | 50.6% | +304.3 ps | +38.6 ps | +804.7 ps | +17.7 ps | 22,364 of 22,364 | 0 | 0 | proved | f3c432b |
 | host | full | 59,718 | 7,725.6 | 55.7% | +745.6 ps | +50.2 ps | +1,174.3 ps | +21.8 ps | 60,740 of 60,740 | 0 | 0 | proved | b8c8d21 |
 
 The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 41,261
-cells. At full size the code generator synthesizes to 99,028 cells (`make synth-unit-cg`,
-release 1.0). At the sizes laid out the tracking unit has 101,834 cells after synthesis, the
-code generator 71,380, the acquisition controller 119,541, the correlator 87,462, the front
+cells. At full size the code generator synthesizes to 99,003 cells (`make synth-unit-cg`,
+this RTL). At the sizes laid out the tracking unit has 101,832 cells after synthesis, the
+code generator 71,298, the acquisition controller 119,922, the correlator 87,842, the front
 end 12,006, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
 40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. At
 NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits from which
@@ -361,26 +365,17 @@ dv/known_failures.tsv, which CI reads.
   track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
   run; its short variant `make track-doppler-short` passes and stays outside `make test` for
   the CI time on two cores.
-- Timing: the whole large build misses by 120.7 ps with ideal clocks on this RTL (`make
-  synth`, 908,506 cells, -533.0 ps in all), in the measurement unit's pulse registers
-  (`u_meas.u_pps_regs`), the tracking loop's aiding and discriminator terms, the tracking
-  monitor's divider and the pulse scheduler. No crossing path is among them, and the units
-  did not change: the build moved with the crossing bounds of syn/kg_top.sdc, and with the
-  draw of seed 1 (`make synth SYNTH_SEED=1`) it misses by 173.3 ps against 61.4 ps under the
-  constraints before them. Before them the build had 908,342 cells and missed by 56.5 ps
-  (-188.0 ps in all), every failing endpoint in the FFT engine's twiddle lookup for its
-  largest rotation (`u_fft.u_combine.g_rot[3].u_lookup`, the table read into the twiddle
-  registers), a unit this release did not change. The paths that missed in release 1.0 (the
-  tracking loop's moment square, -71.3 ps, and the chirp peak's squares, -37.1 ps) no longer
-  appear. Two attempts were made: with only those two fixes the build missed by 2.0 ps, and
-  after the tracking discriminator's and aiding 17 by 17 products were split into three
-  partial products it missed by 121.1 and 132.7 ps in those products. With that split still
-  in, the merged RTL missed by 9.5 ps, in the same twiddle lookup, and the tracking unit
-  alone by 18.8 ps, so the split was taken back, and the tracking unit meets by 77.7 ps
-  (`make synth-unit-trk`). The acquisition unit meets by 39.8 ps (`make synth-unit-acq`),
-  and the FFT engine met by 185.6 ps on its own in release 1.0. A change anywhere in the
-  flat build moves its worst paths by tens of picoseconds. Registering the twiddle table's
-  output would cost the FFT engine a cycle of latency, and it was not done.
+- Timing: the whole large build meets by only 8.6 ps with ideal clocks on this RTL (`make
+  synth`, seed 0, 909,580 cells, worst endpoint `u_trk.u_mon_base.u_div.remainder[13]`), and
+  the flat build moves by more than that between draws. Under the same constraints the RTL
+  before this release's fixes missed by 120.7 ps (908,506 cells) and by 173.3 ps with seed 1,
+  in the measurement unit's pulse registers, the tracking loop's aiding and discriminator
+  terms, the monitor's divider and the pulse scheduler, none a crossing path. Under the
+  constraints before the crossing bounds that RTL missed by 56.5 ps (61.4 ps with seed 1),
+  in the FFT engine's twiddle lookup for its largest rotation. Every unit meets on its own
+  (`make synth-unit-<unit>`), the correlator by 2.5 ps and the acquisition unit by 8.0 ps,
+  and every layout meets at both corners. Registering the twiddle table's output would cost
+  the FFT engine a cycle of latency, and it was not done.
 - The flip test finds flips at the window's first and last code period boundary less often:
   35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
