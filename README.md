@@ -256,7 +256,7 @@ glitches on clocks and resets and the paths between its two clocks (Known issues
 | cg | NLANE=1 | 94,363 | 13,480.9 | 51.8% | +481.0 ps | +46.5 ps | +1,040.1 ps | +17.3 ps | 91,901 of 91,901 | 0 | 0 | proved | 0c453c1 |
 | fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | not counted | proved | release 1.0 |
 | acq | NB=1, NCH=16, 4,096 points | 173,949 | 65,539.1 | 47.6% | +103.2 ps | +33.0 ps | +560.1 ps | +7.3 ps | 177,721 of 177,721 | 0 | 0 | proved | 0c453c1 |
-| corr | NB=1, NCH=16, NLANE=1 | 115,597 | 20,537.6 | 49.9% | +190.5 ps | +42.7 ps | +893.3 ps | +11.0 ps | 112,787 of 112,787 | 0 | 0 | proved | 8883a5e |
+| corr | NB=1, NCH=16, NLANE=1 | 122,340 | 21,117.4 | 51.3% | +98.1 ps | +24.7 ps | +886.7 ps | +15.8 ps | 119,617 of 119,617 | 0 | 0 | proved | 21bf4ce |
 | trk | NCH=16 | 119,399 | 17,625.8 | 48.8% | +271.5 ps | +41.6 ps | +572.9 ps | +13.6 ps | 119,581 of 119,581 | 0 | 0 | proved | 80229f9 |
 | meas | full (NB=2, NCH=64) | 22,565 | 3,131.0 | 50.6% | +304.3 ps | +38.6 ps | +804.7 ps | +17.7 ps | 22,364 of 22,364 | 0 | 0 | proved | f3c432b |
 | host | full | 59,718 | 7,725.6 | 55.7% | +745.6 ps | +50.2 ps | +1,174.3 ps | +21.8 ps | 60,740 of 60,740 | 0 | 0 | proved | b8c8d21 |
@@ -264,7 +264,7 @@ glitches on clocks and resets and the paths between its two clocks (Known issues
 The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 41,261
 cells. At full size the code generator synthesizes to 99,003 cells (`make synth-unit-cg`,
 this RTL). At the sizes laid out the tracking unit has 101,832 cells after synthesis, the
-code generator 71,298, the acquisition controller 119,922, the correlator 87,842, the front
+code generator 71,298, the acquisition controller 119,922, the correlator 87,429, the front
 end 12,006, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
 40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. At
 NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits from which
