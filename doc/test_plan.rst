@@ -757,6 +757,10 @@ Correlator engine
    * - commands for blocks already past, band reset with a start pending (R19)
      - ``test-corr-missed-*``
      - CNT_MISSED, corr_missed_after_reset
+   * - a CHAN_STATUS clear of DEADLINE, of every sticky bit or of MISSED, swept from six
+       cycles before to ten after a missed handoff on the same channel
+     - ``test-corr-clear-*``
+     - none yet
    * - a band that stops delivering during a collection (R16)
      - ``test-corr-dead-large``
      - corr_band_dead

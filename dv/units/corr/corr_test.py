@@ -197,6 +197,7 @@ class Case:
                 words += [0] * (16 - len(words))
                 f.write("".join("%016x\n" % w for w in words))
         end = SLOT0 + SLOT * max(len(s) for s in self.slots) + 4 * BLOCK_CYCLES // 2
+        end = getattr(self, "end_cycle", None) or end
         self.end = end
         with open(os.path.join(d, "args.txt"), "w") as f:
             f.write("+end=%d +ready=%d +events=%d %s%s\n" % (end, self.ready, len(self.events), " ".join(
@@ -217,6 +218,7 @@ class Case:
             "no_deadline": getattr(self, "no_deadline", False),
             "first_round": getattr(self, "first_round", None),
             "restarts": getattr(self, "restarts", None),
+            "sweep": getattr(self, "sweep", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -884,7 +886,45 @@ def case_switch(c):
                 [(blk + 1) * BLOCK + 100 + k, (blk + 1) * BLOCK + 1900 - k])
 
 
-CASES = {"switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
+STATUS_MISSED = 1 << 10
+STATUS_STICKY = 0x1F00
+SWEEP_OFFSETS = range(-6, 11)
+SWEEP_MASKS = (1 << 8, STATUS_STICKY, STATUS_MISSED)
+
+
+def case_clear(c):
+    """A CHAN_STATUS clear swept over the cycles around a missed handoff on the same channel,
+    from six cycles before the handoff to ten after it, so that one offset meets the cycle in
+    which the miss is recorded. The clear names DEADLINE only, every sticky bit, or MISSED
+    only. The band's samples jump to the end of block 9 at once, so block 0 has passed for a
+    channel that is not scheduled."""
+    c.ca_desc(1)
+    jumps = [(1 << 13) | 4095] * 5 + [(1 << 13) | 4]
+    c.slots[0] = jumps + [(1 << 15) | 0x35]
+    c.blocks = 10
+    c.ho_expect = []
+    c.rb_err_expect = []
+    c.expect_read(300, 0x080, 10)
+    c.expect_read(300, 0x088, 0, 1)
+    chan = 2
+    status = 0x100 + 8 * chan
+    c.sweep = []
+    t = 400
+    for mask in SWEEP_MASKS:
+        for offset in SWEEP_OFFSETS:
+            c.ev(t, "W", status, STATUS_STICKY)
+            c.ev(t + 10, "R", status)
+            c.ev(t + 20, "HOW", chan, 0, 0, 0, 1, 0, 0, 0, 107374182, 0, 1000, status, mask,
+                 offset & 0xFFFF)
+            c.ho_expect.append(1)
+            c.ev(t + 50, "R", status)
+            c.ev(t + 60, "R", 0x068)
+            c.sweep.append((t, chan, offset, mask))
+            t += 80
+    c.end_cycle = t + 100
+
+
+CASES = {"clear": case_clear, "switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
@@ -897,7 +937,7 @@ def parse_log(path):
     """Log records by kind; each record gets the era (core resets seen before it)."""
     recs = {"DUMP": [], "DMA": [], "LATCH": [], "START": [], "STOP": [], "BANDDONE": [],
             "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": [],
-            "RECFG": []}
+            "RECFG": [], "HOIN": [], "STATUSW": []}
     era = 0
     with open(path) as f:
         for line in f:
@@ -1370,6 +1410,65 @@ def check_rb(chk, scen, log):
     chk.ok(ho == scen["ho"], "handoff answers %s, expected %s" % (ho, scen["ho"]))
 
 
+def check_sweep(chk, scen, log):
+    """Each trial of the clear sweep: the sticky bits are clear before the handoff, the clear
+    lands at its offset from the handoff, the handoff is answered as missed and raises event 2
+    once, and CNT_MISSED counts it. MISSED stays set when the clear does not name it. When the
+    clear names it, an event in the clear's cycle still sets it and a clear after the event
+    clears it, so over the offsets MISSED is set up to one offset and clear from the next, and
+    the sweep holds both. The offset at which that happens is not taken from the design."""
+    trials = scen["sweep"]
+    status = {tr[1] for tr in trials}
+    reads = [(int(p[0]), int(p[5], 16)) for p in log["RB"]
+             if p[1] == "0" and int(p[2], 16) in {0x100 + 8 * ch for ch in status}]
+    counts = [int(p[5], 16) for p in log["RB"] if p[1] == "0" and int(p[2], 16) == 0x068]
+    hoin = [int(p[0]) for p in log["HOIN"]]
+    writes = [(int(p[0]), int(p[2], 16)) for p in log["STATUSW"]]
+    events = [(int(p[0]), int(p[1])) for p in log["EVT"]]
+    chk.ok(len(reads) == 2 * len(trials) and len(counts) == len(trials) and
+           len(hoin) == len(trials), "%d status reads, %d counter reads and %d handoffs for %d "
+           "trials" % (len(reads), len(counts), len(hoin), len(trials)))
+    outcome = {}
+    latency = set()
+    for n, (t, chan, offset, mask) in enumerate(trials):
+        if 2 * n + 1 >= len(reads) or n >= len(counts) or n >= len(hoin):
+            break
+        name = "trial %d (clear %x at offset %+d)" % (n, mask, offset)
+        before, after = reads[2 * n][1], reads[2 * n + 1][1]
+        chk.ok(before & STATUS_STICKY == 0, "%s: sticky bits %x before the handoff" % (
+            name, before & STATUS_STICKY))
+        chk.ok(after & STATUS_STICKY & ~STATUS_MISSED == 0, "%s: sticky bits %x besides MISSED"
+               % (name, after & STATUS_STICKY & ~STATUS_MISSED))
+        clears = [w for w, d in writes if d == mask and t + 20 <= w < t + 50]
+        chk.ok(len(clears) == 1 and clears[0] - hoin[n] == offset,
+               "%s: clear at %s, handoff at %d" % (name, clears, hoin[n]))
+        mine = [(w, e) for w, e in events if t + 20 <= w < t + 80]
+        chk.ok(len(mine) == 1 and mine[0][1] == 4, "%s: events %s, one MISSED_CMD expected" % (
+            name, mine))
+        if mine:
+            latency.add(mine[0][0] - hoin[n])
+        chk.ok(counts[n] == n + 1, "%s: CNT_MISSED %d, expected %d" % (name, counts[n], n + 1))
+        missed = bool(after & STATUS_MISSED)
+        if not mask & STATUS_MISSED:
+            chk.ok(missed, "%s: MISSED cleared by a clear that does not name it" % name)
+        outcome.setdefault(mask, []).append((offset, missed))
+    last_set = {}
+    for mask, row in sorted(outcome.items()):
+        if not mask & STATUS_MISSED:
+            continue
+        flags = [m for _, m in row]
+        k = flags.index(False) if False in flags else len(flags)
+        chk.ok(0 < k < len(flags) and not any(flags[k:]),
+               "clear %x: MISSED after the offsets %s, expected set up to one offset and clear "
+               "from the next" % (mask, ["%+d:%d" % (o, m) for o, m in row]))
+        if 0 < k <= len(row):
+            last_set[mask] = row[k - 1][0]
+    chk.ok(len(set(last_set.values())) == 1, "clears naming MISSED change at the same offset "
+           "%s" % last_set)
+    print("corr_%s: %d trials, MISSED last kept at offset %s, MISSED_CMD %s cycles after the "
+          "handoff" % (chk.name, len(trials), sorted(set(last_set.values())), sorted(latency)))
+
+
 def check(test, d):
     scen = load_case(d)
     chk = Checker(os.path.basename(os.path.normpath(d)))
@@ -1396,6 +1495,10 @@ def check(test, d):
         chk.ok(total - high > 0 and low > 0, "both outcomes seen")
         
         print("corr_%s: %d to %d of %d commands applied" % (chk.name, low, high, total))
+    if scen.get("sweep"):
+        check_rb(chk, scen, log)
+        check_sweep(chk, scen, log)
+        return chk.close()
     if scen.get("restarts"):
         chosen = restart_outcomes(scen, bands, log)
         applied = 0

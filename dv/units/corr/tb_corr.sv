@@ -355,6 +355,9 @@ module tb_corr;
       if (recfg_valid) $fdisplay(log_fd, "RECFG %0d %0d %h", cycle, recfg_chan, recfg_spacing);
       if (chan_stop_valid) $fdisplay(log_fd, "STOP %0d %0d", cycle, chan_stop_chan);
       if (ho_resp_valid) $fdisplay(log_fd, "HORESP %0d %0d", cycle, ho_resp_status);
+      if (ho_valid) $fdisplay(log_fd, "HOIN %0d %0d", cycle, ho_chan);
+      if (rb_req && rb_write && rb_addr[11:8] == 4'h1)
+        $fdisplay(log_fd, "STATUSW %0d %h %h", cycle, rb_addr, rb_wdata);
       if (|evt) $fdisplay(log_fd, "EVT %0d %0d", cycle, evt);
       if (dma_dump_valid) begin
         $fwrite(log_fd, "DMA %0d", cycle);
@@ -481,41 +484,59 @@ module tb_corr;
     end
   endtask
 
+  task automatic drive_handoff(input reg [63:0] a[0:15]);
+    ho_valid <= 1'b1;
+    ho_chan <= a[0][5:0];
+    ho_gen <= a[1][7:0];
+    ho_gen_check <= a[2][0];
+    ho_band <= a[3][1:0];
+    ho_code_id <= a[4][5:0];
+    ho_timeline_gen <= a[5][7:0];
+    ho_block <= a[6][KG_BLK_W-1:0];
+    ho_code_phase <= a[7][47:0];
+    ho_code_rate <= a[8][31:0];
+    ho_carr_phase <= a[9][31:0];
+    ho_carr_rate <= a[10][31:0];
+  endtask
+
   task automatic run_event(input integer e);
     reg [63:0] a[0:15];
     for (int i = 0; i < 16; i++) a[i] = ev_arg[e][i];
     case (ev_kind[e])
       EV_W: rb_access(1'b1, a[0][11:0], a[1][31:0]);
       EV_R: rb_access(1'b0, a[0][11:0], 32'd0);
-      EV_HO, EV_HOW: begin
+      EV_HO: begin
         @(posedge clk);
-        // HOW also writes a register in the same cycle as the handoff
-        if (ev_kind[e] == EV_HOW) begin
-          rb_req   <= 1'b1;
-          rb_write <= 1'b1;
-          rb_addr  <= a[11][11:0];
-          rb_wdata <= a[12][31:0];
-        end
-        ho_valid <= 1'b1;
-        ho_chan <= a[0][5:0];
-        ho_gen <= a[1][7:0];
-        ho_gen_check <= a[2][0];
-        ho_band <= a[3][1:0];
-        ho_code_id <= a[4][5:0];
-        ho_timeline_gen <= a[5][7:0];
-        ho_block <= a[6][KG_BLK_W-1:0];
-        ho_code_phase <= a[7][47:0];
-        ho_code_rate <= a[8][31:0];
-        ho_carr_phase <= a[9][31:0];
-        ho_carr_rate <= a[10][31:0];
+        drive_handoff(a);
         @(posedge clk);
         ho_valid <= 1'b0;
-        rb_req   <= 1'b0;
-        if (ev_kind[e] == EV_HOW) begin
-          while (!rb_ack) @(posedge clk);
-          $fdisplay(log_fd, "RB %0d 1 %h %h %0d %h", cycle, a[11][11:0], a[12][31:0], rb_err,
-                    rb_rdata);
-        end
+      end
+      // HOW also writes a register, a[13] cycles after the handoff (before it when negative)
+      EV_HOW: begin
+        automatic int delay = int'($signed(a[13][15:0]));
+        automatic int ho_step = (delay < 0) ? -delay : 0;
+        automatic int rb_step = (delay < 0) ? 0 : delay;
+        @(posedge clk);
+        fork
+          begin
+            repeat (ho_step) @(posedge clk);
+            drive_handoff(a);
+            @(posedge clk);
+            ho_valid <= 1'b0;
+          end
+          begin
+            repeat (rb_step) @(posedge clk);
+            rb_req   <= 1'b1;
+            rb_write <= 1'b1;
+            rb_addr  <= a[11][11:0];
+            rb_wdata <= a[12][31:0];
+            @(posedge clk);
+            rb_req <= 1'b0;
+            while (!rb_ack) @(posedge clk);
+            $fdisplay(log_fd, "RB %0d 1 %h %h %0d %h", cycle, a[11][11:0], a[12][31:0], rb_err,
+                      rb_rdata);
+          end
+        join
       end
       EV_UPD: begin
         upd_now.push_back({a[5][0], a[4][31:0], a[3][31:0], a[2][15:0], a[1][7:0], a[0][5:0]});
