@@ -404,7 +404,8 @@ def case_meet(c):
 
 
 def case_missed(c):
-    """Commands for blocks already past, and a band reset with a start pending."""
+    """Commands for blocks already past, and a band reset with a start, a reconfigure and a
+    stop pending for a block about 50 blocks ahead."""
     for b in range(c.nb):
         c.noise_band(b, 20)
     some_codes(c, 6)
@@ -413,6 +414,8 @@ def case_missed(c):
     last = c.nb - 1
     c.start(300, 1, 0, 1, 1, c.rates[1], 1000)
     life2 = c.start(400, 2, last, 1, 2, c.rates[2], 2000)
+    life9 = c.start(500, 9, last, 1, 1, c.rates[1], 3000)
+    life10 = c.start(600, 10, last, 1, 2, c.rates[2], 4000)
     # a start for a block already past, by the host and by a handoff
     c.host_cmd(block_done_cycle(6) + 100, 3, OP_START, 0, 1, 3, code_rate=c.rates[3])
     c.handoff(block_done_cycle(7) + 100, 3, 0, 2, 3, c.rates[3], 1, accept=False)
@@ -421,20 +424,32 @@ def case_missed(c):
     c.host_cmd(block_done_cycle(8) + 100, 1, OP_STOP, 0, 3)
     c.expect_read(block_done_cycle(8) + 2000, 0x068, 3)
     c.expect_read(block_done_cycle(8) + 2000, 0x100 + 8 * 3, 1 << 10, 0x0000FF1F)
-    # a start pending on the band when it is reset
-    c.host_cmd(block_done_cycle(9) + 100, 4, OP_START, last, 14, 4, code_rate=c.rates[4])
+    # a start, a reconfigure and a stop pending on the band when it is reset: each is cleared
+    # as missed, and the running channels stop with the band-reset and slip bits
+    c.host_cmd(block_done_cycle(9) + 100, 4, OP_START, last, 60, 4, code_rate=c.rates[4])
+    c.expect_read(block_done_cycle(9) + 400, 0x100 + 8 * 4, 0x5, 0x0000FF1F)
+    c.host_cmd(block_done_cycle(9) + 600, 9, OP_RECONFIG, last, 60, code_rate=c.rates[1],
+               carr_rate=3100)
+    c.host_cmd(block_done_cycle(9) + 900, 10, OP_STOP, last, 60)
+    c.expect_read(block_done_cycle(9) + 1200, 0x100 + 8 * 9, 0x7, 0x00001F07)
+    c.expect_read(block_done_cycle(9) + 1200, 0x100 + 8 * 10, 0x7, 0x00001F07)
     reset_slot = (block_done_cycle(10) + 5000 - SLOT0) // SLOT
     c.band_reset(last, reset_slot, 60)
-    life2.stop_block = 11
-    life2.forced = True
+    for life in (life2, life9, life10):
+        life.stop_block = 11
+        life.forced = True
     if last == 0:
         life1 = [life for life in c.lives if life.chan == 1][0]
         life1.stop_block = 11
         life1.forced = True
     c.timeline[last] = 1
     t = SLOT0 + SLOT * (reset_slot + 60) + 3000
-    c.expect_read(t, 0x068, 4)
-    c.expect_read(t, 0x100 + 8 * 2, (1 << 11) | (1 << 12) | (2 << 16), 0x00FF1F03)
+    c.expect_read(t, 0x068, 6)
+    c.expect_read(t, 0x100 + 8 * 2, (1 << 11) | (1 << 12) | (2 << 16), 0x00FF1F07)
+    c.expect_read(t, 0x100 + 8 * 4, 1 << 10, 0x00000407)
+    for chan in (9, 10):
+        c.expect_read(t, 0x100 + 8 * chan, (1 << 10) | (1 << 11) | (1 << 12) | (2 << 16),
+                      0x00FF1F07)
     # after the reset: a start on the new timeline, a stale host start and a stale handoff
     c.start(t + 100, 5, last, 2, 5, c.rates[5], 5000)
     c.host_cmd(t + 200, 6, OP_START, last, 3, 5, code_rate=c.rates[5], timeline=0)
@@ -447,7 +462,7 @@ def case_missed(c):
                   chip=period + 5)
     bad.stop_block = bad.block
     bad.forced = True
-    c.expect_read(t + 100000, 0x068, 6)
+    c.expect_read(t + 100000, 0x068, 8)
     # the sticky bits clear by a write of ones
     c.ev(t + 101000, "W", 0x100 + 8 * 3, 0x1F00)
     c.expect_read(t + 101100, 0x100 + 8 * 3, 0, 0x1F00)
