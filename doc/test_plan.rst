@@ -282,6 +282,10 @@ Top level
    * - SLVERR on unaligned, undefined and partial accesses
      - ``top-regs``
      - top_slverr_kind (unaligned, window, offset, strobe)
+   * - front-end and canceller windows of a band the build lacks: SLVERR at the time of an
+       undefined offset, no time-out, no change
+     - ``top-regs_absent``
+     - none yet
    * - a read and a write accepted in the same cycle, write first
      - ``top-regs``
      - top_read_meets_write
@@ -291,6 +295,10 @@ Top level
    * - each front-end reset alone in mid-traffic: timeline, sample count, BREAK, gain held
      - ``top-resets``
      - top_fe_reset_in_traffic_l1, top_fe_reset_in_traffic_l5
+   * - a front-end reset of one to four sample clocks with a start, a reconfigure and a stop
+       pending on the band: MISSED, CNT_MISSED, MISSED_CMD
+     - ``top-resets_missed``
+     - CNT_MISSED
    * - core reset with records in flight, memory reset alongside (R1)
      - ``top-resets``
      - top_core_reset_in_traffic
@@ -750,7 +758,8 @@ Correlator engine
    * - handoff, host command and update on one channel in one block (R2)
      - ``test-corr-meet-large``
      - corr_handoff_meets_host
-   * - commands for blocks already past, band reset with a start pending (R19)
+   * - commands for blocks already past, band reset with a start, a reconfigure and a stop
+       pending, CHAN_STATUS.MISSED of each (R19)
      - ``test-corr-missed-*``
      - CNT_MISSED, corr_missed_after_reset
    * - a band that stops delivering during a collection (R16)

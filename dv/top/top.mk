@@ -137,7 +137,7 @@ dv-model: $(DV_MODEL_TEST) $(DV_CA_CHIPS) $(DV_JOB_SNAPSHOT)
 TOP_TESTS += dv-model
 
 # top-level tests; every run starts from the random state of its seed, with assertions on
-DV_TOP_NAMES := regs resets rings job records corners power_order
+DV_TOP_NAMES := regs regs_absent resets resets_missed rings job records corners power_order
 DV_RANDOM_SEEDS ?= 1 2 3
 
 $(DV_JOB_SNAPSHOT): dv/gen/kg_gen.py
