@@ -28,29 +28,26 @@ kgm::ChannelStart c_a_start(unsigned channel, unsigned band, uint64_t block) {
   return start;
 }
 
-// One band: two running channels and one channel that is not scheduled each get a command
-// for a block about 50 blocks ahead, a start for the idle one, a reconfigure and a stop for
-// the running ones, and the band's front-end reset is pulsed for one to four sample clocks.
-// Every pending command of the band is cleared as missed: each channel has MISSED set and its
-// slot cleared, CNT_MISSED counts three and IRQ_STATUS has MISSED_CMD. The running channels
-// also stop with BAND_RESET and SLIP and a new generation.
-void band_case(kg::Bench& bench, unsigned band, unsigned first_channel) {
-  const unsigned reconfigured = first_channel, stopped = first_channel + 1, started = first_channel + 2;
+// Two channels of the band start for the block being written, so that they run from its end.
+void start_running(kg::Bench& bench, unsigned band, unsigned first_channel) {
   uint32_t timeline = bench.read(KG_FE_BASE(band) + KG_FE_TIMELINE) & 0xFF;
   uint64_t now = band_block(bench, band);
-
-  // two channels running on the band
-  for (unsigned channel : {reconfigured, stopped}) {
-    kgm::ChannelStart start = c_a_start(channel, band, now + 2);
+  for (unsigned channel : {first_channel, first_channel + 1}) {
+    kgm::ChannelStart start = c_a_start(channel, band, now);
     uint8_t resp = host_command(bench, start, KG_CORR_OP_START, 0, 0, timeline);
     bench.checks.expect(resp == kg::RESP_OKAY, "band %u: start of channel %u answered %u", band, channel, resp);
   }
-  bench.run_until(
-      [&] {
-        return (channel_status(bench, reconfigured) & KG_CORR_ST_RUNNING) &&
-               (channel_status(bench, stopped) & KG_CORR_ST_RUNNING);
-      },
-      6 * 22528, "the two channels running");
+}
+
+// One band: its two running channels and one channel that is not scheduled each get a
+// command for a block about 50 blocks ahead, a reconfigure and a stop for the running ones
+// and a start for the idle one, and the band's front-end reset is pulsed for one to four
+// sample clocks. Every pending command of the band is cleared as missed: each channel has
+// MISSED set and its slot cleared, CNT_MISSED counts three and IRQ_STATUS has MISSED_CMD. The
+// running channels also stop with BAND_RESET and SLIP and a new generation.
+void band_case(kg::Bench& bench, unsigned band, unsigned first_channel) {
+  const unsigned reconfigured = first_channel, stopped = first_channel + 1, started = first_channel + 2;
+  uint32_t timeline = bench.read(KG_FE_BASE(band) + KG_FE_TIMELINE) & 0xFF;
 
   // the three commands pending for a block 50 ahead
   uint64_t target = band_block(bench, band) + kAhead;
@@ -121,8 +118,15 @@ KG_TEST(resets_missed) {
     unsigned q = static_cast<unsigned>(bench.random.range(-7, 6)) & 0xF;
     s = static_cast<uint8_t>(i | (q << 4));
   }
-  for (int band = 0; band < kg::kBands; band++) bench.fe_start(band, samples);
   kgt::write_descriptor(bench, 0, kgm::CodeDescriptor::ca(1));
-  bench.run_until([&] { return band_block(bench, 0) >= 1; }, 3 * 22528, "the first block");
+  for (int band = 0; band < kg::kBands; band++) bench.fe_start(band, samples);
+  for (int band = 0; band < kg::kBands; band++) start_running(bench, static_cast<unsigned>(band), 3 * band + 1);
+  bench.run_until(
+      [&] {
+        for (unsigned channel = 1; channel < 3 * kg::kBands + 1; channel++)
+          if (channel % 3 != 0 && !(channel_status(bench, channel) & KG_CORR_ST_RUNNING)) return false;
+        return true;
+      },
+      3 * 22528, "the running channels");
   for (int band = 0; band < kg::kBands; band++) band_case(bench, static_cast<unsigned>(band), 3 * band + 1);
 }
