@@ -47,15 +47,25 @@ Answer in_turn(kg::Bench& bench, bool write, uint32_t addr, uint32_t data) {
   return answer;
 }
 
-void expect_error(kg::Bench& bench, const Answer& seen, const Answer& reference, bool write, uint32_t addr,
-                  uint32_t reference_addr, const char* when) {
-  bench.checks.expect(seen.done && seen.resp == kg::RESP_SLVERR && seen.latency == reference.latency &&
-                          (write || seen.rdata == 0),
-                      "%s %s of 0x%04x: resp %u, data 0x%08x, answered after %llu cycles; expected SLVERR, data 0, "
-                      "after %llu cycles as the undefined offset 0x%04x",
-                      when, write ? "write" : "read", addr, seen.resp, seen.rdata,
-                      static_cast<unsigned long long>(seen.latency), static_cast<unsigned long long>(reference.latency),
-                      reference_addr);
+// an error answer as the reference's, printed when it is not; the caller makes one check of
+// each address
+bool error_as_reference(const Answer& seen, const Answer& reference, bool write, uint32_t addr, uint32_t reference_addr,
+                        const char* when) {
+  bool ok = seen.done && seen.resp == kg::RESP_SLVERR && seen.latency == reference.latency && (write || seen.rdata == 0);
+  if (!ok)
+    std::printf("regs_absent: %s %s of 0x%04x: resp %u, data 0x%08x, answered after %llu cycles; expected SLVERR, "
+                "data 0, after %llu cycles as the undefined offset 0x%04x\n",
+                when, write ? "write" : "read", addr, seen.resp, seen.rdata,
+                static_cast<unsigned long long>(seen.latency), static_cast<unsigned long long>(reference.latency),
+                reference_addr);
+  return ok;
+}
+
+bool timeouts_zero(kg::Bench& bench, const char* when) {
+  uint8_t resp = 0;
+  uint32_t count = bench.read(KG_RB_TIMEOUTS, &resp);
+  if (resp != kg::RESP_OKAY || count != 0) std::printf("regs_absent: RB_TIMEOUTS %u (resp %u) %s\n", count, resp, when);
+  return resp == kg::RESP_OKAY && count == 0;
 }
 
 }  // namespace
@@ -93,31 +103,38 @@ KG_TEST(regs_absent) {
     }
   }
 
-  // each absent window first in the first cycle after a reset, read and written
-  for (uint32_t addr : absent) {
+  // each absent window first in the first cycle after a reset, read and written, then all of
+  // them in turn on an idle port, written with ones and with a pattern; one check per address
+  std::vector<bool> address_ok(absent.size(), true);
+  for (size_t a = 0; a < absent.size(); a++) {
+    uint32_t addr = absent[a];
     int unit = reference_of(addr) == ic_reference;
     for (int write = 0; write < 2; write++) {
       Answer seen = first_after_reset(bench, write, addr, 0xFFFFFFFF);
-      expect_error(bench, seen, first_reference[write][unit], write, addr, reference_of(addr),
-                   "first access after the reset:");
-      kgt::expect_read(bench, KG_RB_TIMEOUTS, 0, "RB_TIMEOUTS after the first access");
+      address_ok[a] = error_as_reference(seen, first_reference[write][unit], write, addr, reference_of(addr),
+                                         "first access after the reset:") && address_ok[a];
+      address_ok[a] = timeouts_zero(bench, "after the first access") && address_ok[a];
     }
   }
-
-  // then all of them in turn on an idle port, written with ones and with a pattern
   bench.core_reset(true);
   bench.run(16);
   bench.core_reset(false);
   bench.run(8);
-  for (uint32_t addr : absent) {
+  for (size_t a = 0; a < absent.size(); a++) {
+    uint32_t addr = absent[a];
     int unit = reference_of(addr) == ic_reference;
     for (uint32_t data : {0xFFFFFFFFu, 0x5A5A0F0Fu}) {
       for (int write = 0; write < 2; write++)
-        expect_error(bench, in_turn(bench, write, addr, data), turn_reference[write][unit], write, addr,
-                     reference_of(addr), "in turn:");
+        address_ok[a] = error_as_reference(in_turn(bench, write, addr, data), turn_reference[write][unit], write, addr,
+                                           reference_of(addr), "in turn:") && address_ok[a];
     }
+    address_ok[a] = timeouts_zero(bench, "after the accesses in turn") && address_ok[a];
   }
-  kgt::expect_read(bench, KG_RB_TIMEOUTS, 0, "RB_TIMEOUTS after the accesses in turn");
+  for (size_t a = 0; a < absent.size(); a++) {
+    bench.checks.expect(address_ok[a], "0x%04x: SLVERR at the undefined offset's time, data 0 and no time-out",
+                        absent[a]);
+    if (!address_ok[a]) std::printf("regs_absent failed: 0x%04x\n", absent[a]);
+  }
 
   // the writes changed nothing: every register at its reset value, the gain words held
   kgt::check_reset_values(bench, "after writes to the absent windows");

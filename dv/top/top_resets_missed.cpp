@@ -93,7 +93,9 @@ void band_case(kg::Bench& bench, unsigned band, unsigned first_channel) {
       expected |= KG_CORR_ST_BAND_RESET | KG_CORR_ST_SLIP | (((generation[i] + 1) & 0xFF) << 16);
       mask |= KG_CORR_ST_BAND_RESET | KG_CORR_ST_SLIP | 0x00FF0000;
     }
-    bench.checks.expect((status & mask) == expected,
+    bool ok = (status & mask) == expected;
+    if (!ok) std::printf("resets_missed failed: band %u %s\n", band, pending[i].name);
+    bench.checks.expect(ok,
                         "band %u reset for %d sample clocks with a %s pending for channel %u: CHAN_STATUS 0x%08x, "
                         "expected 0x%08x under 0x%08x",
                         band, clocks, pending[i].name, pending[i].channel, status, expected, mask);

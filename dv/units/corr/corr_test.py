@@ -937,7 +937,7 @@ class Checker:
         else:
             self.failed += 1
             if self.failed <= 20:
-                print("FAIL %s: %s" % (self.name, what))
+                print("corr_%s failed: %s" % (self.name, what))
 
     def close(self):
         print("corr_%s: %d passed, %d failed" % (self.name, self.passed, self.failed))
