@@ -294,15 +294,6 @@ second from `make gate-simrate`) stay as optional long runs, and neither has run
 Each line gives the issue and its reason. Failing make targets are also listed in
 dv/known_failures.tsv, which CI reads.
 
-- CHAN_STATUS.MISSED stays clear for a command that a band reset clears as missed, although
-  CNT_MISSED counts it and MISSED_CMD is raised. The pending start, reconfigure and stop of
-  `make test-corr-missed-large` and `-small` and of `top-resets_missed` (a front-end reset
-  of one to four sample clocks) read back without bit 10, so those targets fail.
-- The front-end and canceller windows of a band the build lacks (0x1800, 0x1C00, 0x2800,
-  0x2C00 and their offsets, and 0x1400 and 0x2400 in the small build) answer SLVERR only by
-  the register bus time-out, 35 cycles after acceptance against 5 for an undefined offset of
-  band 0's window, and each access counts in RB_TIMEOUTS, so `top-regs_absent` fails on
-  both builds.
 - Target 4 is missed: in the 20 trials of `make test-acq-target4` (the acquisition unit, in
   `make test`) and of `make target4` (through the top, in `make test-long`) every notch
   settled within 0.076 ms of the tone's onset, but no trial detected the satellite within one sample of its code
