@@ -30,8 +30,8 @@ proved equal to the RTL it was laid out from with no x of the RTL taken as any v
 (Layout, which names that RTL), the front end's proofs without the checks of glitches and
 crossings. The measured results below name the make target that measured each figure, and
 the known issues list every missed target or check with its figure and reason: target 4's
-detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the whole
-build's thin ideal-clock slack in synthesis, target 3 end to end not run again to its end,
+detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the ideal-clock
+slack of the whole build and of the correlator in synthesis, target 3 end to end not run again to its end,
 `make coverage` not run whole, and `.ci/run`, which does not fit two cores now that `make
 test` holds every test case. No known fault
 corrupts data or hangs the block.
@@ -204,7 +204,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +8.0 ps, code
-generator +89.9 ps, correlator +2.5 ps and tracking +86.0 ps on this RTL, measurement
+generator +89.9 ps, correlator -5.2 ps (Known issues) and tracking +86.0 ps on this RTL, measurement
 +151.2 ps and host +207.2 ps on the time transfer's RTL, front end +478.1 ps on the time
 transfer's RTL before its reset change, and on release 1.0's RTL, which these units keep,
 canceller +161.3 ps, resampler +153.8 ps and FFT engine +185.6 ps. Synthesis aims at ideal
@@ -217,9 +217,8 @@ tracking loop's moment square takes two phases as two partial products, the chir
 the dwell's squares are two registered partial products (one cycle more each, which the
 acquisition section's cycle counts give), the chirp front's segment adders and the search
 peak's excess operands start from registers, and the carrier rate difference takes two
-phases. The whole large build (`make synth`) has 909,580 cells on this RTL and meets by 8.6
-ps with ideal clocks, its worst endpoint in the shape monitor's divider, a margin smaller
-than the build moves between draws (Known issues). On release 1.0's RTL with the shape
+phases. The whole large build (`make synth`) has 909,317 cells on this RTL and misses by
+57.4 ps with ideal clocks at one endpoint (Known issues). On release 1.0's RTL with the shape
 monitor the same target gave 893,677 cells and -71.3 ps.
 
 ### Layout
@@ -365,17 +364,22 @@ dv/known_failures.tsv, which CI reads.
   track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
   run; its short variant `make track-doppler-short` passes and stays outside `make test` for
   the CI time on two cores.
-- Timing: the whole large build meets by only 8.6 ps with ideal clocks on this RTL (`make
-  synth`, seed 0, 909,580 cells, worst endpoint `u_trk.u_mon_base.u_div.remainder[13]`), and
-  the flat build moves by more than that between draws. Under the same constraints the RTL
-  before this release's fixes missed by 120.7 ps (908,506 cells) and by 173.3 ps with seed 1,
-  in the measurement unit's pulse registers, the tracking loop's aiding and discriminator
-  terms, the monitor's divider and the pulse scheduler, none a crossing path. Under the
-  constraints before the crossing bounds that RTL missed by 56.5 ps (61.4 ps with seed 1),
-  in the FFT engine's twiddle lookup for its largest rotation. Every unit meets on its own
-  (`make synth-unit-<unit>`), the correlator by 2.5 ps and the acquisition unit by 8.0 ps,
-  and every layout meets at both corners. Registering the twiddle table's output would cost
-  the FFT engine a cycle of latency, and it was not done.
+- Timing: the whole large build misses by 57.4 ps with ideal clocks on this RTL (`make
+  synth`, seed 0, 909,317 cells, -57.4 ps in all), at one endpoint, the correlator's dump
+  queue count (`u_corr.u_dumpq.count_q[6]`) from the tracking lock stage's channel
+  (`u_trk.u_lock.chan_f[4]`), a path through two nets of high fan-out that the figure times
+  unbuffered (699 and 308 ps in single inverters). The synthesis estimate of the layout meets
+  on the same run with 59 ps to spare. The flat build moves by more than the miss between
+  draws and with any change: the same constraints gave +8.6 ps on this RTL before the
+  correlator's sticky status change, -120.7 ps (173.3 ps with seed 1) on the RTL before this
+  release's fixes, and the constraints before the crossing bounds -56.5 ps on that RTL, in
+  the FFT engine's twiddle lookup. The correlator alone misses by 5.2 ps at full size
+  (`make synth-unit-corr`, the scheduler's pick from a granted channel of high fan-out) and
+  by 7.2 ps with seed 1 (the epoch latch from the service band), paths the change did not
+  touch, where the RTL before it met by 2.5 ps. Every other unit meets on its own, and every
+  layout meets at both corners, the correlator's by +98.1 ps at its reduced size. Earlier
+  releases made two attempts at the whole build (the tracking unit's split products and the
+  squares), and no further RTL change was made for these paths in this release.
 - The flip test finds flips at the window's first and last code period boundary less often:
   35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
@@ -435,6 +439,22 @@ dv/known_failures.tsv, which CI reads.
   pnr-table` finds no marker count for it and exits 2 until `make pnr-fft` is run again. Its
   RTL is unchanged since release 1.0.
 - kg_corr_top.v holds 775 lines, mostly instance wiring.
+- A stop or reconfigure that names a channel scheduled on the other band is accepted, since
+  the command checks refuse only a start of that kind. A reset of the band the command names
+  then clears it as missed even while a lane applies it on the channel's own band, and a
+  reset of the channel's band leaves it pending. The specification does not say which band
+  such a command belongs to.
+- The acquisition controller takes the descriptor's code period once, for the code
+  transform, so a descriptor rewritten during a job gives E and the dwell's start phase from
+  the old period while the dwell's generator reads the new descriptor. The handoff takes
+  CODE_PERIOD(b), as the acquisition section specifies, so a job whose descriptor period
+  differs from it hands off at a code phase formed with CODE_PERIOD(b).
+- The sweep of a CHAN_STATUS clear around a missed command (`make test-corr`, clear cases)
+  covers MISSED events only. No test drives a clear in the cycle of a DEADLINE or LATE event
+  or of the channel's start.
+- The crossing bounds of syn/kg_unit.sdc and syn/kg_top.sdc name the flat netlist's
+  register names, so a hierarchical netlist fails the constraints' check rather than
+  matching, and the unit constraints need band 0's pulse logic.
 - Synthesis at the small build's sizes warns at about 44 array reads in kg_corr_sched.v,
   kg_corr_mbox.v and kg_corr_latch.v that their index is wider than the array at one band
   and one lane. The small build's top (`make gate-synth`) and the correlator's layout
