@@ -12,6 +12,19 @@ struct Answer {
   uint64_t latency = 0;
 };
 
+// the answer of request id, its latency counted from start, or from its acceptance when start
+// is negative
+Answer await_answer(kg::Bench& bench, int id, int64_t start) {
+  Answer answer;
+  if (!bench.wait_op(id, 200)) return answer;
+  const kg::LiteOp& op = bench.lite.ops[id];
+  answer.done = true;
+  answer.resp = op.resp;
+  answer.rdata = op.rdata;
+  answer.latency = op.response_cycle - (start < 0 ? op.accept_cycle : uint64_t(start));
+  return answer;
+}
+
 // a request waiting at the port through the core reset's release, valid in the first cycle
 // after it; the latency counts from the release to the cycle its response is first offered
 Answer first_after_reset(kg::Bench& bench, bool write, uint32_t addr, uint32_t data) {
@@ -24,27 +37,13 @@ Answer first_after_reset(kg::Bench& bench, bool write, uint32_t addr, uint32_t d
   bool valid = write ? bench.top->s_axil_awvalid && bench.top->s_axil_wvalid : bench.top->s_axil_arvalid;
   bench.checks.expect(valid, "%s of 0x%04x is not valid in the first cycle after the reset", write ? "write" : "read",
                       addr);
-  Answer answer;
-  if (!bench.wait_op(id, 200)) return answer;
-  const kg::LiteOp& op = bench.lite.ops[id];
-  answer.done = true;
-  answer.resp = op.resp;
-  answer.rdata = op.rdata;
-  answer.latency = op.response_cycle - release;
-  return answer;
+  return await_answer(bench, id, int64_t(release));
 }
 
 // a request on an idle port; the latency counts from its acceptance
 Answer in_turn(kg::Bench& bench, bool write, uint32_t addr, uint32_t data) {
   int id = write ? bench.lite.push_write(addr, data) : bench.lite.push_read(addr);
-  Answer answer;
-  if (!bench.wait_op(id, 200)) return answer;
-  const kg::LiteOp& op = bench.lite.ops[id];
-  answer.done = true;
-  answer.resp = op.resp;
-  answer.rdata = op.rdata;
-  answer.latency = op.response_cycle - op.accept_cycle;
-  return answer;
+  return await_answer(bench, id, -1);
 }
 
 // an error answer as the reference's, printed when it is not; the caller makes one check of

@@ -112,6 +112,16 @@ class Tally:
             print("FAIL", what)
 
 
+def check_dwell_words(tally, label, words, dwell):
+    """Dwell power, energy and lag of result words 12 to 14 against the model's dwell."""
+    tally.check(words[12] == dwell["power"],
+                "%s: dwell power %d, model %d" % (label, words[12], dwell["power"]))
+    tally.check(words[13] == dwell["energy"],
+                "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
+    tally.check(words[14] & 0xFFFF == dwell["lag"],
+                "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
+
+
 def signed32(value):
     return value - (1 << 32) if value & (1 << 31) else value
 
@@ -244,12 +254,7 @@ def main():
             increment = model.wrap32(d0 + peak_bin * step)
             dwell = model.dwell(levels, code + 1, increment, peak_phase, 0 if rate else 4,
                                 rate=rate)
-            tally.check(words[12] == dwell["power"],
-                        "%s: dwell power %d, model %d" % (label, words[12], dwell["power"]))
-            tally.check(words[13] == dwell["energy"],
-                        "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
-            tally.check(words[14] & 0xFFFF == dwell["lag"],
-                        "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
+            check_dwell_words(tally, label, words, dwell)
             factor = 2 * dwell_factor if second_chance else dwell_factor
             confirm = 16 * dwell["power"] >= factor * dwell["energy"]
             tally.check(((words[0] >> 20) & 1) == int(confirm), "%s: dwell decision" % label)
@@ -455,12 +460,7 @@ def check_period_dwell(tally, label, words, levels, increment, peak_phase):
     """Dwell words 12 to 14 and the decision of a descriptor period run against the model;
     returns the model's decision."""
     dwell = model.dwell(levels, PERIOD_PRN, increment, peak_phase, 4, period=PERIOD)
-    tally.check(words[12] == dwell["power"],
-                "%s: dwell power %d, model %d" % (label, words[12], dwell["power"]))
-    tally.check(words[13] == dwell["energy"],
-                "%s: dwell energy %d, model %d" % (label, words[13], dwell["energy"]))
-    tally.check(words[14] & 0xFFFF == dwell["lag"],
-                "%s: dwell lag %d, model %d" % (label, words[14] & 0xFFFF, dwell["lag"]))
+    check_dwell_words(tally, label, words, dwell)
     confirm = 16 * dwell["power"] >= DWELL * dwell["energy"]
     tally.check(confirm, "%s: model dwell confirms (16 Q / W = %.1f)" % (
         label, 16 * dwell["power"] / max(dwell["energy"], 1)))
