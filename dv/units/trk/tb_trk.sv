@@ -442,10 +442,11 @@ module tb_trk;
   endtask
 
   // one dump of channel ch, then the lock flags of the channel against the reference;
-  // fll returns the design's FLL mode flag after the update
-  task automatic dump_lock_checked(input integer ch, input string what, output bit fll);
+  // one model dump to the channel, then its update or 400 cycles; prior is the update count
+  // before it
+  task automatic dump_await(input integer ch, output integer prior);
     int w[16];
-    integer prior, wait_cycles, reference;
+    integer wait_cycles;
     prior = updates_seen[ch];
     model_dump(ch, w);
     send_dump(w);
@@ -454,6 +455,12 @@ module tb_trk;
       @(posedge clk);
       wait_cycles = wait_cycles + 1;
     end
+  endtask
+
+  // fll returns the design's FLL mode flag after the update
+  task automatic dump_lock_checked(input integer ch, input string what, output bit fll);
+    integer prior, reference;
+    dump_await(ch, prior);
     stat_rd_chan <= ch[5:0];
     @(posedge clk);
     @(posedge clk);
@@ -525,9 +532,7 @@ module tb_trk;
   task automatic cn0_below_offset();
     reg [31:0] losses_before;
     reg [31:0] v;
-    int w[16];
     integer prior;
-    integer wait_cycles;
     integer below;
     integer below_read;
     integer not_positive;
@@ -599,14 +604,7 @@ module tb_trk;
     check(stops_seen[CN0_CH] == 0, "no stop before the second loss window");
     check(model_force_window(CN0_CH, 1500, 4413000, 4) != 0, "second window under LOSS formed");
     for (int d = 0; d < 3; d++) dump_lock_checked(CN0_CH, "C/N0 second window under LOSS", fll);
-    prior = updates_seen[CN0_CH];
-    model_dump(CN0_CH, w);
-    send_dump(w);
-    wait_cycles = 0;
-    while (updates_seen[CN0_CH] == prior && wait_cycles < 400) begin
-      @(posedge clk);
-      wait_cycles = wait_cycles + 1;
-    end
+    dump_await(CN0_CH, prior);
     check(stops_seen[CN0_CH] == 1, $sformatf(
           "the second window under LOSS stops the channel (%0d stops)", stops_seen[CN0_CH]));
     reg_read(12'h090, v);
