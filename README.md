@@ -196,11 +196,11 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | correlator context switch, also into a first service | 16 cycles | 15 cycles | `make test-corr` |
 | 64 starts in one block | no deadline miss | none on both bands | `make track` (track_starts) |
 | simulated core cycles per second in the simulator, large and small build (earlier release) | | 10,965 and 14,159, measured while other jobs ran on the machine | `make simrate` |
-| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test`, and every cover property hit | >= 90% each, every property | 98.7% of lines and 98.2% of branches (97.5% of lines without the generated tables), every unit at least 90.1% of lines and 96.2% of branches, all 67 cover properties hit, in the eight-core run of `.ci/run` on commit 3e2f61d; `make coverage` with the 100-seed trials was not run whole (Known issues) | `make coverage-report` |
-| one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit 3e2f61d | `make mutants` |
-| formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit 3e2f61d (59 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
+| line and branch coverage of the RTL, both builds, over the Verilator runs of `make test`, and every cover property hit | >= 90% each, every property | 98.7% of lines and 98.3% of branches, every unit at least 90.1% of lines and 96.4% of branches, all 67 cover properties hit, in the eight-core run of `.ci/run` on commit e34fe39; `make coverage` with the 100-seed trials was not run whole (Known issues) | `make coverage-report` |
+| one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit e34fe39 | `make mutants` |
+| formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit e34fe39 (37 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
-| `.ci/run` | <= 120 min on two and on eight cores | 69 minutes on eight cores on commit 3e2f61d (test step 3,880 s, 21,679 CPU s, while layouts ran beside it), whose test step failed on `track_epochs` and `track_word11`, which did not yet take the time records of their marks out of the measurement ring, since mended and those two rerun alone (2,122 and 441 checks passed); on two cores the test step of commit 469a1bb stopped at its 6,000 s time-out after 11,370 CPU s and the run took 117 minutes (Known issues, dv/README.rst, Run time) | `.ci/run` |
+| `.ci/run` | <= 120 min on two and on eight cores | 1,803 s (30 minutes) on eight cores on commit e34fe39, test step 1,624 s and 10,968 CPU s, its only failures the listed `test-trk-jitter` and `test-acq-target4`; not run on two cores on this RTL, whose 11,958 CPU s in all give at least 100 minutes there (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +8.0 ps, code
@@ -469,12 +469,14 @@ dv/known_failures.tsv, which CI reads.
   and the DC removal, the 4-bit ring codes, the carrier table and the code sampled at 40
   samples per chip are left out of the generator (dv/README.rst, Shape monitor). Only the
   top-level test `make track-mon-top` plays live samples through the real front end.
-- `.ci/run` does not fit its 120 minutes on two cores. `make test` now runs every test case
-  of the test plan, every corner case and every statistical target's 20 seeds at least once,
-  and its test step needs roughly 23,000 CPU seconds, about twice what two cores give it in
-  the step's 6,000-second time-out. A two-core run of the test list (commit 469a1bb, cores 0
-  and 1, the other six cores loaded) stopped at that time-out after 11,370 CPU seconds, and
-  its whole run took 117 minutes with formal at 217 s and the mutants at 776 s. Most of the
+- `.ci/run` is not shown to fit its 120 minutes on two cores. `make test` runs every test
+  case of the test plan, every corner case and every statistical target's 20 seeds at least
+  once. The eight-core run of commit e34fe39 took 1,803 s with its test step at 10,968 CPU
+  s and 11,958 CPU s in all, which is at least 100 minutes on two cores, and no two-core run
+  was made on this RTL. An earlier eight-core run, with layouts beside it, counted about
+  23,000 CPU s for the test step, and a two-core run of the test list (commit 469a1bb, cores
+  0 and 1, the other six cores loaded) stopped at the step's 6,000-second time-out after
+  11,370 CPU seconds, its whole run 117 minutes with formal at 217 s and the mutants at 776 s. Most of the
   time goes to the single-band top-level tests, about 76 million core cycles, of which each
   live capture on the small build takes 7.2 million for its 16 ms snapshot. The main path
   alone took 1,431 CPU seconds. A capture that fills only the milliseconds a job reads would
