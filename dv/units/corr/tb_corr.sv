@@ -439,6 +439,11 @@ module tb_corr;
   // register bus
   task automatic rb_access(input bit write, input [11:0] addr, input [31:0] data);
     @(posedge clk);
+    rb_issue(write, addr, data);
+  endtask
+
+  // a register request from the current edge, held one cycle, then its answer logged
+  task automatic rb_issue(input bit write, input [11:0] addr, input [31:0] data);
     rb_req   <= 1'b1;
     rb_write <= write;
     rb_addr  <= addr;
@@ -526,15 +531,7 @@ module tb_corr;
           end
           begin
             repeat (rb_step) @(posedge clk);
-            rb_req   <= 1'b1;
-            rb_write <= 1'b1;
-            rb_addr  <= a[11][11:0];
-            rb_wdata <= a[12][31:0];
-            @(posedge clk);
-            rb_req <= 1'b0;
-            while (!rb_ack) @(posedge clk);
-            $fdisplay(log_fd, "RB %0d 1 %h %h %0d %h", cycle, a[11][11:0], a[12][31:0], rb_err,
-                      rb_rdata);
+            rb_issue(1'b1, a[11][11:0], a[12][31:0]);
           end
         join
       end
