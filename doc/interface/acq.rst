@@ -316,6 +316,8 @@ search data.
 For lag L and millisecond m the correlation is c = sum over k of x_k s(k - L), where x_k is
 the wiped sample as in the search (with the phase restarting at each millisecond) and s(i)
 is +1 for chip value 0 and -1 for 1 of code sample i mod N, as the code transform used it.
+A descriptor must not be written while a job that names it is queued or running, because
+the dwell and the chirp stage copy it again.
 The code generator is started for the dwell at ((N - p - 1) mod N) x L_c x 2^(32-n) in
 2^-32 chips, with L_c the code period of the job's descriptor as the code generator gives it.
 The energy of the millisecond is E_m = sum of re^2 + im^2 of the wiped samples. With

@@ -444,11 +444,8 @@ dv/known_failures.tsv, which CI reads.
   then clears it as missed even while a lane applies it on the channel's own band, and a
   reset of the channel's band leaves it pending. The specification does not say which band
   such a command belongs to.
-- The acquisition controller takes the descriptor's code period once, for the code
-  transform, so a descriptor rewritten during a job gives E and the dwell's start phase from
-  the old period while the dwell's generator reads the new descriptor. The handoff takes
-  CODE_PERIOD(b), as the acquisition section specifies, so a job whose descriptor period
-  differs from it hands off at a code phase formed with CODE_PERIOD(b).
+- The handoff takes CODE_PERIOD(b), as the acquisition section specifies, so a job whose
+  descriptor period differs from it hands off at a code phase formed with CODE_PERIOD(b).
 - The sweep of a CHAN_STATUS clear around a missed command (`make test-corr`, clear cases)
   covers MISSED events only. No test drives a clear in the cycle of a DEADLINE or LATE event
   or of the channel's start.
