@@ -219,6 +219,10 @@ class Case:
             "first_round": getattr(self, "first_round", None),
             "restarts": getattr(self, "restarts", None),
             "sweep": getattr(self, "sweep", None),
+            "scope": getattr(self, "scope", None),
+            "scope_reads": getattr(self, "scope_reads", None),
+            "scope_bands": getattr(self, "scope_bands", None),
+            "epoch_timelines": getattr(self, "epoch_timelines", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -939,11 +943,243 @@ def case_clear(c):
     c.end_cycle = t + 100
 
 
+SCOPE_TIMEOUT = 4000
+SCOPE_TIMEOUT_SHORT = 1500
+SCOPE_PAUSE = 1000
+SCOPE_RESET = 1000
+SCOPE_APPLY_SPAN = 13000
+SCOPE_STATUS = {"late": 3, "later": 3, "dead": 4, "idle": 4, "reset": 2, "inreset": 4,
+                "idleafter": 4, "resetafter": 2}
+
+
+def case_latchscope(c):
+    """Which channels an epoch reports when it arrives too late, finds its band idle or in
+    reset, or is awaited when its band goes idle or is reset, before its block completes or
+    after it while the lanes serve it: channels whose start waits for the epoch's block or a
+    later one, running channels, channels whose stop waits, a channel stopped just before,
+    and the other band's channels, whose own collections are on time. Band 0 pauses twice
+    for longer than DEAD_TIMEOUT and is reset, then runs a second timeline with a pause and a
+    reset just after an epoch's block."""
+    # band 0: timeline 0 with two pauses and a reset, timeline 1 with a pause and a reset
+    pause_dead = 6 * BLOCK + 1200
+    pause_idle = 9 * BLOCK + 1500
+    reset_at = 12 * BLOCK + 1500
+    pause_after = 4 * BLOCK
+    reset_after = 7 * BLOCK + 145
+    c.noise_band(0, 13)
+    first = c.slots[0][:reset_at]
+    c.noise_band(0, 8)
+    second = c.slots[0][:reset_after]
+    slots = (first[:pause_dead] + [0] * SCOPE_PAUSE + first[pause_dead:pause_idle]
+             + [0] * SCOPE_PAUSE + first[pause_idle:])
+    reset_slot = len(slots)
+    slots += [1 << 14] * SCOPE_RESET
+    origin = len(slots)
+    slots += second[:pause_after] + [0] * SCOPE_PAUSE + second[pause_after:]
+    reset_slot2 = len(slots)
+    c.slots[0] = slots + [1 << 14] * SCOPE_RESET
+    reset_cycle = SLOT0 + SLOT * reset_slot
+    reset_cycle2 = SLOT0 + SLOT * reset_slot2
+    if c.nb > 1:
+        c.noise_band(1, len(c.slots[0]) // BLOCK + 2)
+    some_codes(c, 8)
+    # the run goes on for three blocks after the last reset, so the model serves every
+    # block before it
+    c.end_cycle = reset_cycle2 + 4 * BLOCK_CYCLES
+    c.ev(150, "W", 0x050, SCOPE_TIMEOUT)
+    c.ev(reset_cycle + 8000, "W", 0x050, SCOPE_TIMEOUT_SHORT)
+
+    def slot_of(n, tl):
+        if tl == 0:
+            return n + SCOPE_PAUSE * ((n >= pause_dead) + (n >= pause_idle))
+        return origin + n + SCOPE_PAUSE * (n >= pause_after)
+
+    def done(band, block, tl=0):
+        if band == 1:
+            return block_done_cycle(block)
+        return SLOT0 + SLOT * slot_of(block * BLOCK + BLOCK - 1, tl) + 2
+
+    # each start is scheduled from its acceptance and applied at some point of its block's
+    # services, and each stop is accepted and then applied the same way
+    spans = {}
+
+    def start(t, ch, band, block, tl=0):
+        d = 1 + ch % 8
+        life = c.start(t, ch, band, block, d, c.rates[d], c.rng.getrandbits(20), mode=2)
+        assert life.timeline == tl
+        spans.setdefault(ch, []).append({
+            "band": band, "life": life, "tl": tl, "taken": (t, t + 200),
+            "applied": (done(band, block, tl) + 16,
+                        done(band, block, tl) + 16 + SCOPE_APPLY_SPAN),
+            "stop_taken": None, "ended": None})
+
+    def stop(t, ch, block):
+        span = spans[ch][-1]
+        c.stop(t, span["life"], block)
+        span["stop_taken"] = (t, t + 200)
+        end = done(span["band"], block, span["tl"]) + 16
+        span["ended"] = (end, end + SCOPE_APPLY_SPAN)
+
+    def at(window, t, ch):
+        """Whether the step of a window has happened by cycle t; t must not fall inside it."""
+        if window is None:
+            return False
+        assert not window[0] <= t <= window[1], "channel %d changes near cycle %d" % (ch, t)
+        return window[1] < t
+
+    def state(ch, t, band=None):
+        """Band, scheduled, running, command pending and the start's block, by the
+        specification."""
+        for span in spans[ch]:
+            if band not in (None, span["band"]):
+                continue
+            if at(span["taken"], t, ch) and not at(span["ended"], t, ch):
+                running = at(span["applied"], t, ch)
+                pending = not running or at(span["stop_taken"], t, ch)
+                return span["band"], True, running, pending, span["life"].block
+        return spans[ch][0]["band"], False, False, False, None
+
+    def scheduled(band, t):
+        return [ch for ch in sorted(spans) if state(ch, t, band)[1]]
+
+    def owed(band, block, tl=0):
+        """Scheduled on the band with the next block at or below the epoch's block when that
+        block completes."""
+        fixed = done(band, block, tl) + 1
+        return [ch for ch in scheduled(band, fixed) if state(ch, fixed, band)[4] <= block]
+
+    def band_reset(cycle, tl, block, cut=False):
+        """The reset stops every running channel of band 0 and clears every pending command.
+        With cut, it comes while the lanes serve the block before, so a dump of that block
+        may be lost with its service."""
+        for ch in spans:
+            for span in spans[ch]:
+                life = span["life"]
+                if span["band"] != 0 or span["tl"] != tl or (span["ended"] and
+                                                               span["ended"][1] < cycle):
+                    continue
+                span["ended"] = (cycle, cycle)
+                if life.block >= block:
+                    c.lives.remove(life)
+                    c.gen[ch] -= 1
+                else:
+                    # the reset's stop counts once, and a stop that waited is cleared
+                    if span["stop_taken"] is None:
+                        c.gen[ch] += 1
+                    life.stop_block = block
+                    life.forced = True
+                    if cut:
+                        life.cut = block - 1
+
+    # timeline 0: channels running from block 1, later starts and stops for each collection
+    for n, ch in enumerate((0, 4, 3, 7, 10, 11, 14, 15)):
+        start(300 + 60 * n, ch, 0, 1)
+    if c.nb > 1:
+        start(800, 20, 1, 1)
+        start(860, 21, 1, 60)
+        start(920, 22, 1, 1)
+        stop(block_done_cycle(1) + 9000, 22, 60)
+    stop(done(0, 1) + 3000, 4, 3)
+    stop(done(0, 2) + 3000, 3, 5)
+    start(done(0, 2) + 3500, 1, 0, 4)
+    start(done(0, 2) + 4000, 2, 0, 6)
+    stop(done(0, 4) + 15000, 1, 6)
+    start(done(0, 5) + 3000, 5, 0, 7)
+    start(done(0, 5) + 3500, 6, 0, 9)
+    stop(done(0, 5) + 4000, 7, 8)
+    start(done(0, 7) + 3000, 8, 0, 10)
+    start(done(0, 7) + 3500, 9, 0, 12)
+    stop(done(0, 7) + 4000, 10, 9)
+    stop(done(0, 7) + 4500, 11, 11)
+    start(done(0, 7) + 5000, 4, 0, 8)
+    start(done(0, 10) + 3000, 12, 0, 13)
+    start(done(0, 10) + 3500, 13, 0, 15)
+    stop(done(0, 10) + 4000, 14, 12)
+    stop(done(0, 10) + 4500, 15, 14)
+    band_reset(reset_cycle, 0, 12)
+    c.timeline[0] = 1
+    # a start while the band is held in reset is missed
+    c.host_cmd(reset_cycle + 1000, 12, OP_START, 0, 2, 4, code_rate=c.rates[4])
+
+    # timeline 1
+    release = SLOT0 + SLOT * origin
+    for n, ch in enumerate((0, 1, 2, 3, 5, 7, 8, 10)):
+        start(release + 300 + 60 * n, ch, 0, 1, tl=1)
+    stop(done(0, 1, 1) + 12000, 8, 2)
+    start(done(0, 2, 1) + 3000, 6, 0, 5, tl=1)
+    stop(done(0, 2, 1) + 3500, 7, 5)
+    start(done(0, 2, 1) + 4000, 11, 0, 4, tl=1)
+    start(done(0, 4, 1) + 3000, 9, 0, 8, tl=1)
+    stop(done(0, 4, 1) + 3500, 10, 8)
+    band_reset(reset_cycle2, 1, 7, cut=True)
+    c.timeline[0] = 2
+
+    # kind, epoch cycle, band 0 index and timeline, the cycle that decides, and the channel
+    # stopped just before it with the cycle from which its stop notice is due
+    idle_cycle = SLOT0 + SLOT * (slot_of(pause_idle, 0) - SCOPE_PAUSE - 1) + SCOPE_TIMEOUT
+    dead_cycle = SLOT0 + SLOT * pause_dead + 7000
+    idle_after = done(0, 3, 1) - 2 + SCOPE_TIMEOUT_SHORT
+    plan = [
+        ("late", done(0, 3) + 16000, 3 * BLOCK + 100, 0, None, (4, 0)),
+        ("later", done(0, 4) + 16000, 2 * BLOCK + 100, 0, None, (4, 0)),
+        ("dead", dead_cycle, 6 * BLOCK + 1500, 0, None, (3, 0)),
+        ("idle", done(0, 8) - 2000, 9 * BLOCK + 700, 0, idle_cycle, (7, done(0, 8) - 2000)),
+        ("reset", done(0, 11) - 2000, 12 * BLOCK + 700, 0, reset_cycle,
+         (11, done(0, 11) - 2000)),
+        ("inreset", reset_cycle + 5000, 100, 1, None, None),
+        ("idleafter", done(0, 2, 1) + 12000, 3 * BLOCK + 2000, 1, idle_after, (8, release)),
+        ("resetafter", done(0, 5, 1) + 5000, 6 * BLOCK + 1990, 1, reset_cycle2, (7, release)),
+    ]
+    c.scope = []
+    c.epoch_timelines = []
+    reads = []
+    for n, (kind, t, index, tl, instant, stopped) in enumerate(plan):
+        instant = t if instant is None else instant
+        entry = {"kind": kind, "cycle": t, "instant": instant, "stopped": stopped}
+        status = SCOPE_STATUS[kind]
+        if kind.endswith("after"):
+            # closed while its lanes serve the completed block: the owed set and the channels
+            # scheduled at the closure are kept apart
+            entry["owed"] = owed(0, index // BLOCK, tl)
+            entry["scheduled"] = scheduled(0, instant - 1)
+            entry["status"] = status
+            expect = {0: {}}
+        else:
+            expect = {0: {ch: status for ch in scheduled(0, instant - 1)}}
+        index1 = 0
+        if c.nb > 1:
+            block1 = next(k for k in range(99) if block_done_cycle(k) > t + 300)
+            index1 = block1 * BLOCK + 300 + 97 * n
+            expect[1] = {ch: 0 for ch in owed(1, block1)}
+            later = plan[n + 1][1] if n + 1 < len(plan) else None
+            assert later is None or block_done_cycle(block1) + 4000 < later
+        entry["expect"] = expect
+        c.epoch(t, [index, index1])
+        c.epoch_timelines.append([tl, 0])
+        # the channels' own view before the deciding cycle
+        probe = instant - 1200 if instant != t else t - 1500
+        for ch in sorted(spans):
+            band, now, running, pending, _ = state(ch, probe)
+            value = int(now) | (int(running) << 1) | (int(pending) << 2) | (band << 24)
+            reads.append((probe, 0x100 + 8 * ch, value, 0x03000007 if now else 0x7,
+                          "%s: channel %d status" % (kind, ch)))
+        band_status, mask = (1, 1) if kind == "inreset" else (2 if kind == "dead" else 0, 3)
+        reads.append((probe, 0x088, band_status, mask, "%s: band status" % kind))
+        if kind in ("idle", "idleafter"):
+            reads.append((instant + 300, 0x088, 2, 3, "%s: band status after the closure" % kind))
+        c.scope.append(entry)
+    reads.append((reset_cycle + 3000, 0x068, 6, 0xFFFFFFFF, "commands missed at and in the reset"))
+    for cycle, addr, _, _, _ in reads:
+        c.ev(cycle, "R", addr)
+    c.scope_reads = reads
+    c.scope_bands = {ch: span[0]["band"] for ch, span in spans.items()}
+
+
 CASES = {"clear": case_clear, "switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
-         "loaded": case_loaded}
+         "loaded": case_loaded, "latchscope": case_latchscope}
 
 
 # checking
@@ -1117,7 +1353,9 @@ def model_dumps(scen, bands):
                 break
             served += 1
         hz = served * BLOCK
-        samples = [e[1][life.band] for e in scen["epochs"]] if life.timeline == 0 else []
+        tls = scen.get("epoch_timelines") or [[0, 0]] * len(scen["epochs"])
+        samples = [e[1][life.band] for e, tl in zip(scen["epochs"], tls)
+                   if tl[life.band] == life.timeline]
         dumps, lat, stop_req = cm.run_life(life, band, descs[life.code_id], scen["code_mem"], hz,
                                            samples)
         life.stop_req = stop_req
@@ -1126,6 +1364,8 @@ def model_dumps(scen, bands):
         for rec in dumps:
             out[(life.era, life.chan, life.gen, rec[1])] = rec
         life.vague_keys = [(life.era, life.chan, life.gen, k) for k in life.vague_k]
+        life.optional_keys = [(life.era, life.chan, life.gen, rec[1]) for rec in dumps
+                              if rec[2] == getattr(life, "cut", None)]
         for smp, val in lat.items():
             latches[(life.band, smp, life.chan)] = val
     return out, latches, lives
@@ -1226,6 +1466,143 @@ def check_latches(chk, scen, log, bands, lives, latches, nb):
         chk.ok(len(done) == 1, "epoch %d: band %d done once, got %d" % (n, b, len(done)))
         if done and last:
             chk.ok(done[0] > max(last), "epoch %d: band %d done after its reports" % (n, b))
+
+
+def check_scope_after(chk, name, entry, seen, latches, index):
+    """A collection whose band goes idle or is reset after the epoch's block completed, while
+    the lanes serve it. Checked are the parts that every reading of the specification shares:
+    only owed channels and channels scheduled at the closure report, each at most once with
+    the latch of the model and at most once with the closure's status and zero values, every
+    owed channel reports, and after a reset no lane reports a latch. Whether a channel that
+    has already reported, or a scheduled channel that is not owed, reports again at the
+    closure is printed."""
+    owed, sched = set(entry["owed"]), set(entry["scheduled"])
+    instant = entry["instant"]
+    for ch, got in sorted(seen.items()):
+        chk.ok(ch in owed | sched, "%s: channel %d reported, neither owed nor scheduled" % (
+            name, ch))
+        ok = [p for p in got if int(p[2]) == 0]
+        closed = [p for p in got if int(p[2]) != 0]
+        chk.ok(len(ok) <= 1 and len(closed) <= 1, "%s: channel %d reported %s" % (
+            name, ch, [(int(p[0]), int(p[2])) for p in got]))
+        for p in ok:
+            val = latches.get((0, index, ch))
+            chk.ok(ch in owed and val is not None and [int(x, 16) for x in p[3:8]] == list(val),
+                   "%s: channel %d latch %s, expected %s" % (
+                       name, ch, p[3:8], val and ["%x" % v for v in val]))
+            if entry["status"] == 2:
+                chk.ok(int(p[0]) < instant, "%s: channel %d latched at %s after the reset at %d"
+                       % (name, ch, p[0], instant))
+        for p in closed:
+            chk.ok(int(p[2]) == entry["status"] and all(int(x, 16) == 0 for x in p[3:8]),
+                   "%s: channel %d status %s with values %s, expected %d and zero values" % (
+                       name, ch, p[2], p[3:8], entry["status"]))
+    for ch in sorted(owed):
+        chk.ok(ch in seen, "%s: owed channel %d not reported" % (name, ch))
+    latched = {ch for ch, got in seen.items() if any(int(p[2]) == 0 for p in got)}
+    closed = {ch for ch, got in seen.items() if any(int(p[2]) for p in got)}
+    print("corr_%s: %s, owed %s, scheduled at the closure %s, latched %s, given the closure's "
+          "status %s, both %s, reported though not owed %s, scheduled and not owed without a "
+          "report %s" % (chk.name, name, sorted(owed), sorted(sched), sorted(latched),
+                         sorted(closed), sorted(latched & closed), sorted(set(seen) - owed),
+                         sorted(sched - owed - set(seen))))
+
+
+def check_scope(chk, scen, log, latches, nb):
+    """The latch scope case: each collection reports exactly the channels that the
+    specification names for it, once each, with the status of its kind (zero values, or the
+    model's latch for the other band's on-time collections), and closes once after its
+    reports. A collection closed by the band is closed at the deciding cycle, with event 3
+    where the band's collection is closed as idle or by a reset. The stimulus is checked as
+    well: the channel status and band status reads taken before each deciding cycle, and the
+    stop notice of the channel stopped just before it."""
+    bands = {int(ch): b for ch, b in scen["scope_bands"].items()}
+    epochs = [int(p[0]) for p in log["EPOCH"]]
+    scope = scen["scope"]
+    chk.ok(len(epochs) == len(scope), "%d epochs raised of %d" % (len(epochs), len(scope)))
+    broken = [int(p[0]) for p in log["EVT"] if (int(p[1]) >> 3) & 1]
+    for n, (entry, raised) in enumerate(zip(scope, epochs)):
+        kind = entry["kind"]
+        instant = entry["instant"]
+        hi = epochs[n + 1] if n + 1 < len(epochs) else 1 << 62
+        reports = [p for p in log["LATCH"] if raised <= int(p[0]) < hi]
+        for b in range(nb):
+            name = "%s epoch band %d" % (kind, b)
+            expect = {int(ch): st for ch, st in entry["expect"][str(b)].items()}
+            mine = [p for p in reports if bands.get(int(p[1]), -1) == b]
+            chk.ok(all(int(p[1]) in bands for p in reports),
+                   "%s: reports for channels %s that were never started" % (
+                       name, sorted({int(p[1]) for p in reports} - set(bands))))
+            seen = {}
+            for p in mine:
+                seen.setdefault(int(p[1]), []).append(p)
+            print("corr_%s: %s, reports %s, expected %s" % (
+                chk.name, name, {ch: [int(p[2]) for p in ps] for ch, ps in sorted(seen.items())},
+                dict(sorted(expect.items()))))
+            for ch in sorted(set(seen) - set(expect) if "owed" not in entry or b else ()):
+                chk.ok(False, "%s: channel %d reported with status %s, not expected" % (
+                    name, ch, [int(p[2]) for p in seen[ch]]))
+            index = scen["epochs"][n][1][b]
+            if b == 0 and "owed" in entry:
+                check_scope_after(chk, name, entry, seen, latches, index)
+            for ch, status in sorted(expect.items()):
+                got = seen.get(ch, [])
+                chk.ok(len(got) == 1, "%s: channel %d reported %d times, expected once with "
+                       "status %d" % (name, ch, len(got), status))
+                if not got:
+                    continue
+                p = got[0]
+                chk.ok(int(p[2]) == status, "%s: channel %d status %s, expected %d" % (
+                    name, ch, p[2], status))
+                if status != 0:
+                    chk.ok(all(int(x, 16) == 0 for x in p[3:8]),
+                           "%s: channel %d not latched, zero values" % (name, ch))
+                    continue
+                val = latches.get((b, index, ch))
+                chk.ok(val is not None and [int(x, 16) for x in p[3:8]] == list(val),
+                       "%s: channel %d latch %s, expected %s" % (
+                           name, ch, p[3:8], val and ["%x" % v for v in val]))
+            done = [int(p[0]) for p in log["BANDDONE"]
+                    if int(p[1]) == b and raised <= int(p[0]) < hi]
+            chk.ok(len(done) == 1, "%s: closed %d times, expected once" % (name, len(done)))
+            if not done:
+                continue
+            chk.ok(all(int(p[0]) < done[0] for p in mine), "%s: closed after its reports" % name)
+            if b == 0 and kind == "idleafter":
+                print("corr_%s: %s closed at %d, the band idle from about %d" % (
+                    chk.name, name, done[0], instant))
+            elif b == 0 and kind == "resetafter":
+                chk.ok(instant <= done[0] <= instant + 200, "%s: closed at %d, the reset at %d" % (
+                    name, done[0], instant))
+            elif b == 0:
+                lo = raised if instant == entry["cycle"] else instant - 20
+                chk.ok(lo <= done[0] <= lo + 200 and all(int(p[0]) >= lo for p in mine),
+                       "%s: closed at %d with reports from %s, expected from %d to %d" % (
+                           name, done[0], min([int(p[0]) for p in mine] or [None]), lo, lo + 200))
+        # event 3 of a collection closed as idle or by a reset, and none for a late epoch
+        if kind in ("late", "later"):
+            near = [t for t in broken if raised <= t <= raised + 2000]
+            chk.ok(not near, "%s epoch: band-broken events at %s, none expected" % (kind, near))
+        elif kind in ("dead", "idle", "reset", "resetafter"):
+            lo = raised if kind == "dead" else instant - 20
+            near = [t for t in broken if lo <= t <= lo + 200]
+            chk.ok(len(near) >= 1, "%s epoch: no band-broken event from %d to %d" % (
+                kind, lo, lo + 200))
+        else:
+            near = [t for t in broken if raised <= t <= raised + 200]
+            print("corr_%s: %s epoch, band-broken events at %s (not checked)" % (
+                chk.name, kind, near))
+        if entry["stopped"]:
+            ch, lo = entry["stopped"]
+            stops = [int(p[0]) for p in log["STOP"]
+                     if int(p[1]) == ch and lo <= int(p[0]) < instant]
+            chk.ok(len(stops) == 1, "%s epoch: one stop notice of channel %d from %d to %d, got "
+                   "%s" % (kind, ch, lo, instant, stops))
+    for cycle, addr, value, mask, label in scen["scope_reads"]:
+        got = [int(p[5], 16) for p in log["RB"]
+               if p[1] == "0" and int(p[2], 16) == addr and cycle <= int(p[0]) <= cycle + 400]
+        chk.ok(len(got) == 1 and (got[0] & mask) == (value & mask),
+               "%s: read %s, expected %x under %x" % (label, [hex(v) for v in got], value, mask))
 
 
 def check_overrun(chk, scen, log):
@@ -1352,7 +1729,7 @@ def dump_key(p):
     return (p[-1], (words[0] >> 8) & 63, (words[0] >> 16) & 255, words[1]), words
 
 
-def check_dumps(chk, log, expect, lives, overload=False, stall=None, vague=()):
+def check_dumps(chk, log, expect, lives, overload=False, stall=None, vague=(), optional=()):
     seen = {}
     for p in log["DUMP"]:
         key, words = dump_key(p)
@@ -1371,7 +1748,8 @@ def check_dumps(chk, log, expect, lives, overload=False, stall=None, vague=()):
     for key, rec in sorted(expect.items()):
         got = seen.get(key)
         if got is None:
-            chk.ok(False, "dump %s missing" % (key,))
+            if key not in optional:
+                chk.ok(False, "dump %s missing" % (key,))
             continue
         words = range(16)
         if overload and (got[0] >> 28) & 1:
@@ -1530,10 +1908,15 @@ def check(test, d):
     if scen.get("vague_count") is not None:
         chk.ok(len(vague) >= scen["vague_count"], "%d dumps hold lost samples, %d at least" % (
             len(vague), scen["vague_count"]))
-    check_dumps(chk, log, expect, lives, scen.get("overload", False), scen.get("stall"), vague)
+    optional = {k for life in lives for k in life.optional_keys}
+    check_dumps(chk, log, expect, lives, scen.get("overload", False), scen.get("stall"), vague,
+                optional)
     if scen.get("stall"):
         check_overrun(chk, scen, log)
-    check_latches(chk, scen, log, bands, lives, latches, nb)
+    if scen.get("scope"):
+        check_scope(chk, scen, log, latches, nb)
+    else:
+        check_latches(chk, scen, log, bands, lives, latches, nb)
     check_notices(chk, log, lives, scen.get("race") or ())
     check_rb(chk, scen, log)
     if scen.get("band_events") is not None:
