@@ -444,6 +444,23 @@ dv/known_failures.tsv, which CI reads.
   then clears it as missed even while a lane applies it on the channel's own band, and a
   reset of the channel's band leaves it pending. The specification does not say which band
   such a command belongs to.
+- The epoch latch section does not say which channels a band reset or an idle band reports
+  once the epoch's block has completed and the lanes are serving it. The block then keeps the
+  owed set. A reset reports KG_LATCH_BAND_RESET for the owed channels not yet latched and
+  nothing for a channel whose start waits for a later block, and a band that goes idle does
+  not close the collection, so every owed channel is latched. The block also raises event 3
+  when an epoch finds its band in reset, which the events table does not list. The latchscope
+  cases of `make test-corr` print these outcomes and check only what every reading shares.
+  Before the block completes, and for an epoch that arrives too late, the block follows the
+  section's wording: every channel scheduled on the band reports, starts still pending for a
+  later block included, and a channel stopped before does not. A late epoch therefore reports
+  KG_LATCH_DEADLINE for a channel started after the epoch's block and nothing for one that ran
+  through the epoch sample and stopped before the epoch arrived.
+- The correlator checker's rule for a late epoch or a dead band (check_latches in
+  dv/units/corr/corr_test.py) counts only channels whose start block is at most one past the
+  epoch's block and leaves out a channel whose stop waits for the epoch's block, although the
+  specification and the block report both. No case checked by that rule has such a channel,
+  and the latchscope cases check them with a rule of their own.
 - The acquisition controller takes the descriptor's code period once, for the code
   transform, so a descriptor rewritten during a job gives E and the dwell's start phase from
   the old period while the dwell's generator reads the new descriptor. The handoff takes
