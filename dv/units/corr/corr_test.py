@@ -25,7 +25,8 @@ BLOCK_CYCLES = BLOCK * SLOT
 BUILDS = {"large": (2, 64, 4), "small": (1, 16, 1)}
 OP_START, OP_STOP, OP_RECONFIG = 1, 2, 3
 EVENT_KINDS = {"W": 1, "R": 2, "HO": 3, "HOW": 4, "UPD": 5, "EPOCH": 6, "MODE": 7, "READY": 8,
-               "DESC": 9, "RESET": 10, "RESETBAND": 11, "HOLD": 12, "GEN": 13}
+               "DESC": 9, "RESET": 10, "RESETBAND": 11, "HOLD": 12, "GEN": 13,
+               "HOLDW": 14}
 
 
 def block_done_cycle(block):
@@ -219,6 +220,7 @@ class Case:
             "first_round": getattr(self, "first_round", None),
             "restarts": getattr(self, "restarts", None),
             "sweep": getattr(self, "sweep", None),
+            "sticky": getattr(self, "sticky", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -939,11 +941,304 @@ def case_clear(c):
     c.end_cycle = t + 100
 
 
+STATUS_DEADLINE = 1 << 8
+STATUS_LATE = 1 << 9
+STATUS_BAND_RESET = 1 << 11
+STATUS_SLIP = 1 << 12
+# SCHEDULED, RUNNING, CMD_PENDING and IN_LANE, all clear on a channel that has stopped
+STATUS_IDLE = 0x17
+EVT_DEADLINE, EVT_LATE, EVT_MISSED, EVT_BROKEN = 1, 2, 4, 8
+CNT_DEADLINE, CNT_LATE, CNT_MISSED = 0x060, 0x064, 0x068
+# the sticky bits of each kind of event, and its event bit
+STICKY_KINDS = {
+    "missed": (STATUS_MISSED, EVT_MISSED),
+    "late": (STATUS_LATE, EVT_LATE),
+    "deadline": (STATUS_DEADLINE, EVT_DEADLINE),
+    "reset": (STATUS_BAND_RESET | STATUS_SLIP, EVT_BROKEN),
+}
+# the middle of each sweep in cycles from its trigger, near where a clear meets the event in
+# a trace of the case; the check finds the meeting cycle itself, inside the sweep
+STICKY_MIDDLE = {"missed": 2, "late": 63, "deadline": 3, "reset": 2, "start": 18}
+STICKY_OFFSETS = range(-8, 9)
+STICKY_PROBES = range(-12, 13)
+# band resets from the cycle a start's block completes
+STICKY_HOLDS = range(8, 29)
+STICKY_RATE = 1 << 30
+STICKY_CHIP = 512 - 16
+
+
+class BandStream:
+    """Band 0's slots, built as the case goes. The band completes a block on demand by
+    jumping over the samples before its last one, which it then writes."""
+
+    def __init__(self, c):
+        self.c = c
+        self.slots = c.slots[0] = []
+        self.count = 0
+
+    def complete(self, cycle, block):
+        """Completes a block at the first slot from a cycle on, and returns the cycle at which
+        its last sample reaches the ring."""
+        target = block * BLOCK + BLOCK - 1
+        jump = target - self.count
+        assert jump >= 0
+        jumps = [4095] * (jump // 4095) + ([jump % 4095] if jump % 4095 else [])
+        first = -(-(cycle - SLOT0) // SLOT) - len(jumps)
+        assert first >= len(self.slots)
+        self.slots += [0] * (first - len(self.slots))
+        self.slots += [(1 << 13) | n for n in jumps]
+        self.slots.append((1 << 15) | self.c.rng.getrandbits(8))
+        self.count = target + 1
+        self.c.blocks = max(self.c.blocks, block + 1)
+        return SLOT0 + SLOT * (len(self.slots) - 1) + 2
+
+    def next_block(self):
+        return -(-self.count // BLOCK)
+
+
+class StickyCase:
+    """Trials of one channel at a time on band 0. Each trial writes a clear of every sticky
+    bit, sets the bits it needs beforehand, and reads CHAN_STATUS before and after its
+    trigger, with the counters last."""
+
+    def __init__(self, c):
+        self.c = c
+        self.stream = BandStream(c)
+        c.lfsr_desc(1, 512)
+        c.ho_expect = []
+        c.rb_err_expect = []
+        c.sticky = {"trials": [], "quiet": []}
+        self.gen = {}
+
+    @staticmethod
+    def status(chan):
+        return 0x100 + 8 * chan
+
+    def missed_handoff(self, cycle, chan):
+        """A handoff start for block 0, which has passed for every channel here."""
+        self.c.ev(cycle, "HO", chan, 0, 0, 0, 1, 0, 0, STICKY_CHIP << 32, STICKY_RATE, 0, 1000)
+        self.c.ho_expect.append(1)
+
+    def start(self, cycle, chan, block, timeline=None):
+        """A host start with the code epoch at sample 64 of every block: the code period is
+        exactly one block."""
+        self.c.host_cmd(cycle, chan, OP_START, 0, block, 1, 0, STICKY_CHIP, STICKY_RATE, 0, 5000,
+                        0, timeline=timeline)
+        self.c.set_mode(cycle, chan, 2)
+
+    def run(self, cycle, chan):
+        """Starts a channel for the next block, serves that block, and returns a cycle after
+        the service."""
+        block = self.stream.next_block()
+        self.start(cycle, chan, block)
+        self.gen[chan] = self.gen.get(chan, 0) + 1
+        return self.stream.complete(cycle + 200, block) + 1200
+
+    def band_reset(self, cycle):
+        """Stops every running channel of band 0."""
+        self.c.ev(cycle, "HOLD", 1)
+        self.c.ev(cycle + 30, "HOLD", 0)
+        self.c.sticky["quiet"].append((cycle, cycle + 40, EVT_BROKEN))
+        return cycle + 100
+
+    def probes(self, trig, kind, phase):
+        for o in range(STICKY_PROBES.start + phase, STICKY_PROBES.stop, 4):
+            self.c.ev(trig + STICKY_MIDDLE[kind] + o, "R", self.status(self.chan))
+
+    def trial(self, **fields):
+        self.c.sticky["trials"].append(dict(chan=self.chan, **fields))
+
+
+def sticky_masks(bits):
+    """Clears that name each of the event's bits, every sticky bit, and every other one."""
+    masks = [b for b in (STATUS_DEADLINE, STATUS_LATE, STATUS_MISSED, STATUS_BAND_RESET,
+                         STATUS_SLIP) if bits & b]
+    return masks + [STATUS_STICKY, STATUS_STICKY & ~bits]
+
+
+def sticky_variants(masks, reads=4):
+    """A trial for every clear and offset, then read trials with probes (each trial's four
+    cycles apart by default)."""
+    return [(m, o) for m in masks for o in STICKY_OFFSETS] + [(None, p) for p in range(reads)]
+
+
+def sticky_missed(s, t):
+    """A handoff refused as missed on a channel that is not scheduled."""
+    c = s.c
+    s.chan = 2
+    st = s.status(s.chan)
+    for mask, off in sticky_variants(sticky_masks(STATUS_MISSED)):
+        c.ev(t, "W", st, STATUS_STICKY)
+        c.ev(t + 10, "R", st)
+        trig = t + 30
+        if mask is None:
+            s.missed_handoff(trig, s.chan)
+            # the handoff holds the testbench's event list for two cycles
+            for o in range(STICKY_PROBES.start + off, STICKY_PROBES.stop, 4):
+                if o + STICKY_MIDDLE["missed"] >= 3:
+                    c.ev(trig + STICKY_MIDDLE["missed"] + o, "R", st)
+        else:
+            c.ev(trig, "HOW", s.chan, 0, 0, 0, 1, 0, 0, STICKY_CHIP << 32, STICKY_RATE, 0, 1000,
+                 st, mask, (STICKY_MIDDLE["missed"] + off) & 0xFFFF)
+            c.ho_expect.append(1)
+        c.ev(t + 70, "R", st)
+        c.ev(t + 80, "R", CNT_MISSED)
+        s.trial(kind="missed", trigger=trig, mask=mask, lo=t, hi=t + 100, old=0,
+                events={EVT_MISSED: 1}, counts={CNT_MISSED: 1})
+        t += 100
+    return t
+
+
+def sticky_late(s, t):
+    """An NCO update with tag 0xFFFF, which is late at any code epoch after the first. The
+    lane copies it at the restore and applies it at the block's code epoch."""
+    c = s.c
+    s.chan = 3
+    st = s.status(s.chan)
+    t = s.run(t, s.chan)
+    for mask, off in sticky_variants(sticky_masks(STATUS_LATE)):
+        c.ev(t, "W", st, STATUS_STICKY)
+        s.missed_handoff(t + 30, s.chan)
+        c.ev(t + 100, "UPD", s.chan, s.gen[s.chan], 0xFFFF, STICKY_RATE, 7000, 0)
+        c.ev(t + 150, "R", st)
+        trig = s.stream.complete(t + 450, s.stream.next_block())
+        if mask is None:
+            s.probes(trig, "late", off)
+        else:
+            c.ev(trig + STICKY_MIDDLE["late"] + off, "W", st, mask)
+        c.ev(trig + 300, "R", st)
+        c.ev(trig + 310, "R", CNT_LATE)
+        c.ev(trig + 320, "R", CNT_MISSED)
+        s.trial(kind="late", trigger=trig, mask=mask, lo=t, hi=trig + 1100, old=STATUS_MISSED,
+                events={EVT_MISSED: 1, EVT_LATE: 1}, counts={CNT_MISSED: 1, CNT_LATE: 1})
+        t = trig + 1100
+    return s.band_reset(t)
+
+
+def sticky_deadline(s, t):
+    """The band completes four blocks at once, so the channel's next block is granted past
+    its deadline. The channel catches up on the other three before the next trial."""
+    c = s.c
+    s.chan = 4
+    st = s.status(s.chan)
+    t = s.run(t, s.chan)
+    for mask, off in sticky_variants(sticky_masks(STATUS_DEADLINE)):
+        c.ev(t, "W", st, STATUS_STICKY)
+        s.missed_handoff(t + 30, s.chan)
+        c.ev(t + 150, "R", st)
+        trig = s.stream.complete(t + 450, s.stream.next_block() + 3)
+        if mask is None:
+            s.probes(trig, "deadline", off)
+        else:
+            c.ev(trig + STICKY_MIDDLE["deadline"] + off, "W", st, mask)
+        c.ev(trig + 300, "R", st)
+        c.ev(trig + 310, "R", CNT_DEADLINE)
+        c.ev(trig + 320, "R", CNT_MISSED)
+        s.trial(kind="deadline", trigger=trig, mask=mask, lo=t, hi=trig + 4400,
+                old=STATUS_MISSED, events={EVT_MISSED: 1, EVT_DEADLINE: 1},
+                counts={CNT_MISSED: 1, CNT_DEADLINE: 1})
+        t = trig + 4400
+    return s.band_reset(t)
+
+
+def sticky_start(s, t):
+    """A late update and a missed handoff set two bits, then a start of the running channel
+    for its next block clears them, with a clear that names neither, one or both."""
+    c = s.c
+    s.chan = 5
+    st = s.status(s.chan)
+    t = s.run(t, s.chan)
+    for mask, off in sticky_variants([STATUS_DEADLINE, STATUS_MISSED, STATUS_STICKY]):
+        c.ev(t, "W", st, STATUS_STICKY)
+        s.missed_handoff(t + 30, s.chan)
+        c.ev(t + 100, "UPD", s.chan, s.gen[s.chan], 0xFFFF, STICKY_RATE, 7000, 0)
+        late = s.stream.complete(t + 300, s.stream.next_block())
+        block = s.stream.next_block()
+        s.start(late + 1150, s.chan, block)
+        s.gen[s.chan] += 1
+        c.ev(late + 1300, "R", st)
+        trig = s.stream.complete(late + 1400, block)
+        if mask is None:
+            s.probes(trig, "start", off)
+        else:
+            c.ev(trig + STICKY_MIDDLE["start"] + off, "W", st, mask)
+        c.ev(trig + 300, "R", st)
+        c.ev(trig + 310, "R", CNT_LATE)
+        c.ev(trig + 320, "R", CNT_MISSED)
+        s.trial(kind="start", trigger=trig, mask=mask, lo=t, hi=trig + 1100,
+                old=STATUS_MISSED | STATUS_LATE, gen=s.gen[s.chan] & 0xFF,
+                events={EVT_MISSED: 1, EVT_LATE: 1}, counts={CNT_MISSED: 1, CNT_LATE: 1})
+        t = trig + 1100
+    return s.band_reset(t)
+
+
+def sticky_reset(s, t):
+    """A band reset stops the running channel, with the clear written one cycle at a time
+    around it. The probes are read one a trial, at the same offsets."""
+    c = s.c
+    s.chan = 6
+    st = s.status(s.chan)
+    masks = sticky_masks(STATUS_BAND_RESET | STATUS_SLIP)
+    for mask, off in sticky_variants(masks, 0) + [(None, p) for p in STICKY_PROBES]:
+        served = s.run(t, s.chan) - 1200
+        s.gen[s.chan] += 1
+        c.ev(served + 100, "W", st, STATUS_STICKY)
+        s.missed_handoff(served + 130, s.chan)
+        c.ev(served + 170, "R", st)
+        trig = served + 250
+        c.ev(trig, "HOLDW", 1, 30, st, mask or 0, (STICKY_MIDDLE["reset"] + off) & 0xFFFF,
+             mask is None)
+        c.ev(trig + 100, "R", st)
+        c.ev(trig + 110, "R", CNT_MISSED)
+        s.trial(kind="reset", trigger=trig, mask=mask, lo=t, hi=trig + 150, old=STATUS_MISSED,
+                gen=s.gen[s.chan] & 0xFF, events={EVT_MISSED: 1, EVT_BROKEN: 1},
+                counts={CNT_MISSED: 1})
+        t = trig + 150
+    return t
+
+
+def case_sticky(c):
+    """CHAN_STATUS clears swept over the cycles around each event that sets a sticky bit
+    (MISSED, LATE, DEADLINE, BAND_RESET with SLIP) and around a start of the channel, with
+    reads around each event to find the cycle its bit shows from. Band 0 completes its
+    blocks on demand, so a trial takes at most a few thousand cycles."""
+    s = StickyCase(c)
+    t = s.stream.complete(200, 9) + 100
+    for phase in (sticky_missed, sticky_late, sticky_deadline, sticky_start, sticky_reset):
+        t = phase(s, t)
+    c.end_cycle = t + 100
+
+
+def case_resetstart(c):
+    """A band reset swept over the cycles in which a lane applies a channel's start. A host
+    start with a timeline that is not the band's is missed first, so MISSED is set before
+    the start. A start not yet applied is cleared as missed and leaves MISSED, and a start
+    applied clears it and stops with BAND_RESET and SLIP."""
+    s = StickyCase(c)
+    s.chan = 7
+    st = s.status(s.chan)
+    t = 300
+    for h in STICKY_HOLDS:
+        block = s.stream.next_block()
+        c.ev(t, "W", st, STATUS_STICKY)
+        s.start(t + 20, s.chan, block, timeline=1)
+        s.start(t + 120, s.chan, block)
+        c.ev(t + 230, "R", st)
+        trig = s.stream.complete(t + 300, block)
+        c.ev(trig + h, "HOLD", 1)
+        c.ev(trig + h + 30, "HOLD", 0)
+        c.ev(trig + 150, "R", st)
+        c.ev(trig + 160, "R", CNT_MISSED)
+        s.trial(kind="resetstart", trigger=trig, mask=None, lo=t, hi=trig + 200, offset=h,
+                old=STATUS_MISSED)
+        t = trig + 200
+    c.end_cycle = t + 100
+
 CASES = {"clear": case_clear, "switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
-         "loaded": case_loaded}
+         "loaded": case_loaded, "sticky": case_sticky, "resetstart": case_resetstart}
 
 
 # checking
@@ -952,7 +1247,7 @@ def parse_log(path):
     """Log records by kind; each record gets the era (core resets seen before it)."""
     recs = {"DUMP": [], "DMA": [], "LATCH": [], "START": [], "STOP": [], "BANDDONE": [],
             "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": [],
-            "RECFG": [], "HOIN": [], "STATUSW": []}
+            "RECFG": [], "HOIN": [], "STATUSW": [], "READ": [], "HOLD": []}
     era = 0
     with open(path) as f:
         for line in f:
@@ -978,6 +1273,7 @@ class Checker:
             self.failed += 1
             if self.failed <= 20:
                 print("corr_%s failed: %s" % (self.name, what))
+        return cond
 
     def close(self):
         print("corr_%s: %d passed, %d failed" % (self.name, self.passed, self.failed))
@@ -1484,6 +1780,215 @@ def check_sweep(chk, scen, log):
           "handoff" % (chk.name, len(trials), sorted(set(last_set.values())), sorted(latency)))
 
 
+def sticky_rule(old, events, mask, clear_first):
+    """A channel's sticky bits after a clear and events: the clear takes the bits it names
+    from what is set before it, and every event of its own cycle or a later one sets its bit
+    on top."""
+    if clear_first:
+        return (old & ~mask) | events
+    return (old | events) & ~mask
+
+
+def monotone_edge(row, chk, what):
+    """For (offset, flag) pairs whose flag must be false up to one offset and true from the
+    next: that next offset, None when it is not pinned by two adjacent offsets."""
+    row = sorted(row)
+    flags = [f for _, f in row]
+    k = flags.index(True) if True in flags else len(flags)
+    ok = 0 < k < len(flags) and all(flags[k:]) and row[k][0] == row[k - 1][0] + 1
+    chk.ok(ok, "%s: %s, expected one change between two adjacent offsets" % (
+        what, " ".join("%+d:%d" % (o, f) for o, f in row)))
+    return row[k][0] if ok else None
+
+
+def check_sticky(chk, scen, log):
+    """Each trial of the sticky case against the rule of the CHAN_STATUS table, with the
+    counters and events that the trial must raise. Per kind of event, the clears that name
+    its bit keep it up to one offset from the event and clear it from the next, the reads
+    show it from one offset on, and the distance between these two offsets is a property of
+    the register, so it must be the same for every kind. The clears swept over a start must
+    then span the offset at which a clear meets the start."""
+    sk = scen["sticky"]
+    reads = [(int(p[0]), int(p[1], 16)) for p in log["READ"]]
+    answers = [(int(p[2], 16), int(p[5], 16)) for p in log["RB"] if p[1] == "0"]
+    chk.ok(len(reads) == len(answers) and all(r[1] == a[0] for r, a in zip(reads, answers)),
+           "%d read requests and %d answers in order" % (len(reads), len(answers)))
+    reads = [(t, addr, value) for (t, addr), (_, value) in zip(reads, answers)]
+    writes = [(int(p[0]), int(p[1], 16), int(p[2], 16)) for p in log["STATUSW"]]
+    events = [(int(p[0]), int(p[1])) for p in log["EVT"]]
+    starts = [(int(p[0]), int(p[1]), int(p[2])) for p in log["START"]]
+    stops = [(int(p[0]), int(p[1])) for p in log["STOP"]]
+    holds = [int(p[0]) for p in log["HOLD"] if p[1] != "0"]
+    counts = {CNT_DEADLINE: 0, CNT_LATE: 0, CNT_MISSED: 0}
+    clears = {}
+    probes = {}
+    claimed = set()
+    gens = {}
+    outcomes = []
+    for n, tr in enumerate(sk["trials"]):
+        kind, chan, mask, lo, hi = tr["kind"], tr["chan"], tr["mask"], tr["lo"], tr["hi"]
+        what = ("band reset %+d" % tr["offset"] if kind == "resetstart" else
+                "reads" if mask is None else "clear %x" % mask)
+        name = "trial %d (%s, %s)" % (n, kind, what)
+        addr = 0x100 + 8 * chan
+        mine = [r for r in reads if lo <= r[0] < hi]
+        status = [r for r in mine if r[1] == addr]
+        if not chk.ok(len(status) >= 2, "%s: %d status reads" % (name, len(status))):
+            continue
+        pre, post = status[0], status[-1]
+        between = status[1:-1]
+        cleared = [w for w in writes if pre[0] < w[0] < hi and w[1] == addr]
+        pulses = [(t, bits) for t, bits in events if lo <= t < hi]
+        claimed.update(pulses)
+        seen = {b: sum(1 for _, bits in pulses if bits & b) for b in (1, 2, 4, 8)}
+        begun = [s for s in starts if lo <= s[0] < hi and s[1] == chan]
+        ended = [s for s in stops if lo <= s[0] < hi and s[1] == chan]
+        chk.ok(pre[2] & STATUS_STICKY == tr["old"], "%s: sticky bits %x before, expected %x" % (
+            name, pre[2] & STATUS_STICKY, tr["old"]))
+        chk.ok(len(cleared) == (0 if mask is None else 1) and
+               all(w[2] == mask for w in cleared), "%s: clears %s" % (name, cleared))
+        if kind == "resetstart":
+            g = gens.get(chan, 0)
+            applied = bool(begun)
+            want_events = {EVT_MISSED: 1 if applied else 2, EVT_BROKEN: 1}
+            counts[CNT_MISSED] += want_events[EVT_MISSED]
+            want = STATUS_BAND_RESET | STATUS_SLIP if applied else STATUS_MISSED
+            g_after = (g + 2 if applied else g) & 0xFF
+            chk.ok(pre[2] & 7 == 5, "%s: status %x before, expected scheduled with its "
+                   "command pending" % (name, pre[2]))
+            chk.ok(post[2] & STATUS_STICKY == want and post[2] & STATUS_IDLE == 0 and
+                   (post[2] >> 16) & 0xFF == g_after,
+                   "%s: status %x after a band reset %+d cycles from the block, the start %s, "
+                   "expected sticky bits %x, idle, generation %d" % (
+                       name, post[2], tr["offset"], "applied" if applied else "not applied",
+                       want, g_after))
+            chk.ok(len(begun) <= 1 and all(s[2] == (g + 1) & 0xFF for s in begun) and
+                   len(ended) == len(begun), "%s: start notices %s, stop notices %s" % (
+                       name, begun, ended))
+            hold = [h for h in holds if lo <= h < hi]
+            chk.ok(len(hold) == 1, "%s: band resets at %s" % (name, hold))
+            if hold and begun:
+                outcomes.append((tr["offset"], True, hold[0] - begun[0][0]))
+            else:
+                outcomes.append((tr["offset"], applied, None))
+            gens[chan] = g_after
+        else:
+            want_events = {int(b): k for b, k in tr["events"].items()}
+            for a, k in tr["counts"].items():
+                counts[int(a)] += k
+        for b in (1, 2, 4, 8):
+            chk.ok(seen[b] == want_events.get(b, 0), "%s: %d pulses of event bit %d, expected %d"
+                   % (name, seen[b], b, want_events.get(b, 0)))
+        for t, a, value in mine:
+            if a in counts:
+                chk.ok(value == counts[a], "%s: counter %03x %d, expected %d" % (
+                    name, a, value, counts[a]))
+                counts[a] = value
+        if kind == "resetstart":
+            continue
+        if kind == "start":
+            if not chk.ok(len(begun) == 1 and begun[0][2] == tr["gen"] and not ended,
+                          "%s: start notices %s, expected generation %d" % (
+                              name, begun, tr["gen"])):
+                continue
+            anchor = begun[0][0]
+            chk.ok(post[2] & STATUS_STICKY == 0 and post[2] & 3 == 3 and
+                   (post[2] >> 16) & 0xFF == tr["gen"],
+                   "%s: status %x after the start, expected running with generation %d and "
+                   "no sticky bit" % (name, post[2], tr["gen"]))
+            bits = tr["old"]
+        else:
+            bits = STICKY_KINDS[kind][0]
+            mark = [t for t, b in pulses if b & STICKY_KINDS[kind][1]]
+            if len(mark) != 1:
+                continue
+            anchor = mark[0]
+            if kind == "reset":
+                chk.ok(post[2] & STATUS_IDLE == 0 and (post[2] >> 16) & 0xFF == tr["gen"] and
+                       len(begun) == 1 and len(ended) == 1,
+                       "%s: status %x after the band reset, expected idle with generation %d, "
+                       "one start and one stop" % (name, post[2], tr["gen"]))
+            elif kind == "missed":
+                chk.ok(post[2] & STATUS_IDLE == 0, "%s: status %x, expected idle" % (
+                    name, post[2]))
+            else:
+                chk.ok(post[2] & 3 == 3, "%s: status %x, expected running" % (name, post[2]))
+        for t, _, value in between:
+            sticky = value & STATUS_STICKY
+            if kind == "start":
+                chk.ok(sticky in (0, bits), "%s: sticky bits %x read %+d cycles from the start"
+                       % (name, sticky, t - anchor))
+                probes.setdefault(kind, []).append((t - anchor, sticky == 0))
+            else:
+                chk.ok(sticky in (tr["old"], tr["old"] | bits),
+                       "%s: sticky bits %x read %+d cycles from the event" % (
+                           name, sticky, t - anchor))
+                probes.setdefault(kind, []).append((t - anchor, sticky & bits != 0))
+        if cleared:
+            clears.setdefault(kind, []).append((mask, cleared[0][0] - anchor, tr["old"], bits,
+                                               post[2] & STATUS_STICKY, name))
+    stray = [p for p in events if p not in claimed and not any(
+        lo <= p[0] < hi and p[1] == bits for lo, hi, bits in sk["quiet"])]
+    chk.ok(not stray, "events outside the trials: %s" % stray[:8])
+    for lo, hi, bits in sk["quiet"]:
+        n = sum(1 for t, b in events if lo <= t < hi and b == bits)
+        chk.ok(n == 1, "%d pulses of event %d in cycles %d to %d, expected 1" % (n, bits, lo, hi))
+
+    kinds = {tr["kind"] for tr in sk["trials"]}
+    if kinds & set(STICKY_KINDS):
+        sticky_edges(chk, sk, clears, probes)
+    if "resetstart" in kinds:
+        # band_rst rises one cycle after the HOLD line, and start_valid is high in the cycle
+        # of the START line
+        edge = monotone_edge([(o, a) for o, a, _ in outcomes], chk,
+                             "band reset over a start, start applied")
+        rise = sorted({d + 1 for o, a, d in outcomes if d is not None and o == edge})
+        print("corr_%s: %d trials; the start is applied from a band reset rising %s cycles "
+              "from start_valid on" % (chk.name, len(sk["trials"]), rise))
+
+
+def sticky_edges(chk, sk, clears, probes):
+    """Per kind of event, the last offset at which a clear naming its bit keeps it and the
+    first at which a read shows it; then the start's sweep against the same distance."""
+    edges = {}
+    seen_at = {}
+    for kind, (bits, _) in STICKY_KINDS.items():
+        last = set()
+        for m in sorted({m for m, *_ in clears.get(kind, []) if m & bits}):
+            row = [(o, not post & m & bits) for mm, o, _, _, post, _ in clears[kind] if mm == m]
+            edge = monotone_edge(row, chk, "%s, clear %x, bit cleared" % (kind, m))
+            if edge is not None:
+                last.add(edge - 1)
+        if not chk.ok(len(last) == 1, "%s: the clears that name its bits keep them up to "
+                      "offsets %s, expected one offset" % (kind, sorted(last))):
+            continue
+        edges[kind] = last.pop()
+        for m, o, old, b, post, name in clears[kind]:
+            want = sticky_rule(old, b, m, o <= edges[kind])
+            chk.ok(post == want, "%s: sticky bits %x after a clear %+d cycles from the event, "
+                   "expected %x" % (name, post, o, want))
+        edge = monotone_edge(probes.get(kind, []), chk, "%s, bit read set" % kind)
+        if edge is not None:
+            seen_at[kind] = edge
+    gaps = {k: edges[k] - seen_at[k] for k in edges if k in seen_at}
+    chk.ok(len(gaps) == len(STICKY_KINDS) and len(set(gaps.values())) == 1,
+           "last offset a clear keeps an event's bit, less the first offset a read shows it, "
+           "by kind: %s, expected one value for every kind" % gaps)
+
+    # a start leaves no sticky bit whatever the clear, and its sweep spans the meeting offset
+    gone = monotone_edge(probes.get("start", []), chk, "start, old bits read cleared")
+    offsets = sorted({o for _, o, *_ in clears.get("start", [])})
+    chk.ok(len(offsets) == len(STICKY_OFFSETS), "start: clear offsets %s" % offsets)
+    meet = None
+    if gone is not None and len(set(gaps.values())) == 1 and offsets:
+        meet = gone + gaps[next(iter(gaps))]
+        chk.ok(offsets[0] <= meet - 3 and offsets[-1] >= meet + 3,
+               "start: clears from %+d to %+d, a clear %+d cycles from the start meets it" % (
+                   offsets[0], offsets[-1], meet))
+    print("corr_%s: %d trials; a clear keeps an event's bit up to %s cycles from its event "
+          "pulse and a read shows it from %s; a clear meets a start %s cycles from start_valid"
+          % (chk.name, len(sk["trials"]), edges, seen_at, meet))
+
 def check(test, d):
     scen = load_case(d)
     chk = Checker(os.path.basename(os.path.normpath(d)))
@@ -1513,6 +2018,10 @@ def check(test, d):
     if scen.get("sweep"):
         check_rb(chk, scen, log)
         check_sweep(chk, scen, log)
+        return chk.close()
+    if scen.get("sticky"):
+        check_rb(chk, scen, log)
+        check_sticky(chk, scen, log)
         return chk.close()
     if scen.get("restarts"):
         chosen = restart_outcomes(scen, bands, log)

@@ -10,7 +10,7 @@ module tb_corr;
   localparam integer NLANE = KG_NLANE;
   localparam integer SLOT_CYCLES = KG_SAMPLE_CYCLES;
   localparam integer MAX_SLOTS = 1 << 20;
-  localparam integer MAX_EVENTS = 4096;
+  localparam integer MAX_EVENTS = 8192;
   localparam integer MEM_LATENCY = 2;
 
   reg clk = 1'b0;
@@ -358,6 +358,7 @@ module tb_corr;
       if (ho_valid) $fdisplay(log_fd, "HOIN %0d %0d", cycle, ho_chan);
       if (rb_req && rb_write && rb_addr[11:8] == 4'h1)
         $fdisplay(log_fd, "STATUSW %0d %h %h", cycle, rb_addr, rb_wdata);
+      if (rb_req && !rb_write) $fdisplay(log_fd, "READ %0d %h", cycle, rb_addr);
       if (|evt) $fdisplay(log_fd, "EVT %0d %0d", cycle, evt);
       if (dma_dump_valid) begin
         $fwrite(log_fd, "DMA %0d", cycle);
@@ -469,6 +470,7 @@ module tb_corr;
   localparam integer EV_RESETBAND = 11;
   localparam integer EV_HOLD = 12;
   localparam integer EV_GEN = 13;
+  localparam integer EV_HOLDW = 14;
 
   integer ev_cycle[0:MAX_EVENTS-1];
   integer ev_kind[0:MAX_EVENTS-1];
@@ -587,6 +589,28 @@ module tb_corr;
         @(posedge clk);
         band_hold <= a[0][NB-1:0];
         $fdisplay(log_fd, "HOLD %0d %0d", cycle, a[0]);
+      end
+      // band reset held for a[1] cycles, with a register access a[4] cycles after it starts
+      // (before it when negative), a read when a[5] is set
+      EV_HOLDW: begin
+        automatic int delay = int'($signed(a[4][15:0]));
+        automatic int hold_step = (delay < 0) ? -delay : 0;
+        automatic int rb_step = (delay < 0) ? 0 : delay;
+        @(posedge clk);
+        fork
+          begin
+            repeat (hold_step) @(posedge clk);
+            band_hold <= a[0][NB-1:0];
+            $fdisplay(log_fd, "HOLD %0d %0d", cycle, a[0]);
+            repeat (a[1]) @(posedge clk);
+            band_hold <= '0;
+            $fdisplay(log_fd, "HOLD %0d 0", cycle);
+          end
+          begin
+            repeat (rb_step) @(posedge clk);
+            rb_issue(!a[5][0], a[2][11:0], a[3][31:0]);
+          end
+        join
       end
       EV_GEN: begin
         @(posedge clk);
