@@ -26,7 +26,7 @@ BUILDS = {"large": (2, 64, 4), "small": (1, 16, 1)}
 OP_START, OP_STOP, OP_RECONFIG = 1, 2, 3
 EVENT_KINDS = {"W": 1, "R": 2, "HO": 3, "HOW": 4, "UPD": 5, "EPOCH": 6, "MODE": 7, "READY": 8,
                "DESC": 9, "RESET": 10, "RESETBAND": 11, "HOLD": 12, "GEN": 13,
-               "HOLDW": 14}
+               "HOLDW": 14, "WR": 15}
 
 
 def block_done_cycle(block):
@@ -1089,6 +1089,24 @@ def sticky_missed(s, t):
     return t
 
 
+def sticky_readback(s, t):
+    """A clear of MISSED, of every bit and of DEADLINE alone, read back as the next request
+    after its answer."""
+    c = s.c
+    s.chan = 2
+    st = s.status(s.chan)
+    for mask in (STATUS_MISSED, STATUS_STICKY, STATUS_DEADLINE):
+        c.ev(t, "W", st, STATUS_STICKY)
+        s.missed_handoff(t + 10, s.chan)
+        c.ev(t + 60, "R", st)
+        c.ev(t + 80, "WR", st, mask)
+        c.ev(t + 120, "R", CNT_MISSED)
+        s.trial(kind="readback", trigger=t + 80, mask=mask, lo=t, hi=t + 150, old=STATUS_MISSED,
+                events={EVT_MISSED: 1}, counts={CNT_MISSED: 1})
+        t += 150
+    return t
+
+
 def sticky_late(s, t):
     """An NCO update with tag 0xFFFF, which is late at any code epoch after the first. The
     lane copies it at the restore and applies it at the block's code epoch."""
@@ -1204,7 +1222,8 @@ def case_sticky(c):
     blocks on demand, so a trial takes at most a few thousand cycles."""
     s = StickyCase(c)
     t = s.stream.complete(200, 9) + 100
-    for phase in (sticky_missed, sticky_late, sticky_deadline, sticky_start, sticky_reset):
+    for phase in (sticky_missed, sticky_readback, sticky_late, sticky_deadline, sticky_start,
+                  sticky_reset):
         t = phase(s, t)
     c.end_cycle = t + 100
 
@@ -1825,6 +1844,7 @@ def check_sticky(chk, scen, log):
     claimed = set()
     gens = {}
     outcomes = []
+    readback = []
     for n, tr in enumerate(sk["trials"]):
         kind, chan, mask, lo, hi = tr["kind"], tr["chan"], tr["mask"], tr["lo"], tr["hi"]
         what = ("band reset %+d" % tr["offset"] if kind == "resetstart" else
@@ -1886,6 +1906,15 @@ def check_sticky(chk, scen, log):
                 counts[a] = value
         if kind == "resetstart":
             continue
+        if kind == "readback":
+            want = tr["old"] & ~mask
+            ok = (len(cleared) == 1 and post[0] == cleared[0][0] + 2 and
+                  post[2] & STATUS_STICKY == want)
+            readback.append(ok)
+            chk.ok(ok, "%s: read at %d after the clear at %s gave sticky bits %x, expected the "
+                   "next request two cycles after the clear, with %x" % (
+                       name, post[0], [w[0] for w in cleared], post[2] & STATUS_STICKY, want))
+            continue
         if kind == "start":
             if not chk.ok(len(begun) == 1 and begun[0][2] == tr["gen"] and not ended,
                           "%s: start notices %s, expected generation %d" % (
@@ -1936,7 +1965,7 @@ def check_sticky(chk, scen, log):
 
     kinds = {tr["kind"] for tr in sk["trials"]}
     if kinds & set(STICKY_KINDS):
-        sticky_edges(chk, sk, clears, probes)
+        sticky_edges(chk, sk, clears, probes, bool(readback) and all(readback))
     if "resetstart" in kinds:
         # band_rst rises one cycle after the HOLD line, and start_valid is high in the cycle
         # of the START line
@@ -1947,9 +1976,16 @@ def check_sticky(chk, scen, log):
               "from start_valid on" % (chk.name, len(sk["trials"]), rise))
 
 
-def sticky_edges(chk, sk, clears, probes):
+def sticky_edges(chk, sk, clears, probes, readback):
     """Per kind of event, the last offset at which a clear naming its bit keeps it and the
-    first at which a read shows it; then the start's sweep against the same distance."""
+    first at which a read shows it; then the start's sweep against the same distance.
+
+    Say a read requested in cycle r returns the bits as they stand after cycle r - 1 + dr, and
+    a clear requested in cycle w acts in cycle w + dw. By the rule, a clear acting in the
+    cycle of an event keeps its bit, so the distance is dr - dw - 1 for every kind. A read
+    cannot return bits formed after its answer, one cycle after its request, so dr <= 1, and
+    a clear cannot act before its request, so dw >= 0. When a clear is read back by the next
+    request, two cycles after it, dr - dw >= -1. The distance must then lie in -2 to 0."""
     edges = {}
     seen_at = {}
     for kind, (bits, _) in STICKY_KINDS.items():
@@ -1974,6 +2010,9 @@ def sticky_edges(chk, sk, clears, probes):
     chk.ok(len(gaps) == len(STICKY_KINDS) and len(set(gaps.values())) == 1,
            "last offset a clear keeps an event's bit, less the first offset a read shows it, "
            "by kind: %s, expected one value for every kind" % gaps)
+    chk.ok(readback and all(-2 <= g <= 0 for g in gaps.values()),
+           "distances %s, with the clears read back %s, expected -2 to 0 when they are" % (
+               gaps, "as written" if readback else "late or not as written"))
 
     # a start leaves no sticky bit whatever the clear, and its sweep spans the meeting offset
     gone = monotone_edge(probes.get("start", []), chk, "start, old bits read cleared")

@@ -471,6 +471,7 @@ module tb_corr;
   localparam integer EV_HOLD = 12;
   localparam integer EV_GEN = 13;
   localparam integer EV_HOLDW = 14;
+  localparam integer EV_WR = 15;
 
   integer ev_cycle[0:MAX_EVENTS-1];
   integer ev_kind[0:MAX_EVENTS-1];
@@ -611,6 +612,11 @@ module tb_corr;
             rb_issue(!a[5][0], a[2][11:0], a[3][31:0]);
           end
         join
+      end
+      // a register write, and a read of the same register as the next request
+      EV_WR: begin
+        rb_access(1'b1, a[0][11:0], a[1][31:0]);
+        rb_issue(1'b0, a[0][11:0], 32'd0);
       end
       EV_GEN: begin
         @(posedge clk);
