@@ -1218,8 +1218,9 @@ def sticky_reset(s, t):
 def case_sticky(c):
     """CHAN_STATUS clears swept over the cycles around each event that sets a sticky bit
     (MISSED, LATE, DEADLINE, BAND_RESET with SLIP) and around a start of the channel, with
-    reads around each event to find the cycle its bit shows from. Band 0 completes its
-    blocks on demand, so a trial takes at most a few thousand cycles."""
+    reads around each event to find the cycle its bit shows from, and clears read back by
+    the next request. Band 0 completes its blocks on demand, so a trial takes at most a few
+    thousand cycles."""
     s = StickyCase(c)
     t = s.stream.complete(200, 9) + 100
     for phase in (sticky_missed, sticky_readback, sticky_late, sticky_deadline, sticky_start,
