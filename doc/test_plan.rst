@@ -770,6 +770,17 @@ Correlator engine
        cycles before to ten after a missed handoff on the same channel
      - ``test-corr-clear-*``
      - none yet
+   * - a CHAN_STATUS clear of the event's bits, of every sticky bit or of every other bit,
+       swept over 17 cycles around a missed handoff, a late NCO update, a block granted past
+       its deadline and a band reset of a running channel, with reads around each event. A
+       clear of none, one or both of two set bits swept over a start of the channel. Clears
+       read back by the next request, and the counters and events of every trial
+     - ``test-corr-sticky-*``
+     - none yet
+   * - a band reset swept over the cycles in which a lane applies a start: the start is
+       cleared as missed or applied and then stopped, never both
+     - ``test-corr-resetstart-*``
+     - none yet
    * - a band that stops delivering during a collection (R16)
      - ``test-corr-dead-large``
      - corr_band_dead

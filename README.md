@@ -449,9 +449,20 @@ dv/known_failures.tsv, which CI reads.
   the old period while the dwell's generator reads the new descriptor. The handoff takes
   CODE_PERIOD(b), as the acquisition section specifies, so a job whose descriptor period
   differs from it hands off at a code phase formed with CODE_PERIOD(b).
-- The sweep of a CHAN_STATUS clear around a missed command (`make test-corr`, clear cases)
-  covers MISSED events only. No test drives a clear in the cycle of a DEADLINE or LATE event
-  or of the channel's start.
+- The sweeps of a CHAN_STATUS clear (`make test-corr`, clear and sticky cases) find the
+  cycle in which a clear meets each event from the run itself, within the bounds that the
+  register bus timing sets, because the specification gives neither cycle at the ports, and
+  no event other than a band reset is driven in the cycle of a channel's start.
+- A band reset whose break reaches a lane in the cycle in which that lane is sent a
+  channel's start (`band_rst` rising one cycle before `start_valid`) both applies the start
+  and clears it as missed: `start_valid` is sent and the channel stops with BAND_RESET and
+  SLIP and its generation two higher, while event 2 is raised, CNT_MISSED counts the command
+  and MISSED is set. The specification drops a grant whose band breaks in the next cycle
+  before its service is sent, and a missed command leaves its channel unchanged. The lane
+  checker's service_to_free_lane assertion then fails at the lane's next service, which
+  stops `make test-corr-resetstart-large` and `-small` before their check. Until this is
+  mended `make test-corr` fails on every tree, so a mutant row whose test is test-corr and
+  that the other cases miss reads as killed.
 - The crossing bounds of syn/kg_unit.sdc and syn/kg_top.sdc name the flat netlist's
   register names, so a hierarchical netlist fails the constraints' check rather than
   matching, and the unit constraints need band 0's pulse logic.
