@@ -463,6 +463,11 @@ dv/known_failures.tsv, which CI reads.
   stops `make test-corr-resetstart-large` and `-small` before their check. Until this is
   mended `make test-corr` fails on every tree, so a mutant row whose test is test-corr and
   that the other cases miss reads as killed.
+- A block that completes in the same cycle as later blocks, when the band's count jumps
+  over lost samples, is granted without the 16-cycle epoch hold. In `make
+  test-corr-sticky-large`, where the band completes four blocks at once, the late block's
+  first sample pair follows the completion by 10 cycles, against 26 when one block
+  completes. No test checks the hold, or an epoch in that window, after such a jump.
 - The crossing bounds of syn/kg_unit.sdc and syn/kg_top.sdc name the flat netlist's
   register names, so a hierarchical netlist fails the constraints' check rather than
   matching, and the unit constraints need band 0's pulse logic.
