@@ -282,6 +282,20 @@ module kg_corr_latch (
     end
   end
 
+  // stops before the collection's block, compared per band so that the band of a stop selects
+  // only the result and not the compared block
+  reg [NB-1:0] stop_a_hit;
+  reg [NB-1:0] stop_b_hit;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      stop_a_hit[b] = stop_a & (stop_a_band_index == b[0]) & (mode_q[b] == MODE_FIXED[MODE_W-1:0]) &
+          owed_q[b][stop_a_chan_index] & (stop_a_block <= block_q[b]);
+      stop_b_hit[b] = stop_b & (stop_b_band_index == b[0]) & (mode_q[b] == MODE_FIXED[MODE_W-1:0]) &
+          owed_q[b][stop_b_chan_index] & (stop_b_block <= block_q[b]);
+    end
+  end
+
   // closures and ignored epochs
   reg [NB-1:0] dead_now;
   reg [1:0] ignored_now;
@@ -330,15 +344,15 @@ module kg_corr_latch (
       end
 
       // stops before the collection's block
-      if (stop_a & (mode_q[stop_a_band_index] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_a_band_index][stop_a_chan_index] &
-          (stop_a_block <= block_q[stop_a_band_index])) begin
-        nl_q[stop_a_band_index][stop_a_chan_index] <= 1'b1;
-        nl_status_q[stop_a_band_index][stop_a_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
-      end
-      if (stop_b & (mode_q[stop_b_band_index] == MODE_FIXED[MODE_W-1:0]) & owed_q[stop_b_band_index][stop_b_chan_index] &
-          (stop_b_block <= block_q[stop_b_band_index])) begin
-        nl_q[stop_b_band_index][stop_b_chan_index] <= 1'b1;
-        nl_status_q[stop_b_band_index][stop_b_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
+      for (b = 0; b < NB; b = b + 1) begin
+        if (stop_a_hit[b]) begin
+          nl_q[b][stop_a_chan_index] <= 1'b1;
+          nl_status_q[b][stop_a_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
+        end
+        if (stop_b_hit[b]) begin
+          nl_q[b][stop_b_chan_index] <= 1'b1;
+          nl_status_q[b][stop_b_chan_index] <= KG_LATCH_STOPPED[KG_LATCH_ST_W-1:0];
+        end
       end
 
       for (b = 0; b < NB; b = b + 1) begin
