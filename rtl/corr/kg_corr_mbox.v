@@ -383,9 +383,11 @@ module kg_corr_mbox (
   wire [NCH-1:0] clear_mask = cmd_clear ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_clear_chan : {NCH{1'b0}};
   wire [NCH-1:0] drop_mask = cmd_drop ? {{(NCH - 1) {1'b0}}, 1'b1} << cmd_drop_chan : {NCH{1'b0}};
 
+  // a command whose clear arrives with the break was already taken by its restore, so it is
+  // not missed as well
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
-      bulk_missed[c] = cmd_pend[c] & band_broken[(NB>1)?band_q[c] : 1'b0];
+      bulk_missed[c] = cmd_pend[c] & ~clear_mask[c] & band_broken[(NB>1)?band_q[c] : 1'b0];
     end
   end
 

@@ -602,6 +602,12 @@ module kg_corr_sched (
     end
   end
 
+  // a service whose band breaks in the cycle it is sent is dropped, because its lane is
+  // aborted in that cycle
+  wire [NLANE-1:0] svc_sent;
+
+  assign svc_valid = svc_sent & ~{NLANE{broken_of[svc_band[0]]}};
+
   // restore, second stage
   kg_corr_sched_svc #(
       .NLANE(NLANE)
@@ -661,7 +667,7 @@ module kg_corr_sched (
       .stop_ev_b_chan(stop_ev_b_chan),
       .stop_ev_b_band(stop_ev_b_band),
       .stop_ev_b_block(stop_ev_b_block),
-      .svc_valid(svc_valid),
+      .svc_valid(svc_sent),
       .svc_chan(svc_chan),
       .svc_band(svc_band),
       .svc_block(svc_block),
