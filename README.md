@@ -467,16 +467,6 @@ dv/known_failures.tsv, which CI reads.
   cycle in which a clear meets each event from the run itself, within the bounds that the
   register bus timing sets, because the specification gives neither cycle at the ports, and
   no event other than a band reset is driven in the cycle of a channel's start.
-- A band reset whose break reaches a lane in the cycle in which that lane is sent a
-  channel's start (`band_rst` rising one cycle before `start_valid`) both applies the start
-  and clears it as missed: `start_valid` is sent and the channel stops with BAND_RESET and
-  SLIP and its generation two higher, while event 2 is raised, CNT_MISSED counts the command
-  and MISSED is set. The specification drops a grant whose band breaks in the next cycle
-  before its service is sent, and a missed command leaves its channel unchanged. The lane
-  checker's service_to_free_lane assertion then fails at the lane's next service, which
-  stops `make test-corr-resetstart-large` and `-small` before their check. Until this is
-  mended `make test-corr` fails on every tree, so a mutant row whose test is test-corr and
-  that the other cases miss reads as killed.
 - A block that completes in the same cycle as later blocks, when the band's count jumps
   over lost samples, is granted without the 16-cycle epoch hold. In `make
   test-corr-sticky-large`, where the band completes four blocks at once, the late block's
