@@ -201,9 +201,12 @@ module kg_corr_sched_pick (
 
   assign grant = lane_free & pick_valid;
 
+  // the mask resets to zeros, which picks exactly as ones do. Reset to ones, bit NCH/2 would
+  // be the complement of g_chan_q's top bit from reset on, and synthesis would merge the two
+  // and hang the pick on the loads of the granted channel.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upper_q <= {NCH{1'b1}};
+      upper_q <= {NCH{1'b0}};
     end else if (grant) begin
       for (c = 0; c < NCH; c = c + 1) begin
         upper_q[c] <= (c > pick);
