@@ -402,6 +402,9 @@ module kg_corr_sched (
   wire r1_cmd_match = r1_match_lo & r1_match_hi;
   reg [KG_CHGEN_W-1:0] r1_gen_q;
   reg [KG_CHGEN_W-1:0] r1_gen_inc_q;
+  // the restored channel is also kept one-hot for the status, so that r1_chan, which selects
+  // every field of the restore, carries no channel decode besides
+  reg [NCH-1:0] r1_sel_q;
 
 
   wire r1_valid_band = r1_valid & ~broken_of[r1_band];
@@ -497,6 +500,7 @@ module kg_corr_sched (
       r1_match_hi <= 1'b0;
       r1_gen_q <= {KG_CHGEN_W{1'b0}};
       r1_gen_inc_q <= {KG_CHGEN_W{1'b0}};
+      r1_sel_q <= {NCH{1'b0}};
       g_lane_q <= {LANE_W{1'b0}};
       g_chan_q <= {KG_CH_W{1'b0}};
       r1_lane <= {LANE_W{1'b0}};
@@ -531,6 +535,7 @@ module kg_corr_sched (
         r1_gen_inc_q <= g_gen + 1'b1;
         r1_lane <= g_lane_q;
         r1_chan <= g_chan_q;
+        r1_sel_q <= g_sel_q;
         r1_band <= g_band;
         r1_block <= g_next;
         r1_dry <= g_dry;
@@ -697,7 +702,7 @@ module kg_corr_sched (
       .restore_stop(r1_live & r1_stop),
       .restore_start(r1_live & ~r1_stop & r1_start),
       .restore_miss(r1_miss),
-      .restore_chan(r1_chan),
+      .restore_sel(r1_sel_q),
       .restore_gen(r1_gen_inc),
       .release_stop(rel_stop),
       .release_chan(rel_chan_q),

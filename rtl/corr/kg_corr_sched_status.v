@@ -4,7 +4,7 @@ module kg_corr_sched_status (
     restore_stop,
     restore_start,
     restore_miss,
-    restore_chan,
+    restore_sel,
     restore_gen,
     release_stop,
     release_chan,
@@ -43,7 +43,7 @@ module kg_corr_sched_status (
   input wire restore_stop;
   input wire restore_start;
   input wire restore_miss;
-  input wire [KG_CH_W-1:0] restore_chan;
+  input wire [NCH-1:0] restore_sel;
   input wire [KG_CHGEN_W-1:0] restore_gen;
   input wire release_stop;
   input wire [KG_CH_W-1:0] release_chan;
@@ -68,7 +68,6 @@ module kg_corr_sched_status (
   integer l;
 
   // channel numbers are below NCH, a power of two, so their low bits index the arrays
-  wire [CH_AW-1:0] restore_index = restore_chan[CH_AW-1:0];
   wire [CH_AW-1:0] release_index = release_chan[CH_AW-1:0];
   wire [CH_AW-1:0] late_index = late_chan[CH_AW-1:0];
   wire [CH_AW-1:0] missed_index = missed_chan[CH_AW-1:0];
@@ -86,7 +85,7 @@ module kg_corr_sched_status (
   reg [NCH-1:0] deadline_set;
 
   always @(*) begin
-    deadline_set = {{(NCH - 1) {1'b0}}, restore_miss} << restore_index;
+    deadline_set = {NCH{restore_miss}} & restore_sel;
     for (l = 0; l < NLANE; l = l + 1) begin
       if (late_dry[l]) begin
         deadline_set[lane_chan[l*KG_CH_W+:CH_AW]] = 1'b1;
@@ -103,7 +102,7 @@ module kg_corr_sched_status (
   always @(*) begin
     for (k = 0; k < NCH; k = k + 1) begin
       sticky_kept = sticky_q[k];
-      if (restore_start && !restore_stop && restore_index == k[CH_AW-1:0]) begin
+      if (restore_start && !restore_stop && restore_sel[k]) begin
         sticky_kept = {STICKY_W{1'b0}};
       end
       if (clr_valid && clr_index == k[CH_AW-1:0]) begin
@@ -149,15 +148,19 @@ module kg_corr_sched_status (
       chan_stop_chan  <= {KG_CH_W{1'b0}};
     end else begin
       // restore outcome
-      if (restore_stop) begin
-        run_q[restore_index] <= 1'b0;
-        if (run_q[restore_index]) begin
-          gen_q[restore_index] <= restore_gen;
-          stop_pend_q[restore_index] <= 1'b1;
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (restore_sel[c]) begin
+          if (restore_stop) begin
+            run_q[c] <= 1'b0;
+            if (run_q[c]) begin
+              gen_q[c] <= restore_gen;
+              stop_pend_q[c] <= 1'b1;
+            end
+          end else if (restore_start) begin
+            run_q[c] <= 1'b1;
+            gen_q[c] <= restore_gen;
+          end
         end
-      end else if (restore_start) begin
-        run_q[restore_index] <= 1'b1;
-        gen_q[restore_index] <= restore_gen;
       end
 
       // descriptor stop at the release
