@@ -43,12 +43,13 @@ $(addprefix test-corr-,$(CORR_CASES)): test-corr-%:
 # reset values that no port shows, each proven by a miter of the line's two versions with a
 # control that must be seen: start_gen is written in every cycle and read only with
 # start_valid (scheduler at NCH = 4 and NLANE = 2, start_gen shown only with start_valid),
-# and lat_hi_q is written at the latch sample before its stages read it
+# lat_hi_q is written at the latch sample before its stages read it, and the round-robin
+# mask picks the same from zeros as from ones (the pick alone, at NCH = 4 and NLANE = 2)
 YOSYS ?= yosys
 YOSYS_ABC ?= yosys-abc
 CORR_EQUIV = $(PYTHON) dv/units/fe/reset_equiv.py --yosys $(YOSYS) --abc $(YOSYS_ABC) --one-clock \
   --incdir rtl/include --incdir rtl/include/large --incdir rtl/corr --reset rst_n
-CORR_EQUIV_TESTS := start_gen start_gen_seen lat_hi lat_hi_seen
+CORR_EQUIV_TESTS := start_gen start_gen_seen lat_hi lat_hi_seen upper upper_seen
 CORR_GEN_ZERO := "start_gen <= {KG_CHGEN_W{1'b0}};"
 CORR_GEN_ONES := "start_gen <= {KG_CHGEN_W{1'b1}};"
 CORR_LAT_FILES := rtl/cg/kg_cg_lfsr.v rtl/corr/kg_corr_add32.v rtl/corr/kg_corr_lane_carry.v \
@@ -87,6 +88,24 @@ test-corr-equiv-lat_hi test-corr-equiv-lat_hi_seen: test-corr-equiv-%:
 	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_lane_latch.v) \
 	  $(if $(findstring seen,$*),--a "lat_hi_q <= carr_hi;" --expect-seen, \
 	  --a "lat_hi_q <= {KG_NCO_W{1'b0}};") --b "lat_hi_q <= {KG_NCO_W{1'b1}};" \
+	  $(CORR_BUILD)/equiv/$*/proof > $(CORR_BUILD)/equiv_$*.txt 2>&1 \
+	  || { cat $(CORR_BUILD)/equiv_$*.txt; exit 1; }
+	@cat $(CORR_BUILD)/equiv_$*.txt
+
+# the control clears the lowest bit of the mask, which must be seen
+CORR_UPPER_ZERO := "upper_q <= {NCH{1'b0}};"
+CORR_UPPER_ONES := "upper_q <= {NCH{1'b1}};"
+CORR_UPPER_LOW := "upper_q <= {{(NCH - 1) {1'b1}}, 1'b0};"
+
+test-corr-equiv-upper test-corr-equiv-upper_seen: test-corr-equiv-%:
+	@mkdir -p $(CORR_BUILD)/equiv
+	$(PYTHON) $(CORR_DIR)/corr_equiv_wrap.py --file rtl/corr/kg_corr_sched_pick.v \
+	  --module kg_corr_sched_pick --port pick --valid "1'b1" --param NCH=4 --param NLANE=2 \
+	  --source rtl/corr/kg_corr_first.v $(CORR_BUILD)/equiv/$*
+	$(CORR_EQUIV) --name corr_equiv_$* --top kg_corr_sched_pick_seen \
+	  --flist $(CORR_BUILD)/equiv/$*/files.f --file $(abspath rtl/corr/kg_corr_sched_pick.v) \
+	  --a $(CORR_UPPER_ZERO) $(if $(findstring seen,$*),--b $(CORR_UPPER_LOW) --expect-seen, \
+	  --b $(CORR_UPPER_ONES)) \
 	  $(CORR_BUILD)/equiv/$*/proof > $(CORR_BUILD)/equiv_$*.txt 2>&1 \
 	  || { cat $(CORR_BUILD)/equiv_$*.txt; exit 1; }
 	@cat $(CORR_BUILD)/equiv_$*.txt
