@@ -225,6 +225,7 @@ class Case:
             "scope_bands": getattr(self, "scope_bands", None),
             "epoch_timelines": getattr(self, "epoch_timelines", None),
             "sticky": getattr(self, "sticky", None),
+            "hold": getattr(self, "hold", None),
         }
         with open(os.path.join(d, "case.json"), "w") as f:
             json.dump(scen, f)
@@ -1490,12 +1491,84 @@ def case_resetstart(c):
         t = trig + 200
     c.end_cycle = t + 100
 
+
+# the epoch hold: jumps of one to four blocks, and the epoch raised from 0 to 16 cycles after
+# the blocks complete, in the cycles of the log
+HOLD_JUMPS = (1, 2, 3, 4)
+HOLD_ARRIVALS = range(0, 17)
+# The log's completion is two cycles after the last sample is driven, so the engine may take
+# the block as complete one cycle earlier, and it sees an epoch one cycle after the log's
+# cycle. A first sample pair 16 cycles after the log's completion is then the earliest that
+# the hold allows, and an epoch raised up to 12 cycles after it arrives inside the hold
+# whichever cycle the engine counts. From 13 cycles on it may be too late, but from the same
+# cycle after every jump.
+HOLD_FIRST_PAIR = 16
+HOLD_SURE = 12
+CNT_EPOCH_IGN = 0x070
+DEAD_TIMEOUT = 0x050
+
+
+def case_hold(c):
+    """Band 0 completes one block, or two to four at once over lost samples, each owed by a
+    channel started for it. The first sample pair of every service of those blocks must come
+    after the epoch hold, and an epoch swept over the hold's cycles must be latched by every
+    channel that owes its block. A band reset ends each trial, and the next block completed
+    after it is owed by no channel, so that the trial's own completion is a jump from a
+    settled count."""
+    stream = BandStream(c)
+    some_codes(c, 8)
+    c.ho_expect = []
+    c.rb_err_expect = []
+    if c.nb > 1:
+        # band 1 completes block 0 and stays quiet, so its part of every epoch is too late
+        # and owes nothing
+        c.slots[1] = [(1 << 13) | (BLOCK - 1), 1 << 15]
+    c.ev(150, "W", DEAD_TIMEOUT, 0xFFFFFF)
+    c.hold = {"trials": []}
+    t = stream.complete(300, 2) + 100
+    chan = 0
+    deadlines = 0
+    for jump in HOLD_JUMPS:
+        for arrival in HOLD_ARRIVALS:
+            lo = t
+            first = stream.next_block()
+            lives = []
+            for j in range(jump):
+                ch = chan % c.nch
+                chan += 1
+                d = 1 + ch % 8
+                lives.append(c.start(t + 60 * j, ch, 0, first + j, d, c.rates[d],
+                                     c.rng.getrandbits(20) - (1 << 19) & 0xFFFFFFFF, mode=2))
+            done = stream.complete(t + 60 * jump + 300, first + jump - 1)
+
+            # after a jump of four block N is past its deadline, so the epoch takes a later one
+            ahead = arrival % jump if jump < 4 else 1 + arrival % 3
+            sample = (first + ahead) * BLOCK + arrival % 2
+            c.epoch(done + arrival - 1, [sample] + [0] * (c.nb - 1))
+            deadlines += jump == 4
+
+            # the busiest lane serves every block of the trial on the small build
+            reset = done + 1100 * jump * (jump + 1) // 2 + 600
+            c.ev(reset, "HOLD", 1)
+            c.ev(reset + 30, "HOLD", 0)
+            for life in lives:
+                life.stop_block = first + jump
+                c.gen[life.chan] += 1
+            c.hold["trials"].append(dict(
+                jump=jump, arrival=arrival, first=first, sample=sample, lo=lo, done=done,
+                reset=reset, owed=[(life.chan, life.gen) for life in lives[:ahead + 1]],
+                chans=[life.chan for life in lives]))
+            t = stream.complete(reset + 100, stream.next_block()) + 100
+    c.expect_read(t, CNT_EPOCH_IGN, 0)
+    c.expect_read(t + 10, CNT_DEADLINE, deadlines)
+    c.end_cycle = t + 100
+
 CASES = {"clear": case_clear, "switch": case_switch, "edge": case_edge, "restart": case_restart, "starts": case_starts, "overlay": case_overlay, "startrst": case_startrst, "period": case_period, "recfgstop": case_recfgstop, "overrun": case_overrun, "epochign": case_epochign, "gap": case_gap,
          "stresscg": case_stresscg, "periodcg": case_periodcg, "basiccg": case_basiccg,
          "race": case_race, "overload": case_overload, "basic": case_basic, "stress": case_stress, "epoch": case_epoch, "meet": case_meet,
          "missed": case_missed, "dead": case_dead, "reset": case_reset, "solo": case_solo,
          "loaded": case_loaded, "latchscope": case_latchscope, "sticky": case_sticky,
-         "resetstart": case_resetstart}
+         "resetstart": case_resetstart, "hold": case_hold}
 
 
 # checking
@@ -1504,7 +1577,7 @@ def parse_log(path):
     """Log records by kind; each record gets the era (core resets seen before it)."""
     recs = {"DUMP": [], "DMA": [], "LATCH": [], "START": [], "STOP": [], "BANDDONE": [],
             "HORESP": [], "RB": [], "EVT": [], "UPD": [], "EPOCH": [], "END": [], "RESET": [], "GAP": [], "STALE": [],
-            "RECFG": [], "HOIN": [], "STATUSW": [], "READ": [], "HOLD": []}
+            "RECFG": [], "HOIN": [], "STATUSW": [], "READ": [], "HOLD": [], "FIRST": []}
     era = 0
     with open(path) as f:
         for line in f:
@@ -2408,6 +2481,126 @@ def sticky_edges(chk, sk, clears, probes, readback):
           "pulse and a read shows it from %s; a clear meets a start %s cycles from start_valid"
           % (chk.name, len(sk["trials"]), edges, seen_at, meet))
 
+
+def hold_outcome(tr, reports, lives, band, descs, code_mem):
+    """The reports of one trial: 'model' when every owed channel latched KG_LATCH_OK with
+    the model's values and no other channel reported, 'late' when every channel of the
+    trial reported KG_LATCH_DEADLINE with zero values, and otherwise what was seen."""
+    got = {}
+    for p in reports:
+        got.setdefault(int(p[1]), []).append(p)
+    seen = []
+    for chan, gen in tr["owed"]:
+        life = lives[(chan, gen)]
+        _, lat, _ = cm.run_life(life, band, descs[life.code_id], code_mem,
+                                life.stop_block * BLOCK, [tr["sample"]])
+        want = lat.get(tr["sample"])
+        mine = got.get(chan, [])
+        if len(mine) != 1:
+            seen.append("channel %d (block %d) %d reports" % (chan, life.block, len(mine)))
+            continue
+        p = mine[0]
+        values = (int(p[3], 16), int(p[4], 16), int(p[5], 16), int(p[6], 16), int(p[7], 16))
+        if int(p[2]) != 0 or want is None or values != want:
+            seen.append("channel %d (block %d) status %s values %s, expected status 0 values %s"
+                        % (chan, life.block, p[2], [hex(v) for v in values],
+                           [hex(v) for v in want] if want else None))
+    owed = {chan for chan, _ in tr["owed"]}
+    stray = sorted(set(got) - owed)
+    if stray:
+        seen.append("reports of channels %s, which owe no block up to the epoch's" % stray)
+    if not seen:
+        return "model"
+    late = set(got) == set(tr["chans"]) and all(
+        len(v) == 1 and int(v[0][2]) == 3 and not any(int(x, 16) for x in v[0][3:8])
+        for v in got.values())
+    return "late" if late else ", ".join(seen)
+
+
+def check_hold(chk, scen, log):
+    """The trials of the hold case, by jump: the first sample pairs of the services that begin
+    after the completion, and the reports of the epoch, every owed channel latched as the model
+    up to HOLD_SURE cycles and from there either that or every channel too late, from one
+    arrival on that is the same for every jump. Each band is done once after the reports."""
+    nb, _, nlane = BUILDS[scen["build"]]
+    band, _ = bands_of(scen)[0][0]
+    descs = [cm.Descriptor(w) for w in scen["descs"]]
+    lives = {}
+    for ld in scen["lives"]:
+        life = cm.Life(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0)
+        life.__dict__.update(ld)
+        life.stop_req = None
+        life.horizon = 1 << 40
+        lives[(life.chan, life.gen)] = life
+    firsts = [int(p[0]) for p in log["FIRST"]]
+    epochs = [int(p[0]) for p in log["EPOCH"]]
+    trials = scen["hold"]["trials"]
+    misplaced = []
+    undone = []
+    edges = {}
+    latched = 0
+    for jump in HOLD_JUMPS:
+        mine = [tr for tr in trials if tr["jump"] == jump]
+        counts = []
+        delays = []
+        outcomes = []
+        for tr in mine:
+            done = tr["done"]
+            after = sorted(t - done for t in firsts if tr["lo"] <= t < done + 1000)
+            counts.append(len(after))
+            delays.append((after, tr["arrival"]))
+            seen = [t for t in epochs if tr["lo"] <= t < tr["reset"]]
+            if len(seen) != 1 or seen[0] - done != tr["arrival"]:
+                misplaced.append((jump, tr["arrival"], [t - done for t in seen]))
+                continue
+            reports = [p for p in log["LATCH"] if seen[0] <= int(p[0]) < tr["reset"]]
+            what = hold_outcome(tr, reports, lives, band, descs, scen["code_mem"])
+            outcomes.append((tr["arrival"], tr["sample"] // BLOCK - tr["first"], what))
+            latched += len(tr["owed"]) if what == "model" else 0
+            last = max([int(p[0]) for p in reports] or [seen[0]])
+            for b in range(nb):
+                ends = [int(p[0]) for p in log["BANDDONE"]
+                        if int(p[1]) == b and seen[0] <= int(p[0]) < tr["reset"]]
+                if len(ends) != 1 or (b == 0 and ends[0] <= last):
+                    undone.append((jump, tr["arrival"], b, [t - done for t in ends]))
+
+        want = min(jump, nlane)
+        chk.ok(all(n == want for n in counts),
+               "jump %d: services beginning after the completion %s by arrival, expected %d" % (
+                   jump, counts, want))
+        early = [(after, arrival) for after, arrival in delays
+                 if after and after[0] < HOLD_FIRST_PAIR]
+        chk.ok(not early, "jump %d: first sample pairs %s cycles after the blocks complete in "
+               "%d of %d trials (the first at epoch %+d), %d at least" % (
+                   jump, early[0][0] if early else None, len(early), len(delays),
+                   early[0][1] if early else 0, HOLD_FIRST_PAIR))
+        sure = [o for o in outcomes if o[0] <= HOLD_SURE and o[2] != "model"]
+        chk.ok(not sure, "jump %d: epochs raised %s cycles after the completion not latched as "
+               "the model (the first in block N+%d: %s)" % (
+                   jump, [o[0] for o in sure], sure[0][1] if sure else 0,
+                   sure[0][2] if sure else None))
+        edge = [o for o in outcomes if o[0] > HOLD_SURE]
+        odd = [o for o in edge if o[2] not in ("model", "late")]
+        lates = [o[0] for o in edge if o[2] == "late"]
+        ordered = lates == [o[0] for o in edge if o[0] >= min(lates or [99])]
+        chk.ok(not odd and ordered, "jump %d: epochs raised %s cycles after the completion "
+               "too late, %s neither latched as the model nor too late" % (
+                   jump, lates, [(o[0], o[2]) for o in odd]))
+        edges[jump] = min(lates or [HOLD_ARRIVALS.stop])
+    chk.ok(not misplaced, "epochs not raised once at their cycle: %s" % misplaced[:4])
+    chk.ok(not undone, "bands not done once after their reports: %s" % undone[:4])
+    chk.ok(len(set(edges.values())) == 1, "first arrival too late by jump %s, expected one "
+           "value" % edges)
+    print("corr_%s: %d trials, %d reports latched as the model; epochs too late from %s cycles "
+          "after the completion, by jump" % (chk.name, len(trials), latched, edges))
+    for jump in HOLD_JUMPS:
+        after = [t - tr["done"] for tr in trials if tr["jump"] == jump for t in firsts
+                 if tr["lo"] <= t < tr["done"] + 1000]
+        print("corr_%s: jump %d, first sample pairs %s to %s cycles after the completion" % (
+            chk.name, jump, min(after or [None]), max(after or [None])))
+    return list(lives.values())
+
+
 def check(test, d):
     scen = load_case(d)
     chk = Checker(os.path.basename(os.path.normpath(d)))
@@ -2441,6 +2634,12 @@ def check(test, d):
     if scen.get("sticky"):
         check_rb(chk, scen, log)
         check_sticky(chk, scen, log)
+        return chk.close()
+    if scen.get("hold"):
+        lives = check_hold(chk, scen, log)
+        # the dumps of lost samples carry unknown words and place no reconfigure here
+        check_notices(chk, dict(log, DMA=[]), lives)
+        check_rb(chk, scen, log)
         return chk.close()
     if scen.get("restarts"):
         chosen = restart_outcomes(scen, bands, log)

@@ -423,11 +423,12 @@ module tb_corr;
   end
 
   // lane switch: cycles without a sample pair between the last pair of one service and the
-  // first pair of the next
+  // first pair of the next, and the first pair of every service
   for (genvar l = 0; l < NLANE; l++) begin : g_gap
     integer last_step = -1;
     always @(posedge clk) begin
       if (rst_n && dut.g_lane[l].u_lane.step) begin
+        if (dut.g_lane[l].u_lane.pair_q == 10'd0) $fdisplay(log_fd, "FIRST %0d %0d", cycle, l);
         if (dut.g_lane[l].u_lane.pair_q == 10'd0 && last_step >= 0)
           $fdisplay(log_fd, "GAP %0d %0d %0d", cycle, l, cycle - last_step - 1);
         last_step <= cycle;

@@ -14,7 +14,8 @@ CORR_CASES := basic-large stress-large stress-small epoch-large epoch-small meet
   startrst-large startrst-small startrst-large-random starts-large starts-small overlay-large \
   overlay-small restart-large restart-small edge-large edge-small recfgstop-large \
   recfgstop-small switch-large switch-small clear-large clear-small latchscope-large \
-  latchscope-small sticky-large sticky-small resetstart-large resetstart-small
+  latchscope-small sticky-large sticky-small resetstart-large resetstart-small hold-large \
+  hold-small
 
 corr_test = $(word 1,$(subst -, ,$(1)))
 corr_build = $(word 2,$(subst -, ,$(1)))
