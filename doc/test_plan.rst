@@ -781,6 +781,12 @@ Correlator engine
        cleared as missed or applied and then stopped, never both
      - ``test-corr-resetstart-*``
      - none yet
+   * - the epoch hold after one block completes and after two, three and four complete at
+       once over lost samples, each owed by a channel: the first sample pair of every
+       service that begins after the completion, and an epoch raised from 0 to 16 cycles
+       after it, latched as the model by every channel that owes its block
+     - ``test-corr-hold-*``
+     - none yet
    * - a band that stops delivering during a collection (R16)
      - ``test-corr-dead-large``
      - corr_band_dead

@@ -481,7 +481,20 @@ dv/known_failures.tsv, which CI reads.
   over lost samples, is granted without the 16-cycle epoch hold. In `make
   test-corr-sticky-large`, where the band completes four blocks at once, the late block's
   first sample pair follows the completion by 10 cycles, against 26 when one block
-  completes. No test checks the hold, or an epoch in that window, after such a jump.
+  completes. `make test-corr-hold-large` and `-small`, which check the hold and an epoch
+  raised 0 to 16 cycles after the completion, after one block and after jumps of two to four,
+  fail on this RTL: after a jump a service begins 10 to 13 cycles after the completion in 8
+  to 17 of the 17 trials of each jump, and an epoch for any block of the jump but the last,
+  even one raised in the cycle of the completion, is reported too late (KG_LATCH_DEADLINE for
+  every channel of the trial) where the channel that owes the block should latch
+  KG_LATCH_OK.
+- A failing unit target of `make test` prints only the last 30 lines of its log
+  (dv/coverage/coverage.mk), so which closing, item and make error lines of the failing
+  correlator cases reach the CI log depends on the order in which the cases end. In a run of
+  `make cov-unit-test-corr` at two jobs the tail held the closing line of the hold case on
+  the large build and the error line of its make target, but none of its item lines and
+  nothing of the small build's case, and dv/ci_judge.py failed the test step on them
+  although dv/known_failures.tsv lists every item of both cases.
 - The crossing bounds of syn/kg_unit.sdc and syn/kg_top.sdc name the flat netlist's
   register names, so a hierarchical netlist fails the constraints' check rather than
   matching, and the unit constraints need band 0's pulse logic.
