@@ -36,6 +36,14 @@ COV_UNIT_OVERRIDES = BUILD=$(COV_OUT)/units TIMES_TABLE=$(TIMES_TABLE) 'SIM=$(CO
 .PHONY: coverage coverage-full-runs coverage-report
 .PHONY: $(addprefix cov-unit-,$(COV_UNIT_TARGETS) $(COV_FULL_UNIT_TARGETS))
 
+# the excerpt of a failed unit target: every failed closing line, failing item and make error
+# of the whole log, because the cases of one target end in any order, then the log's last
+# lines that are not among them
+COV_EXCERPT = '/^[^ ]+: +[0-9]+ passed, [1-9][0-9]* failed$$/ || /^[^ ]+ failed: / || \
+  /^make(\[[0-9]+\])?: \*\*\* / { hit[NR] = 1 } { line[NR] = $$0 } \
+  END { for (i = 1; i <= NR; i++) if (hit[i]) print line[i]; \
+  for (i = (NR > 30 ? NR - 29 : 1); i <= NR; i++) if (!hit[i]) print line[i] }'
+
 # one sub-make per unit target, with its exit status recorded for the report; the earlier
 # data of the same label goes first (every unit testbench top is named tb_*)
 $(addprefix cov-unit-,$(COV_UNIT_TARGETS) $(COV_FULL_UNIT_TARGETS)): cov-unit-%:
@@ -43,7 +51,9 @@ $(addprefix cov-unit-,$(COV_UNIT_TARGETS) $(COV_FULL_UNIT_TARGETS)): cov-unit-%:
 	@rm -f $(COV_DATA)/$*-tb_*.dat $(COV_LOGS)/$*.status
 	@status=0; COV_LABEL=$* COV_DATA_DIR=$(COV_DATA) $(MAKE) -k --no-print-directory $* \
 	  $(COV_UNIT_OVERRIDES) > $(COV_LOGS)/$*.log 2>&1 || status=$$?; \
-	  echo $$status > $(COV_LOGS)/$*.status; tail -n $$([ $$status -eq 0 ] && echo 4 || echo 30) $(COV_LOGS)/$*.log; \
+	  echo $$status > $(COV_LOGS)/$*.status; \
+	  if [ $$status -eq 0 ]; then tail -n 4 $(COV_LOGS)/$*.log; \
+	  else awk $(COV_EXCERPT) $(COV_LOGS)/$*.log; fi; \
 	  echo "$*: exit $$status (unit testbench in Verilator, log $(COV_LOGS)/$*.log)"; exit $$status
 
 coverage-full-runs: $(addprefix cov-unit-,$(COV_FULL_UNIT_TARGETS)) $(COV_FULL_TOP_TARGETS)

@@ -478,13 +478,6 @@ dv/known_failures.tsv, which CI reads.
   even one raised in the cycle of the completion, is reported too late (KG_LATCH_DEADLINE for
   every channel of the trial) where the channel that owes the block should latch
   KG_LATCH_OK.
-- A failing unit target of `make test` prints only the last 30 lines of its log
-  (dv/coverage/coverage.mk), so which closing, item and make error lines of the failing
-  correlator cases reach the CI log depends on the order in which the cases end. In a run of
-  `make cov-unit-test-corr` at two jobs the tail held the closing line of the hold case on
-  the large build and the error line of its make target, but none of its item lines and
-  nothing of the small build's case, and dv/ci_judge.py failed the test step on them
-  although dv/known_failures.tsv lists every item of both cases.
 - The crossing bounds of syn/kg_unit.sdc and syn/kg_top.sdc name the flat netlist's
   register names, so a hierarchical netlist fails the constraints' check rather than
   matching, and the unit constraints need band 0's pulse logic.
