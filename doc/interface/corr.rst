@@ -40,8 +40,8 @@ Scheduler
 
 A channel is scheduled from the acceptance of its start until it stops, and it keeps its
 band and the index of its next block. It is eligible when it is in no lane, no start
-preparation is pending for it, its next block is complete and at least 16 cycles have passed
-since that block completed (the epoch hold, see Epoch latch). Free lanes take eligible channels in round-robin order: the search starts
+preparation is pending for it, and its next block is complete and not held by the band's
+epoch hold (see Epoch latch). Free lanes take eligible channels in round-robin order: the search starts
 at the channel after the last one granted, and the lowest-numbered free lane is filled
 first, one grant per cycle. A channel is in at most one lane and is served for its blocks in
 order, each exactly once. Its next block is incremented when the lane releases it.
@@ -349,6 +349,14 @@ cycles still finds every owed channel unserved, and its owed set is fixed on arr
 epoch whose block completed earlier than that is too late to latch, and every channel
 scheduled on the band reports KG_LATCH_DEADLINE. Each owed channel reports once with
 ``latch_valid``.
+
+When the band's count jumps over lost samples, two or more blocks complete in one cycle, and
+the hold covers each of them. A completion that comes while the band is still in hold starts
+the 16 cycles again and keeps the blocks held before it, so every block completed since the
+hold last lapsed waits until 16 cycles after the latest completion, and an epoch in any of
+them that arrives in that time is latched. After four or more blocks complete within one
+hold, every complete block of the band waits for it, because the blocks completed earlier
+have missed their deadline.
 
 =====================  ================================================================
 status                 cause

@@ -314,6 +314,55 @@ module kg_corr_latch_checker (
 
 endmodule
 
+module kg_corr_hold_checker #(
+    parameter int NB    = 2,
+    parameter int NCH   = 64,
+    parameter int BLK_W = 37,
+    parameter int HOLD  = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic grant,
+    input logic [5:0] pick,
+    input logic [NCH-1:0] band_q,
+    input logic [NCH*BLK_W-1:0] next_flat,
+    input logic [NB*BLK_W-1:0] band_count
+);
+
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  // complete counts of the last HOLD cycles
+  logic [NB*BLK_W-1:0] past_q[HOLD];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < HOLD; i++) past_q[i] <= '0;
+    end else begin
+      past_q[0] <= band_count;
+      for (int i = 1; i < HOLD; i++) past_q[i] <= past_q[i-1];
+    end
+  end
+
+  logic [BLK_W-1:0] granted_block;
+  logic [BLK_W-1:0] held_count;
+
+  always_comb begin
+    granted_block = next_flat[pick*BLK_W+:BLK_W];
+    held_count = past_q[HOLD-1][((NB > 1) && band_q[pick] ? 1 : 0)*BLK_W+:BLK_W];
+  end
+
+  // the epoch hold: a block is granted only when it was complete HOLD cycles before, however
+  // many blocks completed with it
+  grant_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q)
+      grant |-> granted_block < held_count);
+
+endmodule
+
 module kg_corr_gen_checker (
     input logic clk,
     input logic rst_n,
@@ -491,6 +540,20 @@ bind kg_corr_sched kg_corr_sched_checker #(
     .rel_done(rel_done),
     .save_chan_of(rel_chan_q),
     .rel_block(lane_block_q[rel_lane_q])
+);
+
+bind kg_corr_sched kg_corr_hold_checker #(
+    .NB   (NB),
+    .NCH  (NCH),
+    .BLK_W(KG_BLK_W)
+) u_corr_hold_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant(grant),
+    .pick(pick),
+    .band_q(band_q),
+    .next_flat(next_flat),
+    .band_count(band_count)
 );
 
 bind kg_corr_lane kg_corr_lane_checker u_corr_lane_checker (

@@ -5,6 +5,7 @@ module kg_corr_latch (
     epoch_index,
     band_count,
     band_hold_ok,
+    band_hold_base,
     band_in_reset,
     band_idle,
     band_broken,
@@ -67,6 +68,7 @@ module kg_corr_latch (
   input wire [NB*KG_CNT_W-1:0] epoch_index;
   input wire [NB*KG_BLK_W-1:0] band_count;
   input wire [NB-1:0] band_hold_ok;
+  input wire [NB*KG_BLK_W-1:0] band_hold_base;
   input wire [NB-1:0] band_in_reset;
   input wire [NB-1:0] band_idle;
   input wire [NB-1:0] band_broken;
@@ -135,6 +137,9 @@ module kg_corr_latch (
   // collection state per band
   reg [MODE_W-1:0] mode_q[0:NB-1];
   reg [KG_BLK_W-1:0] block_q[0:NB-1];
+  // The epoch's block is compared with the hold base as the epoch arrives, for the clock. The
+  // base given in that cycle is the one the band holds in the next, whenever it is in hold.
+  reg [NB-1:0] spanned_q;
   reg [NB-1:0] idle_next;
   reg [OFS_W-1:0] offset_q[0:NB-1];
   reg [NCH-1:0] owed_q[0:NB-1];
@@ -318,6 +323,7 @@ module kg_corr_latch (
       for (b = 0; b < NB; b = b + 1) begin
         mode_q[b] <= MODE_IDLE[MODE_W-1:0];
         block_q[b] <= {KG_BLK_W{1'b0}};
+        spanned_q[b] <= 1'b0;
         offset_q[b] <= {OFS_W{1'b0}};
         owed_q[b] <= {NCH{1'b0}};
         nl_q[b] <= {NCH{1'b0}};
@@ -358,6 +364,8 @@ module kg_corr_latch (
       for (b = 0; b < NB; b = b + 1) begin
         if (epoch_valid & idle_next[b]) begin
           block_q[b] <= epoch_index[b*KG_CNT_W+OFS_W+:KG_BLK_W];
+          spanned_q[b] <= epoch_index[b*KG_CNT_W+OFS_W+:KG_BLK_W] >=
+              band_hold_base[b*KG_BLK_W+:KG_BLK_W];
         end
         case (mode_q[b])
           MODE_IDLE[MODE_W-1:0]: begin
@@ -372,8 +380,7 @@ module kg_corr_latch (
                 end
               end else if (block_q[b] < band_count[b*KG_BLK_W+:KG_BLK_W]) begin
                 mode_q[b] <= MODE_FIXED[MODE_W-1:0];
-                if (~band_hold_ok[b] &
-                    (block_q[b] + 1'b1 == band_count[b*KG_BLK_W+:KG_BLK_W])) begin
+                if (~band_hold_ok[b] & spanned_q[b]) begin
                   owed_q[b] <= owing_wait[b];
                 end else begin
                   // too late to latch: the block may already have been served

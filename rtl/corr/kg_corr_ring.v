@@ -17,13 +17,16 @@ module kg_corr_ring (
     broken,
     in_reset,
     idle,
-    hold_ok
+    hold_ok,
+    hold_base,
+    hold_span
 );
 
   `include "kg_defs.vh"
 
   localparam integer HOLD_CYCLES = 16;
   localparam integer HOLD_W = 5;
+  localparam integer SPAN_LOW_W = KG_HOLD_SPAN_W - 1;
   localparam integer IDLE_W = 24;
   localparam integer BYTE_W = 8;
   localparam integer OFS_W = KG_BLK_LOG2;
@@ -47,6 +50,8 @@ module kg_corr_ring (
   output wire in_reset;
   output wire idle;
   output wire hold_ok;
+  output wire [KG_BLK_W-1:0] hold_base;
+  output reg [KG_HOLD_SPAN_W-1:0] hold_span;
 
   // timeline break detection
   // band_rst_q resets asserted, so a band reset already held when the engine leaves reset
@@ -160,6 +165,35 @@ module kg_corr_ring (
   end
 
   assign hold_ok = (hold_q == HOLD_CYCLES[HOLD_W-1:0]);
+
+  // held blocks, from the base up to the complete count. A completion inside the hold keeps
+  // the base, so every block completed since the hold last lapsed is held until 16 cycles
+  // after the latest completion.
+  reg [KG_BLK_W-1:0] base_q;
+  wire [KG_BLK_W-1:0] span_diff = complete_count - base_q;
+
+  assign hold_base = hold_ok ? complete_count : base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= {KG_BLK_W{1'b0}};
+    end else if (break_now | band_rst) begin
+      base_q <= {KG_BLK_W{1'b0}};
+    end else if (take & block_last) begin
+      base_q <= hold_base;
+    end
+  end
+
+  // span one cycle after the count, as the scheduler's registered distance; the top bit
+  // stands for four blocks or more
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_span <= {KG_HOLD_SPAN_W{1'b0}};
+    end else begin
+      hold_span <= {span_diff[KG_BLK_W-1:SPAN_LOW_W] != {(KG_BLK_W - SPAN_LOW_W) {1'b0}},
+          span_diff[SPAN_LOW_W-1:0]};
+    end
+  end
 
   // idle time-out
   reg [IDLE_W-1:0] idle_q;

@@ -20,7 +20,9 @@ module kg_corr_rings (
     band_broken,
     band_in_reset,
     band_idle,
-    band_hold_ok
+    band_hold_ok,
+    band_hold_base,
+    band_hold_span
 );
 
   `include "kg_defs.vh"
@@ -53,6 +55,8 @@ module kg_corr_rings (
   output wire [NB-1:0] band_in_reset;
   output wire [NB-1:0] band_idle;
   output wire [NB-1:0] band_hold_ok;
+  output wire [NB*KG_BLK_W-1:0] band_hold_base;
+  output wire [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
 
   wire [NB-1:0] ring_rd_en;
   wire [NB*KG_RING_AW-1:0] ring_rd_addr;
@@ -85,7 +89,9 @@ module kg_corr_rings (
           .broken(band_broken[b]),
           .in_reset(band_in_reset[b]),
           .idle(band_idle[b]),
-          .hold_ok(band_hold_ok[b])
+          .hold_ok(band_hold_ok[b]),
+          .hold_base(band_hold_base[b*KG_BLK_W+:KG_BLK_W]),
+          .hold_span(band_hold_span[b*KG_HOLD_SPAN_W+:KG_HOLD_SPAN_W])
       );
 
       kg_corr_ring_arb #(

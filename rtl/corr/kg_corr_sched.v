@@ -3,6 +3,7 @@ module kg_corr_sched (
     rst_n,
     band_count,
     band_hold_ok,
+    band_hold_span,
     band_in_reset,
     band_broken,
     band_flags,
@@ -120,6 +121,7 @@ module kg_corr_sched (
   input wire rst_n;
   input wire [NB*KG_BLK_W-1:0] band_count;
   input wire [NB-1:0] band_hold_ok;
+  input wire [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
   input wire [NB-1:0] band_in_reset;
   input wire [NB-1:0] band_broken;
   input wire [NB*KG_RING_BLOCKS*KG_FLAG_W-1:0] band_flags;
@@ -295,6 +297,7 @@ module kg_corr_sched (
       .rst_n(rst_n),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .sched(sched_q),

@@ -3,6 +3,7 @@ module kg_corr_sched_pick (
     rst_n,
     band_count,
     band_hold_ok,
+    band_hold_span,
     band_in_reset,
     band_broken,
     sched,
@@ -25,11 +26,13 @@ module kg_corr_sched_pick (
   parameter integer NLANE = 4;
 
   localparam integer LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
+  localparam integer SPAN_LOW_W = KG_HOLD_SPAN_W - 1;
 
   input wire clk;
   input wire rst_n;
   input wire [NB*KG_BLK_W-1:0] band_count;
   input wire [NB-1:0] band_hold_ok;
+  input wire [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
   input wire [NB-1:0] band_in_reset;
   input wire [NB-1:0] band_broken;
   input wire [NCH-1:0] sched;
@@ -51,6 +54,9 @@ module kg_corr_sched_pick (
   assign count_of[0] = band_count[0+:KG_BLK_W];
   assign count_of[1] = band_count[(NB-1)*KG_BLK_W+:KG_BLK_W];
   wire [1:0] hold_of = {band_hold_ok[NB-1], band_hold_ok[0]};
+  wire [KG_HOLD_SPAN_W-1:0] span_of[0:1];
+  assign span_of[0] = band_hold_span[0+:KG_HOLD_SPAN_W];
+  assign span_of[1] = band_hold_span[(NB-1)*KG_HOLD_SPAN_W+:KG_HOLD_SPAN_W];
   wire [1:0] reset_of = {band_in_reset[NB-1], band_in_reset[0]};
   wire [1:0] broken_of = (NB > 1) ? {band_broken[NB-1], band_broken[0]} : {1'b0, band_broken[0]};
 
@@ -120,20 +126,27 @@ module kg_corr_sched_pick (
   wire [1:0] hold_seen = hold_of | hold_prev_q;
 
   // eligibility, from the registered distance to the band's complete count, registered once
-  // more and then masked by the channel bits that can change in between
+  // more and then masked by the channel bits that can change in between. A block within the
+  // band's hold span waits for the hold, and a span of four or more holds every block.
   reg [NCH-1:0] elig_c;
   reg [NCH-1:0] dry_c;
   reg [NCH-1:0] elig_q;
   reg [NCH-1:0] elig;
   reg [KG_BLK_W-1:0] distance;
+  reg [KG_HOLD_SPAN_W-1:0] span;
+  reg beyond_span;
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       distance = diff_q[c];
+      span = span_of[band[c]];
+      beyond_span = ~span[KG_HOLD_SPAN_W-1] &
+          ((distance[KG_BLK_W-1:SPAN_LOW_W] != {(KG_BLK_W - SPAN_LOW_W) {1'b0}}) |
+          (distance[SPAN_LOW_W-1:0] > span[SPAN_LOW_W-1:0]));
       dry_c[c] = ~distance[KG_BLK_W-1] & (distance[KG_BLK_W-1:2] != {(KG_BLK_W - 2) {1'b0}});
       elig_c[c] = sched[c] & ~in_lane[c] & ~changed[c] & ~reset_of[band[c]] &
-          ~distance[KG_BLK_W-1] & ((distance[KG_BLK_W-1:1] != {(KG_BLK_W - 1) {1'b0}}) |
-          ((distance == {{(KG_BLK_W - 1) {1'b0}}, 1'b1}) & hold_seen[band[c]]));
+          ~distance[KG_BLK_W-1] & (distance != {KG_BLK_W{1'b0}}) &
+          (beyond_span | hold_seen[band[c]]);
       elig[c] = elig_q[c] & sched[c] & ~in_lane[c] & ~changed[c] & ~broken_of[band[c]] &
           ~prep_pend[c];
     end

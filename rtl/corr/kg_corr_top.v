@@ -166,6 +166,8 @@ module kg_corr_top (
   wire [NB-1:0] band_in_reset;
   wire [NB-1:0] band_idle;
   wire [NB-1:0] band_hold_ok;
+  wire [NB*KG_BLK_W-1:0] band_hold_base;
+  wire [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
   wire [NB*KG_RING_WORD_W-1:0] ring_rd_data;
   wire [NB*NLANE-1:0] ring_gnt;
   wire [NB*NLANE-1:0] ring_ack;
@@ -332,7 +334,9 @@ module kg_corr_top (
       .band_broken(band_broken),
       .band_in_reset(band_in_reset),
       .band_idle(band_idle),
-      .band_hold_ok(band_hold_ok)
+      .band_hold_ok(band_hold_ok),
+      .band_hold_base(band_hold_base),
+      .band_hold_span(band_hold_span)
   );
 
   genvar l;
@@ -413,6 +417,7 @@ module kg_corr_top (
       .rst_n(rst_n),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .band_flags(band_flags),
@@ -645,6 +650,7 @@ module kg_corr_top (
       .epoch_index(epoch_index),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_base(band_hold_base),
       .band_in_reset(band_in_reset),
       .band_idle(band_idle),
       .band_broken(band_broken),

@@ -25,6 +25,7 @@ localparam integer KG_RING_WORD_W = 128;
 localparam integer KG_RING_WORD_SAMPLES = 16;
 localparam integer KG_RING_BLK_WORDS = KG_BLK_SAMPLES / KG_RING_WORD_SAMPLES;
 localparam integer KG_RING_AW = 9;
+localparam integer KG_HOLD_SPAN_W = 3;
 
 // snapshot buffer
 localparam integer KG_SNAP_SAMPLES = 65536;

@@ -1195,7 +1195,7 @@ STICKY_KINDS = {
 }
 # the middle of each sweep in cycles from its trigger, near where a clear meets the event in
 # a trace of the case; the check finds the meeting cycle itself, inside the sweep
-STICKY_MIDDLE = {"missed": 2, "late": 63, "deadline": 3, "reset": 2, "start": 18}
+STICKY_MIDDLE = {"missed": 2, "late": 63, "deadline": 19, "reset": 2, "start": 18}
 STICKY_OFFSETS = range(-8, 9)
 STICKY_PROBES = range(-12, 13)
 # band resets from the cycle a start's block completes

@@ -467,17 +467,6 @@ dv/known_failures.tsv, which CI reads.
   cycle in which a clear meets each event from the run itself, within the bounds that the
   register bus timing sets, because the specification gives neither cycle at the ports, and
   no event other than a band reset is driven in the cycle of a channel's start.
-- A block that completes in the same cycle as later blocks, when the band's count jumps
-  over lost samples, is granted without the 16-cycle epoch hold. In `make
-  test-corr-sticky-large`, where the band completes four blocks at once, the late block's
-  first sample pair follows the completion by 10 cycles, against 26 when one block
-  completes. `make test-corr-hold-large` and `-small`, which check the hold and an epoch
-  raised 0 to 16 cycles after the completion, after one block and after jumps of two to four,
-  fail on this RTL: after a jump a service begins 10 to 13 cycles after the completion in 8
-  to 17 of the 17 trials of each jump, and an epoch for any block of the jump but the last,
-  even one raised in the cycle of the completion, is reported too late (KG_LATCH_DEADLINE for
-  every channel of the trial) where the channel that owes the block should latch
-  KG_LATCH_OK.
 - A failing unit target of `make test` prints only the last 30 lines of its log
   (dv/coverage/coverage.mk), so which closing, item and make error lines of the failing
   correlator cases reach the CI log depends on the order in which the cases end. In a run of
