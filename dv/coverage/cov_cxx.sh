@@ -7,7 +7,8 @@
 # its options except on a file of over 2 MB, the bench's one huge evaluation function, on
 # which gcc at -Os ran for over twenty minutes and at -O0 for half a minute. A file compiled
 # at a level of its own reads the plain header, since the precompiled one was built at
-# another.
+# another. Verilator's run-time library takes -O3, because every assertion asks it once per
+# evaluation whether assertions are on, and at -O2 that call took a tenth of a top-level run.
 compiler=${COV_CXX_REAL:-c++}
 
 plain_header() {
@@ -24,6 +25,9 @@ plain_header() {
 }
 
 for arg in "$@"; do
+  case $arg in
+    */verilated.cpp) exec $compiler "$@" -O3 ;;
+  esac
   if [ -n "${COV_CXX_UNIT:-}" ]; then
     case $arg in
       *.cpp) [ -f "$arg" ] && [ "$(wc -c <"$arg")" -gt 2000000 ] && plain_header -O0 "$@" ;;
