@@ -120,6 +120,7 @@ module kg_corr_dumpq (
   wire leave = dump_valid & dump_ready;
   reg [NCH-1:0] read_hot;
 
+  // channel numbers are below NCH, a power of two, so their low bits index the entries
   always @(*) begin
     read_hot = {NCH{1'b0}};
     read_hot[ram_rd[8+:CH_AW]] = 1'b1;
