@@ -304,12 +304,17 @@ module kg_corr_mbox (
   reg t_gen_check;
   reg [KG_CHGEN_W-1:0] t_gen;
   reg t_short;
+  // the lookups and slot enables take a one-hot copy of t_chan, decoded before the register,
+  // to keep the load of every slot off the channel bits
+  reg [NCH-1:0] t_chan_hot;
+  wire [KG_CH_W-1:0] take_chan = take_host ? host_chan : ho_chan_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t_valid <= 1'b0;
       t_host <= 1'b0;
       t_chan <= {KG_CH_W{1'b0}};
+      t_chan_hot <= {{(NCH - 1) {1'b0}}, 1'b1};
       t_band <= 2'd0;
       t_op <= 2'd0;
       t_block <= {KG_BLK_W{1'b0}};
@@ -321,7 +326,8 @@ module kg_corr_mbox (
     end else begin
       t_valid <= take_host | take_ho;
       t_host <= take_host;
-      t_chan <= take_host ? host_chan : ho_chan_q;
+      t_chan <= take_chan;
+      t_chan_hot <= {{(NCH - 1) {1'b0}}, 1'b1} << take_chan[CH_AW-1:0];
       t_band <= take_host ? host_band : ho_band_q;
       t_op <= take_host ? host_op : OP_START[1:0];
       t_block <= take_host ? host_block : ho_block_q;
@@ -337,21 +343,33 @@ module kg_corr_mbox (
   wire t_is_ho = t_valid & ~t_host;
   wire t_band_b = (NB > 1) ? t_band[0] : 1'b0;
   // a channel at or past NCH is refused as bad, so its low bits may index the arrays
-  wire [CH_AW-1:0] t_index = t_chan[CH_AW-1:0];
-
   wire t_bad = ({1'b0, t_chan} >= NCH[KG_CH_W:0]) | ({1'b0, t_band} >= NB[2:0]) | (t_op == 2'd0);
-  wire t_sched = ch_sched[t_index];
-  wire [KG_BLK_W-1:0] t_next = ch_next[t_index*KG_BLK_W+:KG_BLK_W];
+  wire t_sched = |(ch_sched & t_chan_hot);
+  wire t_pend = |(cmd_pend & t_chan_hot);
+  wire t_ch_band = |(ch_band & t_chan_hot);
+  wire t_in_lane = |(ch_in_lane & t_chan_hot);
+  reg [KG_BLK_W-1:0] t_next;
+  reg [KG_CHGEN_W-1:0] t_ch_gen;
+
+  // channel lookups
+  always @(*) begin
+    t_next   = {KG_BLK_W{1'b0}};
+    t_ch_gen = {KG_CHGEN_W{1'b0}};
+    for (c = 0; c < NCH; c = c + 1) begin
+      t_next   = t_next | ({KG_BLK_W{t_chan_hot[c]}} & ch_next[c*KG_BLK_W+:KG_BLK_W]);
+      t_ch_gen = t_ch_gen | ({KG_CHGEN_W{t_chan_hot[c]}} & ch_gen[c*KG_CHGEN_W+:KG_CHGEN_W]);
+    end
+  end
+
   wire [KG_BLK_W-1:0] t_count = band_count[t_band_b*KG_BLK_W+:KG_BLK_W];
-  wire t_busy = t_bad | cmd_pend[t_index] |
-      ((t_op == OP_START[1:0]) & t_sched & (ch_band[t_index] != t_band_b)) |
+  wire t_busy = t_bad | t_pend | ((t_op == OP_START[1:0]) & t_sched & (t_ch_band != t_band_b)) |
       ((t_op == OP_RECONFIG[1:0]) & ~t_sched) | t_short;
-  wire t_gen_fail = t_is_ho & t_gen_check & (ch_gen[t_index*KG_CHGEN_W+:KG_CHGEN_W] != t_gen);
+  wire t_gen_fail = t_is_ho & t_gen_check & (t_ch_gen != t_gen);
   wire t_stale = (t_timeline != timeline_gen[t_band_b*KG_GEN_W+:KG_GEN_W]) |
       band_in_reset[t_band_b] | band_broken[t_band_b];
   wire [KG_BLK_W:0] t_block_late = {1'b0, t_block} + {{(KG_BLK_W - 2) {1'b0}}, 3'd4};
   wire t_passed = t_sched ? ((t_block < t_next) |
-      ((t_block == t_next) & ch_in_lane[t_index])) :
+      ((t_block == t_next) & t_in_lane)) :
       (t_block_late <= {1'b0, t_count});
   wire t_noop = (t_op == OP_STOP[1:0]) & ~t_sched;
   wire t_refused = t_busy | t_gen_fail | (t_is_ho & t_stale);
@@ -413,11 +431,13 @@ module kg_corr_mbox (
       missed_chan <= {KG_CH_W{1'b0}};
     end else begin
       cmd_pend <= cmd_pend & ~clear_mask & ~drop_mask & ~bulk_missed;
-      if (t_accept) begin
-        cmd_pend[t_index] <= 1'b1;
-        op_q[t_index] <= t_op;
-        block_q[t_index] <= t_block;
-        band_q[t_index] <= t_band_b;
+      for (c = 0; c < NCH; c = c + 1) begin
+        if (t_accept & t_chan_hot[c]) begin
+          cmd_pend[c] <= 1'b1;
+          op_q[c] <= t_op;
+          block_q[c] <= t_block;
+          band_q[c] <= t_band_b;
+        end
       end
       // an accepted start's code is written from the preparation's copy a cycle late, for
       // the clock; a reconfiguration checked in that cycle takes the copy itself
