@@ -169,29 +169,41 @@ module kg_corr_ring (
   // held blocks, from the base up to the complete count. A completion inside the hold keeps
   // the base, so every block completed since the hold last lapsed is held until 16 cycles
   // after the latest completion.
+  localparam integer SPAN_HIGH_W = KG_BLK_W - SPAN_LOW_W;
   reg [KG_BLK_W-1:0] base_q;
-  wire [KG_BLK_W-1:0] span_diff = complete_count - base_q;
+  reg [SPAN_HIGH_W-1:0] base_next_q;
 
   assign hold_base = hold_ok ? complete_count : base_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= {KG_BLK_W{1'b0}};
+      base_next_q <= {{(SPAN_HIGH_W - 1) {1'b0}}, 1'b1};
     end else if (break_now | band_rst) begin
       base_q <= {KG_BLK_W{1'b0}};
+      base_next_q <= {{(SPAN_HIGH_W - 1) {1'b0}}, 1'b1};
     end else if (take & block_last) begin
       base_q <= hold_base;
+      base_next_q <= hold_base[KG_BLK_W-1:SPAN_LOW_W] + 1'b1;
     end
   end
 
-  // span one cycle after the count, as the scheduler's registered distance; the top bit
-  // stands for four blocks or more
+  // the span is the count minus the base, modulo 2^KG_BLK_W, with the top bit for four or
+  // more; it is formed from compares with the base's upper bits and their successor, kept
+  // beside the base, so no subtractor of the count's width sits in the cycle
+  wire [SPAN_HIGH_W-1:0] count_high = complete_count[KG_BLK_W-1:SPAN_LOW_W];
+  wire [SPAN_LOW_W-1:0] count_low = complete_count[SPAN_LOW_W-1:0];
+  wire [SPAN_LOW_W-1:0] base_low = base_q[SPAN_LOW_W-1:0];
+  wire span_small = ((count_high == base_q[KG_BLK_W-1:SPAN_LOW_W]) & (count_low >= base_low)) |
+      ((count_high == base_next_q) & (count_low < base_low));
+  wire [SPAN_LOW_W-1:0] span_low = count_low - base_low;
+
+  // span one cycle after the count, as the scheduler's registered distance
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_span <= {KG_HOLD_SPAN_W{1'b0}};
     end else begin
-      hold_span <= {span_diff[KG_BLK_W-1:SPAN_LOW_W] != {(KG_BLK_W - SPAN_LOW_W) {1'b0}},
-          span_diff[SPAN_LOW_W-1:0]};
+      hold_span <= {~span_small, span_low};
     end
   end
 
