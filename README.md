@@ -31,7 +31,7 @@ proved equal to the RTL it was laid out from with no x of the RTL taken as any v
 crossings. The measured results below name the make target that measured each figure, and
 the known issues list every missed target or check with its figure and reason: target 4's
 detection under the tone, target 3's jitter at 35 dB-Hz on one seed in 20, the ideal-clock
-slack of the whole build and of the correlator in synthesis, target 3 end to end not run again to its end,
+slack of the whole build in synthesis, target 3 end to end not run again to its end,
 `make coverage` not run whole, and `.ci/run`, which does not fit two cores now that `make
 test` holds every test case. No known fault
 corrupts data or hangs the block.
@@ -204,21 +204,23 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +8.0 ps, code
-generator +89.9 ps, correlator -5.2 ps (Known issues) and tracking +86.0 ps on this RTL, measurement
+generator +89.9 ps, correlator +38.0 ps (+40.6 ps with seed 1) and tracking +86.0 ps on this RTL, measurement
 +151.2 ps and host +207.2 ps on the time transfer's RTL, front end +478.1 ps on the time
 transfer's RTL before its reset change, and on release 1.0's RTL, which these units keep,
 canceller +161.3 ps, resampler +153.8 ps and FFT engine +185.6 ps. Synthesis aims at ideal
 clocks at the ports and 7% inside the period between registers, and each run's figures.txt
 names its seed, these settings and a hash of the sources it read (tools/README.rst). The
 same sources, settings and seed give the same netlist, so a figure belongs to the RTL it
-names. A change anywhere in a flat design draws its cells anew, and the same correlator RTL
-gave +14.3 and +50.1 ps with seeds 0 and 1 (`make synth-unit-corr`). In this release the
+names. A change anywhere in a flat design draws its cells anew, so each figure above is
+that of one seed. The correlator keeps one-hot copies of its granted, restored, dumped and
+commanded channels beside the encoded ones, so that no channel register of high fan-out
+heads a path. In this release the
 tracking loop's moment square takes two phases as two partial products, the chirp peak's and
 the dwell's squares are two registered partial products (one cycle more each, which the
 acquisition section's cycle counts give), the chirp front's segment adders and the search
 peak's excess operands start from registers, and the carrier rate difference takes two
-phases. The whole large build (`make synth`) has 909,317 cells on this RTL and misses by
-57.4 ps with ideal clocks at one endpoint (Known issues). On release 1.0's RTL with the shape
+phases. The whole large build (`make synth`) has 909,854 cells on this RTL and misses by
+49.5 ps with ideal clocks (Known issues). On release 1.0's RTL with the shape
 monitor the same target gave 893,677 cells and -71.3 ps.
 
 ### Layout
@@ -255,7 +257,7 @@ glitches on clocks and resets and the paths between its two clocks (Known issues
 | cg | NLANE=1 | 94,363 | 13,480.9 | 51.8% | +481.0 ps | +46.5 ps | +1,040.1 ps | +17.3 ps | 91,901 of 91,901 | 0 | 0 | proved | 0c453c1 |
 | fft | 4,096 points | 260,811 | 40,985.0 | 47.0% | +437.5 ps | +51.5 ps | +1,099.1 ps | +15.0 ps | 278,642 of 278,642 | 0 | not counted | proved | release 1.0 |
 | acq | NB=1, NCH=16, 4,096 points | 173,949 | 65,539.1 | 47.6% | +103.2 ps | +33.0 ps | +560.1 ps | +7.3 ps | 177,721 of 177,721 | 0 | 0 | proved | 0c453c1 |
-| corr | NB=1, NCH=16, NLANE=1 | 122,340 | 21,117.4 | 51.3% | +98.1 ps | +24.7 ps | +886.7 ps | +15.8 ps | 119,617 of 119,617 | 0 | 0 | proved | 21bf4ce |
+| corr | NB=1, NCH=16, NLANE=1 | 118,879 | 20,991.2 | 50.6% | +167.4 ps | +22.6 ps | +901.3 ps | +12.1 ps | 116,578 of 116,578 | 0 | 0 | proved | 802af63 |
 | trk | NCH=16 | 119,399 | 17,625.8 | 48.8% | +271.5 ps | +41.6 ps | +572.9 ps | +13.6 ps | 119,581 of 119,581 | 0 | 0 | proved | 80229f9 |
 | meas | full (NB=2, NCH=64) | 22,565 | 3,131.0 | 50.6% | +304.3 ps | +38.6 ps | +804.7 ps | +17.7 ps | 22,364 of 22,364 | 0 | 0 | proved | f3c432b |
 | host | full | 59,718 | 7,725.6 | 55.7% | +745.6 ps | +50.2 ps | +1,174.3 ps | +21.8 ps | 60,740 of 60,740 | 0 | 0 | proved | b8c8d21 |
@@ -263,7 +265,7 @@ glitches on clocks and resets and the paths between its two clocks (Known issues
 The host is laid out whole, and its layout run (`make pnr-host`) synthesizes it to 41,261
 cells. At full size the code generator synthesizes to 99,003 cells (`make synth-unit-cg`,
 this RTL). At the sizes laid out the tracking unit has 101,832 cells after synthesis, the
-code generator 71,298, the acquisition controller 119,922, the correlator 87,429, the front
+code generator 71,298, the acquisition controller 119,922, the correlator 87,927, the front
 end 12,006, the measurement unit 17,783 and the FFT engine 233,703 (`make pnr-<unit>`). The code generator stays past
 40,000 cells at one lane because its 64 descriptors of 256 bits are held in registers. At
 NCH=16 the monitor's window RAM holds 16 words of 215 bits, under the 4,096 bits from which
@@ -364,22 +366,20 @@ dv/known_failures.tsv, which CI reads.
   track-doppler` (six channels at -5,000, 0 and +5,000 Hz over 200 ms on the RTL) was not
   run; its short variant `make track-doppler-short` passes and stays outside `make test` for
   the CI time on two cores.
-- Timing: the whole large build misses by 57.4 ps with ideal clocks on this RTL (`make
-  synth`, seed 0, 909,317 cells, -57.4 ps in all), at one endpoint, the correlator's dump
-  queue count (`u_corr.u_dumpq.count_q[6]`) from the tracking lock stage's channel
-  (`u_trk.u_lock.chan_f[4]`), a path through two nets of high fan-out that the figure times
-  unbuffered (699 and 308 ps in single inverters). The synthesis estimate of the layout meets
-  on the same run with 59 ps to spare. The flat build moves by more than the miss between
-  draws and with any change: the same constraints gave +8.6 ps on this RTL before the
-  correlator's sticky status change, -120.7 ps (173.3 ps with seed 1) on the RTL before this
-  release's fixes, and the constraints before the crossing bounds -56.5 ps on that RTL, in
-  the FFT engine's twiddle lookup. The correlator alone misses by 5.2 ps at full size
-  (`make synth-unit-corr`, the scheduler's pick from a granted channel of high fan-out) and
-  by 7.2 ps with seed 1 (the epoch latch from the service band), paths the change did not
-  touch, where the RTL before it met by 2.5 ps. Every other unit meets on its own, and every
-  layout meets at both corners, the correlator's by +98.1 ps at its reduced size. Earlier
-  releases made two attempts at the whole build (the tracking unit's split products and the
-  squares), and no further RTL change was made for these paths in this release.
+- Timing: the whole large build misses by 49.5 ps with ideal clocks on this RTL (`make
+  synth`, seed 0, 909,854 cells, -444.3 ps in all over 48 endpoints), the worst in the time
+  transfer's schedule (`u_meas.u_pps_sched.time1_c_q` from `time0_c_q`), then 43 endpoints in
+  the tracking unit (39 in the shape monitor's divider, four in the loop's aiding products),
+  two more in the time transfer's schedule, one in the FFT engine's twiddle
+  lookup (-40.1 ps) and one in the correlator, the scheduler's next block of a channel from
+  the restored channel number (`u_corr.u_sched.next_q[25][14]` from `r1_chan[4]`, -0.3 ps).
+  The synthesis estimate of the layout misses by 2 ps on the same run. The flat build moves
+  by more than the miss between draws and with any change: the RTL before this release's
+  correlator changes gave -57.4 ps, at the correlator's dump queue from the tracking unit's
+  lock stage, where no endpoint is now among the 200 worst (all above +107 ps). Every unit
+  meets on its own, and every layout meets at both corners. Earlier releases made two attempts at the whole build (the tracking
+  unit's split products and the squares), and no further RTL change was made for the
+  tracking, measurement and FFT paths in this release.
 - The flip test finds flips at the window's first and last code period boundary less often:
   35 of 40 and 32 of 40 at 40 dB-Hz, against 318 of 320 at the inner boundaries (`make
   acq-flip-study`). The step across an end boundary is formed with a partial period, and a
