@@ -13,7 +13,11 @@ sby=${SBY:-sby}
 sim_run=${SIM_RUN:?simulator command}
 sched_rtl=${SCHED_RTL:?scheduler files}
 root=$(pwd)
-out=$root/$build/planted
+case $build in
+  /*) build_dir=$build ;;
+  *) build_dir=$root/$build ;;
+esac
+out=$build_dir/planted
 mkdir -p "$out"
 
 queue=rtl/acq/kg_acq_queue.v
@@ -55,7 +59,7 @@ for fault in "${faults[@]}"; do
 
   # the proof, with the copy in place of the file
   sed -e "s#^$root/$file\$#$(basename "$file") $copy#" -e "/^timeout /d" -e "s/--keep-going //" \
-    "$root/$build/$sby_file.sby" >"$dir/$sby_file.sby"
+    "$build_dir/$sby_file.sby" >"$dir/$sby_file.sby"
   (cd "$root" && $sby -f -d "$dir/proof" "$dir/$sby_file.sby" "$task") >"$dir/proof.log" 2>&1
   proof=$(grep -o "DONE ([A-Z]*" "$dir/proof.log" | tail -1 | cut -c7-)
 
