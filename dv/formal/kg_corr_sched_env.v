@@ -6,6 +6,7 @@ module kg_corr_sched_env #(
     parameter integer CH_W = 6,
     parameter integer HOLD = 16,
     parameter integer STEP_W = 3,
+    parameter integer SPAN_W = 3,
     parameter integer BREAK_RACES = 1,
     parameter integer RESTARTS = 1
 ) (
@@ -36,6 +37,7 @@ module kg_corr_sched_env #(
     save_ack,
     band_count,
     band_hold_ok,
+    band_hold_span,
     band_in_reset,
     band_broken,
     sched_req,
@@ -54,6 +56,7 @@ module kg_corr_sched_env #(
 );
 
   localparam integer HOLD_W = 6;
+  localparam integer SPAN_LOW_W = SPAN_W - 1;
   localparam [1:0] OP_START = 2'd1;
   localparam [BLK_W-1:0] COUNT_CAP = {2'b01, {(BLK_W - 2) {1'b0}}};
 
@@ -84,6 +87,7 @@ module kg_corr_sched_env #(
   input wire [NLANE-1:0] save_ack;
   output wire [NB*BLK_W-1:0] band_count;
   output wire [NB-1:0] band_hold_ok;
+  output wire [NB*SPAN_W-1:0] band_hold_span;
   output wire [NB-1:0] band_in_reset;
   output reg [NB-1:0] band_broken;
   output reg sched_req;
@@ -109,10 +113,12 @@ module kg_corr_sched_env #(
   reg [NLANE-1:0] late_done_q;
   reg [CH_W-1:0] chan_q[0:NLANE-1];
 
-  // rings: completions with gaps, band resets and timeline changes
+  // rings: completions with gaps, band resets and timeline changes. The hold base is the
+  // count before the first completion of the current hold, cleared with the count.
   reg [NB-1:0] band_rst_q;
   reg [BLK_W-1:0] count_q[0:NB-1];
   reg [HOLD_W-1:0] hold_q[0:NB-1];
+  reg [BLK_W-1:0] base_q[0:NB-1];
   wire [NB-1:0] break_now = (ring_rst & ~band_rst_q) | ring_gen;
 
   genvar g;
@@ -120,6 +126,21 @@ module kg_corr_sched_env #(
     for (g = 0; g < NB; g = g + 1) begin : g_ring
       assign band_count[g*BLK_W+:BLK_W] = count_q[g];
       assign band_hold_ok[g] = (hold_q[g] == HOLD[HOLD_W-1:0]);
+
+      // hold span a cycle after the count, the top bit for four blocks or more
+      wire [BLK_W-1:0] span_diff = count_q[g] - base_q[g];
+      reg [SPAN_W-1:0] span_q;
+
+      assign band_hold_span[g*SPAN_W+:SPAN_W] = span_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          span_q <= {SPAN_W{1'b0}};
+        end else begin
+          span_q <= {span_diff[BLK_W-1:SPAN_LOW_W] != {(BLK_W - SPAN_LOW_W) {1'b0}},
+              span_diff[SPAN_LOW_W-1:0]};
+        end
+      end
     end
   endgenerate
 
@@ -132,6 +153,7 @@ module kg_corr_sched_env #(
       for (b = 0; b < NB; b = b + 1) begin
         count_q[b] <= {BLK_W{1'b0}};
         hold_q[b]  <= HOLD[HOLD_W-1:0];
+        base_q[b]  <= {BLK_W{1'b0}};
       end
     end else begin
       band_rst_q  <= ring_rst;
@@ -139,9 +161,13 @@ module kg_corr_sched_env #(
       for (b = 0; b < NB; b = b + 1) begin
         if (break_now[b] || ring_rst[b]) begin
           count_q[b] <= {BLK_W{1'b0}};
+          base_q[b]  <= {BLK_W{1'b0}};
         end else if (ring_done[b] && count_q[b] < COUNT_CAP) begin
           count_q[b] <= count_q[b] + ring_step[b*STEP_W+:STEP_W] + 1'b1;
           hold_q[b]  <= {HOLD_W{1'b0}};
+          if (hold_q[b] == HOLD[HOLD_W-1:0]) begin
+            base_q[b] <= count_q[b];
+          end
         end
         if (!(ring_done[b] && !break_now[b] && !ring_rst[b]) && hold_q[b] != HOLD[HOLD_W-1:0]) begin
           hold_q[b] <= hold_q[b] + 1'b1;

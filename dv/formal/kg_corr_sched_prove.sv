@@ -35,6 +35,7 @@ module kg_corr_sched_prove #(
 
   logic [NB*BLK_W-1:0] band_count;
   logic [NB-1:0] band_hold_ok;
+  logic [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
   logic [NB-1:0] band_in_reset;
   logic [NB-1:0] band_broken;
   logic sched_req;
@@ -90,6 +91,7 @@ module kg_corr_sched_prove #(
   logic grant_prepared;
   logic start_prepared;
   logic count_exact;
+  logic hold_kept;
 
   kg_corr_sched_env #(
       .NB(NB),
@@ -99,6 +101,7 @@ module kg_corr_sched_prove #(
       .CH_W(CH_W),
       .HOLD(HOLD),
       .STEP_W(3),
+      .SPAN_W(KG_HOLD_SPAN_W),
       .BREAK_RACES(BREAK_RACES)
   ) u_env (
       .clk(clk),
@@ -128,6 +131,7 @@ module kg_corr_sched_prove #(
       .save_ack(save_ack),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .sched_req(sched_req),
@@ -178,6 +182,7 @@ module kg_corr_sched_prove #(
       .rst_n(rst_n),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .band_flags('0),
@@ -327,7 +332,8 @@ module kg_corr_sched_prove #(
       .stale_sched(stale_sched),
       .grant_prepared(grant_prepared),
       .start_prepared(start_prepared),
-      .count_exact(count_exact)
+      .count_exact(count_exact),
+      .hold_kept(hold_kept)
   );
 
 `ifdef FORMAL
@@ -376,6 +382,9 @@ module kg_corr_sched_prove #(
 
       // eligible channels are granted in round-robin order
       sched_round_robin : assert (order_kept);
+
+      // no block is granted while the band's epoch hold covers it
+      sched_hold : assert (hold_kept);
 
       // a start is applied with a prepared state only, and a service handed back for its
       // preparation counts no deadline

@@ -54,11 +54,13 @@ module kg_corr_sched_ref #(
     stale_sched,
     grant_prepared,
     start_prepared,
-    count_exact
+    count_exact,
+    hold_kept
 );
 
   localparam integer WAIT_W = 8;
   localparam integer HIST = 6;
+  localparam [BLK_W-1:0] SPAN_ALL = 4;
   localparam [1:0] OP_START = 2'd1;
   localparam [CH_W-1:0] LAST_CHAN = NCH - 1;
 
@@ -109,6 +111,7 @@ module kg_corr_sched_ref #(
   output reg grant_prepared;
   output reg start_prepared;
   output reg count_exact;
+  output reg hold_kept;
 
   integer c;
   integer l;
@@ -142,6 +145,11 @@ module kg_corr_sched_ref #(
   reg [BLK_W-1:0] count_hist[0:1][0:HIST-1];
   reg [1:0] broken_q;
 
+  // epoch hold of the last cycles, newest first: the base (the count before the first
+  // completion of the hold) and whether the hold had lapsed
+  reg [BLK_W-1:0] base_hist[0:1][0:2];
+  reg [1:0] hold_ok_hist[0:2];
+
   // preparations and late blocks of the cycle before, and stops seen at the save that take
   // effect a cycle later
   reg [NCH-1:0] prep_q;
@@ -159,6 +167,22 @@ module kg_corr_sched_ref #(
   assign count_now[1] = (NB > 1) ? band_count[(NB-1)*BLK_W+:BLK_W] : {BLK_W{1'b0}};
 
   assign svc_any = |svc_valid;
+
+  // a completion while the hold has lapsed starts a new hold from the count before it, and a
+  // band reset or timeline change clears the base with the count
+  reg [BLK_W-1:0] base_now[0:1];
+
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      if (in_reset2[c] || broken2[c]) begin
+        base_now[c] = {BLK_W{1'b0}};
+      end else if (count_now[c] != count_hist[c][0] && hold_ok_hist[0][c]) begin
+        base_now[c] = count_hist[c][0];
+      end else begin
+        base_now[c] = base_hist[c][0];
+      end
+    end
+  end
 
   // checks on the service of this cycle
   reg [NLANE-1:0] svc_lane_onehot;
@@ -218,11 +242,15 @@ module kg_corr_sched_ref #(
     end
 
     // no grant and no start while the channel's preparation is pending, and the deadline
-    // count holds the late blocks and the dry services, so a service handed back counts none
+    // count holds the late blocks and the dry services, so a service handed back counts none.
+    // The miss is recorded at the grant, so a service dropped by a band break in the cycle it
+    // is due may still count one.
     grant_prepared = !(rd_en && rd_chan < NCH && prep_q[rd_chan]);
     start_prepared = !(start_valid && start_chan < NCH && prep_q[start_chan]);
     count_exact = (broken_q != 2'b00) ||
-        (deadline_count == late_q + {{(LANE_CNT_W - 1) {1'b0}}, svc_any && svc_dry});
+        (deadline_count == late_q + {{(LANE_CNT_W - 1) {1'b0}}, svc_any && svc_dry}) ||
+        ((broken2 != 2'b00) && !svc_any &&
+        (deadline_count == late_q + {{(LANE_CNT_W - 1) {1'b0}}, 1'b1}));
   end
 
   always @(*) begin
@@ -232,16 +260,48 @@ module kg_corr_sched_ref #(
     end
   end
 
-  // a channel owed a grant: active, idle, its next block complete and past the epoch hold
+  // a channel owed a grant: active, idle, its next block complete and not held. While the
+  // hold runs it covers every block completed since it last lapsed, and every complete block
+  // once four or more completed within it.
   reg [NCH-1:0] owed;
+  reg [BLK_W-1:0] base_sel;
+  reg held;
 
   always @(*) begin
     for (c = 0; c < NCH; c = c + 1) begin
       count_sel = count_now[band_of[c]];
+      base_sel = base_now[band_of[c]];
+      held = !hold_ok2[band_of[c]] && ((next_block[c] >= base_sel) ||
+          (count_sel - base_sel >= SPAN_ALL));
       owed[c] = active[c] && !in_lane[c] && !in_flight[c] && !prep_pend[c] &&
           !stop_rel[c] && !in_reset2[band_of[c]] &&
           !broken2[band_of[c]] && (count_sel > next_block[c]) &&
-          ((count_sel > next_block[c] + 1'b1) || hold_ok2[band_of[c]]);
+          !held;
+    end
+  end
+
+  // a grant seen on the slot read takes no block that the hold covered both in the cycle
+  // whose count the pick read and in the cycle after, as the eligibility also takes the
+  // hold of the cycle after that count
+  reg [BLK_W-1:0] hold_block;
+  reg hold_band;
+  reg [1:0] held_then;
+
+  always @(*) begin
+    hold_kept = 1'b1;
+    hold_band = 1'b0;
+    hold_block = {BLK_W{1'b0}};
+    held_then = 2'b00;
+    if (rd_en && rd_chan < NCH) begin
+      hold_band = band_of[rd_chan];
+      hold_block = next_block[rd_chan];
+      held_then[0] = !hold_ok_hist[1][hold_band] && (count_hist[hold_band][1] > hold_block) &&
+          ((hold_block >= base_hist[hold_band][1]) ||
+          (count_hist[hold_band][1] - base_hist[hold_band][1] >= SPAN_ALL));
+      held_then[1] = !hold_ok_hist[2][hold_band] && (count_hist[hold_band][2] > hold_block) &&
+          ((hold_block >= base_hist[hold_band][2]) ||
+          (count_hist[hold_band][2] - base_hist[hold_band][2] >= SPAN_ALL));
+      hold_kept = !(&held_then);
     end
   end
 
@@ -294,6 +354,12 @@ module kg_corr_sched_ref #(
         for (h = 0; h < HIST; h = h + 1) begin
           count_hist[c][h] <= {BLK_W{1'b0}};
         end
+        for (h = 0; h < 3; h = h + 1) begin
+          base_hist[c][h] <= {BLK_W{1'b0}};
+        end
+      end
+      for (h = 0; h < 3; h = h + 1) begin
+        hold_ok_hist[h] <= 2'b00;
       end
       broken_q   <= 2'b00;
       break_stop <= {NCH{1'b0}};
@@ -328,6 +394,14 @@ module kg_corr_sched_ref #(
         for (h = 1; h < HIST; h = h + 1) begin
           count_hist[c][h] <= count_hist[c][h-1];
         end
+        base_hist[c][0] <= base_now[c];
+        for (h = 1; h < 3; h = h + 1) begin
+          base_hist[c][h] <= base_hist[c][h-1];
+        end
+      end
+      hold_ok_hist[0] <= hold_ok2;
+      for (h = 1; h < 3; h = h + 1) begin
+        hold_ok_hist[h] <= hold_ok_hist[h-1];
       end
 
       // grants seen on the slot read, until the service or a band reset

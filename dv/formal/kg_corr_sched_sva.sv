@@ -58,6 +58,7 @@ module kg_corr_sched_sva #(
   logic grant_prepared;
   logic start_prepared;
   logic count_exact;
+  logic hold_kept;
 
   kg_corr_sched_ref #(
       .NB(NB),
@@ -114,7 +115,8 @@ module kg_corr_sched_sva #(
       .stale_sched(stale_sched),
       .grant_prepared(grant_prepared),
       .start_prepared(start_prepared),
-      .count_exact(count_exact)
+      .count_exact(count_exact),
+      .hold_kept(hold_kept)
   );
 
   // failed assertions, reported at the end of the run
@@ -200,6 +202,14 @@ module kg_corr_sched_sva #(
       else begin
         failures++;
         $error("sched_round_robin");
+      end
+
+      // no block is granted while the band's epoch hold covers it
+      sched_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) hold_kept)
+      else begin
+        failures++;
+        $error("sched_hold");
       end
 
       // a start is applied with a prepared state only, and a service handed back for its

@@ -37,6 +37,7 @@ module tb_formal_corr_sched;
 
   logic [NB*BLK_W-1:0] band_count;
   logic [NB-1:0] band_hold_ok;
+  logic [NB*KG_HOLD_SPAN_W-1:0] band_hold_span;
   logic [NB-1:0] band_in_reset;
   logic [NB-1:0] band_broken;
   logic sched_req;
@@ -80,6 +81,7 @@ module tb_formal_corr_sched;
       .CH_W(CH_W),
       .HOLD(16),
       .STEP_W(3),
+      .SPAN_W(KG_HOLD_SPAN_W),
       .BREAK_RACES(`KG_FORMAL_BREAK_RACES)
   ) u_env (
       .clk(clk),
@@ -109,6 +111,7 @@ module tb_formal_corr_sched;
       .save_ack(save_ack),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .sched_req(sched_req),
@@ -157,6 +160,7 @@ module tb_formal_corr_sched;
       .rst_n(rst_n),
       .band_count(band_count),
       .band_hold_ok(band_hold_ok),
+      .band_hold_span(band_hold_span),
       .band_in_reset(band_in_reset),
       .band_broken(band_broken),
       .band_flags('0),
