@@ -325,6 +325,9 @@ dv/known_failures.tsv, which CI reads.
   acq-tone-search`). The model runs from which the margin of 2^7 was chosen are not
   recorded, and no make target repeats them. The second peak (word 6) is taken over every
   bin and can exceed the peak of word 5, which is weighed against its own bin.
+- `make formal-planted` catches 9 of its 10 planted faults. Since the epoch hold covers every
+  block of a completion, the round-robin fault (`sched_round_robin`) fails the simulator run
+  but no bounded proof within its depth (dv/formal/README.rst, Planted faults).
 - The bin choice and refusal are implemented bit for bit only in the C++ model and checked
   against the RTL word by word (acq_raised_bin, target1_strong, job, target 4). The NumPy
   model of the unit bench implements them in floating point.
