@@ -199,7 +199,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | line and branch coverage of the RTL, both builds, over the Verilator runs of `make test`, and every cover property hit | >= 90% each, every property | 98.7% of lines and 98.3% of branches, every unit at least 90.1% of lines and 96.4% of branches, all 67 cover properties hit, in the eight-core run of `.ci/run` on commit e34fe39; `make coverage` with the 100-seed trials was not run whole (Known issues) | `make coverage-report` |
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit e34fe39 | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit e34fe39 (37 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
-| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 10 of 10 on the tree with the shape monitor merged, before the RTL freeze | `make formal-planted` |
+| planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 9 of 10 on this RTL: the round-robin fault is caught by its simulator run only (Known issues) | `make formal-planted` |
 | `.ci/run` | <= 120 min on two and on eight cores | 1,803 s (30 minutes) on eight cores on commit e34fe39, test step 1,624 s and 10,968 CPU s, its only failures the listed `test-trk-jitter` and `test-acq-target4`; not run on two cores on this RTL, whose 11,958 CPU s in all give at least 100 minutes there (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
