@@ -787,6 +787,12 @@ Correlator engine
        after it, latched as the model by every channel that owes its block
      - ``test-corr-hold-*``
      - none yet
+   * - which channels an epoch reports when it arrives too late, finds its band idle or in
+       reset, or loses its band while its block is awaited: channels whose start waits for
+       the epoch's block or a later one, running channels, channels whose stop waits, a
+       channel stopped just before, and the other band's channels
+     - ``test-corr-latchscope-*``
+     - none yet
    * - a band that stops delivering during a collection (R16)
      - ``test-corr-dead-large``
      - corr_band_dead
