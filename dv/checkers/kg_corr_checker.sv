@@ -347,12 +347,16 @@ module kg_corr_hold_checker #(
     end
   end
 
+  // channel numbers are below NCH, a power of two, so their low bits index the channels
+  localparam int CH_AW = (NCH > 1) ? $clog2(NCH) : 1;
+  logic [CH_AW-1:0] pick_index;
   logic [BLK_W-1:0] granted_block;
   logic [BLK_W-1:0] held_count;
 
   always_comb begin
-    granted_block = next_flat[pick*BLK_W+:BLK_W];
-    held_count = past_q[HOLD-1][((NB > 1) && band_q[pick] ? 1 : 0)*BLK_W+:BLK_W];
+    pick_index = pick[CH_AW-1:0];
+    granted_block = next_flat[pick_index*BLK_W+:BLK_W];
+    held_count = past_q[HOLD-1][((NB > 1) && band_q[pick_index] ? 1 : 0)*BLK_W+:BLK_W];
   end
 
   // the epoch hold: a block is granted only when it was complete HOLD cycles before, however
