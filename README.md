@@ -329,7 +329,11 @@ dv/known_failures.tsv, which CI reads.
   bin and can exceed the peak of word 5, which is weighed against its own bin.
 - `make formal-planted` catches 9 of its 10 planted faults. Since the epoch hold covers every
   block of a completion, the round-robin fault (`sched_round_robin`) fails the simulator run
-  but no bounded proof within its depth (dv/formal/README.rst, Planted faults).
+  but no bounded proof within its depth (dv/formal/README.rst, Planted faults). The proofs'
+  deadline counts accept one count more than the late blocks in a cycle in which a band
+  breaks and no service is sent, because a service dropped at its band's break keeps the
+  miss counted at its grant, and the exact rule did not pass induction (dv/formal/README.rst,
+  Not proved).
 - The bin choice and refusal are implemented bit for bit only in the C++ model and checked
   against the RTL word by word (acq_raised_bin, target1_strong, job, target 4). The NumPy
   model of the unit bench implements them in floating point.
