@@ -200,7 +200,7 @@ doc/test_plan.rst. The register header is sw/include/kg_regs.h.
 | one-line RTL mutants | every mutant killed, proved equivalent or waived | 37 killed, 9 proved equivalent and 2 waived of 48 rows, rows 46 to 53 on the time transfer's lines, in the eight-core run of `.ci/run` on commit e34fe39 | `make mutants` |
 | formal checks: job queue, scheduler with the start preparation and its round-robin order, and the time queue and handover | pass | 16 of 16 in the eight-core run of `.ci/run` on commit e34fe39 (37 s); 14 of 14 scheduler and queue checks at two jobs on two cores in 217 s (two-core run of 469a1bb), the slowest task 256 s at a load average of 20 to 26 | `make formal` |
 | planted faults in copies of the queue and the scheduler (deliberate test faults) | every one caught by its proof and its simulator run | 9 of 10 on this RTL: the round-robin fault is caught by its simulator run only (Known issues) | `make formal-planted` |
-| `.ci/run` | <= 120 min on two and on eight cores | 1,803 s (30 minutes) on eight cores on commit e34fe39, test step 1,624 s and 10,968 CPU s, its only failures the listed `test-trk-jitter` and `test-acq-target4`; not run on two cores on this RTL, whose 11,958 CPU s in all give at least 100 minutes there (Known issues, dv/README.rst, Run time) | `.ci/run` |
+| `.ci/run` | <= 120 min on two and on eight cores | 1,988 s (33 minutes) on eight cores on commit 694337b, test step 1,720 s and 10,669 CPU s, its only failures the listed `test-trk-jitter` and `test-acq-target4`, coverage 98.8% of lines and 98.4% of branches; not run on two cores on this RTL, whose 11,897 CPU s in all give at least 99 minutes there (Known issues, dv/README.rst, Run time) | `.ci/run` |
 
 Setup slack with ideal clocks at the slow corner, against the 2,222 ps core period, per unit
 at full size (`make synth-unit-<unit>`, `make synth-units`): acquisition +8.0 ps, code
