@@ -1285,6 +1285,18 @@ class StickyCase:
     def trial(self, **fields):
         self.c.sticky["trials"].append(dict(chan=self.chan, **fields))
 
+    def clear_or_probe(self, trig, kind, mask, off, counter):
+        """The trial's clear, or its probe reads when it has none, then CHAN_STATUS, the
+        event's counter and CNT_MISSED read after the event."""
+        st = self.status(self.chan)
+        if mask is None:
+            self.probes(trig, kind, off)
+        else:
+            self.c.ev(trig + STICKY_MIDDLE[kind] + off, "W", st, mask)
+        self.c.ev(trig + 300, "R", st)
+        self.c.ev(trig + 310, "R", counter)
+        self.c.ev(trig + 320, "R", CNT_MISSED)
+
 
 def sticky_masks(bits):
     """Clears that name each of the event's bits, every sticky bit, and every other one."""
@@ -1357,13 +1369,7 @@ def sticky_late(s, t):
         c.ev(t + 100, "UPD", s.chan, s.gen[s.chan], 0xFFFF, STICKY_RATE, 7000, 0)
         c.ev(t + 150, "R", st)
         trig = s.stream.complete(t + 450, s.stream.next_block())
-        if mask is None:
-            s.probes(trig, "late", off)
-        else:
-            c.ev(trig + STICKY_MIDDLE["late"] + off, "W", st, mask)
-        c.ev(trig + 300, "R", st)
-        c.ev(trig + 310, "R", CNT_LATE)
-        c.ev(trig + 320, "R", CNT_MISSED)
+        s.clear_or_probe(trig, "late", mask, off, CNT_LATE)
         s.trial(kind="late", trigger=trig, mask=mask, lo=t, hi=trig + 1100, old=STATUS_MISSED,
                 events={EVT_MISSED: 1, EVT_LATE: 1}, counts={CNT_MISSED: 1, CNT_LATE: 1})
         t = trig + 1100
@@ -1382,13 +1388,7 @@ def sticky_deadline(s, t):
         s.missed_handoff(t + 30, s.chan)
         c.ev(t + 150, "R", st)
         trig = s.stream.complete(t + 450, s.stream.next_block() + 3)
-        if mask is None:
-            s.probes(trig, "deadline", off)
-        else:
-            c.ev(trig + STICKY_MIDDLE["deadline"] + off, "W", st, mask)
-        c.ev(trig + 300, "R", st)
-        c.ev(trig + 310, "R", CNT_DEADLINE)
-        c.ev(trig + 320, "R", CNT_MISSED)
+        s.clear_or_probe(trig, "deadline", mask, off, CNT_DEADLINE)
         s.trial(kind="deadline", trigger=trig, mask=mask, lo=t, hi=trig + 4400,
                 old=STATUS_MISSED, events={EVT_MISSED: 1, EVT_DEADLINE: 1},
                 counts={CNT_MISSED: 1, CNT_DEADLINE: 1})
@@ -1413,13 +1413,7 @@ def sticky_start(s, t):
         s.gen[s.chan] += 1
         c.ev(late + 1300, "R", st)
         trig = s.stream.complete(late + 1400, block)
-        if mask is None:
-            s.probes(trig, "start", off)
-        else:
-            c.ev(trig + STICKY_MIDDLE["start"] + off, "W", st, mask)
-        c.ev(trig + 300, "R", st)
-        c.ev(trig + 310, "R", CNT_LATE)
-        c.ev(trig + 320, "R", CNT_MISSED)
+        s.clear_or_probe(trig, "start", mask, off, CNT_LATE)
         s.trial(kind="start", trigger=trig, mask=mask, lo=t, hi=trig + 1100,
                 old=STATUS_MISSED | STATUS_LATE, gen=s.gen[s.chan] & 0xFF,
                 events={EVT_MISSED: 1, EVT_LATE: 1}, counts={CNT_MISSED: 1, CNT_LATE: 1})
